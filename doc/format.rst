@@ -1,0 +1,247 @@
+Compressed surface format
+=========================
+
+A surface is compressed in superblocks (SBs) of 16 tiles of 4x4 pixels. Each SB is stored as a 32-byte header, a
+body slot and 64 bytes of signatures, in three separate buffers. This document fixes every bit of those three
+buffers. Byte order is little-endian throughout, and bit 0 is the least significant bit of a byte or field.
+
+Pixel formats
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - format
+     - bytes per pixel
+     - SB size S
+     - tile size T
+     - coded channels (bits)
+   * - 0
+     - R8
+     - 1
+     - 256
+     - 16
+     - R (8)
+   * - 1
+     - RG8
+     - 2
+     - 512
+     - 32
+     - R (8), G (8)
+   * - 2
+     - RGB565
+     - 2
+     - 512
+     - 32
+     - Y (6), Co (7), Cg (7)
+   * - 3
+     - RGBA8
+     - 4
+     - 1024
+     - 64
+     - Y (8), Co (9), Cg (9), A (8)
+   * - 4
+     - RGB10A2
+     - 4
+     - 1024
+     - 64
+     - Y (10), Co (11), Cg (11), A (2)
+   * - 5
+     - RGBA16F
+     - 8
+     - 2048
+     - 128
+     - Y (16), Co (17), Cg (17), A (16)
+
+Codes 6 and 7 are reserved. The channel number c used below is the position in the last column, starting at 0.
+
+Client layout
+-------------
+
+SB k of a surface covers the client bytes ``[base + k*S, base + (k+1)*S)``. Tile t of the SB (t = 0 to 15, raster
+order over the 4x4 tiles of the SB) covers SB bytes ``[t*T, (t+1)*T)``. Pixel p of a tile (p = 4*y + x, raster
+order) covers tile bytes ``[p*B, (p+1)*B)`` for B bytes per pixel.
+
+Pixel unpacking:
+
+* R8: R is byte 0.
+* RG8: R is byte 0, G is byte 1.
+* RGB565: the 16-bit word holds B in bits 4:0, G in bits 10:5 and R in bits 15:11. R and B are widened to 6 bits
+  with a zero least significant bit (``R6 = R5 << 1``), G stays 6 bits.
+* RGBA8: R, G, B and A are bytes 0 to 3.
+* RGB10A2: the 32-bit word holds R in bits 9:0, G in bits 19:10, B in bits 29:20 and A in bits 31:30.
+* RGBA16F: R, G, B and A are the 16-bit words at bytes 0, 2, 4 and 6. Each half-float h is first mapped to the
+  order-preserving integer ``m = h[15] ? ~h : (h | 0x8000)`` (16 bits). The map is a bijection on all 65,536
+  codes, so NaN payloads, both zeros and subnormals are kept exactly.
+
+Colour transform
+----------------
+
+RGB565, RGBA8, RGB10A2 and RGBA16F pass R, G and B (N bits each, after widening or mapping) through the reversible
+YCoCg-R transform. Shifts are arithmetic on signed values::
+
+    Co = R - B                 (N+1 bits, two's complement)
+    t  = B + (Co >> 1)
+    Cg = G - t                 (N+1 bits, two's complement)
+    Y  = t + (Cg >> 1)         (N bits, unsigned)
+
+The inverse is ``t = Y - (Cg >> 1)``, ``G = Cg + t``, ``B = t - (Co >> 1)``, ``R = B + Co``. Co and Cg are coded
+as unsigned (N+1)-bit patterns. A is coded as it is. R8 and RG8 are not transformed.
+
+Prediction and residuals
+------------------------
+
+Every channel of a tile is coded separately as an unsigned n-bit value v(x, y), where n is the channel's width
+from the table. Pixel (0, 0) is the base. Every other pixel has a prediction:
+
+* first row (y = 0, x > 0): ``P = v(x-1, 0)``;
+* first column (x = 0, y > 0): ``P = v(0, y-1)``;
+* elsewhere: ``P = floor((v(x-1, y) + v(x, y-1)) / 2)``, computed without overflow.
+
+The residual is ``r = (v - P) mod 2^n`` and is zigzagged as a signed n-bit number s (``s = r - 2^n`` when
+``r >= 2^(n-1)``): ``z = 2s`` for ``s >= 0`` and ``z = -2s - 1`` otherwise, so z also fits in n bits. In hardware
+this is ``z = {r[n-2:0], 1'b0} ^ {n{r[n-1]}}``.
+
+The decoder undoes the zigzag with ``r = (z >> 1) ^ -(z & 1)`` modulo 2^n and rebuilds an interior pixel as
+``v = ((L + A + 2r) >> 1) mod 2^n``, which equals ``(P + r) mod 2^n``. Edge pixels are ``(P + r) mod 2^n``.
+
+The width w of a channel in a tile is the smallest w (0 to n) with ``z < 2^w`` for all fifteen residuals of that
+channel. It is coded in a width code of 4 bits, or 5 bits in RGBA16F. A width code greater than n never occurs in
+a record that the encoder writes.
+
+Tile records
+------------
+
+A tile record is a bit stream. Bit i of the stream is bit (i mod 8) of record byte (i div 8), and every field is
+written least significant bit first. With C coded channels, the stream holds, in this order:
+
+#. the C width codes, channel 0 first;
+#. the C bases, channel 0 first, each n bits wide;
+#. for channel 0, then channel 1 and so on, the fifteen zigzagged residuals of pixels 1 to 15 in raster order,
+   each w bits of that channel wide;
+#. zero bits up to the next byte boundary.
+
+The coded length L is the number of bytes of this stream. When L is T or more, the tile is stored raw: its record
+is the T client bytes of the tile, unchanged, and its length field is T. A length field of exactly T therefore
+always means raw. A coded record is never longer than T - 1 bytes.
+
+.. list-table:: Record length limits in bytes
+   :header-rows: 1
+
+   * - format
+     - shortest coded record
+     - T (raw)
+   * - R8
+     - 2
+     - 16
+   * - RG8
+     - 3
+     - 32
+   * - RGB565
+     - 4
+     - 32
+   * - RGBA8
+     - 7
+     - 64
+   * - RGB10A2
+     - 7
+     - 64
+   * - RGBA16F
+     - 11
+     - 128
+
+Body slot
+---------
+
+Each SB owns a body slot of 2S bytes at ``body_base + 2*S*k``, made of half 0 and half 1 of S bytes each. The
+header names the live half. Tile records are packed back to back in tile order from byte 0 of the live half, with
+no gap. The body is ``ceil(sum(len) / 32)`` beats of 32 bytes, written and fetched as one burst, and the bytes
+after the last record up to the end of the last beat are zero. A solid SB has no body.
+
+Signatures
+----------
+
+The signature slot of SB k is the 64 bytes at ``sig_base + 64*k``. Word t (bytes 4t to 4t+3) is the CRC-32 of the
+T client bytes of tile t, in address order. CRC-32 is the one of zlib: reflected polynomial 0xEDB88320, initial
+value 0xFFFFFFFF, final XOR 0xFFFFFFFF. The signature digest is the CRC-32 of the 64 signature bytes.
+
+Header
+------
+
+The header of SB k is the 32 bytes at ``hdr_base + 32*k``.
+
+.. list-table:: Header fields
+   :header-rows: 1
+
+   * - bits
+     - bytes
+     - field
+     - meaning
+   * - 1:0
+     - 0
+     - mode
+     - 0 solid, 1 compressed, 2 and 3 reserved
+   * - 4:2
+     - 0
+     - format
+     - format code of the surface that wrote it
+   * - 5
+     - 0
+     - sig_valid
+     - signatures were written with this header
+   * - 6
+     - 0
+     - half
+     - live body half
+   * - 7
+     - 0
+     - reserved
+     - written as zero, ignored
+   * - 15:8
+     - 1
+     - epoch
+     - descriptor epoch of the surface that wrote it
+   * - 143:16
+     - 2 to 17
+     - len
+     - compressed: length in bytes of tile t in byte 2 + t; solid: digest in bytes 2 to 5, bytes 6 to 17 zero
+   * - 207:144
+     - 18 to 25
+     - colour
+     - solid: the bytes of the SB's pixel, zero above the pixel size; compressed: digest in bytes 18 to 21,
+       bytes 22 to 25 zero
+   * - 235:208
+     - 26 to 29
+     - body_page
+     - bits 39:12 of the body base of the surface that wrote it
+   * - 239:236
+     - 29
+     - reserved
+     - written as zero, ignored
+   * - 255:240
+     - 30 to 31
+     - check
+     - check code
+
+The check code is the CRC-16 with polynomial 0x1021, initial value 0 and no reflection or final XOR, over header
+bytes 0 to 29 in order, each byte most significant bit first (the XMODEM variant, as Python's
+``binascii.crc_hqx(data, 0)`` computes it). An all-zero header is therefore valid. It reads as a solid SB of zero
+bytes in every format, so a zero-filled header buffer is a cleared surface.
+
+A solid SB is one whose 256 pixels have identical bytes. Its header has mode solid and the pixel in colour, and no
+body is written. The half field of a solid header is the half that the commit would have written.
+
+Header faults
+-------------
+
+A header read for a display read or for a merge is faulty when any of the following holds, and only then:
+
+#. the check code differs from the CRC-16 of bytes 0 to 29;
+#. mode is 2 or 3;
+#. mode is compressed and format differs from the format of the surface's active descriptor;
+#. mode is compressed and a tile length is 0 or greater than T.
+
+Reserved bits, sig_valid, epoch and body_page never make a header faulty. A body that disagrees with a good header
+(a width code above n, or records that do not fill their lengths) decodes to unspecified bytes with an OKAY
+response, and never hangs the block.

@@ -1,0 +1,73 @@
+// Synchronous FIFO in flops with valid/ready on both sides.
+module skf_fifo #(
+  parameter type         data_t = logic,
+  parameter int unsigned Depth  = 2,
+  localparam int unsigned CountW = $clog2(Depth + 1)
+) (
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  logic              flush_i,
+  input  data_t             in_data_i,
+  input  logic              in_valid_i,
+  output logic              in_ready_o,
+  output data_t             out_data_o,
+  output logic              out_valid_o,
+  input  logic              out_ready_i,
+  output logic [CountW-1:0] count_o
+);
+
+  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+
+  data_t storage_q[Depth];
+  logic [PtrW-1:0] read_ptr_q;
+  logic [PtrW-1:0] write_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic push;
+  logic pop;
+
+  assign in_ready_o  = (count_q != CountW'(Depth));
+  assign out_valid_o = (count_q != '0);
+  assign out_data_o  = storage_q[read_ptr_q];
+  assign count_o     = count_q;
+  assign push        = in_valid_i && in_ready_o;
+  assign pop         = out_valid_o && out_ready_i;
+
+  function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // POINTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ptr_q  <= '0;
+      write_ptr_q <= '0;
+      count_q     <= '0;
+    end else if (flush_i) begin
+      read_ptr_q  <= '0;
+      write_ptr_q <= '0;
+      count_q     <= '0;
+    end else begin
+      if (push) write_ptr_q <= next_ptr(write_ptr_q);
+      if (pop) read_ptr_q <= next_ptr(read_ptr_q);
+      if (push && !pop) count_q <= count_q + 1'b1;
+      else if (pop && !push) count_q <= count_q - 1'b1;
+    end
+  end
+
+  // STORAGE
+  always_ff @(posedge clk_i) begin
+    if (push) storage_q[write_ptr_q] <= in_data_i;
+  end
+
+`ifndef SKF_NO_ASSERT
+  // ASSERTIONS
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth));
+  a_in_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   in_valid_i && !in_ready_o |=> in_valid_i);
+  a_out_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !$isunknown(out_data_o));
+`endif
+
+endmodule

@@ -1,0 +1,571 @@
+// Shared parameters, types and helper functions of Skimmia-FBC.
+package skf_pkg;
+
+  // BUS WIDTHS
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned DATA_W = 256;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned SLV_ID_W = 4;
+  localparam int unsigned MST_ID_W = 6;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+
+  // AXI CONSTANTS
+  localparam logic [1:0] BURST_FIXED = 2'b00;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  // SURFACE GEOMETRY
+  localparam int unsigned NUM_SURF = 16;
+  localparam int unsigned SURF_W = 4;
+  localparam int unsigned PAGE_SHIFT = 12;
+  localparam int unsigned PAGE_W = ADDR_W - PAGE_SHIFT;
+  localparam int unsigned SIZE_W = 16;  // surface size in 4 KB pages
+  localparam int unsigned SB_IDX_W = 20;
+  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned NUM_TILES = 16;
+  localparam int unsigned TILE_PIX = 16;
+  localparam int unsigned LEN_W = 8;
+  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned BEAT_SHIFT = 5;
+  localparam int unsigned SB_BYTES_MAX = 2048;
+  localparam int unsigned SB_OFS_W = 11;  // byte offset inside the largest SB
+  localparam int unsigned SB_BEATS_MAX = SB_BYTES_MAX / BEAT_BYTES;
+  localparam int unsigned BEAT_W = 6;  // beat index inside an SB
+  localparam int unsigned BEATS_W = 7;  // beat count 0 to 64
+  localparam int unsigned TILE_BYTES_MAX = SB_BYTES_MAX / NUM_TILES;
+  localparam int unsigned PIX_BYTES_MAX = 8;
+  localparam int unsigned CH_MAX = 4;
+  localparam int unsigned SAMPLE_W = 17;  // widest coded channel (RGBA16F chroma)
+  localparam int unsigned WCODE_W = 5;
+  localparam int unsigned COLOUR_W = 64;
+  localparam int unsigned CRC_W = 32;
+  localparam int unsigned SIG_BEATS = 2;
+
+  // INDEX WIDTHS (upper bounds for the configuration below)
+  localparam int unsigned AB_IDX_W = 2;
+  localparam int unsigned SLOT_IDX_W = 3;
+  localparam int unsigned CE_IDX_W = 3;
+  localparam int unsigned MSHR_IDX_W = 4;
+  localparam int unsigned DEST_IDX_W = 3;  // decoder destination: slot or assembly buffer
+
+  // MASTER ID MAP
+  localparam int unsigned ID_CLASS_W = 2;
+  localparam int unsigned ID_INDEX_W = MST_ID_W - ID_CLASS_W;
+  typedef enum logic [ID_CLASS_W-1:0] {
+    ID_HDR  = 2'd0,  // header fetch, index = MSHR
+    ID_BODY = 2'd1,  // body stream reads (index 0) and commit writes (index = commit entry)
+    ID_WRP  = 2'd2,  // write-side prefetch, index = {1'b0, kind, buffer}
+    ID_PT   = 2'd3   // pass-through, index = slave ID
+  } skf_id_class_e;
+
+  localparam logic PREFETCH_SIG = 1'b0;
+  localparam logic PREFETCH_HDR = 1'b1;
+
+  // CONFIGURATION
+  // Fields are read through cfg_field because Icarus Verilog does not take member selects of a
+  // parameter struct in constant expressions.
+  typedef struct packed {
+    int unsigned num_surf;
+    int unsigned num_ab;
+    int unsigned num_slot;
+    int unsigned hc_sets;
+    int unsigned hc_ways;
+    int unsigned num_mshr;
+    int unsigned num_commit;
+    int unsigned rd_credits;
+    int unsigned wr_credits;
+    int unsigned rd_pool_read;
+    int unsigned rd_pool_write;
+    int unsigned rd_pool_pt;
+    int unsigned body_fifo_beats;
+    int unsigned piece_queue;
+    int unsigned pt_ret_beats;
+    int unsigned pt_part_beats;
+  } skf_cfg_t;
+
+  typedef enum int unsigned {
+    CfgNumSurf,
+    CfgNumAb,
+    CfgNumSlot,
+    CfgHcSets,
+    CfgHcWays,
+    CfgNumMshr,
+    CfgNumCommit,
+    CfgRdCredits,
+    CfgWrCredits,
+    CfgRdPoolRead,
+    CfgRdPoolWrite,
+    CfgRdPoolPt,
+    CfgBodyFifoBeats,
+    CfgPieceQueue,
+    CfgPtRetBeats,
+    CfgPtPartBeats,
+    CfgFieldCount
+  } skf_cfg_field_e;
+
+  localparam skf_cfg_t SKF_CFG_DEFAULT = '{
+      32'd16,  // num_surf
+      32'd4,  // num_ab
+      32'd8,  // num_slot
+      32'd16,  // hc_sets
+      32'd4,  // hc_ways
+      32'd8,  // num_mshr
+      32'd8,  // num_commit
+      32'd32,  // rd_credits
+      32'd16,  // wr_credits
+      32'd16,  // rd_pool_read
+      32'd8,  // rd_pool_write
+      32'd4,  // rd_pool_pt
+      32'd128,  // body_fifo_beats
+      32'd16,  // piece_queue
+      32'd32,  // pt_ret_beats
+      32'd16  // pt_part_beats
+  };
+
+  function automatic int unsigned cfg_field(skf_cfg_t cfg, skf_cfg_field_e field);
+    logic [$bits(skf_cfg_t)-1:0] flat;
+    flat = cfg;
+    return flat[$bits(skf_cfg_t)-32*(int'(field)+1)+:32];
+  endfunction
+
+  // PIXEL FORMATS
+  typedef enum logic [2:0] {
+    FMT_R8      = 3'd0,
+    FMT_RG8     = 3'd1,
+    FMT_RGB565  = 3'd2,
+    FMT_RGBA8   = 3'd3,
+    FMT_RGB10A2 = 3'd4,
+    FMT_RGBA16F = 3'd5
+  } skf_fmt_e;
+
+  // log2 of the SB size in bytes
+  function automatic logic [3:0] fmt_sb_shift(skf_fmt_e fmt);
+    unique case (fmt)
+      FMT_R8: return 4'd8;
+      FMT_RG8, FMT_RGB565: return 4'd9;
+      FMT_RGBA16F: return 4'd11;
+      default: return 4'd10;
+    endcase
+  endfunction
+
+  // log2 of the pixel size in bytes
+  function automatic logic [1:0] fmt_pix_shift(skf_fmt_e fmt);
+    return 2'(fmt_sb_shift(fmt) - 4'd8);
+  endfunction
+
+  // tile size T in bytes
+  function automatic logic [LEN_W:0] fmt_tile_bytes(skf_fmt_e fmt);
+    return (LEN_W + 1)'(1) << (fmt_sb_shift(fmt) - 4'd4);
+  endfunction
+
+  // SB size in beats
+  function automatic logic [BEATS_W-1:0] fmt_sb_beats(skf_fmt_e fmt);
+    return BEATS_W'(1) << (fmt_sb_shift(fmt) - 4'd5);
+  endfunction
+
+  function automatic logic fmt_valid(logic [2:0] code);
+    return code <= 3'(FMT_RGBA16F);
+  endfunction
+
+  // DESCRIPTORS
+  typedef struct packed {
+    logic enable;
+    logic elim_en;
+    skf_fmt_e format;
+    logic [PAGE_W-1:0] base_page;
+    logic [SIZE_W-1:0] size_pages;
+    logic [PAGE_W-1:0] hdr_page;
+    logic [PAGE_W-1:0] body_page;
+    logic [PAGE_W-1:0] sig_page;
+    logic [EPOCH_W-1:0] epoch;
+  } skf_desc_t;
+
+  typedef struct packed {
+    logic [SURF_W-1:0] surf;
+    logic [SB_IDX_W-1:0] sb;
+  } skf_key_t;
+
+  // HEADER
+  typedef enum logic [1:0] {
+    MODE_SOLID = 2'd0,
+    MODE_COMP  = 2'd1,
+    MODE_RSVD2 = 2'd2,
+    MODE_RSVD3 = 2'd3
+  } skf_mode_e;
+
+  typedef struct packed {
+    logic [15:0] check;
+    logic [3:0] rsvd_page;
+    logic [PAGE_W-1:0] body_page;
+    logic [COLOUR_W-1:0] colour;  // solid colour; digest in [31:0] when compressed
+    logic [NUM_TILES-1:0][LEN_W-1:0] len;  // tile lengths; digest in len[3:0] when solid
+    logic [EPOCH_W-1:0] epoch;
+    logic rsvd;
+    logic half;
+    logic sig_valid;
+    logic [2:0] format;
+    logic [1:0] mode;
+  } skf_hdr_t;
+
+  function automatic logic [CRC_W-1:0] hdr_digest(skf_hdr_t hdr);
+    if (hdr.mode == MODE_SOLID) return hdr.len[3:0];
+    return hdr.colour[CRC_W-1:0];
+  endfunction
+
+  // CRC-32 (zlib, reflected) of whole bytes, data least significant byte first
+  function automatic logic [CRC_W-1:0] crc32_byte(logic [CRC_W-1:0] crc, logic [7:0] data);
+    logic [CRC_W-1:0] next;
+    next = crc ^ CRC_W'(data);
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      next = next[0] ? (next >> 1) ^ 32'hEDB8_8320 : next >> 1;
+    end
+    return next;
+  endfunction
+
+  // CRC-16/XMODEM step of one byte, most significant bit first
+  function automatic logic [15:0] crc16_byte(logic [15:0] crc, logic [7:0] data);
+    logic [15:0] next;
+    next = crc ^ {data, 8'h00};
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      next = next[15] ? (next << 1) ^ 16'h1021 : next << 1;
+    end
+    return next;
+  endfunction
+
+  // Header check code over bytes 0 to 29
+  function automatic logic [15:0] hdr_check_code(skf_hdr_t hdr);
+    logic [255:0] flat;
+    logic [15:0] crc;
+    flat = hdr;
+    crc = '0;
+    for (int byte_index = 0; byte_index < 30; byte_index++) begin
+      crc = crc16_byte(crc, flat[8*byte_index+:8]);
+    end
+    return crc;
+  endfunction
+
+  // AXI4 CHANNELS, SLAVE PORT
+  typedef struct packed {
+    logic [SLV_ID_W-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
+  } skf_axi_slv_ax_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic last;
+  } skf_axi_w_t;
+
+  typedef struct packed {
+    logic [SLV_ID_W-1:0] id;
+    logic [1:0] resp;
+  } skf_axi_slv_b_t;
+
+  typedef struct packed {
+    logic [SLV_ID_W-1:0] id;
+    logic [DATA_W-1:0] data;
+    logic [1:0] resp;
+    logic last;
+  } skf_axi_slv_r_t;
+
+  typedef struct packed {
+    skf_axi_slv_ax_t aw;
+    logic aw_valid;
+    skf_axi_w_t w;
+    logic w_valid;
+    logic b_ready;
+    skf_axi_slv_ax_t ar;
+    logic ar_valid;
+    logic r_ready;
+  } skf_axi_slv_req_t;
+
+  typedef struct packed {
+    logic aw_ready;
+    logic w_ready;
+    skf_axi_slv_b_t b;
+    logic b_valid;
+    logic ar_ready;
+    skf_axi_slv_r_t r;
+    logic r_valid;
+  } skf_axi_slv_rsp_t;
+
+  // AXI4 CHANNELS, MASTER PORT
+  typedef struct packed {
+    logic [MST_ID_W-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
+  } skf_axi_mst_ax_t;
+
+  typedef struct packed {
+    logic [MST_ID_W-1:0] id;
+    logic [1:0] resp;
+  } skf_axi_mst_b_t;
+
+  typedef struct packed {
+    logic [MST_ID_W-1:0] id;
+    logic [DATA_W-1:0] data;
+    logic [1:0] resp;
+    logic last;
+  } skf_axi_mst_r_t;
+
+  typedef struct packed {
+    skf_axi_mst_ax_t aw;
+    logic aw_valid;
+    skf_axi_w_t w;
+    logic w_valid;
+    logic b_ready;
+    skf_axi_mst_ax_t ar;
+    logic ar_valid;
+    logic r_ready;
+  } skf_axi_mst_req_t;
+
+  typedef struct packed {
+    logic aw_ready;
+    logic w_ready;
+    skf_axi_mst_b_t b;
+    logic b_valid;
+    logic ar_ready;
+    skf_axi_mst_r_t r;
+    logic r_valid;
+  } skf_axi_mst_rsp_t;
+
+  // APB4
+  typedef struct packed {
+    logic [APB_ADDR_W-1:0] paddr;
+    logic [2:0] pprot;
+    logic psel;
+    logic penable;
+    logic pwrite;
+    logic [APB_DATA_W-1:0] pwdata;
+    logic [APB_STRB_W-1:0] pstrb;
+  } skf_apb_req_t;
+
+  typedef struct packed {
+    logic pready;
+    logic [APB_DATA_W-1:0] prdata;
+    logic pslverr;
+  } skf_apb_rsp_t;
+
+  // WRITE PATH BOUNDARIES
+
+  // Assembly buffer beat streamed to the signature and encoder pipelines
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    skf_fmt_e format;
+    logic [BEAT_W-1:0] beat;
+    logic first;
+    logic last;
+    logic [DATA_W-1:0] data;
+  } skf_enc_beat_t;
+
+  // Tile CRCs of one SB
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    logic [NUM_TILES-1:0][CRC_W-1:0] crc;
+  } skf_sig_result_t;
+
+  // Transformed tile group: two tiles in R8, one tile otherwise; sample 0 is the base, 1 to 15 zigzagged
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    skf_fmt_e format;
+    logic [3:0] tile;  // first tile of the group
+    logic pair;
+    logic sb_last;
+    logic [1:0][CH_MAX-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] sample;
+    logic [TILE_BYTES_MAX*8-1:0] raw;  // client bytes of the group, first byte lowest
+  } skf_enc_tile_t;
+
+  // In-place write of packed body bytes into an assembly buffer
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    logic [BEAT_W-1:0] beat;
+    logic [STRB_W-1:0] strb;
+    logic [DATA_W-1:0] data;
+  } skf_ab_write_t;
+
+  // Encoder result of one SB, issued after its last body write
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    logic solid;
+    logic [NUM_TILES-1:0][LEN_W-1:0] len;
+    logic [COLOUR_W-1:0] colour;
+    logic [BEATS_W-1:0] body_beats;
+  } skf_enc_result_t;
+
+  // Buffer events from the write front
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    skf_key_t key;
+    skf_fmt_e format;
+  } skf_ab_event_t;
+
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    logic partial;
+  } skf_ab_close_t;
+
+  // Commit request from the signature cache to the write engine
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    skf_key_t key;
+    logic eliminate;
+    logic merged;
+    logic [ADDR_W-1:0] hdr_addr;
+    logic [ADDR_W-1:0] body_addr;
+    logic [ADDR_W-1:0] sig_addr;
+    logic [BEATS_W-1:0] body_beats;
+    logic [SB_OFS_W:0] sb_bytes;
+    skf_hdr_t hdr;
+    logic [SIG_BEATS-1:0][DATA_W-1:0] sig;
+  } skf_commit_req_t;
+
+  // Body beat read from an assembly buffer, data one cycle after the request
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    logic [BEAT_W-1:0] beat;
+  } skf_ab_read_t;
+
+  // Commit entry allocated for an assembly buffer
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    logic [CE_IDX_W-1:0] entry;
+  } skf_ce_alloc_t;
+
+  // Header written at retirement, for the header cache
+  typedef struct packed {
+    skf_key_t key;
+    logic drop;  // write error: drop the entry instead of updating it
+    skf_hdr_t hdr;
+  } skf_hdr_update_t;
+
+  // Merge request: old header of a partial buffer
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    skf_key_t key;
+    skf_fmt_e format;
+    logic hdr_err;  // header fetch failed on the master
+    logic [ADDR_W-1:0] body_addr;  // live half of the old body
+    skf_hdr_t hdr;
+  } skf_merge_req_t;
+
+  // Counter event per SB
+  typedef struct packed {
+    logic [SURF_W-1:0] surf;
+    logic eliminated;
+    logic [SB_OFS_W:0] bytes_saved;
+  } skf_count_event_t;
+
+  // READ PATH BOUNDARIES
+
+  // SB piece of a read burst
+  typedef struct packed {
+    logic [SLV_ID_W-1:0] id;
+    skf_key_t key;
+    skf_fmt_e format;
+    logic pt;  // pass-through burst, returned from the pass-through FIFO
+    logic err;  // return SLVERR with zero data, no lookup
+    logic [SB_OFS_W-1:0] offset;  // byte offset of the first beat in the SB
+    logic [2:0] size;
+    logic [SB_OFS_W-1:0] wrap_mask;  // offset bits that wrap; all ones for INCR
+    logic [8:0] beats;
+    logic burst_first;
+    logic burst_last;
+  } skf_piece_t;
+
+  // Header lookup from a newly allocated slot
+  typedef struct packed {
+    logic [SLOT_IDX_W-1:0] slot;
+    skf_key_t key;
+    skf_fmt_e format;
+  } skf_lookup_t;
+
+  // Decoder job, pushed in body fetch order
+  typedef struct packed {
+    logic to_ab;  // merge into an assembly buffer instead of a slot
+    logic [DEST_IDX_W-1:0] dest;
+    skf_fmt_e format;
+    logic solid;
+    logic err;  // corrupt header or read error: zero data, flagged
+    logic [NUM_TILES-1:0][LEN_W-1:0] len;
+    logic [COLOUR_W-1:0] colour;
+    logic [BEATS_W-1:0] body_beats;
+  } skf_dec_job_t;
+
+  // Body beat from the master to the decoder
+  typedef struct packed {
+    logic err;
+    logic last;
+    logic [DATA_W-1:0] data;
+  } skf_body_beat_t;
+
+  // Decoded beat written into a slot or an assembly buffer
+  typedef struct packed {
+    logic to_ab;
+    logic [DEST_IDX_W-1:0] dest;
+    logic [BEAT_W-1:0] beat;
+    logic last;
+    logic err;
+    logic [DATA_W-1:0] data;
+  } skf_dec_write_t;
+
+  // Header error event for the error log
+  typedef struct packed {
+    skf_key_t key;
+    logic merge;
+  } skf_hdr_error_t;
+
+  // REGISTER SETTINGS FOR THE MASTER PORT
+  typedef struct packed {
+    logic [3:0] ar_display;
+    logic [3:0] aw_commit;
+    logic [3:0] aw_urgent;
+    logic [3:0] ar_write;
+    logic [15:0] floor_window;
+    logic [15:0] floor_beats;
+  } skf_qos_t;
+
+  // ADDRESS HELPERS
+  function automatic logic [ADDR_W-1:0] page_addr(logic [PAGE_W-1:0] page);
+    return {page, {PAGE_SHIFT{1'b0}}};
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] hdr_addr(skf_desc_t desc, logic [SB_IDX_W-1:0] sb);
+    return page_addr(desc.hdr_page) + (ADDR_W'(sb) << 5);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] sig_addr(skf_desc_t desc, logic [SB_IDX_W-1:0] sb);
+    return page_addr(desc.sig_page) + (ADDR_W'(sb) << 6);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] body_addr(skf_desc_t desc, logic [SB_IDX_W-1:0] sb,
+                                                  logic half);
+    logic [3:0] shift;
+    shift = fmt_sb_shift(desc.format);
+    return page_addr(desc.body_page) + ((ADDR_W'(sb) << (shift + 4'd1)) | (ADDR_W'(half) << shift));
+  endfunction
+
+  function automatic logic [MST_ID_W-1:0] mst_id(skf_id_class_e id_class,
+                                                 logic [ID_INDEX_W-1:0] index);
+    return {id_class, index};
+  endfunction
+
+endpackage

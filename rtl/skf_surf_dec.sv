@@ -1,0 +1,115 @@
+// Two-stage surface decode of a request address against the active descriptors.
+module skf_surf_dec #(
+  parameter type data_t = logic
+) (
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
+  input  skf_pkg::skf_desc_t [skf_pkg::NUM_SURF-1:0]     desc_i,
+  input  logic                                           in_valid_i,
+  output logic                                           in_ready_o,
+  input  logic               [  skf_pkg::ADDR_W-1:0]     in_addr_i,
+  input  data_t                                          in_data_i,
+  output logic                                           out_valid_o,
+  input  logic                                           out_ready_i,
+  output data_t                                          out_data_o,
+  output logic               [  skf_pkg::ADDR_W-1:0]     out_addr_o,
+  output logic                                           out_hit_o,
+  output logic               [  skf_pkg::SURF_W-1:0]     out_surf_o,
+  output skf_pkg::skf_fmt_e                              out_format_o,
+  output logic               [skf_pkg::SB_IDX_W-1:0]     out_sb_o,
+  output logic               [skf_pkg::SB_OFS_W-1:0]     out_offset_o
+);
+
+  import skf_pkg::*;
+
+  // STAGE 1: RANGE COMPARES
+  logic stage1_valid_q;
+  logic stage1_ready;
+  data_t stage1_data_q;
+  logic [ADDR_W-1:0] stage1_addr_q;
+  logic [NUM_SURF-1:0] stage1_match_q;
+  logic [NUM_SURF-1:0] match;
+  logic [PAGE_W-1:0] addr_page;
+
+  assign addr_page = in_addr_i[ADDR_W-1:PAGE_SHIFT];
+
+  always_comb begin
+    for (int surf = 0; surf < NUM_SURF; surf++) begin
+      match[surf] = desc_i[surf].enable && (addr_page >= desc_i[surf].base_page) &&
+          ((addr_page - desc_i[surf].base_page) < PAGE_W'(desc_i[surf].size_pages));
+    end
+  end
+
+  assign in_ready_o = !stage1_valid_q || stage1_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q <= 1'b0;
+    end else if (in_ready_o) begin
+      stage1_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_ready_o && in_valid_i) begin
+      stage1_data_q  <= in_data_i;
+      stage1_addr_q  <= in_addr_i;
+      stage1_match_q <= match;
+    end
+  end
+
+  // STAGE 2: PRIORITY PICK AND SB INDEX
+  // The lowest matching surface wins when software programs overlapping ranges.
+  logic stage2_valid_q;
+  logic pick_hit;
+  logic [SURF_W-1:0] pick_surf;
+  skf_desc_t pick_desc;
+  logic [ADDR_W-1:0] surface_offset;
+  logic [3:0] sb_shift;
+
+  always_comb begin
+    pick_hit  = 1'b0;
+    pick_surf = '0;
+    for (int surf = NUM_SURF - 1; surf >= 0; surf--) begin
+      if (stage1_match_q[surf]) begin
+        pick_hit  = 1'b1;
+        pick_surf = SURF_W'(surf);
+      end
+    end
+    pick_desc      = desc_i[pick_surf];
+    sb_shift       = fmt_sb_shift(pick_desc.format);
+    surface_offset = stage1_addr_q - page_addr(pick_desc.base_page);
+  end
+
+  assign stage1_ready = !stage2_valid_q || out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_valid_q <= 1'b0;
+    end else if (stage1_ready) begin
+      stage2_valid_q <= stage1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage1_ready && stage1_valid_q) begin
+      out_data_o   <= stage1_data_q;
+      out_addr_o   <= stage1_addr_q;
+      out_hit_o    <= pick_hit;
+      out_surf_o   <= pick_surf;
+      out_format_o <= pick_desc.format;
+      out_sb_o     <= SB_IDX_W'(surface_offset >> sb_shift);
+      out_offset_o <= SB_OFS_W'(surface_offset) & ((SB_OFS_W'(1) << sb_shift) - 1'b1);
+    end
+  end
+
+  assign out_valid_o = stage2_valid_q;
+
+`ifndef SKF_NO_ASSERT
+  // ASSERTIONS
+  a_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_surf_o));
+`endif
+
+endmodule

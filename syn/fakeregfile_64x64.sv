@@ -1,0 +1,24 @@
+// Simulation model of the PDK's 64 x 64 register file macro, for the macro build only.
+module fakeregfile_64x64 (
+  input  logic        wclk,
+  input  logic        wen_in,
+  input  logic [ 5:0] waddr_in,
+  input  logic [63:0] wdata_in,
+  input  logic [63:0] wmask_in,
+  input  logic        rclk,
+  input  logic        ren_in,
+  input  logic [ 5:0] raddr_in,
+  output logic [63:0] rdata_out
+);
+
+  logic [63:0] memory_q[64];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) memory_q[waddr_in] <= (memory_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) rdata_out <= memory_q[raddr_in];
+  end
+
+endmodule
