@@ -1,0 +1,19 @@
+rtl/skf_pkg.sv
+rtl/skf_fifo.sv
+rtl/skf_rr_arb.sv
+rtl/skf_ram_1r1w.sv
+rtl/skf_crc32.sv
+rtl/skf_surf_dec.sv
+rtl/skf_regs.sv
+rtl/skf_wr_front.sv
+rtl/skf_sig.sv
+rtl/skf_sig_cache.sv
+rtl/skf_enc_xform.sv
+rtl/skf_enc_pack.sv
+rtl/skf_wr_engine.sv
+rtl/skf_rd_front.sv
+rtl/skf_hdr_cache.sv
+rtl/skf_dec.sv
+rtl/skf_rd_buf.sv
+rtl/skf_mst_arb.sv
+rtl/skf_top.sv

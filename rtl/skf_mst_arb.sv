@@ -1,0 +1,459 @@
+// Master port arbitration: AR, AW and W with credits, ID routing of R and B, QoS and write floor.
+module skf_mst_arb #(
+    parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  skf_pkg::skf_qos_t         qos_i,
+    output logic                      rd_err_o,
+    output logic                      idle_o,
+    // master port
+    output skf_pkg::skf_axi_mst_req_t mst_req_o,
+    input  skf_pkg::skf_axi_mst_rsp_t mst_rsp_i,
+    // read sources
+    input  skf_pkg::skf_axi_mst_ax_t  hdr_ar_i,
+    input  logic                      hdr_ar_valid_i,
+    output logic                      hdr_ar_ready_o,
+    input  skf_pkg::skf_axi_mst_ax_t  body_ar_i,
+    input  logic                      body_ar_valid_i,
+    output logic                      body_ar_ready_o,
+    input  skf_pkg::skf_axi_mst_ax_t  wrp_ar_i,
+    input  logic                      wrp_ar_valid_i,
+    output logic                      wrp_ar_ready_o,
+    input  skf_pkg::skf_axi_mst_ax_t  pt_ar_i,
+    input  logic                      pt_ar_valid_i,
+    output logic                      pt_ar_ready_o,
+    // read data sinks (never back-pressured)
+    output skf_pkg::skf_axi_mst_r_t   hdr_r_o,
+    output logic                      hdr_r_valid_o,
+    output skf_pkg::skf_body_beat_t   body_o,
+    output logic                      body_valid_o,
+    output skf_pkg::skf_axi_mst_r_t   wrp_r_o,
+    output logic                      wrp_r_valid_o,
+    output skf_pkg::skf_axi_mst_r_t   pt_r_o,
+    output logic                      pt_r_valid_o,
+    // write sources
+    input  skf_pkg::skf_axi_mst_ax_t  commit_aw_i,
+    input  logic                      commit_aw_valid_i,
+    output logic                      commit_aw_ready_o,
+    input  skf_pkg::skf_axi_w_t       commit_w_i,
+    input  logic                      commit_w_valid_i,
+    output logic                      commit_w_ready_o,
+    input  skf_pkg::skf_axi_mst_ax_t  pt_aw_i,
+    input  logic                      pt_aw_valid_i,
+    output logic                      pt_aw_ready_o,
+    input  skf_pkg::skf_axi_w_t       pt_w_i,
+    input  logic                      pt_w_valid_i,
+    output logic                      pt_w_ready_o,
+    // write responses
+    output skf_pkg::skf_axi_mst_b_t   commit_b_o,
+    output logic                      commit_b_valid_o,
+    output skf_pkg::skf_axi_mst_b_t   pt_b_o,
+    output logic                      pt_b_valid_o,
+    input  logic                      pt_b_ready_i
+);
+
+  import skf_pkg::*;
+
+  localparam int unsigned RdCredits = cfg_field(Cfg, CfgRdCredits);
+  localparam int unsigned WrCredits = cfg_field(Cfg, CfgWrCredits);
+  localparam int unsigned PoolRead = cfg_field(Cfg, CfgRdPoolRead);
+  localparam int unsigned PoolWrite = cfg_field(Cfg, CfgRdPoolWrite);
+  localparam int unsigned PoolPt = cfg_field(Cfg, CfgRdPoolPt);
+  localparam int unsigned PoolShared = RdCredits - PoolRead - PoolWrite - PoolPt;
+  localparam int unsigned CreditW = $clog2(RdCredits + 1);
+  localparam int unsigned WrCreditW = $clog2(WrCredits + 1);
+
+  // AR sources, in grant vector order
+  typedef enum int unsigned {
+    SrcHdr,
+    SrcBody,
+    SrcWrp,
+    SrcPt,
+    SrcCount
+  } ar_source_e;
+
+  // read credit classes
+  typedef enum logic [1:0] {
+    PoolClassRead  = 2'd0,
+    PoolClassWrite = 2'd1,
+    PoolClassPt    = 2'd2
+  } pool_class_e;
+
+  // WRITE FLOOR WINDOW
+  logic [15:0] window_cycles_q;
+  logic [15:0] window_beats_q;
+  logic under_floor;
+  logic commit_w_fire;
+
+  assign under_floor = (window_beats_q < qos_i.floor_beats);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_cycles_q <= '0;
+      window_beats_q  <= '0;
+    end else if (window_cycles_q >= qos_i.floor_window) begin
+      window_cycles_q <= '0;
+      window_beats_q  <= '0;
+    end else begin
+      window_cycles_q <= window_cycles_q + 1'b1;
+      if (commit_w_fire && (window_beats_q != '1)) window_beats_q <= window_beats_q + 1'b1;
+    end
+  end
+
+  // READ CREDITS
+  logic [CreditW-1:0] out_read_q;
+  logic [CreditW-1:0] out_write_q;
+  logic [CreditW-1:0] out_pt_q;
+  logic [CreditW-1:0] shared_used;
+  logic shared_free;
+  logic [SrcCount-1:0] credit_ok;
+
+  function automatic logic [CreditW-1:0] over_pool(logic [CreditW-1:0] count,
+                                                   logic [CreditW-1:0] pool);
+    return (count > pool) ? count - pool : '0;
+  endfunction
+
+  assign shared_used = over_pool(
+      out_read_q, CreditW'(PoolRead)
+  ) + over_pool(
+      out_write_q, CreditW'(PoolWrite)
+  ) + over_pool(
+      out_pt_q, CreditW'(PoolPt)
+  );
+  assign shared_free = (shared_used < CreditW'(PoolShared));
+  assign credit_ok[SrcHdr] = (out_read_q < CreditW'(PoolRead)) || shared_free;
+  assign credit_ok[SrcBody] = credit_ok[SrcHdr];
+  assign credit_ok[SrcWrp] = (out_write_q < CreditW'(PoolWrite)) || shared_free;
+  assign credit_ok[SrcPt] = (out_pt_q < CreditW'(PoolPt)) || shared_free;
+
+  // AR ARBITRATION
+  // Display reads win unless commit writes are under their floor, then write-side reads win.
+  skf_axi_mst_ax_t ar_pick;
+  skf_axi_mst_ax_t ar_out_data;
+  logic ar_out_ready;
+  logic [SrcCount-1:0] ar_request;
+  logic [SrcCount-1:0] ar_preferred;
+  logic [SrcCount-1:0] ar_arb_request;
+  logic [SrcCount-1:0] ar_grant;
+  logic ar_grant_valid;
+  logic ar_fire;
+
+  assign ar_request = {
+    pt_ar_valid_i && credit_ok[SrcPt],
+    wrp_ar_valid_i && credit_ok[SrcWrp],
+    body_ar_valid_i && credit_ok[SrcBody],
+    hdr_ar_valid_i && credit_ok[SrcHdr]
+  };
+  assign ar_preferred = under_floor ? (ar_request & 4'b0100) : (ar_request & 4'b0011);
+  assign ar_arb_request = (ar_preferred != '0) ? ar_preferred : ar_request;
+
+  skf_rr_arb #(
+      .NumReq(SrcCount)
+  ) u_ar_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (ar_arb_request),
+      .accept_i(ar_out_ready),
+      .grant_o (ar_grant),
+      .valid_o (ar_grant_valid)
+  );
+
+  always_comb begin
+    ar_pick = pt_ar_i;
+    unique case (1'b1)
+      ar_grant[SrcHdr]: begin
+        ar_pick     = hdr_ar_i;
+        ar_pick.qos = qos_i.ar_display;
+      end
+      ar_grant[SrcBody]: begin
+        ar_pick     = body_ar_i;
+        ar_pick.qos = qos_i.ar_display;
+      end
+      ar_grant[SrcWrp]: begin
+        ar_pick     = wrp_ar_i;
+        ar_pick.qos = qos_i.ar_write;
+      end
+      default: ar_pick = pt_ar_i;
+    endcase
+  end
+
+  assign ar_fire         = ar_grant_valid && ar_out_ready;
+  assign hdr_ar_ready_o  = ar_out_ready && ar_grant[SrcHdr];
+  assign body_ar_ready_o = ar_out_ready && ar_grant[SrcBody];
+  assign wrp_ar_ready_o  = ar_out_ready && ar_grant[SrcWrp];
+  assign pt_ar_ready_o   = ar_out_ready && ar_grant[SrcPt];
+
+  skf_fifo #(
+      .data_t(skf_axi_mst_ax_t),
+      .Depth (2)
+  ) u_ar_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (ar_pick),
+      .in_valid_i (ar_grant_valid),
+      .in_ready_o (ar_out_ready),
+      .out_data_o (ar_out_data),
+      .out_valid_o(mst_req_o.ar_valid),
+      .out_ready_i(mst_rsp_i.ar_ready),
+      .count_o    ()
+  );
+
+  assign mst_req_o.ar = ar_out_data;
+
+  // R INPUT REGISTER AND ROUTING
+  skf_axi_mst_r_t r_q;
+  logic r_valid_q;
+  skf_id_class_e r_class;
+  logic r_last_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= mst_rsp_i.r_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mst_rsp_i.r_valid) r_q <= mst_rsp_i.r;
+  end
+
+  assign mst_req_o.r_ready = 1'b1;
+  assign r_class = skf_id_class_e'(r_q.id[MST_ID_W-1-:ID_CLASS_W]);
+  assign r_last_fire = r_valid_q && r_q.last;
+
+  assign hdr_r_o = r_q;
+  assign hdr_r_valid_o = r_valid_q && (r_class == ID_HDR);
+  assign body_o.err = r_q.resp[1];
+  assign body_o.last = r_q.last;
+  assign body_o.data = r_q.data;
+  assign body_valid_o = r_valid_q && (r_class == ID_BODY);
+  assign wrp_r_o = r_q;
+  assign wrp_r_valid_o = r_valid_q && (r_class == ID_WRP);
+  assign pt_r_o = r_q;
+  assign pt_r_valid_o = r_valid_q && (r_class == ID_PT);
+  assign rd_err_o = body_valid_o && r_q.resp[1];
+
+  // READ CREDIT COUNTERS
+  logic [CreditW-1:0] read_inc;
+  logic [CreditW-1:0] read_dec;
+  logic [CreditW-1:0] write_inc;
+  logic [CreditW-1:0] write_dec;
+  logic [CreditW-1:0] pt_inc;
+  logic [CreditW-1:0] pt_dec;
+
+  assign read_inc = CreditW'(ar_fire && (ar_grant[SrcHdr] || ar_grant[SrcBody]));
+  assign write_inc = CreditW'(ar_fire && ar_grant[SrcWrp]);
+  assign pt_inc = CreditW'(ar_fire && ar_grant[SrcPt]);
+  assign read_dec = CreditW'(r_last_fire && ((r_class == ID_HDR) || (r_class == ID_BODY)));
+  assign write_dec = CreditW'(r_last_fire && (r_class == ID_WRP));
+  assign pt_dec = CreditW'(r_last_fire && (r_class == ID_PT));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_read_q  <= '0;
+      out_write_q <= '0;
+      out_pt_q    <= '0;
+    end else begin
+      out_read_q  <= out_read_q + read_inc - read_dec;
+      out_write_q <= out_write_q + write_inc - write_dec;
+      out_pt_q    <= out_pt_q + pt_inc - pt_dec;
+    end
+  end
+
+  // AW ARBITRATION
+  // Commit writes go first while they are under the floor; otherwise the two sources alternate.
+  logic [WrCreditW-1:0] out_aw_q;
+  logic wr_credit_ok;
+  logic [1:0] aw_request;
+  logic [1:0] aw_grant;
+  logic aw_grant_valid;
+  logic aw_out_ready;
+  logic aw_fire;
+  logic order_ready;
+  skf_axi_mst_ax_t aw_pick;
+  skf_axi_mst_ax_t aw_out_data;
+  logic b_fire;
+
+  assign wr_credit_ok = (out_aw_q < WrCreditW'(WrCredits));
+  assign aw_request   = {pt_aw_valid_i, commit_aw_valid_i} & {2{wr_credit_ok && order_ready}};
+
+  skf_rr_arb #(
+      .NumReq(2)
+  ) u_aw_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   ((under_floor && aw_request[0]) ? 2'b01 : aw_request),
+      .accept_i(aw_out_ready),
+      .grant_o (aw_grant),
+      .valid_o (aw_grant_valid)
+  );
+
+  always_comb begin
+    if (aw_grant[0]) begin
+      aw_pick     = commit_aw_i;
+      aw_pick.qos = under_floor ? qos_i.aw_urgent : qos_i.aw_commit;
+    end else begin
+      aw_pick = pt_aw_i;
+    end
+  end
+
+  assign aw_fire           = aw_grant_valid && aw_out_ready;
+  assign commit_aw_ready_o = aw_out_ready && aw_grant[0];
+  assign pt_aw_ready_o     = aw_out_ready && aw_grant[1];
+
+  skf_fifo #(
+      .data_t(skf_axi_mst_ax_t),
+      .Depth (2)
+  ) u_aw_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (aw_pick),
+      .in_valid_i (aw_grant_valid),
+      .in_ready_o (aw_out_ready),
+      .out_data_o (aw_out_data),
+      .out_valid_o(mst_req_o.aw_valid),
+      .out_ready_i(mst_rsp_i.aw_ready),
+      .count_o    ()
+  );
+
+  assign mst_req_o.aw = aw_out_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_aw_q <= '0;
+    end else begin
+      out_aw_q <= out_aw_q + WrCreditW'(aw_fire) - WrCreditW'(b_fire);
+    end
+  end
+
+  // W ORDER
+  // Each granted AW queues its source, and W beats are taken from that source until WLAST.
+  logic order_source;
+  logic order_valid;
+  logic w_pick_valid;
+  logic w_out_ready;
+  logic w_fire;
+  skf_axi_w_t w_pick;
+  skf_axi_w_t w_out_data;
+
+  skf_fifo #(
+      .data_t(logic),
+      .Depth (WrCredits)
+  ) u_w_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (aw_grant[1]),
+      .in_valid_i (aw_fire),
+      .in_ready_o (order_ready),
+      .out_data_o (order_source),
+      .out_valid_o(order_valid),
+      .out_ready_i(w_fire && w_pick.last),
+      .count_o    ()
+  );
+
+  assign w_pick = order_source ? pt_w_i : commit_w_i;
+  assign w_pick_valid = order_valid && (order_source ? pt_w_valid_i : commit_w_valid_i);
+  assign w_fire = w_pick_valid && w_out_ready;
+  assign commit_w_ready_o = order_valid && !order_source && w_out_ready;
+  assign pt_w_ready_o = order_valid && order_source && w_out_ready;
+  assign commit_w_fire = commit_w_valid_i && commit_w_ready_o;
+
+  skf_fifo #(
+      .data_t(skf_axi_w_t),
+      .Depth (2)
+  ) u_w_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (w_pick),
+      .in_valid_i (w_pick_valid),
+      .in_ready_o (w_out_ready),
+      .out_data_o (w_out_data),
+      .out_valid_o(mst_req_o.w_valid),
+      .out_ready_i(mst_rsp_i.w_ready),
+      .count_o    ()
+  );
+
+  assign mst_req_o.w = w_out_data;
+
+  // B ROUTING
+  // Pass-through responses wait in their own queue, so master B is never held.
+  skf_axi_mst_b_t b_q;
+  logic b_valid_q;
+  logic pt_b_push;
+  logic pt_b_space;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= mst_rsp_i.b_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mst_rsp_i.b_valid) b_q <= mst_rsp_i.b;
+  end
+
+  assign mst_req_o.b_ready = 1'b1;
+  assign b_fire = b_valid_q;
+  assign commit_b_o = b_q;
+  assign commit_b_valid_o = b_valid_q && (b_q.id[MST_ID_W-1-:ID_CLASS_W] == ID_BODY);
+  assign pt_b_push = b_valid_q && (b_q.id[MST_ID_W-1-:ID_CLASS_W] == ID_PT);
+
+  skf_fifo #(
+      .data_t(skf_axi_mst_b_t),
+      .Depth (WrCredits)
+  ) u_pt_b (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (b_q),
+      .in_valid_i (pt_b_push),
+      .in_ready_o (pt_b_space),
+      .out_data_o (pt_b_o),
+      .out_valid_o(pt_b_valid_o),
+      .out_ready_i(pt_b_ready_i),
+      .count_o    ()
+  );
+
+  // STATUS
+  assign idle_o = (out_read_q == '0) && (out_write_q == '0) && (out_pt_q == '0) &&
+      (out_aw_q == '0) && !mst_req_o.ar_valid && !mst_req_o.aw_valid && !mst_req_o.w_valid &&
+      !order_valid && !pt_b_valid_o && !r_valid_q && !b_valid_q;
+
+`ifndef SKF_NO_ASSERT
+  // ASSERTIONS
+  a_read_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (out_read_q + out_write_q + out_pt_q) <= CreditW'(RdCredits));
+  a_write_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_aw_q <= WrCreditW'(WrCredits));
+  a_no_stray_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_last_fire |-> (read_dec | write_dec | pt_dec) != '0 &&
+                   (out_read_q + out_write_q + out_pt_q) != '0);
+  a_no_stray_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> out_aw_q != '0);
+  a_b_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> commit_b_valid_o || pt_b_push);
+  a_pt_b_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pt_b_push |-> pt_b_space);
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mst_req_o.ar_valid && !mst_rsp_i.ar_ready |=> $stable(
+      mst_req_o.ar
+  ));
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mst_req_o.w_valid && !mst_rsp_i.w_ready |=> $stable(
+      mst_req_o.w
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,423 @@
+// APB4 registers: descriptors with shadows, FRAME and INVALIDATE drain, counters and interrupts.
+module skf_regs #(
+    parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  skf_pkg::skf_apb_req_t                             apb_req_i,
+    output skf_pkg::skf_apb_rsp_t                             apb_rsp_o,
+    output logic                                              irq_o,
+    // descriptors and commands
+    output skf_pkg::skf_desc_t        [skf_pkg::NUM_SURF-1:0] desc_o,
+    output logic                                              hold_o,
+    output logic                                              close_all_o,
+    output logic                                              flush_o,
+    output logic                      [skf_pkg::NUM_SURF-1:0] flush_mask_o,
+    output skf_pkg::skf_qos_t                                 qos_o,
+    output logic                      [                  7:0] fetch_lead_o,
+    // status and events
+    input  logic                                              idle_i,
+    input  skf_pkg::skf_count_event_t                         count_i,
+    input  logic                                              count_valid_i,
+    input  skf_pkg::skf_hdr_error_t                           hdr_err_i,
+    input  logic                                              hdr_err_valid_i,
+    input  logic                                              wr_err_i,
+    input  logic                                              rd_err_i,
+    input  logic                                              illegal_i
+);
+
+  import skf_pkg::*;
+
+  localparam int unsigned NumSurf = cfg_field(Cfg, CfgNumSurf);
+  localparam logic [31:0] BlockId = 32'h534B_4601;
+  localparam int unsigned SavedW = 48;
+  localparam int unsigned IrqW = 6;
+
+  // register offsets
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegInvalMask = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegIrqStatus = 12'h010;
+  localparam logic [11:0] RegIrqEnable = 12'h014;
+  localparam logic [11:0] RegErrLog = 12'h018;
+  localparam logic [11:0] RegQos = 12'h01C;
+  localparam logic [11:0] RegWfloor = 12'h020;
+  localparam logic [11:0] RegFetchLead = 12'h024;
+  localparam logic [11:0] SurfBlock = 12'h100;  // 0x20 per surface
+  localparam logic [11:0] CountBlock = 12'h400;  // 0x10 per surface
+
+  // interrupt causes
+  localparam int unsigned IrqRdHdr = 0;
+  localparam int unsigned IrqMergeHdr = 1;
+  localparam int unsigned IrqMstWr = 2;
+  localparam int unsigned IrqMstRd = 3;
+  localparam int unsigned IrqIllegal = 4;
+  localparam int unsigned IrqFrameDone = 5;
+
+  // reset values
+  localparam skf_qos_t QosReset = '{
+      ar_display: 4'd8,
+      aw_commit: 4'd0,
+      aw_urgent: 4'd12,
+      ar_write: 4'd4,
+      floor_window: 16'd1024,
+      floor_beats: 16'd0
+  };
+  localparam logic [7:0] FetchLeadReset = 8'd64;
+
+  typedef enum logic [1:0] {
+    DrainIdle,
+    DrainWait,
+    DrainApply
+  } drain_state_e;
+
+  // APB ACCESS
+  logic ready_q;
+  logic access;
+  logic write_access;
+  logic [11:0] address;
+  logic [31:0] write_data;
+  logic [31:0] read_data;
+  logic address_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
+  end
+
+  // Byte address bits, protection and the upper command bits are not decoded.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{apb_req_i.pprot, apb_req_i.paddr[1:0], write_data[31:IrqW]};
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
+  assign write_access = access && apb_req_i.pwrite;
+  assign address = {apb_req_i.paddr[11:2], 2'b00};
+
+  always_comb begin
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      write_data[8*byte_index+:8] = apb_req_i.pstrb[byte_index] ?
+          apb_req_i.pwdata[8*byte_index+:8] : 8'h00;
+    end
+  end
+
+  // surface register decode
+  logic surf_hit;
+  logic [SURF_W-1:0] surf_sel;
+  logic [2:0] surf_reg;
+  logic count_hit;
+  logic [SURF_W-1:0] count_sel;
+  logic [1:0] count_reg;
+
+  assign surf_hit = (address >= SurfBlock) && (address < SurfBlock + 12'(NumSurf * 32)) &&
+      (address[4:2] != 3'd7);
+  assign surf_sel = address[5+:SURF_W];
+  assign surf_reg = address[4:2];
+  assign count_hit = (address >= CountBlock) && (address < CountBlock + 12'(NumSurf * 16)) &&
+      (address[3:2] != 2'd3);
+  assign count_sel = address[4+:SURF_W];
+  assign count_reg = address[3:2];
+
+  // WRITABLE STATE
+  skf_desc_t [NUM_SURF-1:0] shadow_q;
+  skf_desc_t [NUM_SURF-1:0] active_q;
+  logic [NUM_SURF-1:0] inval_mask_q;
+  logic [IrqW-1:0] irq_status_q;
+  logic [IrqW-1:0] irq_enable_q;
+  skf_qos_t qos_q;
+  logic [7:0] fetch_lead_q;
+  logic ctrl_frame;
+  logic ctrl_inval;
+  logic [IrqW-1:0] irq_clear;
+
+  assign ctrl_frame = write_access && (address == RegCtrl) && write_data[0];
+  assign ctrl_inval = write_access && (address == RegCtrl) && write_data[1];
+  assign irq_clear  = (write_access && (address == RegIrqStatus)) ? write_data[IrqW-1:0] : '0;
+
+  // Register images are wider than some fields, and the epoch is read from the active copy.
+  // verilator lint_off UNUSEDSIGNAL
+  // partial-strobe write of a 32-bit register
+  function automatic logic [31:0] merge_write(logic [31:0] old_value, logic [31:0] new_value,
+                                              logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      merged[8*byte_index+:8] = strobe[byte_index] ? new_value[8*byte_index+:8] :
+          old_value[8*byte_index+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic [31:0] surf_read(skf_desc_t desc, logic [2:0] reg_index,
+                                            logic [EPOCH_W-1:0] epoch);
+    unique case (reg_index)
+      3'd0: return {27'd0, desc.elim_en, desc.format, desc.enable};
+      3'd1: return {4'd0, desc.base_page};
+      3'd2: return {16'd0, desc.size_pages};
+      3'd3: return {4'd0, desc.hdr_page};
+      3'd4: return {4'd0, desc.body_page};
+      3'd5: return {4'd0, desc.sig_page};
+      3'd6: return {24'd0, epoch};
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic skf_desc_t surf_write(skf_desc_t desc, logic [2:0] reg_index,
+                                           logic [31:0] value, logic [3:0] strobe);
+    skf_desc_t updated;
+    logic [31:0] merged;
+    updated = desc;
+    merged  = merge_write(surf_read(desc, reg_index, '0), value, strobe);
+    unique case (reg_index)
+      3'd0: begin
+        updated.enable  = merged[0];
+        updated.format  = skf_fmt_e'(merged[3:1]);
+        updated.elim_en = merged[4];
+      end
+      3'd1: updated.base_page = merged[PAGE_W-1:0];
+      3'd2: updated.size_pages = merged[SIZE_W-1:0];
+      3'd3: updated.hdr_page = merged[PAGE_W-1:0];
+      3'd4: updated.body_page = merged[PAGE_W-1:0];
+      3'd5: updated.sig_page = merged[PAGE_W-1:0];
+      default: ;
+    endcase
+    return updated;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // DRAIN CONTROL
+  // A command waits until the whole block has been idle for two cycles, so that a request
+  // accepted in the cycle HOLD rose has reached a unit's idle flag.
+  drain_state_e drain_state_q;
+  logic pending_frame_q;
+  logic [NUM_SURF-1:0] pending_mask_q;
+  logic op_frame_q;
+  logic [NUM_SURF-1:0] op_mask_q;
+  logic [1:0] idle_count_q;
+  logic [NUM_SURF-1:0] changed;
+  logic apply;
+
+  always_comb begin
+    for (int surf = 0; surf < NUM_SURF; surf++) begin
+      changed[surf] = (shadow_q[surf].enable != active_q[surf].enable) ||
+          (shadow_q[surf].elim_en != active_q[surf].elim_en) ||
+          (shadow_q[surf].format != active_q[surf].format) ||
+          (shadow_q[surf].base_page != active_q[surf].base_page) ||
+          (shadow_q[surf].size_pages != active_q[surf].size_pages) ||
+          (shadow_q[surf].hdr_page != active_q[surf].hdr_page) ||
+          (shadow_q[surf].body_page != active_q[surf].body_page) ||
+          (shadow_q[surf].sig_page != active_q[surf].sig_page);
+    end
+  end
+
+  assign apply = (drain_state_q == DrainApply);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_state_q   <= DrainIdle;
+      pending_frame_q <= 1'b0;
+      pending_mask_q  <= '0;
+      op_frame_q      <= 1'b0;
+      op_mask_q       <= '0;
+      idle_count_q    <= '0;
+      hold_o          <= 1'b0;
+      close_all_o     <= 1'b0;
+      flush_o         <= 1'b0;
+      flush_mask_o    <= '0;
+    end else begin
+      close_all_o <= 1'b0;
+      flush_o     <= 1'b0;
+      if (ctrl_frame) pending_frame_q <= 1'b1;
+      if (ctrl_inval) pending_mask_q <= pending_mask_q | inval_mask_q;
+
+      unique case (drain_state_q)
+        DrainIdle: begin
+          idle_count_q <= '0;
+          if (pending_frame_q || (pending_mask_q != '0) || ctrl_frame || ctrl_inval) begin
+            drain_state_q   <= DrainWait;
+            hold_o          <= 1'b1;
+            op_frame_q      <= pending_frame_q || ctrl_frame;
+            op_mask_q       <= pending_mask_q | (ctrl_inval ? inval_mask_q : '0);
+            close_all_o     <= pending_frame_q || ctrl_frame;
+            pending_frame_q <= 1'b0;
+            pending_mask_q  <= '0;
+          end
+        end
+        DrainWait: begin
+          if (!idle_i) idle_count_q <= '0;
+          else if (idle_count_q != 2'd2) idle_count_q <= idle_count_q + 1'b1;
+          if (idle_i && (idle_count_q == 2'd2)) drain_state_q <= DrainApply;
+        end
+        DrainApply: begin
+          drain_state_q <= DrainIdle;
+          hold_o        <= 1'b0;
+          flush_o       <= 1'b1;
+          flush_mask_o  <= op_mask_q | (op_frame_q ? changed : '0);
+        end
+        default: drain_state_q <= DrainIdle;
+      endcase
+    end
+  end
+
+  // DESCRIPTORS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= '0;
+      active_q <= '0;
+    end else begin
+      if (write_access && surf_hit) begin
+        shadow_q[surf_sel] <=
+            surf_write(shadow_q[surf_sel], surf_reg, apb_req_i.pwdata, apb_req_i.pstrb);
+      end
+      if (apply && op_frame_q) begin
+        for (int surf = 0; surf < NUM_SURF; surf++) begin
+          if (changed[surf]) begin
+            active_q[surf]       <= shadow_q[surf];
+            active_q[surf].epoch <= active_q[surf].epoch + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int surf = 0; surf < NUM_SURF; surf++) begin
+      desc_o[surf] = active_q[surf];
+      desc_o[surf].enable = active_q[surf].enable && fmt_valid(active_q[surf].format) &&
+          (surf < NumSurf);
+    end
+  end
+
+  // CONTROL REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inval_mask_q <= '0;
+      irq_enable_q <= '0;
+      qos_q        <= QosReset;
+      fetch_lead_q <= FetchLeadReset;
+    end else if (write_access) begin
+      unique case (address)
+        RegInvalMask:
+        inval_mask_q <= NUM_SURF'(merge_write(
+            32'(inval_mask_q), apb_req_i.pwdata, apb_req_i.pstrb
+        ));
+        RegIrqEnable:
+        irq_enable_q <= IrqW'(merge_write(32'(irq_enable_q), apb_req_i.pwdata, apb_req_i.pstrb));
+        RegQos:
+        qos_q[47:32] <= 16'(merge_write(32'(qos_q[47:32]), apb_req_i.pwdata, apb_req_i.pstrb));
+        RegWfloor: qos_q[31:0] <= merge_write(qos_q[31:0], apb_req_i.pwdata, apb_req_i.pstrb);
+        RegFetchLead:
+        fetch_lead_q <= 8'(merge_write(32'(fetch_lead_q), apb_req_i.pwdata, apb_req_i.pstrb));
+        default: ;
+      endcase
+    end
+  end
+
+  assign qos_o = qos_q;
+  assign fetch_lead_o = fetch_lead_q;
+
+  // INTERRUPTS AND ERROR LOG
+  logic [IrqW-1:0] irq_set;
+  logic [31:0] err_log_q;
+
+  assign irq_set[IrqRdHdr] = hdr_err_valid_i && !hdr_err_i.merge;
+  assign irq_set[IrqMergeHdr] = hdr_err_valid_i && hdr_err_i.merge;
+  assign irq_set[IrqMstWr] = wr_err_i;
+  assign irq_set[IrqMstRd] = rd_err_i;
+  assign irq_set[IrqIllegal] = illegal_i;
+  assign irq_set[IrqFrameDone] = apply;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      err_log_q    <= '0;
+      irq_o        <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_o        <= |(irq_status_q & irq_enable_q);
+      if (irq_clear[IrqRdHdr]) begin
+        err_log_q <= '0;
+      end else if (irq_set[IrqRdHdr] && !err_log_q[31]) begin
+        err_log_q <= {1'b1, 3'd0, hdr_err_i.key.surf, 4'd0, hdr_err_i.key.sb};
+      end
+    end
+  end
+
+  // COUNTERS
+  logic [NUM_SURF-1:0][SavedW-1:0] saved_q;
+  logic [NUM_SURF-1:0][31:0] elim_q;
+  logic [NUM_SURF-1:0][15:0] saved_snapshot_q;
+  logic saved_lo_read;
+
+  assign saved_lo_read = access && !apb_req_i.pwrite && count_hit && (count_reg == 2'd0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saved_q          <= '0;
+      elim_q           <= '0;
+      saved_snapshot_q <= '0;
+    end else begin
+      if (count_valid_i) begin
+        saved_q[count_i.surf] <= saved_q[count_i.surf] + SavedW'(count_i.bytes_saved);
+        if (count_i.eliminated) elim_q[count_i.surf] <= elim_q[count_i.surf] + 1'b1;
+      end
+      if (saved_lo_read) saved_snapshot_q[count_sel] <= saved_q[count_sel][47:32];
+    end
+  end
+
+  // READ MUX
+  always_comb begin
+    read_data  = '0;
+    address_ok = 1'b1;
+    unique case (address)
+      RegId: read_data = BlockId;
+      RegCtrl: read_data = '0;
+      RegInvalMask: read_data = 32'(inval_mask_q);
+      RegStatus: read_data = {30'd0, hold_o, idle_i};
+      RegIrqStatus: read_data = 32'(irq_status_q);
+      RegIrqEnable: read_data = 32'(irq_enable_q);
+      RegErrLog: read_data = err_log_q;
+      RegQos: read_data = {16'd0, qos_q[47:32]};
+      RegWfloor: read_data = qos_q[31:0];
+      RegFetchLead: read_data = {24'd0, fetch_lead_q};
+      default: begin
+        if (surf_hit) begin
+          read_data = surf_read(shadow_q[surf_sel], surf_reg, active_q[surf_sel].epoch);
+        end else if (count_hit) begin
+          unique case (count_reg)
+            2'd0: read_data = saved_q[count_sel][31:0];
+            2'd1: read_data = {16'd0, saved_snapshot_q[count_sel]};
+            default: read_data = elim_q[count_sel];
+          endcase
+        end else begin
+          address_ok = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  assign apb_rsp_o.pready  = ready_q;
+  assign apb_rsp_o.prdata  = (access && !apb_req_i.pwrite && address_ok) ? read_data : '0;
+  assign apb_rsp_o.pslverr = access && !address_ok;
+
+`ifndef SKF_NO_ASSERT
+  // ASSERTIONS
+  a_flush_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_o |-> !$past(
+      hold_o
+  ) || $past(
+      idle_i
+  ));
+  a_apply_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply |-> hold_o);
+  a_apb_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.psel |-> !$isunknown(
+      {apb_req_i.paddr, apb_req_i.pwrite}
+  ));
+  a_apb_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable);
+`endif
+
+endmodule
