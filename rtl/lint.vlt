@@ -3,3 +3,5 @@
 lint_off -rule PINCONNECTEMPTY
 // Concurrent assertions are disabled by the asynchronous reset, which Verilator reports as sync use.
 lint_off -rule SYNCASYNCNET
+// Package constants are shared by every unit, and no unit uses all of them.
+lint_off -rule UNUSEDPARAM -file "*skf_pkg.sv"

@@ -1,10 +1,10 @@
 // CRC-32 (zlib polynomial) update over a fixed number of bytes in one combinational step.
 module skf_crc32 #(
-  parameter int unsigned Bytes = 16
+    parameter int unsigned Bytes = 16
 ) (
-  input  logic [      31:0] crc_i,
-  input  logic [Bytes*8-1:0] data_i,
-  output logic [      31:0] crc_o
+    input  logic [       31:0] crc_i,
+    input  logic [Bytes*8-1:0] data_i,
+    output logic [       31:0] crc_o
 );
 
   always_comb begin

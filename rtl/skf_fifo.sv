@@ -1,19 +1,19 @@
 // Synchronous FIFO in flops with valid/ready on both sides.
 module skf_fifo #(
-  parameter type         data_t = logic,
-  parameter int unsigned Depth  = 2,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  type         data_t = logic,
+    parameter  int unsigned Depth  = 2,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              flush_i,
-  input  data_t             in_data_i,
-  input  logic              in_valid_i,
-  output logic              in_ready_o,
-  output data_t             out_data_o,
-  output logic              out_valid_o,
-  input  logic              out_ready_i,
-  output logic [CountW-1:0] count_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               flush_i,
+    input  data_t              in_data_i,
+    input  logic               in_valid_i,
+    output logic               in_ready_o,
+    output data_t              out_data_o,
+    output logic               out_valid_o,
+    input  logic               out_ready_i,
+    output logic  [CountW-1:0] count_o
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;

@@ -221,7 +221,10 @@ module skf_mst_arb #(
   end
 
   assign mst_req_o.r_ready = 1'b1;
-  assign r_class = skf_id_class_e'(r_q.id[MST_ID_W-1-:ID_CLASS_W]);
+  logic [MST_ID_W-1:0] r_id;
+
+  assign r_id = r_q.id;
+  assign r_class = skf_id_class_e'(r_id[MST_ID_W-1-:ID_CLASS_W]);
   assign r_last_fire = r_valid_q && r_q.last;
 
   assign hdr_r_o = r_q;
@@ -403,8 +406,11 @@ module skf_mst_arb #(
   assign mst_req_o.b_ready = 1'b1;
   assign b_fire = b_valid_q;
   assign commit_b_o = b_q;
-  assign commit_b_valid_o = b_valid_q && (b_q.id[MST_ID_W-1-:ID_CLASS_W] == ID_BODY);
-  assign pt_b_push = b_valid_q && (b_q.id[MST_ID_W-1-:ID_CLASS_W] == ID_PT);
+  logic [MST_ID_W-1:0] b_id;
+
+  assign b_id = b_q.id;
+  assign commit_b_valid_o = b_valid_q && (b_id[MST_ID_W-1-:ID_CLASS_W] == ID_BODY);
+  assign pt_b_push = b_valid_q && (b_id[MST_ID_W-1-:ID_CLASS_W] == ID_PT);
 
   skf_fifo #(
       .data_t(skf_axi_mst_b_t),

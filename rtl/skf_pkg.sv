@@ -187,7 +187,7 @@ package skf_pkg;
   } skf_desc_t;
 
   typedef struct packed {
-    logic [SURF_W-1:0] surf;
+    logic [SURF_W-1:0]   surf;
     logic [SB_IDX_W-1:0] sb;
   } skf_key_t;
 
@@ -241,9 +241,9 @@ package skf_pkg;
   // Header check code over bytes 0 to 29
   function automatic logic [15:0] hdr_check_code(skf_hdr_t hdr);
     logic [255:0] flat;
-    logic [15:0] crc;
+    logic [ 15:0] crc;
     flat = hdr;
-    crc = '0;
+    crc  = '0;
     for (int byte_index = 0; byte_index < 30; byte_index++) begin
       crc = crc16_byte(crc, flat[8*byte_index+:8]);
     end
@@ -397,9 +397,9 @@ package skf_pkg;
   // In-place write of packed body bytes into an assembly buffer
   typedef struct packed {
     logic [AB_IDX_W-1:0] ab;
-    logic [BEAT_W-1:0] beat;
-    logic [STRB_W-1:0] strb;
-    logic [DATA_W-1:0] data;
+    logic [BEAT_W-1:0]   beat;
+    logic [STRB_W-1:0]   strb;
+    logic [DATA_W-1:0]   data;
   } skf_ab_write_t;
 
   // Encoder result of one SB, issued after its last body write
@@ -441,7 +441,7 @@ package skf_pkg;
   // Body beat read from an assembly buffer, data one cycle after the request
   typedef struct packed {
     logic [AB_IDX_W-1:0] ab;
-    logic [BEAT_W-1:0] beat;
+    logic [BEAT_W-1:0]   beat;
   } skf_ab_read_t;
 
   // Commit entry allocated for an assembly buffer
@@ -534,13 +534,14 @@ package skf_pkg;
   } skf_hdr_error_t;
 
   // REGISTER SETTINGS FOR THE MASTER PORT
+  // Field order matches the QOS and WFLOOR registers.
   typedef struct packed {
-    logic [3:0] ar_display;
-    logic [3:0] aw_commit;
-    logic [3:0] aw_urgent;
-    logic [3:0] ar_write;
-    logic [15:0] floor_window;
     logic [15:0] floor_beats;
+    logic [15:0] floor_window;
+    logic [3:0]  ar_write;
+    logic [3:0]  aw_urgent;
+    logic [3:0]  aw_commit;
+    logic [3:0]  ar_display;
   } skf_qos_t;
 
   // ADDRESS HELPERS

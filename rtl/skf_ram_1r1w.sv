@@ -1,18 +1,18 @@
 // Two-port RAM (one read, one write) with a byte write mask and a registered read.
 module skf_ram_1r1w #(
-  parameter int unsigned Depth = 64,
-  parameter int unsigned Width = 256,
-  localparam int unsigned AddrW = $clog2(Depth),
-  localparam int unsigned StrbW = Width / 8
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 256,
+    localparam int unsigned AddrW = $clog2(Depth),
+    localparam int unsigned StrbW = Width / 8
 ) (
-  input  logic             clk_i,
-  input  logic             wr_en_i,
-  input  logic [AddrW-1:0] wr_addr_i,
-  input  logic [Width-1:0] wr_data_i,
-  input  logic [StrbW-1:0] wr_strb_i,
-  input  logic             rd_en_i,
-  input  logic [AddrW-1:0] rd_addr_i,
-  output logic [Width-1:0] rd_data_o
+    input  logic             clk_i,
+    input  logic             wr_en_i,
+    input  logic [AddrW-1:0] wr_addr_i,
+    input  logic [Width-1:0] wr_data_i,
+    input  logic [StrbW-1:0] wr_strb_i,
+    input  logic             rd_en_i,
+    input  logic [AddrW-1:0] rd_addr_i,
+    output logic [Width-1:0] rd_data_o
 );
 
 `ifdef SKF_RAM_MACRO
@@ -46,15 +46,15 @@ module skf_ram_1r1w #(
     end
     for (genvar column = 0; column < Columns; column++) begin : g_column
       fakeregfile_64x64 u_macro (
-        .wclk     (clk_i),
-        .wen_in   (row_wr),
-        .waddr_in (wr_addr_i[5:0]),
-        .wdata_in (wr_data_i[MacroWidth*column+:MacroWidth]),
-        .wmask_in (bit_mask[MacroWidth*column+:MacroWidth]),
-        .rclk     (clk_i),
-        .ren_in   (row_rd),
-        .raddr_in (rd_addr_i[5:0]),
-        .rdata_out(row_data[row][MacroWidth*column+:MacroWidth])
+          .wclk     (clk_i),
+          .wen_in   (row_wr),
+          .waddr_in (wr_addr_i[5:0]),
+          .wdata_in (wr_data_i[MacroWidth*column+:MacroWidth]),
+          .wmask_in (bit_mask[MacroWidth*column+:MacroWidth]),
+          .rclk     (clk_i),
+          .ren_in   (row_rd),
+          .raddr_in (rd_addr_i[5:0]),
+          .rdata_out(row_data[row][MacroWidth*column+:MacroWidth])
       );
     end
   end
@@ -75,7 +75,8 @@ module skf_ram_1r1w #(
   always_ff @(posedge clk_i) begin
     if (wr_en_i) begin
       for (int byte_index = 0; byte_index < StrbW; byte_index++) begin
-        if (wr_strb_i[byte_index]) memory_q[wr_addr_i][8*byte_index+:8] <= wr_data_i[8*byte_index+:8];
+        if (wr_strb_i[byte_index])
+          memory_q[wr_addr_i][8*byte_index+:8] <= wr_data_i[8*byte_index+:8];
       end
     end
     if (rd_en_i) rd_data_o <= memory_q[rd_addr_i];
@@ -84,10 +85,12 @@ module skf_ram_1r1w #(
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
-  a_shape : assert property (@(posedge clk_i) (Depth % 64 == 0) && (Width % 64 == 0));
+  a_shape :
+  assert property (@(posedge clk_i) (Depth % 64 == 0) && (Width % 64 == 0));
   a_wr_known :
   assert property (@(posedge clk_i) wr_en_i |-> !$isunknown({wr_addr_i, wr_strb_i}));
-  a_rd_known : assert property (@(posedge clk_i) rd_en_i |-> !$isunknown(rd_addr_i));
+  a_rd_known :
+  assert property (@(posedge clk_i) rd_en_i |-> !$isunknown(rd_addr_i));
 `endif
 
 endmodule

@@ -56,14 +56,8 @@ module skf_regs #(
   localparam int unsigned IrqFrameDone = 5;
 
   // reset values
-  localparam skf_qos_t QosReset = '{
-      ar_display: 4'd8,
-      aw_commit: 4'd0,
-      aw_urgent: 4'd12,
-      ar_write: 4'd4,
-      floor_window: 16'd1024,
-      floor_beats: 16'd0
-  };
+  // display ARQOS 8, commit AWQOS 0, urgent AWQOS 12, write-side ARQOS 4, window 1024, floor 0
+  localparam skf_qos_t QosReset = {16'd0, 16'd1024, 4'd4, 4'd12, 4'd0, 4'd8};
   localparam logic [7:0] FetchLeadReset = 8'd64;
 
   typedef enum logic [1:0] {
@@ -97,9 +91,12 @@ module skf_regs #(
   assign address = {apb_req_i.paddr[11:2], 2'b00};
 
   always_comb begin
+    logic [APB_STRB_W-1:0] strobe;
+    logic [APB_DATA_W-1:0] data;
+    strobe = apb_req_i.pstrb;
+    data   = apb_req_i.pwdata;
     for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      write_data[8*byte_index+:8] = apb_req_i.pstrb[byte_index] ?
-          apb_req_i.pwdata[8*byte_index+:8] : 8'h00;
+      write_data[8*byte_index+:8] = strobe[byte_index] ? data[8*byte_index+:8] : 8'h00;
     end
   end
 
@@ -198,16 +195,16 @@ module skf_regs #(
   logic [NUM_SURF-1:0] changed;
   logic apply;
 
+  // Epochs are not part of the comparison.
   always_comb begin
+    skf_desc_t shadow;
+    skf_desc_t active;
     for (int surf = 0; surf < NUM_SURF; surf++) begin
-      changed[surf] = (shadow_q[surf].enable != active_q[surf].enable) ||
-          (shadow_q[surf].elim_en != active_q[surf].elim_en) ||
-          (shadow_q[surf].format != active_q[surf].format) ||
-          (shadow_q[surf].base_page != active_q[surf].base_page) ||
-          (shadow_q[surf].size_pages != active_q[surf].size_pages) ||
-          (shadow_q[surf].hdr_page != active_q[surf].hdr_page) ||
-          (shadow_q[surf].body_page != active_q[surf].body_page) ||
-          (shadow_q[surf].sig_page != active_q[surf].sig_page);
+      shadow = shadow_q[surf];
+      active = active_q[surf];
+      shadow.epoch = '0;
+      active.epoch = '0;
+      changed[surf] = (shadow != active);
     end
   end
 
@@ -261,6 +258,24 @@ module skf_regs #(
   end
 
   // DESCRIPTORS
+  skf_desc_t [NUM_SURF-1:0] applied;
+  logic [NUM_SURF-1:0][EPOCH_W-1:0] active_epoch;
+
+  // Only the epoch of the active copy is taken here.
+  // verilator lint_off UNUSEDSIGNAL
+  always_comb begin
+    skf_desc_t shadow;
+    skf_desc_t active;
+    for (int surf = 0; surf < NUM_SURF; surf++) begin
+      shadow = shadow_q[surf];
+      active = active_q[surf];
+      active_epoch[surf] = active.epoch;
+      shadow.epoch = active.epoch + 1'b1;
+      applied[surf] = shadow;
+    end
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q <= '0;
@@ -272,20 +287,18 @@ module skf_regs #(
       end
       if (apply && op_frame_q) begin
         for (int surf = 0; surf < NUM_SURF; surf++) begin
-          if (changed[surf]) begin
-            active_q[surf]       <= shadow_q[surf];
-            active_q[surf].epoch <= active_q[surf].epoch + 1'b1;
-          end
+          if (changed[surf]) active_q[surf] <= applied[surf];
         end
       end
     end
   end
 
   always_comb begin
+    skf_desc_t desc;
     for (int surf = 0; surf < NUM_SURF; surf++) begin
-      desc_o[surf] = active_q[surf];
-      desc_o[surf].enable = active_q[surf].enable && fmt_valid(active_q[surf].format) &&
-          (surf < NumSurf);
+      desc = active_q[surf];
+      desc.enable = desc.enable && fmt_valid(desc.format) && (surf < NumSurf);
+      desc_o[surf] = desc;
     end
   end
 
@@ -305,8 +318,8 @@ module skf_regs #(
         RegIrqEnable:
         irq_enable_q <= IrqW'(merge_write(32'(irq_enable_q), apb_req_i.pwdata, apb_req_i.pstrb));
         RegQos:
-        qos_q[47:32] <= 16'(merge_write(32'(qos_q[47:32]), apb_req_i.pwdata, apb_req_i.pstrb));
-        RegWfloor: qos_q[31:0] <= merge_write(qos_q[31:0], apb_req_i.pwdata, apb_req_i.pstrb);
+        qos_q[15:0] <= 16'(merge_write(32'(qos_q[15:0]), apb_req_i.pwdata, apb_req_i.pstrb));
+        RegWfloor: qos_q[47:16] <= merge_write(qos_q[47:16], apb_req_i.pwdata, apb_req_i.pstrb);
         RegFetchLead:
         fetch_lead_q <= 8'(merge_write(32'(fetch_lead_q), apb_req_i.pwdata, apb_req_i.pstrb));
         default: ;
@@ -345,18 +358,21 @@ module skf_regs #(
   end
 
   // COUNTERS
-  logic [NUM_SURF-1:0][SavedW-1:0] saved_q;
-  logic [NUM_SURF-1:0][31:0] elim_q;
-  logic [NUM_SURF-1:0][15:0] saved_snapshot_q;
+  logic [SavedW-1:0] saved_q[NUM_SURF];
+  logic [31:0] elim_q[NUM_SURF];
+  logic [15:0] saved_snapshot_q[NUM_SURF];
+
   logic saved_lo_read;
 
   assign saved_lo_read = access && !apb_req_i.pwrite && count_hit && (count_reg == 2'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      saved_q          <= '0;
-      elim_q           <= '0;
-      saved_snapshot_q <= '0;
+      for (int surf = 0; surf < NUM_SURF; surf++) begin
+        saved_q[surf]          <= '0;
+        elim_q[surf]           <= '0;
+        saved_snapshot_q[surf] <= '0;
+      end
     end else begin
       if (count_valid_i) begin
         saved_q[count_i.surf] <= saved_q[count_i.surf] + SavedW'(count_i.bytes_saved);
@@ -378,12 +394,12 @@ module skf_regs #(
       RegIrqStatus: read_data = 32'(irq_status_q);
       RegIrqEnable: read_data = 32'(irq_enable_q);
       RegErrLog: read_data = err_log_q;
-      RegQos: read_data = {16'd0, qos_q[47:32]};
-      RegWfloor: read_data = qos_q[31:0];
+      RegQos: read_data = {16'd0, qos_q[15:0]};
+      RegWfloor: read_data = qos_q[47:16];
       RegFetchLead: read_data = {24'd0, fetch_lead_q};
       default: begin
         if (surf_hit) begin
-          read_data = surf_read(shadow_q[surf_sel], surf_reg, active_q[surf_sel].epoch);
+          read_data = surf_read(shadow_q[surf_sel], surf_reg, active_epoch[surf_sel]);
         end else if (count_hit) begin
           unique case (count_reg)
             2'd0: read_data = saved_q[count_sel][31:0];

@@ -1,13 +1,13 @@
 // Round-robin arbiter with a one-hot grant and a priority pointer that moves on accept.
 module skf_rr_arb #(
-  parameter int unsigned NumReq = 4
+    parameter int unsigned NumReq = 4
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic [NumReq-1:0] req_i,
-  input  logic              accept_i,
-  output logic [NumReq-1:0] grant_o,
-  output logic              valid_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic [NumReq-1:0] req_i,
+    input  logic              accept_i,
+    output logic [NumReq-1:0] grant_o,
+    output logic              valid_o
 );
 
   logic [NumReq-1:0] mask_q;
@@ -38,7 +38,8 @@ module skf_rr_arb #(
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
-  a_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
+  a_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
   a_grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~req_i) == '0);
 `endif

@@ -1,23 +1,23 @@
 // Two-stage surface decode of a request address against the active descriptors.
 module skf_surf_dec #(
-  parameter type data_t = logic
+    parameter type data_t = logic
 ) (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
-  input  skf_pkg::skf_desc_t [skf_pkg::NUM_SURF-1:0]     desc_i,
-  input  logic                                           in_valid_i,
-  output logic                                           in_ready_o,
-  input  logic               [  skf_pkg::ADDR_W-1:0]     in_addr_i,
-  input  data_t                                          in_data_i,
-  output logic                                           out_valid_o,
-  input  logic                                           out_ready_i,
-  output data_t                                          out_data_o,
-  output logic               [  skf_pkg::ADDR_W-1:0]     out_addr_o,
-  output logic                                           out_hit_o,
-  output logic               [  skf_pkg::SURF_W-1:0]     out_surf_o,
-  output skf_pkg::skf_fmt_e                              out_format_o,
-  output logic               [skf_pkg::SB_IDX_W-1:0]     out_sb_o,
-  output logic               [skf_pkg::SB_OFS_W-1:0]     out_offset_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  skf_pkg::skf_desc_t [skf_pkg::NUM_SURF-1:0] desc_i,
+    input  logic                                       in_valid_i,
+    output logic                                       in_ready_o,
+    input  logic               [  skf_pkg::ADDR_W-1:0] in_addr_i,
+    input  data_t                                      in_data_i,
+    output logic                                       out_valid_o,
+    input  logic                                       out_ready_i,
+    output data_t                                      out_data_o,
+    output logic               [  skf_pkg::ADDR_W-1:0] out_addr_o,
+    output logic                                       out_hit_o,
+    output logic               [  skf_pkg::SURF_W-1:0] out_surf_o,
+    output skf_pkg::skf_fmt_e                          out_format_o,
+    output logic               [skf_pkg::SB_IDX_W-1:0] out_sb_o,
+    output logic               [skf_pkg::SB_OFS_W-1:0] out_offset_o
 );
 
   import skf_pkg::*;
@@ -109,7 +109,9 @@ module skf_surf_dec #(
   // ASSERTIONS
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_surf_o));
+                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_surf_o
+  ));
 `endif
 
 endmodule
