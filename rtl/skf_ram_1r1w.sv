@@ -26,7 +26,6 @@ module skf_ram_1r1w #(
 
   logic [Width-1:0] bit_mask;
   logic [Rows-1:0][Width-1:0] row_data;
-  logic [RowW-1:0] rd_row_q;
 
   always_comb begin
     for (int byte_index = 0; byte_index < StrbW; byte_index++) begin
@@ -60,14 +59,16 @@ module skf_ram_1r1w #(
   end
 
   if (Rows > 1) begin : g_row_pick
+    logic [RowW-1:0] rd_row_q;
+
     always_ff @(posedge clk_i) begin
       if (rd_en_i) rd_row_q <= rd_addr_i[AddrW-1-:RowW];
     end
+    assign rd_data_o = row_data[rd_row_q];
   end else begin : g_row_fixed
-    assign rd_row_q = '0;
+    assign rd_data_o = row_data[0];
   end
 
-  assign rd_data_o = row_data[rd_row_q];
 `else
   // BEHAVIOURAL MODEL
   logic [Width-1:0] memory_q[Depth];
