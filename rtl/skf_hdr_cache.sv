@@ -194,6 +194,7 @@ module skf_hdr_cache #(
     hdr_ar.len   = 8'd0;
     hdr_ar.size  = 3'd5;
     hdr_ar.burst = BURST_INCR;
+    hdr_ar.cache = 4'b0011;
   end
 
   skf_fifo #(
@@ -593,6 +594,7 @@ module skf_hdr_cache #(
     body_ar.len   = 8'(head.job.body_beats - 1'b1);
     body_ar.size  = 3'd5;
     body_ar.burst = BURST_INCR;
+    body_ar.cache = 4'b0011;
   end
 
   skf_fifo #(

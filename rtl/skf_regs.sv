@@ -188,6 +188,7 @@ module skf_regs #(
   // accepted in the cycle HOLD rose has reached a unit's idle flag.
   drain_state_e drain_state_q;
   logic pending_frame_q;
+  logic pending_inval_q;
   logic [NUM_SURF-1:0] pending_mask_q;
   logic op_frame_q;
   logic [NUM_SURF-1:0] op_mask_q;
@@ -214,6 +215,7 @@ module skf_regs #(
     if (!rst_ni) begin
       drain_state_q   <= DrainIdle;
       pending_frame_q <= 1'b0;
+      pending_inval_q <= 1'b0;
       pending_mask_q  <= '0;
       op_frame_q      <= 1'b0;
       op_mask_q       <= '0;
@@ -226,18 +228,23 @@ module skf_regs #(
       close_all_o <= 1'b0;
       flush_o     <= 1'b0;
       if (ctrl_frame) pending_frame_q <= 1'b1;
-      if (ctrl_inval) pending_mask_q <= pending_mask_q | inval_mask_q;
+      if (ctrl_inval) begin
+        pending_inval_q <= 1'b1;
+        pending_mask_q  <= pending_mask_q | inval_mask_q;
+      end
 
       unique case (drain_state_q)
         DrainIdle: begin
           idle_count_q <= '0;
-          if (pending_frame_q || (pending_mask_q != '0) || ctrl_frame || ctrl_inval) begin
+          // Both commands close the FILL buffers, or a partial buffer would keep the drain open.
+          if (pending_frame_q || pending_inval_q || ctrl_frame || ctrl_inval) begin
             drain_state_q   <= DrainWait;
             hold_o          <= 1'b1;
             op_frame_q      <= pending_frame_q || ctrl_frame;
             op_mask_q       <= pending_mask_q | (ctrl_inval ? inval_mask_q : '0);
-            close_all_o     <= pending_frame_q || ctrl_frame;
+            close_all_o     <= 1'b1;
             pending_frame_q <= 1'b0;
+            pending_inval_q <= 1'b0;
             pending_mask_q  <= '0;
           end
         end
