@@ -5,3 +5,5 @@ lint_off -rule PINCONNECTEMPTY
 lint_off -rule SYNCASYNCNET
 // Package constants are shared by every unit, and no unit uses all of them.
 lint_off -rule UNUSEDPARAM -file "*skf_pkg.sv"
+// Package helper functions take whole structs and read only some of their fields.
+lint_off -rule UNUSEDSIGNAL -file "*skf_pkg.sv"

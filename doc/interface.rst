@@ -1,0 +1,619 @@
+Interface specification
+=======================
+
+Skimmia-FBC sits between its clients (the GPU's render back end and the display reader) and the system
+interconnect. Clients see up to 16 surfaces uncompressed and block-linear on a 256-bit AXI4 slave port. The block
+keeps each surface compressed in memory as a header buffer, a body buffer and a signature buffer, which it reads
+and writes through a 256-bit AXI4 master port. Addresses outside every enabled surface pass through to the master
+unchanged. An APB4 port holds the surface descriptors, commands, counters and interrupt status.
+
+Everything runs on one clock (``clk_i``) with one asynchronous active-low reset (``rst_ni``). The layout of the
+three buffers, the tile coding and the list of header faults are given in "Compressed surface format" and are not
+repeated here. We use the terms of that document: an SB is a superblock of 16 tiles, S is its size in bytes and T
+the tile size.
+
+Parameters
+----------
+
+``skf_top`` takes one configuration struct ``Cfg`` of type ``skf_pkg::skf_cfg_t`` and six struct type parameters.
+Bus widths are package constants, not parameters.
+
+.. list-table:: Fields of ``Cfg``
+   :header-rows: 1
+
+   * - field
+     - default
+     - use
+   * - ``num_surf``
+     - 16
+     - surfaces decoded (at most 16, the register map always has 16)
+   * - ``num_ab``
+     - 4
+     - write assembly buffers (at most 4)
+   * - ``num_slot``
+     - 8
+     - decompressed SB buffers on the read side (at most 8)
+   * - ``hc_sets``, ``hc_ways``
+     - 16, 4
+     - header cache geometry (64 headers)
+   * - ``num_mshr``
+     - 8
+     - outstanding header fetches (at most 16)
+   * - ``num_commit``
+     - 8
+     - commit entries (at most 8)
+   * - ``rd_credits``
+     - 32
+     - master reads outstanding
+   * - ``wr_credits``
+     - 16
+     - master writes outstanding
+   * - ``rd_pool_read``, ``rd_pool_write``, ``rd_pool_pt``
+     - 16, 8, 4
+     - read credits reserved for the read path, the write path and pass-through (the rest are shared)
+   * - ``body_fifo_beats``
+     - 128
+     - body beats buffered in front of the decoder
+   * - ``piece_queue``
+     - 16
+     - SB pieces of accepted reads queued ahead of the return buffers
+   * - ``pt_ret_beats``
+     - 32
+     - pass-through read beats buffered for return
+   * - ``pt_part_beats``
+     - 16
+     - longest pass-through burst issued on the master
+
+.. list-table:: Type parameters
+   :header-rows: 1
+
+   * - parameter
+     - default
+   * - ``slv_req_t``, ``slv_rsp_t``
+     - ``skf_pkg::skf_axi_slv_req_t``, ``skf_pkg::skf_axi_slv_rsp_t``
+   * - ``mst_req_t``, ``mst_rsp_t``
+     - ``skf_pkg::skf_axi_mst_req_t``, ``skf_pkg::skf_axi_mst_rsp_t``
+   * - ``apb_req_t``, ``apb_rsp_t``
+     - ``skf_pkg::skf_apb_req_t``, ``skf_pkg::skf_apb_rsp_t``
+
+A type given in place of a default must have the same fields and widths. The AXI structs carry the AW, W, B, AR
+and R channels with ID, address, length, size, burst, lock, cache, protection and QoS. They carry no region or
+user signals.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - use
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - clock, 333 MHz in the reference flow
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - asynchronous reset, active low
+   * - ``slv_req_i``, ``slv_rsp_o``
+     - in, out
+     - ``slv_req_t``, ``slv_rsp_t``
+     - AXI4 slave for client writes and reads (40-bit address, 256-bit data, 4-bit ID)
+   * - ``mst_req_o``, ``mst_rsp_i``
+     - out, in
+     - ``mst_req_t``, ``mst_rsp_t``
+     - AXI4 master towards memory (40-bit address, 256-bit data, 6-bit ID)
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - in, out
+     - ``apb_req_t``, ``apb_rsp_t``
+     - APB4 register port (12-bit address, 32-bit data)
+   * - ``irq_o``
+     - out
+     - ``logic``
+     - interrupt, level, active high
+
+Surfaces
+--------
+
+Surface s is enabled when ``SURF_CFG(s).enable`` is set in the active descriptor and its format code is 0 to 5. It
+covers the client bytes from ``base`` to ``base + 4096 * pages``, where ``base`` is ``SURF_BASE(s)`` shifted left
+by 12 and ``pages`` is ``SURF_SIZE(s)``. SB k of the surface is the client range ``[base + k*S, base + (k+1)*S)``.
+Because each surface starts and ends on a 4 KB boundary, an AXI burst is either wholly inside one surface or
+wholly outside all of them.
+
+Each enabled surface needs three buffers in memory. Their sizes follow from the format.
+
+.. list-table:: Buffer bytes per 4 KB page of client surface
+   :header-rows: 1
+
+   * - format
+     - SBs per page
+     - header buffer
+     - body buffer
+     - signature buffer
+   * - R8
+     - 16
+     - 512
+     - 8192
+     - 1024
+   * - RG8, RGB565
+     - 8
+     - 256
+     - 8192
+     - 512
+   * - RGBA8, RGB10A2
+     - 4
+     - 128
+     - 8192
+     - 256
+   * - RGBA16F
+     - 2
+     - 64
+     - 8192
+     - 128
+
+A surface whose format field holds a reserved code (6 or 7) is treated as disabled, so its client range passes
+through. So is a surface whose index is ``num_surf`` or more.
+
+Slave port
+----------
+
+Surface writes
+~~~~~~~~~~~~~~
+
+A write burst to a surface may be INCR or WRAP, of any length, size and alignment that AXI4 allows. For each beat
+the block writes the bytes whose WSTRB bit is set and which lie inside that beat's transfer as AXI defines
+it from the address, size and burst type. Strobes outside the transfer are ignored, and a beat with no byte
+enabled leaves the surface unchanged. AxCACHE, AxPROT and AxQOS of surface writes are ignored.
+
+Writes are collected per SB in one of four assembly buffers. The B response of a surface write is posted. It is
+OKAY and is returned once the burst's last beat is in an assembly buffer, before anything reaches memory.
+
+When all S bytes of an SB have been written into one buffer, the SB is encoded and committed to memory (or
+eliminated, see below). A buffer that holds only part of an SB stays open and collects later writes of the same
+SB. It is closed and merged with the old image when one of these happens:
+
+* a read of that SB is accepted;
+* FRAME or INVALIDATE is written;
+* a write needs a buffer for another SB and none is free, in which case the least recently written open buffer
+  that the burst in progress will not write again is closed.
+
+When no buffer can be freed, WREADY stays low until one is. An open partial buffer therefore holds acknowledged
+data for as long as none of the events above occurs.
+
+Surface reads
+~~~~~~~~~~~~~
+
+A read burst to a surface may be INCR or WRAP, of any length, size and alignment that AXI4 allows. Each R beat carries
+the whole 32-byte row of the SB that holds its address, so the lanes outside a narrow or unaligned transfer hold the
+neighbouring bytes of the surface. RRESP is OKAY, or SLVERR with zero data under the conditions listed in "Errors"
+below. A burst that covers several SBs can get SLVERR on the beats of one SB and OKAY on the others. AxCACHE, AxPROT
+and AxQOS of surface reads are ignored.
+
+FIXED bursts and exclusive accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A FIXED burst to a surface is refused and raises ILLEGAL. A FIXED write takes all its W beats, drops their data
+and gets SLVERR. A FIXED read gets SLVERR with zero data on all its beats.
+
+An exclusive access (AxLOCK set) is performed as a normal access, to a surface or through pass-through, and its
+response is OKAY, not EXOKAY. Note that a client takes OKAY to an exclusive write as a failed exclusive access even
+though the data was written, so clients must not use exclusive accesses through the block.
+
+Pass-through
+~~~~~~~~~~~~
+
+A burst outside all enabled surfaces goes to the master port with master ID ``{3, slave ID}``. AxLOCK is cleared,
+and the address, length, size, burst type, AxCACHE, AxPROT and AxQOS are kept. Bursts longer than 16 beats (INCR
+only, since AXI4 limits FIXED and WRAP to 16) are split into parts of at most 16 beats, and each later part starts
+at the address that follows the previous one.
+
+* Writes. The W beats of each part are all buffered in the block before the part's AW is issued on the master, so
+  master W does not wait for a client. One B is returned per client burst, after the B of all its parts, and it
+  carries the worst response of its parts in the order DECERR, SLVERR, OKAY. Pass-through B is not posted.
+* Reads. A part's AR is issued only when the block has room for all its beats. The client gets the beats of all parts
+  in order as one burst, with RLAST only on the last beat, and each beat carries the RRESP that memory gave it.
+
+Pass-through errors are returned to the client only. They raise no interrupt.
+
+Ordering on the slave port
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* B responses of one ID are returned in AW order, and R bursts of one ID in AR order. Between IDs the order of
+  responses is free, and a posted surface B can overtake the B of an older pass-through write of another ID.
+* The beats of one R burst are never interleaved with beats of another burst.
+* An ID does not have surface and pass-through transactions of the same direction in flight together. A request of
+  the other class waits, without being issued to the master or to the surface path, until all earlier requests of
+  that ID in the same direction have completed (B or last R beat handshaken). Requests of other IDs that
+  follow it may wait as well, because the block handles bursts of one direction in arrival order.
+* W beats are taken in AW order, as AXI4 requires. This W order fixes the order of all writes to one SB.
+
+Master port
+-----------
+
+The block issues INCR bursts of 32-byte beats (AxSIZE 5) with AxLOCK 0, AxCACHE 0011 (normal, non-cacheable,
+bufferable) and AxPROT 0, except for pass-through, which keeps the client's attributes. The ID is
+``{class, index}``, with the class in bits 5:4.
+
+.. list-table:: Master transactions
+   :header-rows: 1
+
+   * - class
+     - IDs
+     - transaction
+     - beats
+     - QoS
+   * - 0
+     - 0x00 to 0x07 (MSHR)
+     - header fetch for a read
+     - 1
+     - display ARQOS
+   * - 1
+     - 0x10
+     - body read, for a read or for a merge, from the live half
+     - body beats, 1 to 64
+     - display ARQOS
+   * - 1
+     - 0x10 to 0x17 (commit entry)
+     - commit writes of body, signatures and header
+     - body beats, 2, 1
+     - commit AWQOS, or urgent AWQOS under the write floor
+   * - 2
+     - 0x20 to 0x23 (assembly buffer)
+     - old signature read when a buffer is allocated
+     - 2
+     - write-side ARQOS
+   * - 2
+     - 0x24 to 0x27 (assembly buffer)
+     - old header read when a buffer is allocated
+     - 1
+     - write-side ARQOS
+   * - 3
+     - 0x30 to 0x3F (slave ID)
+     - pass-through
+     - 1 to 16
+     - client AxQOS
+
+All body reads share one ID, so bodies return in the order they were requested. The block keeps at most 32 reads
+and 16 writes outstanding on the master. RREADY and BREADY are tied high.
+
+Commit order
+~~~~~~~~~~~~
+
+A written SB is committed as follows:
+
+#. the body burst to the half that the old header does not name, or to half 0 when the old header is faulty or
+   its read failed (a solid SB has no body);
+#. the signature burst, two beats at ``sig_base + 64*k``, issued after the body AW;
+#. the header, one beat at ``hdr_base + 32*k``, issued only after the body and signature B have both returned
+   OKAY.
+
+The half field of the new header names the half chosen in step 1, also for a solid SB.
+
+Two commits of one SB are not in flight together. The old header and signature reads of a younger write of SB X
+are issued only after the older commit of X has retired (its header B returned, or its last B after an error), so
+they see the older commit's result. Between different SBs, and between commits and reads, the order on the master
+is free.
+
+QoS and the write floor
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The write floor counts commit W beats in windows of ``WFLOOR.window`` cycles. While the count in the current
+window is below ``WFLOOR.floor``, commit writes are urgent. Write-side reads then win AR arbitration, commit AWs
+win over pass-through AWs, and commit AWs carry the urgent AWQOS. Otherwise header and body reads win AR
+arbitration and the two write sources alternate. A floor of 0 (the reset value) turns the floor off.
+
+Registers
+---------
+
+Registers are 32 bits wide at 4-byte aligned offsets. PADDR bits 1:0 and PPROT are not decoded. PREADY is low
+while ``rst_ni`` is low and until the first rising clock edge after it rises. Otherwise it is high, and an access
+takes no wait state. An access to an offset that is not listed gets PSLVERR, a write to it is ignored and a read
+returns 0. A write to a read-only register is ignored without an error. PSTRB is honoured per byte on writable
+registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x534B4601
+     - block identifier
+   * - 0x004
+     - CTRL
+     - WO
+     - 0
+     - bit 0 FRAME, bit 1 INVALIDATE (write 1 to start, reads 0)
+   * - 0x008
+     - INVAL_MASK
+     - RW
+     - 0
+     - [15:0] surfaces that INVALIDATE drops
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x1
+     - bit 0 IDLE, bit 1 HOLD (FRAME or INVALIDATE draining)
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - bit 0 RD_HDR_ERR, bit 1 MERGE_HDR_ERR, bit 2 MST_WR_ERR, bit 3 MST_RD_ERR, bit 4 ILLEGAL, bit 5
+       FRAME_DONE
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x018
+     - ERR_LOG
+     - RO
+     - 0
+     - [19:0] SB index, [27:24] surface, bit 31 valid
+   * - 0x01C
+     - QOS
+     - RW
+     - 0x00004C08
+     - [3:0] display ARQOS, [7:4] commit AWQOS, [11:8] urgent AWQOS, [15:12] write-side ARQOS
+   * - 0x020
+     - WFLOOR
+     - RW
+     - 0x00000400
+     - [15:0] window in cycles, [31:16] commit write beats per window below which writes are urgent
+   * - 0x024
+     - FETCH_LEAD
+     - RW
+     - 0x40
+     - [7:0] decoder cycles of queued work within which a body AR may be issued
+   * - 0x100 + 0x20*s
+     - SURF_CFG(s)
+     - RW shadow
+     - 0
+     - bit 0 enable, bits 3:1 format, bit 4 elim_en
+   * - 0x104 + 0x20*s
+     - SURF_BASE(s)
+     - RW shadow
+     - 0
+     - [27:0] client base, address bits 39:12
+   * - 0x108 + 0x20*s
+     - SURF_SIZE(s)
+     - RW shadow
+     - 0
+     - [15:0] size in 4 KB pages
+   * - 0x10C + 0x20*s
+     - SURF_HDR(s)
+     - RW shadow
+     - 0
+     - [27:0] header base, address bits 39:12
+   * - 0x110 + 0x20*s
+     - SURF_BODY(s)
+     - RW shadow
+     - 0
+     - [27:0] body base, address bits 39:12
+   * - 0x114 + 0x20*s
+     - SURF_SIG(s)
+     - RW shadow
+     - 0
+     - [27:0] signature base, address bits 39:12
+   * - 0x118 + 0x20*s
+     - SURF_EPOCH(s)
+     - RO
+     - 0
+     - [7:0] active epoch
+   * - 0x400 + 0x10*s
+     - SAVED_LO(s)
+     - RO
+     - 0
+     - body bytes saved, bits 31:0 (a read snapshots bits 47:32)
+   * - 0x404 + 0x10*s
+     - SAVED_HI(s)
+     - RO
+     - 0
+     - [15:0] snapshot of bits 47:32
+   * - 0x408 + 0x10*s
+     - ELIM(s)
+     - RO
+     - 0
+     - SBs eliminated
+
+The surface index s runs from 0 to 15. Offsets 0x11C + 0x20*s and 0x40C + 0x10*s are not mapped. Unlisted bits
+read as 0 and ignore writes.
+
+Descriptors
+~~~~~~~~~~~
+
+Each surface has a shadow descriptor, which software writes and reads back, and an active descriptor, which the
+block uses. Shadow writes take effect only through FRAME (see "Frame and invalidate"). SURF_EPOCH(s) reads the
+active epoch, which is 0 after reset and increments, wrapping at 8 bits, each time a FRAME changes the surface's
+active descriptor. The format codes are those of "Compressed surface format" (R8 0, RG8 1, RGB565 2, RGBA8 3,
+RGB10A2 4, RGBA16F 5).
+
+The QOS reset value gives display ARQOS 8, commit AWQOS 0, urgent AWQOS 12 and write-side ARQOS 4. FETCH_LEAD paces
+body fetches so that bodies arrive just before the decoder needs them. It affects only timing.
+
+Interrupts
+~~~~~~~~~~
+
+A cause sets its IRQ_STATUS bit, and the bit stays set until software writes 1 to it. A cause in the same cycle as
+the clear wins. ``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and is registered, so it follows the status one
+cycle later.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - RD_HDR_ERR
+     - a header fetched for a client read is faulty
+   * - 1
+     - MERGE_HDR_ERR
+     - the old header read for a merge is faulty
+   * - 2
+     - MST_WR_ERR
+     - a commit write (body, signatures or header) gets SLVERR or DECERR
+   * - 3
+     - MST_RD_ERR
+     - a header, body, old header or old signature read gets SLVERR or DECERR
+   * - 4
+     - ILLEGAL
+     - a FIXED burst addresses a surface
+   * - 5
+     - FRAME_DONE
+     - a FRAME or INVALIDATE drain completes
+
+ERR_LOG holds the surface and SB index of the first RD_HDR_ERR since RD_HDR_ERR was last cleared, with bit 31 set.
+Clearing RD_HDR_ERR clears ERR_LOG. A read header error in the same cycle as that clear sets RD_HDR_ERR again but
+is not logged.
+
+Counters
+~~~~~~~~
+
+Per surface, SAVED counts body bytes saved (48 bits) and ELIM counts eliminated SBs (32 bits). Both wrap and are
+cleared only by reset. An eliminated SB adds S to SAVED and 1 to ELIM. A written SB adds ``S - 32 * body beats``
+to SAVED (S for a solid SB) when its header B returns OKAY. A commit that ends in a master error counts nothing.
+A read of SAVED_LO(s) copies bits 47:32 into the register that SAVED_HI(s) reads, so software reads SAVED_LO first.
+
+Frame and invalidate
+--------------------
+
+Writing 1 to CTRL.FRAME or CTRL.INVALIDATE starts a global drain. INVAL_MASK is sampled in the same access.
+
+#. HOLD is set from the cycle after the APB access. While HOLD is set, AWREADY and ARREADY are low. Bursts already
+   accepted go on. Their W beats are taken, and their R and B are returned.
+#. All open assembly buffers are closed, including buffers that the accepted bursts go on to fill, and partial
+   ones are merged and committed.
+#. When no transaction is in flight on either port and all assembly buffers, commit entries, reads and decodes
+   are finished, the drain completes. A FRAME copies each shadow descriptor that differs from its active descriptor
+   into the active set and increments that surface's epoch. INVALIDATE copies no descriptor and changes no epoch.
+   The cached headers and decoded SBs of the changed surfaces (FRAME) or of the masked surfaces (INVALIDATE) are
+   dropped. HOLD then drops and FRAME_DONE is set in the same cycle.
+
+Each request is therefore served under one active descriptor from acceptance to completion. Requests accepted before
+HOLD rose use the old one, and requests accepted after HOLD drops use the new one and see every write accepted before
+the drain. A FRAME that changes no descriptor still drains, closes the open buffers and sets FRAME_DONE. The shadow
+values copied are those held when the drain completes. A command written while HOLD is set is kept and starts another
+drain once the current one has completed, and FRAME and INVALIDATE pending together run as one drain. The drain cannot
+complete while a client withholds the W beats of an accepted burst or the memory withholds a response.
+
+Requests that meet
+------------------
+
+The block keeps AXI order per ID, and the outcomes below hold whatever the IDs of the requests. "Accepted" means
+the AW or AR handshake, and the W order is the order in which the slave took the W beats.
+
+.. list-table:: Requests on one SB or resource
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - read of SB X after the B of a write of X was given
+     - The read returns the data of that write or newer. It waits until every write of X already in an assembly
+       buffer or commit entry has reached memory or been eliminated, and an open buffer holding X is closed for
+       it. The read never returns data older than the last B given for its bytes.
+   * - read of SB X accepted while a write of X has not yet had its B
+     - Free whether the read sees that write. The read of X returns the image left by a prefix of the W beats to
+       X in W order. The prefix holds every beat of the writes whose B was given before the read was accepted.
+       Each SB of a burst may see a different prefix.
+   * - write of SB X accepted while an earlier read of X is fetching
+     - The write's first memory write for X waits until the reads of X that are already fetching its header or
+       body have finished those fetches, so they return the image from before the write.
+   * - two writes to SB X
+     - Each byte ends with the value of the later write in W order, and a read accepted after both B returns it.
+       Free whether the earlier write reaches memory on its own or only together with the later one.
+   * - partial write of SB X
+     - Merged with the old image in memory. The bytes written take the new values, and the other bytes keep the
+       values decoded from the old header and body. A solid old SB fills them with its colour. A faulty old header
+       fills them with zeros and raises MERGE_HDR_ERR, and a master error on the old header or body read fills
+       them with zeros and raises MST_RD_ERR. A merged SB is always written.
+   * - full write of SB X equal to what memory holds
+     - Eliminated when all conditions in "Elimination" hold, otherwise written.
+   * - reads of SB X by several IDs
+     - Each returns what it would return alone. Free whether they share one header fetch and one decode.
+   * - read of SB X whose header is cached
+     - Free whether the header is taken from the cache or fetched again. The data is the same.
+   * - FRAME or INVALIDATE during traffic
+     - As in "Frame and invalidate". New requests wait for HOLD to drop.
+   * - surface and pass-through requests on one ID
+     - The later one waits until the ID has drained in that direction.
+
+Elimination
+~~~~~~~~~~~
+
+A written SB is eliminated, with no master write at all, exactly when all of these hold:
+
+* every byte of the SB was written into one assembly buffer, with no merge;
+* ``SURF_CFG.elim_en`` of the surface is set;
+* the old header and old signature reads returned OKAY;
+* the old header is not faulty (see "Compressed surface format", section "Header faults");
+* the old header has sig_valid set, and its format, epoch and body_page equal the active descriptor's format,
+  SURF_EPOCH and SURF_BODY;
+* the CRC-32 of the 64 old signature bytes equals the digest field of the old header;
+* the sixteen tile CRC-32 values of the new data equal the sixteen old signatures.
+
+The body_page rule keeps an SB from being eliminated after the body buffer has moved, even when the epoch repeats
+after a reset or wraps. The digest rule catches signatures that were written without their header.
+
+Errors
+~~~~~~
+
+* A faulty header on a client read (see "Compressed surface format", section "Header faults") gives SLVERR with
+  zero data on the beats of that SB in the burst and raises RD_HDR_ERR. ERR_LOG records it if it is the first.
+* A master SLVERR or DECERR on the header or body read for a client read gives the same SLVERR with zero data and
+  raises MST_RD_ERR. It is not logged in ERR_LOG.
+* A master error on the old signature read prevents elimination and raises MST_RD_ERR.
+* A master error on the old header read prevents elimination, sends the new body to half 0 and raises MST_RD_ERR.
+  For a partial SB it also fills the holes with zeros, as in the table above.
+* A master error on a body or signature write skips the header write and raises MST_WR_ERR. The SB keeps its old
+  image, so that write is lost although its client got OKAY. An error on the header write also raises
+  MST_WR_ERR, and the SB then holds whichever header memory has.
+* A good header over a body that does not match it decodes to unspecified bytes with OKAY, as "Compressed surface
+  format" states. No header or body content can hang the block.
+
+Idle and reset
+--------------
+
+STATUS.IDLE is set when no transaction is in flight on either port and every assembly buffer and commit entry is
+free. A partial write keeps IDLE low for as long as it stays in its buffer, that is until FRAME or INVALIDATE, a read
+of that SB or buffer pressure closes it. IDLE is taken from registered flags in the units and follows the ports by
+a few cycles, so a testbench polls it.
+
+While ``rst_ni`` is low, no port accepts a transfer. AWREADY, WREADY, ARREADY and PREADY are low, all VALID outputs
+are low and ``irq_o`` is low. Master RREADY and BREADY stay tied high, and the memory side holds RVALID and BVALID
+low during reset as AXI requires. The ready outputs rise at the first rising clock edge after ``rst_ni`` rises, so
+a request presented in the first cycle after reset is accepted at most one cycle later and handled normally.
+
+Reset returns the registers to their reset values, which disables all surfaces, and empties all buffers, queues and
+caches. The block's reset is also a reset of its AXI and APB links. The clients and the interconnect abandon what
+they had in flight with the block, and memory keeps every write it has completed. Because the header is the last
+write of a commit, is a single beat, and the new body goes to the other half, each SB keeps either its old or its
+new image, whichever header memory holds. The one exception is a commit whose old header read failed on the master.
+Its body goes to half 0, which can be the live half, so a reset during that commit can leave the old header over a
+partly rewritten body. Writes whose B was given but that were still in an assembly buffer or commit entry are lost.
+Software that must lose no write therefore writes FRAME and waits for IDLE before a controlled reset.
+
+Software rules
+--------------
+
+* Every client, header, body and signature base is 4 KB aligned, and surface sizes are given in 4 KB pages.
+* The client ranges of the enabled surfaces and all their header, body and signature buffers must not overlap each
+  other.
+* Format codes 6 and 7 are reserved and must not be programmed.
+* Shadow descriptors take effect only at FRAME. After reset all surfaces are disabled, so software programs the
+  descriptors and writes FRAME before the first surface access.
+* After a surface's header, body or signature memory has been changed by any other path (for example by
+  zero-filling the header buffer through pass-through to clear the surface), software writes INVALIDATE with that
+  surface in INVAL_MASK before the next access to the surface. The change is made while no request to the surface
+  is in flight.
+* Software writes FRAME and waits for IDLE before a controlled reset.
+* Clients do not use FIXED bursts or exclusive accesses on surfaces.

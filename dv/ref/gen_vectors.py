@@ -1,0 +1,232 @@
+#!/usr/bin/env python3
+# Record layout of the vector file, all numbers in hex without prefix:
+#
+#   fmt F COUNT                      first line, format code and record count
+#   then COUNT records of:
+#     S/32 lines of 64 digits        client bytes of the SB, byte 0 rightmost
+#     hdr MODE L0 .. L15 COLOUR BB   mode, 16 tile lengths, 16-digit colour, body beats
+#     BB lines of 64 digits          body beats, records from byte 0, zero tail
+#
+# A solid record has zero lengths and no body beats. A compressed record has a zero
+# colour, because the digest that shares the field is not the packer's to make.
+# enc and dec files share the layout and differ only in the random draw.
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import skf_model as model  # noqa: E402
+
+FP16_SPECIALS = np.array(
+    [0x7C01, 0x7E00, 0x7FFF, 0xFC01, 0xFE55, 0x0000, 0x8000, 0x0001, 0x03FF, 0x8001, 0x83FF, 0x7C00, 0xFC00,
+     0x7BFF, 0xFBFF, 0x0400],
+    np.uint16,
+)
+
+UNTRANSFORMED = {0: [0], 1: [0, 1], 2: [], 3: [3], 4: [3], 5: [3]}
+
+
+# PIXEL SOURCES
+
+
+def from_float(fmt, rgba):
+    """Float RGBA (..., 4) in [0, 1] to client pixel bytes (..., bpp) of a format."""
+    fmt = model.fmt_of(fmt)
+    rgba = np.clip(np.asarray(rgba, np.float64), 0.0, 1.0)
+
+    def scale(x, top):
+        return np.rint(x * top).astype(np.uint32)
+
+    r, g, b, a = (rgba[..., i] for i in range(4))
+    if fmt.code == 0:
+        words = [scale(0.299 * r + 0.587 * g + 0.114 * b, 255)]
+        sizes = [1]
+    elif fmt.code == 1:
+        words, sizes = [scale(r, 255), scale(g, 255)], [1, 1]
+    elif fmt.code == 2:
+        words, sizes = [scale(r, 31) << 11 | scale(g, 63) << 5 | scale(b, 31)], [2]
+    elif fmt.code == 3:
+        words, sizes = [scale(x, 255) for x in (r, g, b, a)], [1, 1, 1, 1]
+    elif fmt.code == 4:
+        words = [scale(r, 1023) | scale(g, 1023) << 10 | scale(b, 1023) << 20 | scale(a, 3) << 30]
+        sizes = [4]
+    else:
+        words = [x.astype(np.float16).view(np.uint16).astype(np.uint32) for x in (r, g, b, a)]
+        sizes = [2, 2, 2, 2]
+    parts = [(w >> (8 * i)) & 0xFF for w, size in zip(words, sizes) for i in range(size)]
+    return np.stack(parts, axis=-1).astype(np.uint8)
+
+
+def smooth_sb(fmt, rng):
+    y, x = np.mgrid[0:16, 0:16] / 15.0
+    slopes = rng.uniform(-0.3, 0.3, (2, 4))
+    offset = rng.uniform(0.2, 0.8, 4)
+    rgba = offset + x[..., None] * slopes[0] + y[..., None] * slopes[1]
+    rgba += rng.normal(0, 0.004, rgba.shape)
+    return model.raster_to_block_linear(from_float(fmt, rgba))
+
+
+def random_sb(fmt, rng):
+    return rng.integers(0, 256, model.fmt_of(fmt).sb_bytes, dtype=np.uint8)
+
+
+def solid_sb(fmt, rng):
+    fmt = model.fmt_of(fmt)
+    pixel = rng.integers(0, 256, fmt.bpp, dtype=np.uint8)
+    if rng.random() < 0.25:
+        pixel[:] = 0
+    return np.tile(pixel, 256)
+
+
+def flat_tiles_sb(fmt, rng):
+    fmt = model.fmt_of(fmt)
+    pixels = rng.integers(0, 256, (16, 1, fmt.bpp), dtype=np.uint8)
+    return np.broadcast_to(pixels, (16, 16, fmt.bpp)).reshape(-1).copy()
+
+
+def extreme_sb(fmt, rng):
+    fmt = model.fmt_of(fmt)
+    if fmt.code == 5:
+        words = rng.choice(FP16_SPECIALS, 256 * 4)
+        return words.astype("<u2").view(np.uint8).copy()
+    choice = rng.integers(0, 2, 256).astype(bool)
+    pixels = np.where(choice[:, None], np.uint8(0xFF), np.uint8(0x00))
+    return np.broadcast_to(pixels, (256, fmt.bpp)).reshape(-1).copy()
+
+
+# TUNED TILES
+
+
+def coded_lengths(fmt):
+    """Coded lengths L that some total width can produce."""
+    fmt = model.fmt_of(fmt)
+    return sorted({(fmt.fixed_bits + 15 * w + 7) // 8 for w in range(sum(fmt.widths) + 1)})
+
+
+def boundary_lengths(fmt):
+    """Longest coded length below T, T when reachable, and shortest above T."""
+    fmt = model.fmt_of(fmt)
+    reachable = coded_lengths(fmt)
+    size = fmt.tile_bytes
+    below = max(x for x in reachable if x < size)
+    above = min(x for x in reachable if x > size)
+    return [below] + ([size] if size in reachable else []) + [above]
+
+
+def channel_with_width(rng, n, w):
+    """Values of one channel (16,) whose zigzagged residuals need exactly w bits."""
+    z = np.zeros(15, np.int64)
+    if w:
+        z[:] = rng.integers(0, 1 << w, 15)
+        z[rng.integers(15)] = rng.integers(1 << (w - 1), 1 << w)
+    base = np.array([rng.integers(0, 1 << n)], np.int64)
+    return model.rebuild(base, z[None], n)[0]
+
+
+def rgb_candidate(fmt, rng):
+    """Channel values (1, 16, C) with random RGB detail and untouched free channels."""
+    values = np.zeros((1, 16, len(fmt.widths)), np.int64)
+    if fmt.rgb_bits:
+        bits = fmt.rgb_bits
+        amplitude = 1 << int(rng.integers(0, bits + 1))
+        top = (1 << bits) - amplitude
+        rgb = rng.integers(0, top + 1, 3)[None, :] + rng.integers(0, amplitude, (16, 3))
+        if fmt.code == 2:
+            rgb[:, [0, 2]] &= ~1
+        y, co, cg = model.ycocg_forward(rgb[:, 0], rgb[:, 1], rgb[:, 2], bits)
+        values[0, :, 0], values[0, :, 1], values[0, :, 2] = y, co, cg
+    return values
+
+
+def tuned_tile(fmt, length, rng, tries=5000):
+    """Client bytes of one tile whose coded length is exactly length, or None."""
+    fmt = model.fmt_of(fmt)
+    totals = [w for w in range(sum(fmt.widths) + 1) if (fmt.fixed_bits + 15 * w + 7) // 8 == length]
+    if not totals:
+        return None
+    free = UNTRANSFORMED[fmt.code]
+    for _ in range(tries):
+        total = int(rng.choice(totals))
+        values = rgb_candidate(fmt, rng)
+        fixed = [c for c in range(len(fmt.widths)) if c not in free]
+        used = int(model.tile_codes(fmt, model.pack_channels(fmt, values))[2][0, fixed].sum()) if fixed else 0
+        rest = total - used
+        if not 0 <= rest <= sum(fmt.widths[c] for c in free):
+            continue
+        split = {}
+        for i, c in enumerate(free):
+            room = sum(fmt.widths[x] for x in free[i + 1:])
+            low, high = max(0, rest - room), min(fmt.widths[c], rest)
+            split[c] = int(rng.integers(low, high + 1))
+            rest -= split[c]
+        for c, w in split.items():
+            values[0, :, c] = channel_with_width(rng, fmt.widths[c], w)
+        tile = model.pack_channels(fmt, values)[0]
+        if int(model.coded_length(fmt, tile[None])[0]) == length:
+            return tile
+    raise RuntimeError(f"no {fmt.name} tile of coded length {length} found")
+
+
+def boundary_sb(fmt, rng):
+    fmt = model.fmt_of(fmt)
+    lengths = boundary_lengths(fmt)
+    tiles = [tuned_tile(fmt, lengths[t % len(lengths)], rng) for t in range(16)]
+    order = rng.permutation(16)
+    return np.concatenate([tiles[i] for i in order])
+
+
+def mixed_sb(fmt, rng):
+    fmt = model.fmt_of(fmt)
+    sources = [random_sb, smooth_sb, flat_tiles_sb, extreme_sb]
+    donors = [source(fmt, rng).reshape(16, fmt.tile_bytes) for source in sources]
+    pick = rng.integers(0, len(donors), 16)
+    return np.concatenate([donors[pick[t]][t] for t in range(16)])
+
+
+KINDS = (random_sb, smooth_sb, solid_sb, boundary_sb, flat_tiles_sb, extreme_sb, mixed_sb)
+
+
+# FILE OUTPUT
+
+
+def beat_lines(data):
+    data = bytes(data)
+    data += bytes(-len(data) % model.BEAT)
+    return [data[i:i + model.BEAT][::-1].hex() for i in range(0, len(data), model.BEAT)]
+
+
+def record_lines(fmt, data):
+    code = model.encode_sb(fmt, data.tobytes())
+    lens = " ".join(f"{x:02x}" for x in code.lens)
+    lines = beat_lines(data)
+    lines.append(f"hdr {code.mode:x} {lens} {code.colour:016x} {code.body_beats:02x}")
+    lines += beat_lines(code.body)
+    return lines
+
+
+def generate(mode, fmt, count, seed):
+    fmt = model.fmt_of(fmt)
+    rng = np.random.default_rng([seed, fmt.code, 0 if mode == "enc" else 1])
+    kinds = list(KINDS) + [KINDS[i] for i in rng.integers(0, len(KINDS), max(0, count - len(KINDS)))]
+    lines = [f"fmt {fmt.code:x} {count:x}"]
+    for kind in kinds[:count]:
+        lines += record_lines(fmt, kind(fmt, rng))
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Encoder and decoder unit test vectors.")
+    parser.add_argument("mode", choices=["enc", "dec"])
+    parser.add_argument("--format", required=True, help="R8, RG8, RGB565, RGBA8, RGB10A2, RGBA16F or a code")
+    parser.add_argument("--count", type=int, default=32)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    fmt = model.fmt_of(int(args.format) if args.format.isdigit() else args.format.upper())
+    Path(args.out).write_text("\n".join(generate(args.mode, fmt, args.count, args.seed)) + "\n")
+
+
+if __name__ == "__main__":
+    main()
