@@ -1,0 +1,867 @@
+`timescale 1ns / 1ps
+
+module tb_commit;
+
+  import skf_pkg::*;
+
+  localparam skf_cfg_t Cfg = SKF_CFG_DEFAULT;
+  localparam int NumAb = 4;
+  localparam int NumCommit = 8;
+  localparam int MaxCases = 256;
+  localparam int MaxBodyBeats = 64;
+  localparam int MemBeats = 65536;
+  localparam int MaxInit = 4096;
+  localparam int Latency = 60;
+  localparam int QueueDepth = 64;
+  localparam int Timeout = 400000;
+
+  // case states
+  localparam int CaseIdle = 0;
+  localparam int CaseStarted = 1;
+  localparam int CaseClosed = 2;
+  localparam int CaseCommitted = 3;
+  localparam int CaseDone = 4;
+
+  localparam int WrNone = 0;
+  localparam int WrBody = 1;
+  localparam int WrSig = 2;
+  localparam int WrHdr = 3;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #1.5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT NETS
+  skf_desc_t [NUM_SURF-1:0] desc;
+  logic rd_err;
+  logic sig_cache_idle;
+  skf_ab_event_t pf_start;
+  logic pf_start_valid;
+  skf_ab_close_t ab_close;
+  logic ab_close_valid;
+  skf_axi_mst_ax_t ar;
+  logic ar_valid;
+  logic ar_ready;
+  skf_axi_mst_r_t r;
+  logic r_valid;
+  skf_sig_result_t sig_result;
+  logic sig_result_valid;
+  skf_enc_result_t enc_result;
+  logic enc_result_valid;
+  skf_merge_req_t merge_req;
+  logic merge_req_valid;
+  logic merge_req_ready;
+  skf_commit_req_t commit_req;
+  logic commit_req_valid;
+  logic commit_req_ready;
+  skf_ab_read_t ab_read;
+  logic ab_read_valid;
+  logic [DATA_W-1:0] ab_read_data;
+  logic [AB_IDX_W-1:0] ab_release;
+  logic ab_release_valid;
+  logic [NumCommit-1:0] ce_valid;
+  skf_key_t [NumCommit-1:0] ce_key;
+  skf_ce_alloc_t ce_alloc;
+  logic ce_alloc_valid;
+  logic [NumCommit-1:0] ce_retire;
+  skf_key_t war_key;
+  logic war_key_valid;
+  logic war_busy;
+  skf_axi_mst_ax_t aw;
+  logic aw_valid;
+  logic aw_ready;
+  skf_axi_w_t w;
+  logic w_valid;
+  logic w_ready;
+  skf_axi_mst_b_t b;
+  logic b_valid;
+  skf_hdr_update_t hdr_update;
+  logic hdr_update_valid;
+  skf_count_event_t count;
+  logic count_valid;
+  logic wr_err;
+  logic engine_idle;
+
+  skf_sig_cache #(
+      .Cfg(Cfg)
+  ) u_sig_cache (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .desc_i            (desc),
+      .rd_err_o          (rd_err),
+      .idle_o            (sig_cache_idle),
+      .pf_start_i        (pf_start),
+      .pf_start_valid_i  (pf_start_valid),
+      .ab_close_i        (ab_close),
+      .ab_close_valid_i  (ab_close_valid),
+      .ar_o              (ar),
+      .ar_valid_o        (ar_valid),
+      .ar_ready_i        (ar_ready),
+      .r_i               (r),
+      .r_valid_i         (r_valid),
+      .sig_result_i      (sig_result),
+      .sig_result_valid_i(sig_result_valid),
+      .enc_result_i      (enc_result),
+      .enc_result_valid_i(enc_result_valid),
+      .merge_req_o       (merge_req),
+      .merge_req_valid_o (merge_req_valid),
+      .merge_req_ready_i (merge_req_ready),
+      .commit_req_o      (commit_req),
+      .commit_req_valid_o(commit_req_valid),
+      .commit_req_ready_i(commit_req_ready)
+  );
+
+  skf_wr_engine #(
+      .Cfg(Cfg)
+  ) u_wr_engine (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .commit_req_i      (commit_req),
+      .commit_req_valid_i(commit_req_valid),
+      .commit_req_ready_o(commit_req_ready),
+      .ab_read_o         (ab_read),
+      .ab_read_valid_o   (ab_read_valid),
+      .ab_read_data_i    (ab_read_data),
+      .ab_release_o      (ab_release),
+      .ab_release_valid_o(ab_release_valid),
+      .ce_valid_o        (ce_valid),
+      .ce_key_o          (ce_key),
+      .ce_alloc_o        (ce_alloc),
+      .ce_alloc_valid_o  (ce_alloc_valid),
+      .ce_retire_o       (ce_retire),
+      .war_key_o         (war_key),
+      .war_key_valid_o   (war_key_valid),
+      .war_busy_i        (war_busy),
+      .aw_o              (aw),
+      .aw_valid_o        (aw_valid),
+      .aw_ready_i        (aw_ready),
+      .w_o               (w),
+      .w_valid_o         (w_valid),
+      .w_ready_i         (w_ready),
+      .b_i               (b),
+      .b_valid_i         (b_valid),
+      .hdr_update_o      (hdr_update),
+      .hdr_update_valid_o(hdr_update_valid),
+      .count_o           (count),
+      .count_valid_o     (count_valid),
+      .wr_err_o          (wr_err),
+      .idle_o            (engine_idle)
+  );
+
+  // VECTORS
+  string vec_dir;
+  logic [255:0] ctrl_mem[MaxCases];
+  logic [159:0] addr_mem[MaxCases];
+  logic [255:0] old_hdr_mem[MaxCases];
+  logic [511:0] crc_mem[MaxCases];
+  logic [255:0] exp_hdr_mem[MaxCases];
+  logic [255:0] body_mem[MaxCases*MaxBodyBeats];
+  logic [143:0] desc_mem[NUM_SURF];
+  logic [31:0] count_mem[3];
+  logic [31:0] init_addr_mem[MaxInit];
+  logic [255:0] init_data_mem[MaxInit];
+  logic [31:0] final_addr_mem[MaxInit];
+  logic [255:0] final_data_mem[MaxInit];
+  int num_cases;
+
+  // case fields
+  function automatic skf_key_t case_key(int index);
+    skf_key_t key;
+    key.surf = ctrl_mem[index][3:0];
+    key.sb   = ctrl_mem[index][23:4];
+    return key;
+  endfunction
+
+  function automatic logic case_partial(int index);
+    return ctrl_mem[index][24];
+  endfunction
+
+  function automatic logic case_solid(int index);
+    return ctrl_mem[index][25];
+  endfunction
+
+  function automatic int case_body_beats(int index);
+    return int'(ctrl_mem[index][32:26]);
+  endfunction
+
+  function automatic logic case_hdr_rd_err(int index);
+    return ctrl_mem[index][33];
+  endfunction
+
+  function automatic logic case_sig_rd_err(int index);
+    return ctrl_mem[index][34];
+  endfunction
+
+  function automatic int case_wr_err(int index);
+    return int'(ctrl_mem[index][36:35]);
+  endfunction
+
+  function automatic logic case_eliminate(int index);
+    return ctrl_mem[index][37];
+  endfunction
+
+  function automatic logic case_drop(int index);
+    return ctrl_mem[index][38];
+  endfunction
+
+  function automatic int case_war(int index);
+    return int'(ctrl_mem[index][47:40]);
+  endfunction
+
+  function automatic int case_saved(int index);
+    return int'(ctrl_mem[index][59:48]);
+  endfunction
+
+  function automatic logic case_counted(int index);
+    return ctrl_mem[index][60];
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] case_hdr_addr(int index);
+    return addr_mem[index][39:0];
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] case_sig_addr(int index);
+    return addr_mem[index][79:40];
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] case_body_addr(int index);
+    return addr_mem[index][119:80];
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] case_merge_addr(int index);
+    return addr_mem[index][159:120];
+  endfunction
+
+  function automatic skf_fmt_e case_format(int index);
+    return skf_fmt_e'(desc[ctrl_mem[index][3:0]].format);
+  endfunction
+
+  function automatic logic [ID_CLASS_W-1:0] id_class(logic [MST_ID_W-1:0] id);
+    return id[MST_ID_W-1-:ID_CLASS_W];
+  endfunction
+
+  // FAILURE
+  int errors = 0;
+
+  task automatic fail(input string message);
+    $display("FAIL tb_commit cycle %0d: %s", cycle, message);
+    $fatal(1, "FAIL tb_commit");
+  endtask
+
+  // SCOREBOARD STATE
+  int state[MaxCases];
+  int case_ab[MaxCases];
+  int case_entry[MaxCases];
+  logic merged_seen[MaxCases];
+  logic body_ok_seen[MaxCases];
+  logic sig_ok_seen[MaxCases];
+  logic hdr_ok_seen[MaxCases];
+  logic committed_elim[MaxCases];
+  int reads_seen[MaxCases];
+  int war_end[MaxCases];
+  logic first_write_seen[MaxCases];
+  logic held[MaxCases];
+  int ab_owner[NumAb];
+  int entry_case[NumCommit];
+  logic [DATA_W-1:0] ab_ram[NumAb*MaxBodyBeats];
+  int next_close = 0;
+  int next_encode = 0;
+  int done_count = 0;
+  int wr_err_count = 0;
+  int rd_err_count = 0;
+  int max_live = 0;
+  longint saved_total[NUM_SURF];
+  int elim_total[NUM_SURF];
+
+  function automatic logic key_busy(int index);
+    for (int other = 0; other < index; other++) begin
+      if (state[other] != CaseDone && state[other] != CaseIdle && case_key(
+              other
+          ) == case_key(
+              index
+          ))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int free_ab();
+    for (int ab = 0; ab < NumAb; ab++) begin
+      if (ab_owner[ab] < 0) return ab;
+    end
+    return -1;
+  endfunction
+
+  // case whose commit is in flight at an address, -1 when none
+  function automatic int case_at(logic [ADDR_W-1:0] addr, int kind);
+    for (int index = 0; index < num_cases; index++) begin
+      if (state[index] >= CaseStarted && state[index] < CaseDone) begin
+        if (kind == WrBody && case_body_beats(index) != 0 && case_body_addr(index) == addr)
+          return index;
+        if (kind == WrSig && case_sig_addr(index) == addr) return index;
+        if (kind == WrHdr && case_hdr_addr(index) == addr) return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  // MEMORY MODEL
+  logic [DATA_W-1:0] mem[MemBeats];
+
+  // read bursts waiting for their data phase
+  logic [MST_ID_W-1:0] rq_id[QueueDepth];
+  logic [ADDR_W-1:0] rq_addr[QueueDepth];
+  int rq_len[QueueDepth];
+  logic rq_err[QueueDepth];
+  int rq_time[QueueDepth];
+  int rq_head = 0;
+  int rq_tail = 0;
+  int r_beat = 0;
+
+  // write bursts in AW order
+  logic [MST_ID_W-1:0] wq_id[QueueDepth];
+  logic [ADDR_W-1:0] wq_addr[QueueDepth];
+  int wq_len[QueueDepth];
+  logic wq_err[QueueDepth];
+  int wq_head = 0;
+  int wq_tail = 0;
+  int w_beat = 0;
+
+  // responses in completion order
+  logic [MST_ID_W-1:0] bq_id[QueueDepth];
+  logic [ADDR_W-1:0] bq_addr[QueueDepth];
+  logic bq_err[QueueDepth];
+  int bq_time[QueueDepth];
+  int bq_head = 0;
+  int bq_tail = 0;
+
+  function automatic logic read_fails(logic [ADDR_W-1:0] addr);
+    int index;
+    index = case_at(addr, WrHdr);
+    if (index >= 0 && case_hdr_rd_err(index) && state[index] < CaseCommitted) return 1'b1;
+    index = case_at(addr, WrSig);
+    if (index >= 0 && case_sig_rd_err(index) && state[index] < CaseCommitted) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic write_fails(logic [ADDR_W-1:0] addr);
+    int index;
+    index = case_at(addr, WrBody);
+    if (index >= 0 && case_wr_err(index) == WrBody) return 1'b1;
+    index = case_at(addr, WrSig);
+    if (index >= 0 && case_wr_err(index) == WrSig) return 1'b1;
+    index = case_at(addr, WrHdr);
+    if (index >= 0 && case_wr_err(index) == WrHdr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // AR and R
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_ready <= 1'b0;
+      r_valid  <= 1'b0;
+    end else begin
+      ar_ready <= ($urandom_range(0, 9) < 7);
+      if (ar_valid && ar_ready) begin
+        if (id_class(ar.id) != ID_WRP) fail("prefetch AR with a wrong ID class");
+        if (ar.size != 3'd5 || ar.burst != BURST_INCR) fail("prefetch AR size or burst");
+        rq_id[rq_tail%QueueDepth]   = ar.id;
+        rq_addr[rq_tail%QueueDepth] = ar.addr;
+        rq_len[rq_tail%QueueDepth]  = int'(ar.len);
+        rq_err[rq_tail%QueueDepth]  = read_fails(ar.addr);
+        rq_time[rq_tail%QueueDepth] = cycle + Latency;
+        rq_tail++;
+      end
+      r_valid <= 1'b0;
+      if (rq_head != rq_tail && rq_time[rq_head%QueueDepth] <= cycle && $urandom_range(
+              0, 9
+          ) < 8) begin
+        r.id <= rq_id[rq_head%QueueDepth];
+        // failed reads still carry the stored data, so only the response marks them
+        r.data <= mem[16'((rq_addr[rq_head%QueueDepth]>>5)+ADDR_W'(r_beat))];
+        r.resp <= rq_err[rq_head%QueueDepth] ? RESP_SLVERR : RESP_OKAY;
+        r.last <= (r_beat == rq_len[rq_head%QueueDepth]);
+        r_valid <= 1'b1;
+        if (r_beat == rq_len[rq_head%QueueDepth]) begin
+          r_beat = 0;
+          rq_head++;
+        end else begin
+          r_beat++;
+        end
+      end
+    end
+  end
+
+  // AW, W and B
+  always @(posedge clk) begin
+    int index;
+    if (!rst_n) begin
+      aw_ready <= 1'b0;
+      w_ready  <= 1'b0;
+      b_valid  <= 1'b0;
+    end else begin
+      aw_ready <= ($urandom_range(0, 9) < 7);
+      w_ready  <= ($urandom_range(0, 9) < 7);
+
+      // first write of a commit held by a reader
+      if (aw_valid) begin
+        index = case_at(aw.addr, WrBody);
+        if (index < 0) index = case_at(aw.addr, WrSig);
+        if (index >= 0 && !first_write_seen[index] && state[index] == CaseCommitted) begin
+          first_write_seen[index] = 1'b1;
+          if (held[index] && (war_end[index] < 0 || cycle < war_end[index] + 3))
+            fail($sformatf("case %0d first write before the reader left", index));
+        end
+      end
+
+      if (aw_valid && aw_ready) begin
+        if (id_class(aw.id) != ID_BODY) fail("commit AW with a wrong ID class");
+        if (aw.size != 3'd5 || aw.burst != BURST_INCR) fail("commit AW size or burst");
+        index = case_at(aw.addr, WrHdr);
+        if (index >= 0 && state[index] == CaseCommitted) begin
+          if (!sig_ok_seen[index] || (!case_solid(index) && !body_ok_seen[index]))
+            fail($sformatf("case %0d header AW before its body and signature B", index));
+          if (aw.len != 8'd0) fail("header AW length");
+        end
+        wq_id[wq_tail%QueueDepth]   = aw.id;
+        wq_addr[wq_tail%QueueDepth] = aw.addr;
+        wq_len[wq_tail%QueueDepth]  = int'(aw.len);
+        wq_err[wq_tail%QueueDepth]  = write_fails(aw.addr);
+        wq_tail++;
+      end
+
+      if (w_valid && w_ready) begin
+        if (wq_head == wq_tail) fail("W beat without an AW");
+        if (w.strb != '1) fail("W strobe not all ones");
+        if (w.last != (w_beat == wq_len[wq_head%QueueDepth])) fail("W last misplaced");
+        if (!wq_err[wq_head%QueueDepth]) begin
+          mem[16'((wq_addr[wq_head%QueueDepth]>>5)+ADDR_W'(w_beat))] = w.data;
+        end
+        if (w.last) begin
+          bq_id[bq_tail%QueueDepth]   = wq_id[wq_head%QueueDepth];
+          bq_addr[bq_tail%QueueDepth] = wq_addr[wq_head%QueueDepth];
+          bq_err[bq_tail%QueueDepth]  = wq_err[wq_head%QueueDepth];
+          bq_time[bq_tail%QueueDepth] = cycle + Latency + $urandom_range(0, 3);
+          bq_tail++;
+          wq_head++;
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+
+      b_valid <= 1'b0;
+      if (bq_head != bq_tail && bq_time[bq_head%QueueDepth] <= cycle && $urandom_range(
+              0, 9
+          ) < 8) begin
+        b.id <= bq_id[bq_head%QueueDepth];
+        b.resp <= bq_err[bq_head%QueueDepth] ? RESP_SLVERR : RESP_OKAY;
+        b_valid <= 1'b1;
+        if (!bq_err[bq_head%QueueDepth]) begin
+          index = case_at(bq_addr[bq_head%QueueDepth], WrBody);
+          if (index >= 0) body_ok_seen[index] = 1'b1;
+          index = case_at(bq_addr[bq_head%QueueDepth], WrSig);
+          if (index >= 0) sig_ok_seen[index] = 1'b1;
+          index = case_at(bq_addr[bq_head%QueueDepth], WrHdr);
+          if (index >= 0) hdr_ok_seen[index] = 1'b1;
+        end
+        bq_head++;
+      end
+    end
+  end
+
+  // WRITE-AFTER-READ MODEL
+  // Busy answers for the key presented two cycles earlier, as the read side may.
+  skf_key_t war_key_d1;
+  skf_key_t war_key_d2;
+  logic war_valid_d1;
+  logic war_valid_d2;
+  int war_case = -1;
+  int war_left = 0;
+  logic war_blocked = 1'b0;
+  skf_key_t war_block_key = '0;
+
+  always @(posedge clk) begin
+    war_key_d1   <= war_key;
+    war_key_d2   <= war_key_d1;
+    war_valid_d1 <= war_key_valid;
+    war_valid_d2 <= war_valid_d1;
+    if (war_blocked) begin
+      if (war_left <= 1) begin
+        war_blocked = 1'b0;
+        war_end[war_case] = cycle;
+      end else begin
+        war_left--;
+      end
+    end
+  end
+
+  assign war_busy = war_blocked && war_valid_d2 && (war_key_d2 == war_block_key);
+
+  // BUFFER SIDE
+  // start, close and encode, each in case order
+  initial begin : driver
+    int ab;
+    pf_start_valid = 1'b0;
+    pf_start = '0;
+    wait (rst_n);
+    for (int index = 0; index < num_cases; index++) begin
+      forever begin
+        @(posedge clk);
+        ab = free_ab();
+        if (ab >= 0 && !key_busy(index)) break;
+      end
+      ab_owner[ab]   = index;
+      case_ab[index] = ab;
+      for (int beat = 0; beat < MaxBodyBeats; beat++) begin
+        ab_ram[ab*MaxBodyBeats+beat] = body_mem[index*MaxBodyBeats+beat];
+      end
+      state[index] = CaseStarted;
+      pf_start.ab <= AB_IDX_W'(ab);
+      pf_start.key <= case_key(index);
+      pf_start.format <= case_format(index);
+      pf_start_valid <= 1'b1;
+      @(posedge clk);
+      pf_start_valid <= 1'b0;
+    end
+  end
+
+  initial begin : closer
+    int delay;
+    ab_close_valid = 1'b0;
+    ab_close = '0;
+    wait (rst_n);
+    while (next_close < num_cases) begin
+      @(posedge clk);
+      if (state[next_close] == CaseStarted) begin
+        delay = $urandom_range(1, 60);
+        repeat (delay) @(posedge clk);
+        ab_close.ab <= AB_IDX_W'(case_ab[next_close]);
+        ab_close.partial <= case_partial(next_close);
+        ab_close_valid <= 1'b1;
+        state[next_close] = CaseClosed;
+        @(posedge clk);
+        ab_close_valid <= 1'b0;
+        next_close++;
+      end
+    end
+  end
+
+  task automatic send_sig_result(input int index);
+    int gap;
+    sig_result.ab <= AB_IDX_W'(case_ab[index]);
+    sig_result.crc <= crc_mem[index];
+    sig_result_valid <= 1'b1;
+    @(posedge clk);
+    sig_result_valid <= 1'b0;
+    gap = $urandom_range(0, 4);
+    repeat (gap) @(posedge clk);
+  endtask
+
+  task automatic send_enc_result(input int index);
+    int gap;
+    enc_result.ab <= AB_IDX_W'(case_ab[index]);
+    enc_result.solid <= case_solid(index);
+    enc_result.len <= ctrl_mem[index][191:64];
+    enc_result.colour <= ctrl_mem[index][255:192];
+    enc_result.body_beats <= BEATS_W'(case_body_beats(index));
+    enc_result_valid <= 1'b1;
+    @(posedge clk);
+    enc_result_valid <= 1'b0;
+    gap = $urandom_range(0, 4);
+    repeat (gap) @(posedge clk);
+  endtask
+
+  initial begin : encoder
+    int   delay;
+    logic sig_first;
+    sig_result_valid = 1'b0;
+    enc_result_valid = 1'b0;
+    sig_result = '0;
+    enc_result = '0;
+    wait (rst_n);
+    while (next_encode < num_cases) begin
+      @(posedge clk);
+      if (state[next_encode] >= CaseClosed && (!case_partial(
+              next_encode
+          ) || merged_seen[next_encode])) begin
+        delay = $urandom_range(1, 20);
+        repeat (delay) @(posedge clk);
+        sig_first = 1'($urandom_range(0, 1));
+        if (sig_first) begin
+          send_sig_result(next_encode);
+          send_enc_result(next_encode);
+        end else begin
+          send_enc_result(next_encode);
+          send_sig_result(next_encode);
+        end
+        next_encode++;
+      end
+    end
+  end
+
+  // merge sink
+  always @(posedge clk) begin
+    int index;
+    if (!rst_n) begin
+      merge_req_ready <= 1'b0;
+    end else begin
+      merge_req_ready <= ($urandom_range(0, 9) < 5);
+      if (merge_req_valid && merge_req_ready) begin
+        index = ab_owner[merge_req.ab];
+        if (index < 0 || !case_partial(index) || merged_seen[index])
+          fail("merge request for a buffer that needs none");
+        if (merge_req.key != case_key(index)) fail("merge key");
+        if (merge_req.format != case_format(index)) fail("merge format");
+        if (merge_req.hdr_err != case_hdr_rd_err(index)) fail("merge header error flag");
+        if (!case_hdr_rd_err(index)) begin
+          if (merge_req.hdr != old_hdr_mem[index]) fail("merge old header");
+          if (merge_req.body_addr != case_merge_addr(index)) fail("merge body address");
+        end
+        merged_seen[index] = 1'b1;
+      end
+    end
+  end
+
+  // buffer reads and releases
+  always @(posedge clk) begin
+    int index;
+    if (ab_read_valid) begin
+      index = ab_owner[ab_read.ab];
+      if (index < 0 || state[index] != CaseCommitted) fail("read of a buffer not committed");
+      if (int'(ab_read.beat) >= case_body_beats(index)) fail("read past the body");
+      if (int'(ab_read.beat) != reads_seen[index]) fail("body beats out of order");
+      reads_seen[index]++;
+      ab_read_data <= ab_ram[ab_read.ab*MaxBodyBeats+ab_read.beat];
+    end else begin
+      ab_read_data <= {8{$urandom}};
+    end
+    if (ab_release_valid) begin
+      index = ab_owner[ab_release];
+      if (index < 0) fail("release of a free buffer");
+      if (state[index] != CaseCommitted) fail("release before the commit");
+      if (reads_seen[index] != (committed_elim[index] ? 0 : case_body_beats(index)))
+        fail("release before the last body beat");
+      if (!committed_elim[index] && case_entry[index] < 0) fail("release before the entry");
+      ab_owner[ab_release] = -1;
+      if (committed_elim[index]) begin
+        state[index] = CaseDone;
+        done_count++;
+      end
+    end
+  end
+
+  // COMMIT CHECKS
+  always @(posedge clk) begin
+    int index;
+    if (commit_req_valid && commit_req_ready) begin
+      index = ab_owner[commit_req.ab];
+      if (index < 0 || state[index] != CaseClosed) fail("commit of a buffer not closed");
+      if (commit_req.key != case_key(index)) fail("commit key");
+      if (commit_req.eliminate != case_eliminate(index))
+        fail($sformatf(
+             "case %0d elimination %0d, expected %0d",
+             index,
+             commit_req.eliminate,
+             case_eliminate(
+                 index
+             )
+             ));
+      if (commit_req.merged != case_partial(index)) fail("commit merged flag");
+      if (!commit_req.eliminate) begin
+        if (commit_req.hdr != exp_hdr_mem[index])
+          fail($sformatf(
+               "case %0d header %h, expected %h", index, commit_req.hdr, exp_hdr_mem[index]));
+        if (commit_req.hdr_addr != case_hdr_addr(index)) fail("commit header address");
+        if (commit_req.sig_addr != case_sig_addr(index)) fail("commit signature address");
+        if (commit_req.body_addr != case_body_addr(index)) fail("commit body address");
+        if (int'(commit_req.body_beats) != case_body_beats(index)) fail("commit body beats");
+        if (commit_req.sig != crc_mem[index]) fail("commit signatures");
+      end
+      if (commit_req.sb_bytes != ((SB_OFS_W + 1)'(1) << fmt_sb_shift(case_format(index))))
+        fail("commit SB size");
+      committed_elim[index] = commit_req.eliminate;
+      state[index] = CaseCommitted;
+    end
+
+    if (ce_alloc_valid) begin
+      index = ab_owner[ce_alloc.ab];
+      if (index < 0 || state[index] != CaseCommitted || committed_elim[index])
+        fail("entry for a buffer not committed");
+      if (!ce_valid[ce_alloc.entry] || ce_key[ce_alloc.entry] != case_key(index))
+        fail("entry state at allocation");
+      case_entry[index] = int'(ce_alloc.entry);
+      entry_case[ce_alloc.entry] = index;
+      // one commit is held at a time; a later request while it waits goes unheld
+      if (case_war(index) != 0 && !war_blocked) begin
+        held[index] = 1'b1;
+        war_case = index;
+        war_left = case_war(index);
+        war_block_key = case_key(index);
+        war_blocked = 1'b1;
+        war_end[index] = -1;
+      end
+    end
+
+    if (ce_retire != '0) begin
+      if (!$onehot(ce_retire)) fail("two retirements in one cycle");
+      if (!hdr_update_valid) fail("retirement without a header update");
+      for (int entry = 0; entry < NumCommit; entry++) begin
+        if (ce_retire[entry]) begin
+          index = entry_case[entry];
+          if (index < 0 || state[index] != CaseCommitted) fail("retirement of an idle entry");
+          if (ce_valid[entry]) fail("entry still valid at retirement");
+          if (hdr_update.key != case_key(index)) fail("header update key");
+          if (hdr_update.drop != case_drop(index)) fail($sformatf("case %0d drop flag", index));
+          if (!hdr_update.drop) begin
+            if (hdr_update.hdr != exp_hdr_mem[index]) fail("header update contents");
+            if (!hdr_ok_seen[index]) fail("retirement before the header B");
+          end
+          if (case_wr_err(index) == WrNone && !hdr_ok_seen[index]) fail("header never written");
+          if (ab_owner[case_ab[index]] == index) fail("retirement before the buffer release");
+          entry_case[entry] = -1;
+          state[index] = CaseDone;
+          done_count++;
+        end
+      end
+    end else if (hdr_update_valid) begin
+      fail("header update without a retirement");
+    end
+
+    if ($countones(ce_valid) > max_live) max_live = $countones(ce_valid);
+    if (count_valid) begin
+      saved_total[count.surf] += count.bytes_saved;
+      if (count.eliminated) elim_total[count.surf]++;
+    end
+    if (wr_err) wr_err_count++;
+    if (rd_err) rd_err_count++;
+  end
+
+  // MAIN
+  initial begin : main
+    int seed;
+    int num_init;
+    int num_final;
+    longint exp_saved[NUM_SURF];
+    int exp_elim[NUM_SURF];
+    int exp_wr_err;
+    int exp_rd_err;
+    int held_count;
+    logic [ADDR_W-1:0] addr;
+
+    if (!$value$plusargs("vec=%s", vec_dir)) vec_dir = ".";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $readmemh({vec_dir, "/count.hex"}, count_mem);
+    num_cases = int'(count_mem[0]);
+    num_init  = int'(count_mem[1]);
+    num_final = int'(count_mem[2]);
+    if (num_cases == 0 || num_cases > MaxCases || num_init > MaxInit || num_final > MaxInit)
+      fail("vector counts missing or too large");
+    $readmemh({vec_dir, "/ctrl.hex"}, ctrl_mem, 0, num_cases - 1);
+    $readmemh({vec_dir, "/addr.hex"}, addr_mem, 0, num_cases - 1);
+    $readmemh({vec_dir, "/old_hdr.hex"}, old_hdr_mem, 0, num_cases - 1);
+    $readmemh({vec_dir, "/crc.hex"}, crc_mem, 0, num_cases - 1);
+    $readmemh({vec_dir, "/exp_hdr.hex"}, exp_hdr_mem, 0, num_cases - 1);
+    $readmemh({vec_dir, "/body.hex"}, body_mem, 0, num_cases * MaxBodyBeats - 1);
+    $readmemh({vec_dir, "/desc.hex"}, desc_mem);
+    if (num_init > 0) begin
+      $readmemh({vec_dir, "/init_addr.hex"}, init_addr_mem, 0, num_init - 1);
+      $readmemh({vec_dir, "/init_data.hex"}, init_data_mem, 0, num_init - 1);
+    end
+    $readmemh({vec_dir, "/final_addr.hex"}, final_addr_mem, 0, num_final - 1);
+    $readmemh({vec_dir, "/final_data.hex"}, final_data_mem, 0, num_final - 1);
+
+    for (int surf = 0; surf < NUM_SURF; surf++) begin
+      desc[surf] = skf_desc_t'(desc_mem[surf][$bits(skf_desc_t)-1:0]);
+      saved_total[surf] = 0;
+      elim_total[surf] = 0;
+      exp_saved[surf] = 0;
+      exp_elim[surf] = 0;
+    end
+    for (int beat = 0; beat < MemBeats; beat++) mem[beat] = '0;
+    for (int line = 0; line < num_init; line++) mem[init_addr_mem[line]] = init_data_mem[line];
+    for (int index = 0; index < MaxCases; index++) begin
+      state[index] = CaseIdle;
+      case_ab[index] = -1;
+      case_entry[index] = -1;
+      merged_seen[index] = 1'b0;
+      body_ok_seen[index] = 1'b0;
+      sig_ok_seen[index] = 1'b0;
+      hdr_ok_seen[index] = 1'b0;
+      committed_elim[index] = 1'b0;
+      reads_seen[index] = 0;
+      war_end[index] = 0;
+      first_write_seen[index] = 1'b0;
+      held[index] = 1'b0;
+    end
+    for (int ab = 0; ab < NumAb; ab++) begin
+      ab_owner[ab] = -1;
+    end
+    for (int entry = 0; entry < NumCommit; entry++) entry_case[entry] = -1;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    while (done_count < num_cases) begin
+      @(posedge clk);
+      if (cycle > Timeout) begin
+        for (int index = 0; index < num_cases; index++) begin
+          if (state[index] != CaseDone) $display("case %0d in state %0d", index, state[index]);
+        end
+        fail($sformatf("timeout with %0d of %0d cases done", done_count, num_cases));
+      end
+    end
+    repeat (Latency * 2) @(posedge clk);
+
+    // final checks
+    if (!sig_cache_idle || !engine_idle) fail("units not idle at the end");
+    if (ce_valid != '0) fail("commit entries left");
+    for (int line = 0; line < num_final; line++) begin
+      if (mem[final_addr_mem[line]] != final_data_mem[line]) begin
+        addr = ADDR_W'(final_addr_mem[line]) << 5;
+        fail(
+            $sformatf(
+            "memory at %h is %h, expected %h", addr, mem[final_addr_mem[line]], final_data_mem[line]
+            ));
+      end
+    end
+    exp_wr_err = 0;
+    held_count = 0;
+    exp_rd_err = 0;
+    for (int index = 0; index < num_cases; index++) begin
+      if (case_counted(index)) exp_saved[ctrl_mem[index][3:0]] += case_saved(index);
+      if (case_eliminate(index)) exp_elim[ctrl_mem[index][3:0]]++;
+      if (case_wr_err(index) != WrNone) exp_wr_err++;
+      if (case_hdr_rd_err(index)) exp_rd_err++;
+      if (case_sig_rd_err(index)) exp_rd_err += SIG_BEATS;
+    end
+    for (int surf = 0; surf < NUM_SURF; surf++) begin
+      if (saved_total[surf] != exp_saved[surf] || elim_total[surf] != exp_elim[surf])
+        fail($sformatf(
+             "surface %0d counts %0d saved %0d eliminated, expected %0d and %0d",
+             surf,
+             saved_total[surf],
+             elim_total[surf],
+             exp_saved[surf],
+             exp_elim[surf]
+             ));
+    end
+    if (wr_err_count != exp_wr_err) fail("write error count");
+    if (rd_err_count != exp_rd_err) fail("read error count");
+    for (int index = 0; index < num_cases; index++) begin
+      if (held[index]) held_count++;
+    end
+    if (held_count < 2) fail("fewer than two commits held by a reader");
+    if (max_live < 3) fail("never more than two commits in flight");
+    $display("PASS tb_commit (%0d cases, %0d held, up to %0d entries live, %0d cycles)", num_cases,
+             held_count, max_live, cycle);
+    $finish;
+  end
+
+endmodule

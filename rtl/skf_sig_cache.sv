@@ -1,0 +1,605 @@
+// Old signature and header prefetch, elimination decision and header completion per assembly buffer.
+module skf_sig_cache #(
+    parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  skf_pkg::skf_desc_t       [skf_pkg::NUM_SURF-1:0] desc_i,
+    output logic                                             rd_err_o,
+    output logic                                             idle_o,
+    // buffer events
+    input  skf_pkg::skf_ab_event_t                           pf_start_i,
+    input  logic                                             pf_start_valid_i,
+    input  skf_pkg::skf_ab_close_t                           ab_close_i,
+    input  logic                                             ab_close_valid_i,
+    // prefetch reads on the master (class WRP)
+    output skf_pkg::skf_axi_mst_ax_t                         ar_o,
+    output logic                                             ar_valid_o,
+    input  logic                                             ar_ready_i,
+    input  skf_pkg::skf_axi_mst_r_t                          r_i,
+    input  logic                                             r_valid_i,
+    // encode results
+    input  skf_pkg::skf_sig_result_t                         sig_result_i,
+    input  logic                                             sig_result_valid_i,
+    input  skf_pkg::skf_enc_result_t                         enc_result_i,
+    input  logic                                             enc_result_valid_i,
+    // merge of partial buffers
+    output skf_pkg::skf_merge_req_t                          merge_req_o,
+    output logic                                             merge_req_valid_o,
+    input  logic                                             merge_req_ready_i,
+    // commit
+    output skf_pkg::skf_commit_req_t                         commit_req_o,
+    output logic                                             commit_req_valid_o,
+    input  logic                                             commit_req_ready_i
+);
+
+  import skf_pkg::*;
+
+  localparam int unsigned NumAb = cfg_field(Cfg, CfgNumAb);
+  localparam int unsigned ArReqs = 2 * NumAb;
+  localparam int unsigned OrderCountW = $clog2(NumAb + 1);
+  localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
+  localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
+  localparam int unsigned SigBytes = SIG_BEATS * BEAT_BYTES;
+
+  typedef logic [AB_IDX_W-1:0] ab_index_t;
+
+  // Descriptor view captured at prefetch start
+  typedef struct packed {
+    skf_key_t key;
+    skf_fmt_e format;
+    logic elim_en;
+    logic [EPOCH_W-1:0] epoch;
+    logic [PAGE_W-1:0] body_page;
+    logic [ADDR_W-1:0] hdr_address;
+    logic [ADDR_W-1:0] sig_address;
+    logic [1:0][ADDR_W-1:0] body_address;  // per body half
+  } slot_info_t;
+
+  function automatic logic [NumAb-1:0] ab_onehot(ab_index_t ab);
+    return NumAb'(1) << ab;
+  endfunction
+
+  // SLOT CONTROL
+  logic [NumAb-1:0] active_q;
+  logic [NumAb-1:0] sig_ar_pend_q;
+  logic [NumAb-1:0] hdr_ar_pend_q;
+  logic [NumAb-1:0] sig_beat_q;  // next old signature beat
+  logic [NumAb-1:0] sig_done_q;
+  logic [NumAb-1:0] hdr_done_q;
+  logic [NumAb-1:0] pf_err_q;
+  logic [NumAb-1:0] hdr_err_q;
+  logic [NumAb-1:0] closed_q;
+  logic [NumAb-1:0] partial_q;
+  logic [NumAb-1:0] merge_pend_q;
+  logic [NumAb-1:0] sig_res_q;
+  logic [NumAb-1:0] enc_res_q;
+
+  // SLOT DATA
+  slot_info_t [NumAb-1:0] info_q;
+  logic [NumAb-1:0][DATA_W-1:0] old_sig_low_q;
+  logic [NumAb-1:0][DATA_W-1:0] old_sig_high_q;
+  logic [NumAb-1:0][CRC_W-1:0] old_crc_q;  // running CRC after beat 0, digest after beat 1
+  skf_hdr_t [NumAb-1:0] old_hdr_q;
+  logic [NumAb-1:0] hdr_faulty_q;
+  logic [NumAb-1:0] hdr_match_q;  // good, sig_valid, format, epoch and body_page current
+  logic [NumAb-1:0][SIG_BEATS-1:0][DATA_W-1:0] new_crc_q;
+  skf_enc_result_t [NumAb-1:0] enc_q;
+
+  // EVENT DECODE
+  logic [NumAb-1:0] pf_hit;
+  logic [NumAb-1:0] close_hit;
+  logic [NumAb-1:0] r_sig_hit;
+  logic [NumAb-1:0] r_hdr_hit;
+  logic [NumAb-1:0] sig_res_hit;
+  logic [NumAb-1:0] enc_res_hit;
+  logic [NumAb-1:0] ar_sig_clear;
+  logic [NumAb-1:0] ar_hdr_clear;
+  logic [NumAb-1:0] merge_clear;
+  logic [NumAb-1:0] commit_hit;
+
+  // PREFETCH ISSUE
+  logic [ArReqs-1:0] ar_req;
+  logic [ArReqs-1:0] ar_grant;
+  logic ar_grant_valid;
+  logic ar_load;
+  logic ar_pick_hdr;
+  ab_index_t ar_pick_ab;
+  logic ar_valid_q;
+  skf_axi_mst_ax_t ar_q;
+
+  // PREFETCH RETURN
+  logic r_kind_hdr;
+  ab_index_t r_ab;
+  logic r_err;
+  logic [CRC_W-1:0] r_crc_seed;
+  logic [CRC_W-1:0] r_crc_next;
+  skf_hdr_t r_hdr;
+  logic [15:0] r_check;
+  logic [LEN_W:0] r_tile_bytes;
+  logic [NUM_TILES-1:0][LEN_W-1:0] r_lens;
+  logic r_len_fault;
+  logic r_faulty;
+  logic r_match;
+  logic rd_err_q;
+
+  // CAPTURE
+  skf_desc_t pf_desc;
+  slot_info_t pf_info;
+
+  // MERGE
+  logic [NumAb-1:0] merge_ready_slots;
+  logic [NumAb-1:0] merge_grant;
+  logic merge_grant_valid;
+  logic merge_load;
+  ab_index_t merge_pick;
+  logic merge_valid_q;
+  ab_index_t merge_ab_q;
+  logic merge_old_half;
+
+  // DECISION PIPELINE
+  logic order_push_ready;
+  ab_index_t order_head;
+  logic order_valid;
+  logic [OrderCountW-1:0] order_count;
+  logic head_ready;
+  logic issue;
+  logic p1_free;
+  logic p1_advance;
+  logic p2_free;
+  logic [CRC_W-1:0] new_digest_raw;
+  logic crc_equal;
+  logic digest_equal;
+  logic head_eliminate;
+  logic head_half;
+  logic p1_valid_q;
+  ab_index_t p1_ab_q;
+  logic p1_eliminate_q;
+  logic p1_half_q;
+  logic [CRC_W-1:0] p1_digest_q;
+  skf_hdr_t new_fields;
+  logic [15:0] new_check;
+  logic p2_valid_q;
+  ab_index_t p2_ab_q;
+  logic p2_eliminate_q;
+  skf_hdr_t p2_hdr_q;
+  logic commit_done;
+
+  // EVENT DECODE
+  assign r_kind_hdr = r_i.id[AB_IDX_W];
+  assign r_ab = r_i.id[AB_IDX_W-1:0];
+  assign r_err = r_i.resp[1];
+  assign commit_done = p2_valid_q && commit_req_ready_i;
+
+  assign pf_hit = pf_start_valid_i ? ab_onehot(pf_start_i.ab) : '0;
+  assign close_hit = ab_close_valid_i ? ab_onehot(ab_close_i.ab) : '0;
+  assign r_sig_hit = (r_valid_i && !r_kind_hdr) ? ab_onehot(r_ab) : '0;
+  assign r_hdr_hit = (r_valid_i && r_kind_hdr) ? ab_onehot(r_ab) : '0;
+  assign sig_res_hit = sig_result_valid_i ? ab_onehot(sig_result_i.ab) : '0;
+  assign enc_res_hit = enc_result_valid_i ? ab_onehot(enc_result_i.ab) : '0;
+  assign ar_sig_clear = (ar_load && !ar_pick_hdr) ? ab_onehot(ar_pick_ab) : '0;
+  assign ar_hdr_clear = (ar_load && ar_pick_hdr) ? ab_onehot(ar_pick_ab) : '0;
+  assign merge_clear = merge_load ? ab_onehot(merge_pick) : '0;
+  assign commit_hit = commit_done ? ab_onehot(p2_ab_q) : '0;
+
+  // SLOT CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q      <= '0;
+      sig_ar_pend_q <= '0;
+      hdr_ar_pend_q <= '0;
+      sig_beat_q    <= '0;
+      sig_done_q    <= '0;
+      hdr_done_q    <= '0;
+      pf_err_q      <= '0;
+      hdr_err_q     <= '0;
+      closed_q      <= '0;
+      partial_q     <= '0;
+      merge_pend_q  <= '0;
+      sig_res_q     <= '0;
+      enc_res_q     <= '0;
+    end else begin
+      active_q <= (active_q | pf_hit) & ~commit_hit;
+      sig_ar_pend_q <= (sig_ar_pend_q | pf_hit) & ~ar_sig_clear;
+      hdr_ar_pend_q <= (hdr_ar_pend_q | pf_hit) & ~ar_hdr_clear;
+      sig_beat_q <= (sig_beat_q & ~pf_hit) ^ r_sig_hit;
+      sig_done_q <= (sig_done_q & ~pf_hit) | (r_i.last ? r_sig_hit : '0);
+      hdr_done_q <= (hdr_done_q & ~pf_hit) | r_hdr_hit;
+      pf_err_q <= (pf_err_q & ~pf_hit) | (r_err ? (r_sig_hit | r_hdr_hit) : '0);
+      hdr_err_q <= (hdr_err_q & ~pf_hit) | (r_err ? r_hdr_hit : '0);
+      closed_q <= (closed_q & ~pf_hit) | close_hit;
+      partial_q <= (partial_q & ~pf_hit) | (ab_close_i.partial ? close_hit : '0);
+      merge_pend_q  <= ((merge_pend_q & ~pf_hit) | (ab_close_i.partial ? close_hit : '0)) &
+          ~merge_clear;
+      sig_res_q <= (sig_res_q & ~pf_hit) | sig_res_hit;
+      enc_res_q <= (enc_res_q & ~pf_hit) | enc_res_hit;
+    end
+  end
+
+  // CAPTURE
+  // Addresses are taken from the active descriptor once, because it cannot change while a buffer
+  // of the surface is in use.
+  assign pf_desc = desc_i[pf_start_i.key.surf];
+
+  always_comb begin
+    pf_info                 = '0;
+    pf_info.key             = pf_start_i.key;
+    pf_info.format          = pf_desc.format;
+    pf_info.elim_en         = pf_desc.elim_en;
+    pf_info.epoch           = pf_desc.epoch;
+    pf_info.body_page       = pf_desc.body_page;
+    pf_info.hdr_address     = skf_pkg::hdr_addr(pf_desc, pf_start_i.key.sb);
+    pf_info.sig_address     = skf_pkg::sig_addr(pf_desc, pf_start_i.key.sb);
+    pf_info.body_address[0] = skf_pkg::body_addr(pf_desc, pf_start_i.key.sb, 1'b0);
+    pf_info.body_address[1] = skf_pkg::body_addr(pf_desc, pf_start_i.key.sb, 1'b1);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pf_start_valid_i) begin
+      info_q[pf_start_i.ab] <= pf_info;
+    end
+  end
+
+  // PREFETCH ISSUE
+  assign ar_req  = {hdr_ar_pend_q, sig_ar_pend_q};
+  assign ar_load = ar_grant_valid && (!ar_valid_q || ar_ready_i);
+
+  skf_rr_arb #(
+      .NumReq(ArReqs)
+  ) u_ar_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (ar_req),
+      .accept_i(ar_load),
+      .grant_o (ar_grant),
+      .valid_o (ar_grant_valid)
+  );
+
+  always_comb begin
+    ar_pick_hdr = 1'b0;
+    ar_pick_ab  = '0;
+    for (int req = 0; req < ArReqs; req++) begin
+      if (ar_grant[req]) begin
+        ar_pick_hdr = (req >= NumAb);
+        ar_pick_ab  = ab_index_t'(req % NumAb);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+    end else if (ar_ready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_load) begin
+      ar_q.id <= mst_id(
+          ID_WRP, ID_INDEX_W'({ar_pick_hdr ? PREFETCH_HDR : PREFETCH_SIG, ar_pick_ab})
+      );
+      ar_q.addr <= ar_pick_hdr ? info_q[ar_pick_ab].hdr_address : info_q[ar_pick_ab].sig_address;
+      ar_q.len <= ar_pick_hdr ? 8'd0 : 8'(SIG_BEATS - 1);
+      ar_q.size <= AxSizeBeat;
+      ar_q.burst <= BURST_INCR;
+      ar_q.lock <= 1'b0;
+      ar_q.cache <= AxCache;
+      ar_q.prot <= 3'b000;
+      ar_q.qos <= 4'd0;
+    end
+  end
+
+  assign ar_o = ar_q;
+  assign ar_valid_o = ar_valid_q;
+
+  // PREFETCH RETURN
+  // The old signature digest is folded in as the beats arrive, one 32-byte CRC step a beat.
+  assign r_crc_seed = sig_beat_q[r_ab] ? old_crc_q[r_ab] : '1;
+
+  skf_crc32 #(
+      .Bytes(BEAT_BYTES)
+  ) u_old_digest (
+      .crc_i (r_crc_seed),
+      .data_i(r_i.data),
+      .crc_o (r_crc_next)
+  );
+
+  // old header check
+  assign r_hdr = skf_hdr_t'(r_i.data);
+  assign r_check = hdr_check_code(r_hdr);
+  assign r_tile_bytes = fmt_tile_bytes(info_q[r_ab].format);
+
+  assign r_lens = r_hdr.len;
+
+  always_comb begin
+    r_len_fault = 1'b0;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      if ((r_lens[tile] == '0) || ({1'b0, r_lens[tile]} > r_tile_bytes)) begin
+        r_len_fault = 1'b1;
+      end
+    end
+  end
+
+  assign r_faulty = (r_hdr.check != r_check) || r_hdr.mode[1] ||
+      ((r_hdr.mode == MODE_COMP) && ((r_hdr.format != info_q[r_ab].format) || r_len_fault));
+  assign r_match = !r_faulty && r_hdr.sig_valid && (r_hdr.format == info_q[r_ab].format) &&
+      (r_hdr.epoch == info_q[r_ab].epoch) && (r_hdr.body_page == info_q[r_ab].body_page);
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i && !r_kind_hdr) begin
+      if (sig_beat_q[r_ab]) begin
+        old_sig_high_q[r_ab] <= r_i.data;
+      end else begin
+        old_sig_low_q[r_ab] <= r_i.data;
+      end
+      old_crc_q[r_ab] <= sig_beat_q[r_ab] ? ~r_crc_next : r_crc_next;
+    end
+    if (r_valid_i && r_kind_hdr) begin
+      old_hdr_q[r_ab]    <= r_hdr;
+      hdr_faulty_q[r_ab] <= r_faulty;
+      hdr_match_q[r_ab]  <= r_match;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_err_q <= 1'b0;
+    end else begin
+      rd_err_q <= r_valid_i && r_err;
+    end
+  end
+
+  assign rd_err_o = rd_err_q;
+
+  // ENCODE RESULTS
+  always_ff @(posedge clk_i) begin
+    if (sig_result_valid_i) begin
+      new_crc_q[sig_result_i.ab] <= sig_result_i.crc;
+    end
+    if (enc_result_valid_i) begin
+      enc_q[enc_result_i.ab] <= enc_result_i;
+    end
+  end
+
+  // MERGE
+  assign merge_ready_slots = merge_pend_q & hdr_done_q;
+  assign merge_load = merge_grant_valid && (!merge_valid_q || merge_req_ready_i);
+
+  skf_rr_arb #(
+      .NumReq(NumAb)
+  ) u_merge_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (merge_ready_slots),
+      .accept_i(merge_load),
+      .grant_o (merge_grant),
+      .valid_o (merge_grant_valid)
+  );
+
+  always_comb begin
+    merge_pick = '0;
+    for (int slot = 0; slot < NumAb; slot++) begin
+      if (merge_grant[slot]) begin
+        merge_pick = ab_index_t'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_valid_q <= 1'b0;
+      merge_ab_q    <= '0;
+    end else if (merge_load) begin
+      merge_valid_q <= 1'b1;
+      merge_ab_q    <= merge_pick;
+    end else if (merge_req_ready_i) begin
+      merge_valid_q <= 1'b0;
+    end
+  end
+
+  assign merge_old_half = old_hdr_q[merge_ab_q].half;
+
+  always_comb begin
+    merge_req_o = '0;
+    merge_req_o.ab = merge_ab_q;
+    merge_req_o.key = info_q[merge_ab_q].key;
+    merge_req_o.format = info_q[merge_ab_q].format;
+    merge_req_o.hdr_err = hdr_err_q[merge_ab_q];
+    merge_req_o.body_addr = merge_old_half ? info_q[merge_ab_q].body_address[1] :
+        info_q[merge_ab_q].body_address[0];
+    merge_req_o.hdr = old_hdr_q[merge_ab_q];
+  end
+
+  assign merge_req_valid_o = merge_valid_q;
+
+  // ENCODE ORDER
+  // Signature results arrive in encode order, so their buffer numbers give the commit order.
+  skf_fifo #(
+      .data_t(ab_index_t),
+      .Depth (NumAb)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (sig_result_i.ab),
+      .in_valid_i (sig_result_valid_i),
+      .in_ready_o (order_push_ready),
+      .out_data_o (order_head),
+      .out_valid_o(order_valid),
+      .out_ready_i(issue),
+      .count_o    (order_count)
+  );
+
+  // DECISION
+  assign p2_free = !p2_valid_q || commit_req_ready_i;
+  assign p1_advance = p1_valid_q && p2_free;
+  assign p1_free = !p1_valid_q || p1_advance;
+  assign head_ready = order_valid && enc_res_q[order_head] && sig_done_q[order_head] &&
+      hdr_done_q[order_head];
+  assign issue = head_ready && p1_free;
+
+  skf_crc32 #(
+      .Bytes(SigBytes)
+  ) u_new_digest (
+      .crc_i ('1),
+      .data_i(new_crc_q[order_head]),
+      .crc_o (new_digest_raw)
+  );
+
+  assign crc_equal = (new_crc_q[order_head] ==
+                      {old_sig_high_q[order_head], old_sig_low_q[order_head]});
+  assign digest_equal = (old_crc_q[order_head] == hdr_digest(old_hdr_q[order_head]));
+  assign head_eliminate = !partial_q[order_head] && info_q[order_head].elim_en &&
+      !pf_err_q[order_head] && hdr_match_q[order_head] && crc_equal && digest_equal;
+  assign head_half = (hdr_faulty_q[order_head] || hdr_err_q[order_head]) ? 1'b0 :
+      !old_hdr_q[order_head].half;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+    end else if (p1_free) begin
+      p1_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      p1_ab_q        <= order_head;
+      p1_eliminate_q <= head_eliminate;
+      p1_half_q      <= head_half;
+      p1_digest_q    <= ~new_digest_raw;
+    end
+  end
+
+  // HEADER COMPLETION
+  always_comb begin
+    new_fields           = '0;
+    new_fields.mode      = enc_q[p1_ab_q].solid ? MODE_SOLID : MODE_COMP;
+    new_fields.format    = info_q[p1_ab_q].format;
+    new_fields.sig_valid = 1'b1;
+    new_fields.half      = p1_half_q;
+    new_fields.epoch     = info_q[p1_ab_q].epoch;
+    new_fields.body_page = info_q[p1_ab_q].body_page;
+    if (enc_q[p1_ab_q].solid) begin
+      new_fields.len[3:0] = p1_digest_q;
+      new_fields.colour   = enc_q[p1_ab_q].colour;
+    end else begin
+      new_fields.len               = enc_q[p1_ab_q].len;
+      new_fields.colour[CRC_W-1:0] = p1_digest_q;
+    end
+  end
+
+  assign new_check = hdr_check_code(new_fields);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q <= 1'b0;
+    end else if (p2_free) begin
+      p2_valid_q <= p1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_advance) begin
+      p2_ab_q        <= p1_ab_q;
+      p2_eliminate_q <= p1_eliminate_q;
+      p2_hdr_q       <= new_fields;
+      p2_hdr_q.check <= new_check;
+    end
+  end
+
+  // COMMIT REQUEST
+  // Signatures, addresses and lengths stay in the slot until the handshake, because the buffer
+  // cannot start a new prefetch before the commit engine has taken it.
+  always_comb begin
+    commit_req_o = '0;
+    commit_req_o.ab = p2_ab_q;
+    commit_req_o.key = info_q[p2_ab_q].key;
+    commit_req_o.eliminate = p2_eliminate_q;
+    commit_req_o.merged = partial_q[p2_ab_q];
+    commit_req_o.hdr_addr = info_q[p2_ab_q].hdr_address;
+    commit_req_o.sig_addr = info_q[p2_ab_q].sig_address;
+    commit_req_o.body_addr  = p2_hdr_q.half ? info_q[p2_ab_q].body_address[1] :
+        info_q[p2_ab_q].body_address[0];
+    commit_req_o.body_beats = enc_q[p2_ab_q].solid ? '0 : enc_q[p2_ab_q].body_beats;
+    commit_req_o.sb_bytes = (SB_OFS_W + 1)'(1) << fmt_sb_shift(info_q[p2_ab_q].format);
+    commit_req_o.hdr = p2_hdr_q;
+    commit_req_o.sig = new_crc_q[p2_ab_q];
+  end
+
+  assign commit_req_valid_o = p2_valid_q;
+
+  // STATUS
+  assign idle_o = (active_q == '0);
+
+`ifndef SKF_NO_ASSERT
+  // ASSERTIONS
+  a_pf_start_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pf_start_valid_i |-> !active_q[pf_start_i.ab]);
+  a_pf_start_format :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pf_start_valid_i |-> pf_start_i.format == pf_desc.format);
+  a_close_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ab_close_valid_i |-> active_q[ab_close_i.ab] && !closed_q[ab_close_i.ab]);
+  a_sig_result_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sig_result_valid_i |-> active_q[sig_result_i.ab] &&
+                   closed_q[sig_result_i.ab] && !sig_res_q[sig_result_i.ab]);
+  a_enc_result_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   enc_result_valid_i |-> active_q[enc_result_i.ab] &&
+                   closed_q[enc_result_i.ab] && !enc_res_q[enc_result_i.ab]);
+  a_merge_before_encode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sig_result_valid_i |-> !merge_pend_q[sig_result_i.ab] &&
+                   !(merge_valid_q && merge_ab_q == sig_result_i.ab));
+  a_order_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sig_result_valid_i |-> order_push_ready);
+  a_r_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid_i |-> r_i.id[MST_ID_W-1-:ID_CLASS_W] == ID_WRP);
+  a_r_sig_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid_i && !r_kind_hdr |-> active_q[r_ab] && !sig_ar_pend_q[r_ab] &&
+                   !sig_done_q[r_ab] && (r_i.last == sig_beat_q[r_ab]));
+  a_r_hdr_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid_i && r_kind_hdr |-> active_q[r_ab] && !hdr_ar_pend_q[r_ab] &&
+                   !hdr_done_q[r_ab] && r_i.last);
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ));
+  a_merge_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   merge_req_valid_o && !merge_req_ready_i |=>
+                   merge_req_valid_o && $stable(
+      merge_req_o
+  ));
+  a_commit_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && !commit_req_ready_i |=>
+                   commit_req_valid_o && $stable(
+      commit_req_o
+  ));
+  a_commit_prefetched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o |-> active_q[p2_ab_q] && sig_done_q[p2_ab_q] &&
+                   hdr_done_q[p2_ab_q] && enc_res_q[p2_ab_q]);
+  a_no_elim_merged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && commit_req_o.merged |-> !commit_req_o.eliminate);
+  a_no_elim_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && pf_err_q[p2_ab_q] |-> !commit_req_o.eliminate);
+  a_order_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= OrderCountW'(NumAb));
+`endif
+
+endmodule
