@@ -5,6 +5,9 @@ rtl/skf_ram_1r1w.sv
 rtl/skf_crc32.sv
 rtl/skf_surf_dec.sv
 rtl/skf_regs.sv
+rtl/skf_ab_ctrl.sv
+rtl/skf_ab_enc.sv
+rtl/skf_wr_front_pt.sv
 rtl/skf_wr_front.sv
 rtl/skf_sig.sv
 rtl/skf_sig_cache.sv
@@ -13,6 +16,10 @@ rtl/skf_enc_pack.sv
 rtl/skf_wr_engine.sv
 rtl/skf_rd_front.sv
 rtl/skf_hdr_cache.sv
+rtl/skf_dec_body.sv
+rtl/skf_dec_unpack.sv
+rtl/skf_dec_predict.sv
+rtl/skf_dec_pack.sv
 rtl/skf_dec.sv
 rtl/skf_rd_buf.sv
 rtl/skf_mst_arb.sv

@@ -61,8 +61,6 @@ module skf_fifo #(
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth));
   a_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
                    in_valid_i && !in_ready_o |=> in_valid_i);

@@ -420,6 +420,8 @@ module skf_hdr_cache #(
     end
   end
 
+  // Only the surface of a tag is compared on a flush.
+  // verilator lint_off UNUSEDSIGNAL
   logic flush_hit[NumSets][NumWays];
 
   always_comb begin
@@ -431,6 +433,7 @@ module skf_hdr_cache #(
       end
     end
   end
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -221,7 +221,10 @@ module skf_mst_arb #(
   end
 
   assign mst_req_o.r_ready = 1'b1;
+  // Only the class bits of an ID are routed on.
+  // verilator lint_off UNUSEDSIGNAL
   logic [MST_ID_W-1:0] r_id;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign r_id = r_q.id;
   assign r_class = skf_id_class_e'(r_id[MST_ID_W-1-:ID_CLASS_W]);
@@ -406,7 +409,9 @@ module skf_mst_arb #(
   assign mst_req_o.b_ready = 1'b1;
   assign b_fire = b_valid_q;
   assign commit_b_o = b_q;
+  // verilator lint_off UNUSEDSIGNAL
   logic [MST_ID_W-1:0] b_id;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign b_id = b_q.id;
   assign commit_b_valid_o = b_valid_q && (b_id[MST_ID_W-1-:ID_CLASS_W] == ID_BODY);

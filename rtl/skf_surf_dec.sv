@@ -63,7 +63,10 @@ module skf_surf_dec #(
   logic stage2_valid_q;
   logic pick_hit;
   logic [SURF_W-1:0] pick_surf;
+  // The picked descriptor is read for its base and format only.
+  // verilator lint_off UNUSEDSIGNAL
   skf_desc_t pick_desc;
+  // verilator lint_on UNUSEDSIGNAL
   logic [ADDR_W-1:0] surface_offset;
   logic [3:0] sb_shift;
 
