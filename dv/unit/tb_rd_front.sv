@@ -1,0 +1,501 @@
+// Unit testbench of skf_rd_front: SB split, pass-through parts, class order and the hazard wait.
+`timescale 1ns / 1ps
+module tb_rd_front;
+  import skf_pkg::*;
+
+  localparam skf_cfg_t Cfg = SKF_CFG_DEFAULT;
+  localparam int NumAb = cfg_field(Cfg, CfgNumAb);
+  localparam int NumCommit = cfg_field(Cfg, CfgNumCommit);
+  localparam int PtDepth = cfg_field(Cfg, CfgPtRetBeats);
+  localparam int PartBeats = cfg_field(Cfg, CfgPtPartBeats);
+  localparam int MaxPieces = 65536;
+  localparam int MaxParts = 16384;
+  localparam int NumBursts = 3000;
+  localparam int Watchdog = 3000;
+
+  logic clk;
+  logic rst_n;
+
+  // DUT PORTS
+  skf_axi_slv_ax_t ar;
+  logic ar_valid;
+  logic ar_ready;
+  skf_desc_t [NUM_SURF-1:0] desc;
+  logic hold;
+  logic illegal;
+  logic idle;
+  skf_piece_t piece;
+  logic piece_valid;
+  logic piece_ready;
+  logic [SLV_ID_W-1:0] burst_done_id;
+  logic burst_done_valid;
+  skf_axi_mst_ax_t pt_ar;
+  logic pt_ar_valid;
+  logic pt_ar_ready;
+  logic pt_pop;
+  logic [NumAb-1:0] ab_busy;
+  skf_key_t [NumAb-1:0] ab_key;
+  logic [NumAb-1:0] ab_free;
+  logic [NumCommit-1:0] ce_valid;
+  skf_key_t [NumCommit-1:0] ce_key;
+  skf_ce_alloc_t ce_alloc;
+  logic ce_alloc_valid;
+  logic [NumCommit-1:0] ce_retire;
+  skf_key_t close_req;
+  logic close_req_valid;
+  skf_key_t war_key;
+  logic war_key_valid;
+  logic war_busy;
+
+  skf_rd_front #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ar_i              (ar),
+      .ar_valid_i        (ar_valid),
+      .ar_ready_o        (ar_ready),
+      .desc_i            (desc),
+      .hold_i            (hold),
+      .illegal_o         (illegal),
+      .idle_o            (idle),
+      .piece_o           (piece),
+      .piece_valid_o     (piece_valid),
+      .piece_ready_i     (piece_ready),
+      .burst_done_id_i   (burst_done_id),
+      .burst_done_valid_i(burst_done_valid),
+      .pt_ar_o           (pt_ar),
+      .pt_ar_valid_o     (pt_ar_valid),
+      .pt_ar_ready_i     (pt_ar_ready),
+      .pt_pop_i          (pt_pop),
+      .ab_busy_i         (ab_busy),
+      .ab_key_i          (ab_key),
+      .ab_free_i         (ab_free),
+      .ce_valid_i        (ce_valid),
+      .ce_key_i          (ce_key),
+      .ce_alloc_i        (ce_alloc),
+      .ce_alloc_valid_i  (ce_alloc_valid),
+      .ce_retire_i       (ce_retire),
+      .close_req_o       (close_req),
+      .close_req_valid_o (close_req_valid),
+      .war_key_i         (war_key),
+      .war_key_valid_i   (war_key_valid),
+      .war_busy_o        (war_busy)
+  );
+
+  initial clk = 1'b0;
+  always #1.5 clk = !clk;
+
+  integer seed = 32'h5eed_0002;
+  function automatic int rnd(input int range);
+    int value;
+    value = $random(seed);
+    if (value < 0) value = -value;
+    return (range <= 1) ? 0 : value % range;
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return rnd(100) < percent;
+  endfunction
+
+  // SURFACE MAP
+  // Surfaces 0 to 3 sit at pages 0x100, 0x200, 0x300 and 0x400, 16 pages each.
+  function automatic skf_fmt_e surf_format(input int surf);
+    case (surf)
+      0: return FMT_R8;
+      1: return FMT_RG8;
+      2: return FMT_RGBA8;
+      default: return FMT_RGBA16F;
+    endcase
+  endfunction
+
+  function automatic int sb_bytes(input int surf);
+    return 256 << int'(fmt_sb_shift(surf_format(surf)) - 4'd8);
+  endfunction
+
+  function automatic int surf_base(input int surf);
+    return (surf + 1) << 20;
+  endfunction
+
+  function automatic skf_desc_t make_desc(input int surf);
+    skf_desc_t value;
+    value            = '0;
+    value.enable     = 1'b1;
+    value.format     = surf_format(surf);
+    value.base_page  = PAGE_W'(surf_base(surf) >> PAGE_SHIFT);
+    value.size_pages = SIZE_W'(16);
+    return value;
+  endfunction
+
+  // EXPECTED PIECES AND PARTS
+  int exp_pieces;
+  int got_pieces;
+  skf_piece_t exp_piece[MaxPieces];
+  int exp_parts;
+  int got_parts;
+  logic [ADDR_W-1:0] exp_part_addr[MaxParts];
+  int exp_part_len[MaxParts];
+  int exp_part_id[MaxParts];
+  int pt_outstanding;
+  int pending_done[$];
+  int done_delay;
+  int illegal_expected;
+  int illegal_seen;
+  int failures;
+  int cycle;
+  int quiet;
+
+  task automatic fail(input string message);
+    $display("ERROR %0d: %s", cycle, message);
+    failures++;
+    if (failures > 10) $fatal(1, "FAIL tb_rd_front too many errors");
+  endtask
+
+  task automatic expect_piece(input int id, input int surf, input int sb, input int offset,
+                              input int size, input int wrap_mask, input bit pt, input bit err,
+                              input bit first);
+    skf_piece_t fields;
+    fields                = '0;
+    fields.id             = SLV_ID_W'(id);
+    fields.key.surf       = pt ? '0 : SURF_W'(surf);
+    fields.key.sb         = pt ? '0 : SB_IDX_W'(sb);
+    fields.format         = pt ? FMT_R8 : surf_format(surf);
+    fields.pt             = pt;
+    fields.err            = err;
+    fields.offset         = pt ? '0 : SB_OFS_W'(offset);
+    fields.size           = 3'(size);
+    fields.wrap_mask      = SB_OFS_W'(wrap_mask);
+    fields.burst_first    = first;
+    exp_piece[exp_pieces] = fields;
+    exp_pieces++;
+  endtask
+
+  task automatic count_beat();
+    skf_piece_t fields;
+    fields = exp_piece[exp_pieces-1];
+    fields.beats = fields.beats + 1'b1;
+    exp_piece[exp_pieces-1] = fields;
+  endtask
+
+  task automatic close_burst();
+    skf_piece_t fields;
+    fields = exp_piece[exp_pieces-1];
+    fields.burst_last = 1'b1;
+    exp_piece[exp_pieces-1] = fields;
+  endtask
+
+  // One read burst: drive it and record what the front must produce from it.
+  task automatic make_burst(output skf_axi_slv_ax_t request);
+    int id;
+    int kind;
+    int surf;
+    int sb_size;
+    int size;
+    int step;
+    int beats;
+    int addr;
+    int base;
+    int container;
+    int beat_addr;
+    int offset;
+    int last_sb;
+    int left;
+    bit one_piece;
+    request = '0;
+    id = chance(50) ? rnd(4) : rnd(16);
+    kind = rnd(100);
+    surf = rnd(4);
+    sb_size = sb_bytes(surf);
+    size = chance(60) ? 5 : rnd(6);
+    step = 1 << size;
+    request.id = SLV_ID_W'(id);
+    request.size = 3'(size);
+    request.cache = 4'h3;
+    if (kind < 8) begin
+      // FIXED to a surface
+      beats = 1 + rnd(8);
+      addr = rnd(65536);
+      request.addr = ADDR_W'(surf_base(surf) + addr);
+      request.burst = BURST_FIXED;
+      request.len = 8'(beats - 1);
+      expect_piece(id, surf, addr / sb_size, 0, size, (1 << SB_OFS_W) - 1, 1'b0, 1'b1, 1'b1);
+      for (int index = 0; index < beats; index++) count_beat();
+      illegal_expected++;
+    end else if (kind < 25) begin
+      // pass-through INCR, FIXED or WRAP, split into parts
+      beats = 1 + rnd(64);
+      addr = (1 << 16) + rnd(4096);
+      request.burst = chance(80) ? BURST_INCR : BURST_FIXED;
+      if (chance(15)) begin
+        request.burst = BURST_WRAP;
+        beats = 2 << rnd(4);
+      end
+      addr = addr & ~(step - 1);
+      if (request.burst == BURST_INCR && (addr % 4096) + beats * step > 4096) begin
+        beats = (4096 - (addr % 4096)) / step;
+      end
+      if (beats < 1) beats = 1;
+      request.addr = ADDR_W'(addr);
+      request.len  = 8'(beats - 1);
+      expect_piece(id, 0, 0, 0, size, (1 << SB_OFS_W) - 1, 1'b1, 1'b0, 1'b1);
+      for (int index = 0; index < beats; index++) count_beat();
+      left = beats;
+      while (left > 0) begin
+        exp_part_addr[exp_parts] = ADDR_W'(addr);
+        exp_part_len[exp_parts]  = (left > PartBeats) ? PartBeats - 1 : left - 1;
+        exp_part_id[exp_parts]   = id;
+        if (request.burst == BURST_INCR) addr = (addr & ~(step - 1)) + PartBeats * step;
+        left -= exp_part_len[exp_parts] + 1;
+        exp_parts++;
+      end
+    end else begin
+      // surface INCR or WRAP: beats follow the AXI address rules
+      one_piece = 1'b0;
+      if (chance(25)) begin
+        request.burst = BURST_WRAP;
+        beats = 2 << rnd(4);
+        container = beats * step;
+        addr = rnd(65536) & ~(step - 1);
+        base = addr & ~(container - 1);
+        one_piece = (container <= sb_size);
+      end else begin
+        request.burst = BURST_INCR;
+        beats = 1 + rnd(96);
+        addr = rnd(65536);
+        if ((addr % 4096) + beats * step - (addr % step) > 4096) begin
+          beats = (4096 - (addr % 4096) + (addr % step)) / step;
+        end
+        if (beats < 1) beats = 1;
+      end
+      request.addr = ADDR_W'(surf_base(surf) + addr);
+      request.len = 8'(beats - 1);
+      last_sb = -1;
+      for (int index = 0; index < beats; index++) begin
+        if (request.burst == BURST_WRAP)
+          beat_addr = base + ((addr - base + index * step) % container);
+        else beat_addr = (index == 0) ? addr : (addr & ~(step - 1)) + index * step;
+        offset = (beat_addr % sb_size) & ~(step - 1);
+        if (index == 0 || (!one_piece && (beat_addr / sb_size != last_sb))) begin
+          expect_piece(id, surf, beat_addr / sb_size, offset, size,
+                       one_piece ? container - 1 : (1 << SB_OFS_W) - 1, 1'b0, 1'b0, index == 0);
+        end
+        last_sb = beat_addr / sb_size;
+        count_beat();
+      end
+    end
+    close_burst();
+  endtask
+
+  // CYCLE PROCESS
+  int bursts_sent;
+  bit random_on;
+  skf_axi_slv_ax_t next_request;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      quiet++;
+
+      if (ar_valid && ar_ready) begin
+        bursts_sent++;
+        ar_valid <= 1'b0;
+      end
+      if (hold && ar_ready) fail("AR accepted under hold");
+
+      if (piece_valid && piece_ready) begin
+        quiet = 0;
+        if (got_pieces >= exp_pieces) begin
+          fail("unexpected piece");
+        end else if (piece !== exp_piece[got_pieces]) begin
+          fail($sformatf("piece %0d: got %h want %h", got_pieces, piece, exp_piece[got_pieces]));
+        end
+        if (piece.burst_last) pending_done.push_back(int'(piece.id));
+        got_pieces++;
+      end
+
+      if (pt_ar_valid && pt_ar_ready) begin
+        quiet = 0;
+        if (got_parts >= exp_parts) fail("unexpected pass-through AR");
+        else if (pt_ar.addr !== exp_part_addr[got_parts] ||
+                 int'(pt_ar.len) != exp_part_len[got_parts] ||
+                 pt_ar.id !== mst_id(
+                ID_PT, ID_INDEX_W'(exp_part_id[got_parts])
+            )) begin
+          fail($sformatf(
+               "part %0d: addr %h len %0d id %h", got_parts, pt_ar.addr, pt_ar.len, pt_ar.id));
+        end
+        pt_outstanding += int'(pt_ar.len) + 1;
+        if (pt_outstanding > PtDepth) fail("pass-through credit exceeded");
+        got_parts++;
+      end
+      if (pt_pop) pt_outstanding--;
+      if (illegal) illegal_seen++;
+
+      // return side: bursts finish some cycles after their last piece
+      burst_done_valid <= 1'b0;
+      if (pending_done.size() > 0 && chance(30)) begin
+        burst_done_valid <= 1'b1;
+        burst_done_id <= SLV_ID_W'(pending_done.pop_front());
+      end
+      pt_pop <= (pt_outstanding - int'(pt_pop) > 0) && chance(50);
+
+      if (random_on) begin
+        if (!ar_valid || ar_ready) begin
+          if (bursts_sent + int'(ar_valid && ar_ready) < NumBursts && chance(70)) begin
+            make_burst(next_request);
+            ar <= next_request;
+            ar_valid <= 1'b1;
+          end
+        end
+        piece_ready <= chance(75);
+        pt_ar_ready <= chance(60);
+        hold <= chance(3);
+      end
+      if (quiet > Watchdog && got_pieces < exp_pieces) begin
+        $fatal(1, "FAIL tb_rd_front watchdog at cycle %0d", cycle);
+      end
+    end
+  end
+
+  // HAZARD SCENARIO
+  task automatic hazard_test();
+    skf_axi_slv_ax_t request;
+    skf_key_t key;
+    int closes;
+    int waited;
+    key.surf = SURF_W'(2);
+    key.sb = SB_IDX_W'(3);
+    random_on = 1'b0;
+    piece_ready <= 1'b1;
+    @(posedge clk);
+    ab_busy[0] <= 1'b1;
+    ab_key[0]  <= key;
+    @(posedge clk);
+    request = '0;
+    request.id = 4'd5;
+    request.addr = ADDR_W'(surf_base(2) + 3 * 1024 + 64);
+    request.len = 8'd1;
+    request.size = 3'd5;
+    request.burst = BURST_INCR;
+    expect_piece(5, 2, 3, 64, 5, (1 << SB_OFS_W) - 1, 1'b0, 1'b0, 1'b1);
+    count_beat();
+    count_beat();
+    close_burst();
+    ar <= request;
+    ar_valid <= 1'b1;
+    closes = 0;
+    repeat (40) begin
+      @(posedge clk);
+      if (close_req_valid) begin
+        closes++;
+        if (close_req !== key) fail("close request key");
+      end
+    end
+    if (closes != 1) fail($sformatf("%0d close requests instead of one", closes));
+    if (got_pieces != exp_pieces - 1) fail("piece passed a busy buffer");
+
+    // buffer 0 moves into commit entry 5 and is freed
+    ce_alloc_valid <= 1'b1;
+    ce_alloc.ab <= '0;
+    ce_alloc.entry <= CE_IDX_W'(5);
+    ce_valid[5] <= 1'b1;
+    ce_key[5] <= key;
+    @(posedge clk);
+    ce_alloc_valid <= 1'b0;
+    ab_busy[0] <= 1'b0;
+    ab_free[0] <= 1'b1;
+    @(posedge clk);
+    ab_free[0] <= 1'b0;
+
+    // a younger write of the key must not extend the wait
+    ab_busy[1] <= 1'b1;
+    ab_key[1]  <= key;
+    repeat (20) @(posedge clk);
+    if (got_pieces != exp_pieces - 1) fail("piece passed before its commit retired");
+
+    // hold the piece in the output, where it counts as a reader
+    piece_ready  <= 1'b0;
+    ce_retire[5] <= 1'b1;
+    ce_valid[5]  <= 1'b0;
+    @(posedge clk);
+    ce_retire[5] <= 1'b0;
+    war_key <= key;
+    war_key_valid <= 1'b1;
+    waited = 0;
+    while (!piece_valid && waited < 10) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!piece_valid) fail("piece did not pass after its commit retired");
+    repeat (3) @(posedge clk);
+    if (!war_busy) fail("held piece not reported as a reader");
+    piece_ready <= 1'b1;
+    repeat (4) @(posedge clk);
+    if (war_busy) fail("reader reported after the piece left");
+    if (got_pieces != exp_pieces) fail("hazard piece missing");
+    war_key_valid <= 1'b0;
+    ab_busy[1] <= 1'b0;
+    repeat (20) @(posedge clk);
+  endtask
+
+  initial begin
+    failures = 0;
+    cycle = 0;
+    quiet = 0;
+    exp_pieces = 0;
+    got_pieces = 0;
+    exp_parts = 0;
+    got_parts = 0;
+    pt_outstanding = 0;
+    illegal_expected = 0;
+    illegal_seen = 0;
+    bursts_sent = 0;
+    random_on = 1'b0;
+    desc = '0;
+    for (int surf = 0; surf < 4; surf++) desc[surf] = make_desc(surf);
+    ar = '0;
+    ar_valid = 1'b0;
+    hold = 1'b0;
+    piece_ready = 1'b0;
+    burst_done_valid = 1'b0;
+    burst_done_id = '0;
+    pt_ar_ready = 1'b0;
+    pt_pop = 1'b0;
+    ab_busy = '0;
+    ab_key = '0;
+    ab_free = '0;
+    ce_valid = '0;
+    ce_key = '0;
+    ce_alloc = '0;
+    ce_alloc_valid = 1'b0;
+    ce_retire = '0;
+    war_key = '0;
+    war_key_valid = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    hazard_test();
+    bursts_sent = 1;
+
+    random_on   = 1'b1;
+    while (bursts_sent < NumBursts || got_pieces < exp_pieces || got_parts < exp_parts ||
+           pending_done.size() > 0 || pt_outstanding > 0) begin
+      @(posedge clk);
+      if (cycle > 2000000) $fatal(1, "FAIL tb_rd_front timeout");
+    end
+    random_on = 1'b0;
+    hold <= 1'b0;
+    repeat (10) @(posedge clk);
+    if (!idle) fail("not idle at the end");
+    if (illegal_seen != illegal_expected) begin
+      fail($sformatf("illegal pulses %0d, expected %0d", illegal_seen, illegal_expected));
+    end
+    if (failures != 0) $fatal(1, "FAIL tb_rd_front %0d errors", failures);
+    $display("PASS tb_rd_front (%0d bursts, %0d pieces, %0d parts, %0d cycles)", bursts_sent,
+             got_pieces, got_parts, cycle);
+    $finish;
+  end
+
+endmodule

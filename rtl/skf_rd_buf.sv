@@ -1,0 +1,780 @@
+// Decompressed SB buffers with slot tags, per-ID ordered return and the pass-through return FIFO.
+module skf_rd_buf #(
+    parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT,
+    localparam int unsigned NumAb = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumAb),
+    localparam int unsigned NumCommit = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumCommit)
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            flush_i,
+    input  logic                    [skf_pkg::NUM_SURF-1:0] flush_mask_i,
+    output logic                                            idle_o,
+    // pieces from the read front
+    input  skf_pkg::skf_piece_t                             piece_i,
+    input  logic                                            piece_valid_i,
+    output logic                                            piece_ready_o,
+    output logic                    [skf_pkg::SLV_ID_W-1:0] burst_done_id_o,
+    output logic                                            burst_done_valid_o,
+    // header lookups
+    output skf_pkg::skf_lookup_t                            lookup_o,
+    output logic                                            lookup_valid_o,
+    input  logic                                            lookup_ready_i,
+    // decoded beats
+    input  skf_pkg::skf_dec_write_t                         dec_write_i,
+    input  logic                                            dec_write_valid_i,
+    // pass-through read data (class PT)
+    input  skf_pkg::skf_axi_mst_r_t                         pt_r_i,
+    input  logic                                            pt_r_valid_i,
+    output logic                                            pt_pop_o,
+    // slave read data
+    output skf_pkg::skf_axi_slv_r_t                         r_o,
+    output logic                                            r_valid_o,
+    input  logic                                            r_ready_i,
+    // write path state for stale slots
+    input  logic                    [            NumAb-1:0] ab_busy_i,
+    input  skf_pkg::skf_key_t       [            NumAb-1:0] ab_key_i,
+    input  skf_pkg::skf_ab_event_t                          ab_alloc_i,
+    input  logic                                            ab_alloc_valid_i,
+    input  logic                    [        NumCommit-1:0] ce_valid_i,
+    input  skf_pkg::skf_key_t       [        NumCommit-1:0] ce_key_i,
+    // write after read
+    input  skf_pkg::skf_key_t                               war_key_i,
+    input  logic                                            war_key_valid_i,
+    output logic                                            war_busy_o
+);
+
+  import skf_pkg::*;
+
+  localparam int unsigned NumSlot = cfg_field(Cfg, CfgNumSlot);
+  localparam int unsigned NumEntry = cfg_field(Cfg, CfgPieceQueue);
+  localparam int unsigned PtDepth = cfg_field(Cfg, CfgPtRetBeats);
+  localparam int unsigned NumId = 1 << SLV_ID_W;
+  localparam int unsigned EntryW = $clog2(NumEntry);
+  localparam int unsigned CountW = $clog2(NumEntry + 1);
+  localparam int unsigned PtPtrW = $clog2(PtDepth);
+  localparam int unsigned PtCountW = $clog2(PtDepth + 1);
+  localparam int unsigned PtRamDepth = (PtDepth < 64) ? 64 : PtDepth;
+  localparam int unsigned PtRamAddrW = $clog2(PtRamDepth);
+  localparam int unsigned OutDepth = 3;  // output register and two skid entries
+  localparam int unsigned SkidCountW = 2;
+
+  typedef struct packed {
+    logic [SLOT_IDX_W-1:0] slot;
+    logic pt;
+    logic err;
+    logic [SB_OFS_W-1:0] offset;
+    logic [2:0] size;
+    logic [SB_OFS_W-1:0] wrap_mask;
+    logic [8:0] beats;
+    logic burst_last;
+  } entry_t;
+
+  typedef enum logic [1:0] {
+    SrcSlot = 2'd0,
+    SrcPt   = 2'd1,
+    SrcZero = 2'd2
+  } source_e;
+
+  // SLOT TAGS
+  logic [NumSlot-1:0] slot_valid_q;
+  logic [NumSlot-1:0] slot_stale_q;
+  logic [NumSlot-1:0] slot_done_q;  // decoder job finished
+  logic [NumSlot-1:0] slot_err_q;
+  skf_key_t [NumSlot-1:0] slot_key_q;
+  logic [NumSlot-1:0][CountW-1:0] slot_attach_q;
+  logic [NumSlot-1:0][BEATS_W-1:0] slot_written_q;
+  logic [NumSlot-1:0][NumSlot-1:0] slot_older_q;  // [i][j] set: i used less recently than j
+  logic [NumSlot-1:0][NumSlot-1:0] older_next;
+
+  // PIECE TABLE AND PER-ID LISTS
+  entry_t [NumEntry-1:0] entry_q;
+  logic [NumEntry-1:0] entry_free_q;
+  logic [NumEntry-1:0][EntryW-1:0] next_q;
+  logic [NumId-1:0][EntryW-1:0] head_q;
+  logic [NumId-1:0][EntryW-1:0] tail_q;
+  logic [NumId-1:0] nonempty_q;
+  logic [NumId-1:0][CountW-1:0] id_bursts_q;  // bursts taken in and not yet issued
+  logic [CountW-1:0] total_bursts_q;
+  logic open_valid_q;  // a burst whose last piece has not been taken
+  logic [SLV_ID_W-1:0] open_id_q;
+
+  // RETURN STATE
+  logic cur_valid_q;
+  logic cur_have_q;  // cur_entry_q holds the burst's next piece
+  logic cur_fresh_q;  // no beat of the current piece issued yet
+  logic [SLV_ID_W-1:0] cur_id_q;
+  logic [EntryW-1:0] cur_entry_q;
+  logic [SB_OFS_W-1:0] cur_offset_q;
+  logic [8:0] cur_left_q;
+  logic sel_valid_q;
+  logic [SLV_ID_W-1:0] sel_id_q;
+  logic [EntryW-1:0] sel_entry_q;
+
+  // PASS-THROUGH FIFO
+  logic [PtPtrW-1:0] pt_wr_ptr_q;
+  logic [PtPtrW-1:0] pt_rd_ptr_q;
+  logic [PtCountW-1:0] pt_count_q;
+  logic [PtDepth-1:0][1:0] pt_resp_q;
+  logic [DATA_W-1:0] pt_rdata;
+  logic pt_pop_q;
+
+  // READ PIPELINE AND OUTPUT
+  logic s1_valid_q;
+  logic [SLV_ID_W-1:0] s1_id_q;
+  logic s1_last_q;
+  logic [1:0] s1_resp_q;
+  source_e s1_source_q;
+  logic [SLOT_IDX_W-1:0] s1_slot_q;
+  logic [NumSlot-1:0][DATA_W-1:0] slot_rdata;
+  skf_axi_slv_r_t s1_beat;
+  logic out_valid_q;
+  skf_axi_slv_r_t out_q;
+  skf_axi_slv_r_t skid_head;
+  logic skid_valid;
+  logic skid_ready;
+  logic skid_push;
+  logic skid_pop;
+  logic [SkidCountW-1:0] skid_count;
+  logic out_pop;
+  logic out_load;
+  logic burst_done_valid_q;
+  logic [SLV_ID_W-1:0] burst_done_id_q;
+  logic war_busy_q;
+
+  // INTAKE
+  logic piece_surface;
+  logic [NumSlot-1:0] slot_hit;
+  logic [NumSlot-1:0] slot_free;
+  logic [NumSlot-1:0] slot_lru;
+  logic hit_any;
+  logic free_any;
+  logic [SLOT_IDX_W-1:0] hit_slot;
+  logic [SLOT_IDX_W-1:0] lru_slot;
+  logic [SLOT_IDX_W-1:0] take_slot;
+  logic write_in_flight;
+  logic [EntryW-1:0] new_entry;
+  logic take;
+  logic take_alloc;
+  entry_t new_piece;
+  skf_lookup_t lookup_push;
+  logic lookup_room;
+  logic [$clog2(NumSlot+1)-1:0] lookup_count;
+  logic pt_order_room;
+  logic [CountW-1:0] pt_order_count;
+  logic pt_order_valid;
+  logic [SLV_ID_W-1:0] pt_order_id;
+  logic dec_slot_write;
+  logic [SLOT_IDX_W-1:0] dec_slot;
+
+  assign piece_surface = !piece_i.pt && !piece_i.err;
+
+  always_comb begin
+    slot_hit  = '0;
+    slot_free = '0;
+    for (int s = 0; s < NumSlot; s++) begin
+      slot_hit[s]  = slot_valid_q[s] && !slot_stale_q[s] && (slot_key_q[s] == piece_i.key);
+      slot_free[s] = (slot_attach_q[s] == '0) && slot_done_q[s];
+    end
+    for (int s = 0; s < NumSlot; s++) begin
+      slot_lru[s] = slot_free[s] && ((slot_free & ~slot_older_q[s] & ~(NumSlot'(1) << s)) == '0);
+    end
+    hit_slot = '0;
+    lru_slot = '0;
+    for (int s = NumSlot - 1; s >= 0; s--) begin
+      if (slot_hit[s]) hit_slot = SLOT_IDX_W'(s);
+      if (slot_lru[s]) lru_slot = SLOT_IDX_W'(s);
+    end
+  end
+
+  assign hit_any  = |slot_hit;
+  assign free_any = |slot_free;
+
+  // A slot filled while a write of its key is in flight may hold the old image, so it starts
+  // stale and serves only the pieces attached to it.
+  always_comb begin
+    write_in_flight = ab_alloc_valid_i && (ab_alloc_i.key == piece_i.key);
+    for (int a = 0; a < NumAb; a++) begin
+      if (ab_busy_i[a] && (ab_key_i[a] == piece_i.key)) write_in_flight = 1'b1;
+    end
+    for (int c = 0; c < NumCommit; c++) begin
+      if (ce_valid_i[c] && (ce_key_i[c] == piece_i.key)) write_in_flight = 1'b1;
+    end
+  end
+
+  always_comb begin
+    new_entry = '0;
+    for (int e = NumEntry - 1; e >= 0; e--) begin
+      if (entry_free_q[e]) new_entry = EntryW'(e);
+    end
+  end
+
+  assign piece_ready_o = (entry_free_q != '0) && (!piece_surface || hit_any || free_any);
+  assign take = piece_valid_i && piece_ready_o;
+  assign take_alloc = take && piece_surface && !hit_any;
+  assign take_slot = hit_any ? hit_slot : lru_slot;
+
+  always_comb begin
+    new_piece            = '0;
+    new_piece.slot       = take_slot;
+    new_piece.pt         = piece_i.pt;
+    new_piece.err        = piece_i.err;
+    new_piece.offset     = piece_i.offset;
+    new_piece.size       = piece_i.size;
+    new_piece.wrap_mask  = piece_i.wrap_mask;
+    new_piece.beats      = piece_i.beats;
+    new_piece.burst_last = piece_i.burst_last;
+    lookup_push          = '0;
+    lookup_push.slot     = lru_slot;
+    lookup_push.key      = piece_i.key;
+    lookup_push.format   = piece_i.format;
+  end
+
+  // HEADER LOOKUPS
+  skf_fifo #(
+      .data_t(skf_lookup_t),
+      .Depth (NumSlot)
+  ) u_lookup_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (lookup_push),
+      .in_valid_i (take_alloc),
+      .in_ready_o (lookup_room),
+      .out_data_o (lookup_o),
+      .out_valid_o(lookup_valid_o),
+      .out_ready_i(lookup_ready_i),
+      .count_o    (lookup_count)
+  );
+
+  // RETURN SELECTION
+  // An ID may start its head burst once every piece of that burst holds a slot, or when the
+  // burst is the oldest one left. Only the youngest burst can still miss pieces.
+  logic [NumId-1:0] id_request;
+  logic [NumId-1:0] id_grant;
+  logic id_grant_valid;
+  logic [SLV_ID_W-1:0] grant_id;
+  logic sel_load;
+
+  always_comb begin
+    for (int k = 0; k < NumId; k++) begin
+      id_request[k] = nonempty_q[k] && !(cur_valid_q && (cur_id_q == SLV_ID_W'(k)));
+      if (open_valid_q && (open_id_q == SLV_ID_W'(k)) && (id_bursts_q[k] == CountW'(1)) &&
+          (total_bursts_q != CountW'(1))) begin
+        id_request[k] = 1'b0;
+      end
+      if (entry_q[head_q[k]].pt && !(pt_order_valid && (pt_order_id == SLV_ID_W'(k)))) begin
+        id_request[k] = 1'b0;
+      end
+    end
+    grant_id = '0;
+    for (int k = 0; k < NumId; k++) begin
+      if (id_grant[k]) grant_id = SLV_ID_W'(k);
+    end
+  end
+
+  skf_rr_arb #(
+      .NumReq(NumId)
+  ) u_id_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (id_request),
+      .accept_i(sel_load),
+      .grant_o (id_grant),
+      .valid_o (id_grant_valid)
+  );
+
+  assign sel_load = !sel_valid_q && id_grant_valid;
+
+  // BEAT ISSUE
+  entry_t cur_piece;
+  logic [SB_OFS_W-1:0] beat_offset;
+  logic [8:0] beat_left;
+  logic [BEAT_W-1:0] beat_row;
+  logic beat_avail;
+  logic out_room;
+  logic issue;
+  logic issue_pt;
+  logic piece_end;
+  logic burst_end;
+  logic [SB_OFS_W-1:0] step;
+  logic [SB_OFS_W-1:0] next_offset;
+  logic [EntryW-1:0] cur_next_entry;
+  logic has_next_piece;
+  logic append_cur;
+  logic next_burst_ready;
+  logic continue_id;
+  logic detach;
+  source_e issue_source;
+  logic [1:0] issue_resp;
+
+  assign cur_piece = entry_q[cur_entry_q];
+  assign beat_offset = cur_fresh_q ? cur_piece.offset : cur_offset_q;
+  assign beat_left = cur_fresh_q ? cur_piece.beats : cur_left_q;
+  assign beat_row = beat_offset[SB_OFS_W-1:BEAT_SHIFT];
+  assign step = SB_OFS_W'(1) << cur_piece.size;
+  assign next_offset = (beat_offset & ~cur_piece.wrap_mask) |
+      ((beat_offset + step) & cur_piece.wrap_mask);
+
+  always_comb begin
+    if (cur_piece.err) beat_avail = 1'b1;
+    else if (cur_piece.pt) beat_avail = (pt_count_q != '0);
+    else beat_avail = (slot_written_q[cur_piece.slot] > BEATS_W'(beat_row));
+  end
+
+  // Issue needs room for every beat already in the RAM read stage, so the output never
+  // overflows and r_ready_i does not reach the RAM address.
+  assign out_room = (SkidCountW'(out_valid_q) + skid_count + SkidCountW'(s1_valid_q)) <
+      SkidCountW'(OutDepth);
+  assign issue = cur_valid_q && cur_have_q && beat_avail && out_room;
+  assign issue_pt = issue && cur_piece.pt;
+  assign piece_end = issue && (beat_left == 9'd1);
+  assign burst_end = piece_end && cur_piece.burst_last;
+  assign detach = piece_end && !cur_piece.pt && !cur_piece.err;
+
+  assign cur_next_entry = next_q[cur_entry_q];
+  assign has_next_piece = (tail_q[cur_id_q] != cur_entry_q);
+  assign append_cur = take && (piece_i.id == cur_id_q);
+
+  // The same ID goes on to its next burst without a bubble when no other ID is waiting.
+  assign next_burst_ready = !(open_valid_q && (open_id_q == cur_id_q) &&
+                              (id_bursts_q[cur_id_q] == CountW'(2))) ||
+      (total_bursts_q == CountW'(2));
+  assign continue_id = !sel_valid_q && (id_bursts_q[cur_id_q] >= CountW'(2)) &&
+      next_burst_ready && !entry_q[cur_next_entry].pt;
+
+  always_comb begin
+    issue_source = SrcSlot;
+    issue_resp   = RESP_OKAY;
+    if (cur_piece.err) begin
+      issue_source = SrcZero;
+      issue_resp   = RESP_SLVERR;
+    end else if (cur_piece.pt) begin
+      issue_source = SrcPt;
+      issue_resp   = pt_resp_q[pt_rd_ptr_q];
+    end else if (slot_err_q[cur_piece.slot]) begin
+      issue_source = SrcZero;
+      issue_resp   = RESP_SLVERR;
+    end
+  end
+
+  // RETURN CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q  <= 1'b0;
+      cur_have_q   <= 1'b0;
+      cur_fresh_q  <= 1'b0;
+      cur_id_q     <= '0;
+      cur_entry_q  <= '0;
+      cur_offset_q <= '0;
+      cur_left_q   <= '0;
+      sel_valid_q  <= 1'b0;
+      sel_id_q     <= '0;
+      sel_entry_q  <= '0;
+    end else begin
+      if (sel_load) begin
+        sel_valid_q <= 1'b1;
+        sel_id_q    <= grant_id;
+        sel_entry_q <= head_q[grant_id];
+      end
+
+      if (issue) begin
+        cur_fresh_q  <= 1'b0;
+        cur_offset_q <= next_offset;
+        cur_left_q   <= beat_left - 9'd1;
+        if (piece_end) begin
+          cur_fresh_q <= 1'b1;
+          if (burst_end) begin
+            if (sel_valid_q) begin
+              cur_id_q    <= sel_id_q;
+              cur_entry_q <= sel_entry_q;
+              sel_valid_q <= 1'b0;
+            end else if (continue_id) begin
+              cur_entry_q <= cur_next_entry;
+            end else begin
+              cur_valid_q <= 1'b0;
+              cur_have_q  <= 1'b0;
+            end
+          end else if (has_next_piece) begin
+            cur_entry_q <= cur_next_entry;
+          end else if (append_cur) begin
+            cur_entry_q <= new_entry;
+          end else begin
+            cur_have_q <= 1'b0;
+          end
+        end
+      end else if (!cur_valid_q && sel_valid_q) begin
+        cur_valid_q <= 1'b1;
+        cur_have_q  <= 1'b1;
+        cur_fresh_q <= 1'b1;
+        cur_id_q    <= sel_id_q;
+        cur_entry_q <= sel_entry_q;
+        sel_valid_q <= 1'b0;
+      end else if (cur_valid_q && !cur_have_q && append_cur) begin
+        cur_have_q  <= 1'b1;
+        cur_entry_q <= new_entry;
+      end
+    end
+  end
+
+  // PIECE TABLE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q        <= '0;
+      entry_free_q   <= '1;
+      next_q         <= '0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      nonempty_q     <= '0;
+      id_bursts_q    <= '0;
+      total_bursts_q <= '0;
+      open_valid_q   <= 1'b0;
+      open_id_q      <= '0;
+    end else begin
+      if (piece_end) begin
+        entry_free_q[cur_entry_q] <= 1'b1;
+        if (head_q[cur_id_q] == tail_q[cur_id_q]) nonempty_q[cur_id_q] <= 1'b0;
+        else head_q[cur_id_q] <= next_q[head_q[cur_id_q]];
+      end
+
+      if (take) begin
+        entry_q[new_entry]      <= new_piece;
+        entry_free_q[new_entry] <= 1'b0;
+        tail_q[piece_i.id]      <= new_entry;
+        nonempty_q[piece_i.id]  <= 1'b1;
+        if (!nonempty_q[piece_i.id] ||
+            (piece_end && (piece_i.id == cur_id_q) && (head_q[cur_id_q] == tail_q[cur_id_q])))
+        begin
+          head_q[piece_i.id] <= new_entry;
+        end else begin
+          next_q[tail_q[piece_i.id]] <= new_entry;
+        end
+        if (piece_i.burst_first && !piece_i.burst_last) begin
+          open_valid_q <= 1'b1;
+          open_id_q    <= piece_i.id;
+        end else if (piece_i.burst_last) begin
+          open_valid_q <= 1'b0;
+        end
+      end
+
+      for (int k = 0; k < NumId; k++) begin
+        if (take && piece_i.burst_first && (piece_i.id == SLV_ID_W'(k))) begin
+          if (!(burst_end && (cur_id_q == SLV_ID_W'(k)))) id_bursts_q[k] <= id_bursts_q[k] + 1'b1;
+        end else if (burst_end && (cur_id_q == SLV_ID_W'(k))) begin
+          id_bursts_q[k] <= id_bursts_q[k] - 1'b1;
+        end
+      end
+      if (take && piece_i.burst_first && !burst_end) total_bursts_q <= total_bursts_q + 1'b1;
+      else if (burst_end && !(take && piece_i.burst_first)) total_bursts_q <= total_bursts_q - 1'b1;
+    end
+  end
+
+  // Pass-through bursts leave in the order their pieces arrived, which is the order of their
+  // data in the return FIFO.
+  skf_fifo #(
+      .data_t(logic [SLV_ID_W-1:0]),
+      .Depth (NumEntry)
+  ) u_pt_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (piece_i.id),
+      .in_valid_i (take && piece_i.pt),
+      .in_ready_o (pt_order_room),
+      .out_data_o (pt_order_id),
+      .out_valid_o(pt_order_valid),
+      .out_ready_i(burst_end && cur_piece.pt),
+      .count_o    (pt_order_count)
+  );
+
+  // LEAST RECENTLY USED ORDER
+  always_comb begin
+    for (int s = 0; s < NumSlot; s++) begin
+      older_next[s] = slot_older_q[s];
+      if (take && piece_surface) begin
+        if (take_slot == SLOT_IDX_W'(s)) older_next[s] = '0;
+        else older_next[s] = slot_older_q[s] | (NumSlot'(1) << take_slot);
+      end
+    end
+  end
+
+  // SLOT TAGS
+  assign dec_slot_write = dec_write_valid_i && !dec_write_i.to_ab;
+  assign dec_slot = SLOT_IDX_W'(dec_write_i.dest);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q   <= '0;
+      slot_stale_q   <= '0;
+      slot_done_q    <= '1;
+      slot_err_q     <= '0;
+      slot_key_q     <= '0;
+      slot_attach_q  <= '0;
+      slot_written_q <= '0;
+      for (int s = 0; s < NumSlot; s++) begin
+        slot_older_q[s] <= ~((NumSlot'(1) << (s + 1)) - 1'b1);
+      end
+    end else begin
+      for (int s = 0; s < NumSlot; s++) begin
+        if (ab_alloc_valid_i && slot_valid_q[s] && (slot_key_q[s] == ab_alloc_i.key)) begin
+          slot_stale_q[s] <= 1'b1;
+        end
+        if (flush_i && flush_mask_i[slot_key_q[s].surf]) begin
+          slot_valid_q[s] <= 1'b0;
+          slot_stale_q[s] <= 1'b0;
+        end
+
+        if (dec_slot_write && (dec_slot == SLOT_IDX_W'(s))) begin
+          slot_written_q[s] <= BEATS_W'(dec_write_i.beat) + 1'b1;
+          if (dec_write_i.err) slot_err_q[s] <= 1'b1;
+          if (dec_write_i.last) slot_done_q[s] <= 1'b1;
+        end
+
+        if (take && piece_surface && (take_slot == SLOT_IDX_W'(s))) begin
+          if (!(detach && (cur_piece.slot == SLOT_IDX_W'(s)))) begin
+            slot_attach_q[s] <= slot_attach_q[s] + 1'b1;
+          end
+        end else if (detach && (cur_piece.slot == SLOT_IDX_W'(s))) begin
+          slot_attach_q[s] <= slot_attach_q[s] - 1'b1;
+        end
+
+        if (take_alloc && (lru_slot == SLOT_IDX_W'(s))) begin
+          slot_valid_q[s]   <= 1'b1;
+          slot_stale_q[s]   <= write_in_flight;
+          slot_key_q[s]     <= piece_i.key;
+          slot_done_q[s]    <= 1'b0;
+          slot_err_q[s]     <= 1'b0;
+          slot_written_q[s] <= '0;
+        end
+      end
+
+      slot_older_q <= older_next;
+    end
+  end
+
+  // SLOT RAMS
+  for (genvar s = 0; s < NumSlot; s++) begin : g_slot
+    logic wr_en;
+    logic rd_en;
+
+    assign wr_en = dec_slot_write && (dec_slot == SLOT_IDX_W'(s));
+    assign rd_en = issue && (issue_source == SrcSlot) && (cur_piece.slot == SLOT_IDX_W'(s));
+
+    skf_ram_1r1w #(
+        .Depth(SB_BEATS_MAX),
+        .Width(DATA_W)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(dec_write_i.beat),
+        .wr_data_i(dec_write_i.data),
+        .wr_strb_i('1),
+        .rd_en_i  (rd_en),
+        .rd_addr_i(beat_row),
+        .rd_data_o(slot_rdata[s])
+    );
+  end
+
+  // PASS-THROUGH RETURN FIFO
+  skf_ram_1r1w #(
+      .Depth(PtRamDepth),
+      .Width(DATA_W)
+  ) u_pt_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (pt_r_valid_i),
+      .wr_addr_i(PtRamAddrW'(pt_wr_ptr_q)),
+      .wr_data_i(pt_r_i.data),
+      .wr_strb_i('1),
+      .rd_en_i  (issue_pt),
+      .rd_addr_i(PtRamAddrW'(pt_rd_ptr_q)),
+      .rd_data_o(pt_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pt_wr_ptr_q <= '0;
+      pt_rd_ptr_q <= '0;
+      pt_count_q  <= '0;
+      pt_resp_q   <= '0;
+      pt_pop_q    <= 1'b0;
+    end else begin
+      pt_pop_q <= issue_pt;
+      if (pt_r_valid_i) begin
+        pt_wr_ptr_q <= pt_wr_ptr_q + 1'b1;
+        pt_resp_q[pt_wr_ptr_q] <= pt_r_i.resp;
+      end
+      if (issue_pt) pt_rd_ptr_q <= pt_rd_ptr_q + 1'b1;
+      if (pt_r_valid_i && !issue_pt) pt_count_q <= pt_count_q + 1'b1;
+      else if (issue_pt && !pt_r_valid_i) pt_count_q <= pt_count_q - 1'b1;
+    end
+  end
+
+  assign pt_pop_o = pt_pop_q;
+
+  // READ STAGE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      s1_id_q     <= cur_id_q;
+      s1_last_q   <= burst_end;
+      s1_resp_q   <= issue_resp;
+      s1_source_q <= issue_source;
+      s1_slot_q   <= cur_piece.slot;
+    end
+  end
+
+  always_comb begin
+    s1_beat      = '0;
+    s1_beat.id   = s1_id_q;
+    s1_beat.resp = s1_resp_q;
+    s1_beat.last = s1_last_q;
+    unique case (s1_source_q)
+      SrcSlot: s1_beat.data = slot_rdata[s1_slot_q];
+      SrcPt:   s1_beat.data = pt_rdata;
+      default: s1_beat.data = '0;
+    endcase
+  end
+
+  // OUTPUT REGISTER AND SKID
+  assign out_pop   = out_valid_q && r_ready_i;
+  assign out_load  = !out_valid_q || out_pop;
+  assign skid_pop  = out_load && skid_valid;
+  assign skid_push = s1_valid_q && (!out_load || skid_valid);
+
+  skf_fifo #(
+      .data_t(skf_axi_slv_r_t),
+      .Depth (OutDepth - 1)
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (s1_beat),
+      .in_valid_i (skid_push),
+      .in_ready_o (skid_ready),
+      .out_data_o (skid_head),
+      .out_valid_o(skid_valid),
+      .out_ready_i(skid_pop),
+      .count_o    (skid_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q        <= 1'b0;
+      burst_done_valid_q <= 1'b0;
+      burst_done_id_q    <= '0;
+    end else begin
+      if (out_load) out_valid_q <= skid_valid || s1_valid_q;
+      burst_done_valid_q <= out_pop && out_q.last;
+      if (out_pop && out_q.last) burst_done_id_q <= out_q.id;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      if (skid_valid) out_q <= skid_head;
+      else if (s1_valid_q) out_q <= s1_beat;
+    end
+  end
+
+  assign r_o = out_q;
+  assign r_valid_o = out_valid_q;
+  assign burst_done_valid_o = burst_done_valid_q;
+  assign burst_done_id_o = burst_done_id_q;
+
+  // WRITE AFTER READ
+  // A slot whose job has not finished stands for every piece attached to it and for its own
+  // header and body fetch.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      war_busy_q <= 1'b0;
+    end else begin
+      war_busy_q <= 1'b0;
+      for (int s = 0; s < NumSlot; s++) begin
+        if (war_key_valid_i && slot_valid_q[s] && !slot_done_q[s] && (slot_key_q[s] == war_key_i))
+        begin
+          war_busy_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign war_busy_o = war_busy_q;
+
+  // IDLE
+  assign idle_o = (entry_free_q == '1) && !cur_valid_q && !sel_valid_q && (slot_done_q == '1) &&
+      !lookup_valid_o && !s1_valid_q && !out_valid_q && !skid_valid && (pt_count_q == '0);
+
+  // Fields that the slot logic does not need.
+  // verilator lint_off UNUSED
+  logic unused_ok;
+  assign unused_ok = ^{pt_r_i.id, pt_r_i.last, ab_alloc_i.ab, ab_alloc_i.format, lookup_room,
+                       skid_ready, piece_i.burst_first, lookup_count,
+                       pt_order_room, pt_order_count};
+  // verilator lint_on UNUSED
+
+`ifndef SKF_NO_ASSERT
+  // ASSERTIONS
+  logic duplicate_key;
+  always_comb begin
+    duplicate_key = 1'b0;
+    for (int s = 0; s < NumSlot; s++) begin
+      for (int other = s + 1; other < NumSlot; other++) begin
+        if (slot_valid_q[s] && !slot_stale_q[s] && slot_valid_q[other] && !slot_stale_q[other] &&
+            (slot_key_q[s] == slot_key_q[other])) begin
+          duplicate_key = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_piece_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   piece_valid_i && !piece_ready_o |=> piece_valid_i && $stable(
+      piece_i
+  ));
+  a_piece_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> piece_i.beats != '0);
+  a_r_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid_o && !r_ready_i |=> r_valid_o && $stable(
+      r_o
+  ));
+  a_r_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_o |-> !$isunknown(r_o));
+  a_lookup_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_alloc |-> lookup_room);
+  a_skid_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_push |-> skid_ready);
+  a_pt_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pt_r_valid_i |-> pt_count_q < PtCountW'(PtDepth));
+  a_pt_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_pt |-> pt_order_valid && (pt_order_id == cur_id_q));
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take_alloc |-> (slot_attach_q[lru_slot] == '0) && slot_done_q[lru_slot]);
+  a_one_live_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate_key);
+  a_dec_write_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dec_slot_write |-> !slot_done_q[dec_slot] && slot_valid_q[dec_slot]);
+  a_dec_write_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dec_slot_write |-> BEATS_W'(dec_write_i.beat) == slot_written_q[dec_slot]);
+  a_attach_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   detach |-> slot_attach_q[cur_piece.slot] != '0);
+  a_burst_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_end |-> total_bursts_q != '0);
+  a_flush_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> idle_o);
+`endif
+
+endmodule
