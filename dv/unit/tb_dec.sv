@@ -1,0 +1,488 @@
+// Unit testbench of the decoder against reference-model vectors in all six formats.
+module tb_dec;
+
+  import skf_pkg::*;
+
+  localparam int unsigned Formats = 6;
+  localparam int unsigned MaxRecords = 512;
+  localparam int unsigned MaxBeats = 16384;
+  localparam int unsigned MaxJobs = 1024;
+  localparam int unsigned FifoBeats = cfg_field(SKF_CFG_DEFAULT, CfgBodyFifoBeats);
+  localparam int unsigned Watchdog = 20000;
+
+  typedef enum int unsigned {
+    KindData,
+    KindJobErr,
+    KindBodyErr
+  } kind_e;
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  skf_dec_job_t job;
+  logic job_valid;
+  logic job_ready;
+  skf_body_beat_t body;
+  logic body_valid;
+  logic body_pop;
+  skf_dec_write_t write;
+  logic write_valid;
+  logic idle;
+
+  skf_dec #(
+      .Cfg(SKF_CFG_DEFAULT)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .job_i        (job),
+      .job_valid_i  (job_valid),
+      .job_ready_o  (job_ready),
+      .body_i       (body),
+      .body_valid_i (body_valid),
+      .body_pop_o   (body_pop),
+      .write_o      (write),
+      .write_valid_o(write_valid),
+      .idle_o       (idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // RANDOM NUMBERS
+  logic [31:0] random_state;
+
+  function automatic int unsigned next_random();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic string format_name(logic [2:0] code);
+    case (code)
+      3'd0: return "R8";
+      3'd1: return "RG8";
+      3'd2: return "RGB565";
+      3'd3: return "RGBA8";
+      3'd4: return "RGB10A2";
+      default: return "RGBA16F";
+    endcase
+  endfunction
+
+  // VECTORS
+  int unsigned record_count;
+  int unsigned client_used;
+  int unsigned body_used;
+  logic [2:0] rec_format[MaxRecords];
+  logic rec_solid[MaxRecords];
+  logic [NUM_TILES*LEN_W-1:0] rec_len[MaxRecords];
+  logic [COLOUR_W-1:0] rec_colour[MaxRecords];
+  int unsigned rec_body_beats[MaxRecords];
+  int unsigned rec_client[MaxRecords];
+  int unsigned rec_body[MaxRecords];
+  logic [DATA_W-1:0] client_mem[MaxBeats];
+  logic [DATA_W-1:0] body_mem[MaxBeats];
+  int unsigned format_first[Formats];
+  int unsigned format_count[Formats];
+
+  task automatic load_vectors(input string path, input int unsigned code);
+    int fd;
+    int status;
+    int unsigned file_format;
+    int unsigned count;
+    int unsigned mode;
+    int unsigned length;
+    int unsigned beats;
+    logic [DATA_W-1:0] data;
+    logic [COLOUR_W-1:0] colour;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "FAIL tb_dec cannot open %s", path);
+    status = $fscanf(fd, "fmt %h %h", file_format, count);
+    if (status != 2 || file_format != code) $fatal(1, "FAIL tb_dec bad header in %s", path);
+    format_first[code] = record_count;
+    format_count[code] = count;
+    for (int unsigned index = 0; index < count; index++) begin
+      rec_format[record_count] = 3'(code);
+      rec_client[record_count] = client_used;
+      for (int unsigned beat = 0; beat < 32'(fmt_sb_beats(skf_fmt_e'(code))); beat++) begin
+        status = $fscanf(fd, "%h", data);
+        if (status != 1) $fatal(1, "FAIL tb_dec short client data in %s", path);
+        client_mem[client_used] = data;
+        client_used++;
+      end
+      status = $fscanf(fd, " hdr %h", mode);
+      if (status != 1) $fatal(1, "FAIL tb_dec missing hdr line in %s", path);
+      rec_solid[record_count] = (mode == 0);
+      for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+        status = $fscanf(fd, "%h", length);
+        rec_len[record_count][LEN_W*tile+:LEN_W] = LEN_W'(length);
+      end
+      status = $fscanf(fd, "%h %h", colour, beats);
+      if (status != 2) $fatal(1, "FAIL tb_dec bad hdr line in %s", path);
+      rec_colour[record_count] = colour;
+      rec_body_beats[record_count] = beats;
+      rec_body[record_count] = body_used;
+      for (int unsigned beat = 0; beat < beats; beat++) begin
+        status = $fscanf(fd, "%h", data);
+        if (status != 1) $fatal(1, "FAIL tb_dec short body in %s", path);
+        body_mem[body_used] = data;
+        body_used++;
+      end
+      record_count++;
+    end
+    $fclose(fd);
+  endtask
+
+  // JOB LIST OF A PHASE
+  int unsigned job_total;
+  int unsigned job_rec[MaxJobs];
+  kind_e job_kind[MaxJobs];
+  int unsigned job_err_beat[MaxJobs];
+  logic [DEST_IDX_W-1:0] job_dest[MaxJobs];
+  logic job_to_ab[MaxJobs];
+  int job_first_write[MaxJobs];
+  int job_body_first[MaxJobs];
+  int job_body_last[MaxJobs];
+  int body_cycle[SB_BEATS_MAX];  // when each body beat of the first job was taken
+
+  function automatic logic has_body(int unsigned index);
+    return !rec_solid[job_rec[index]] && (job_kind[index] != KindJobErr) &&
+        (rec_body_beats[job_rec[index]] != 0);
+  endfunction
+
+  task automatic add_job(input int unsigned record, input int unsigned err_percent);
+    int unsigned roll;
+    job_rec[job_total] = record;
+    job_kind[job_total] = KindData;
+    job_err_beat[job_total] = 0;
+    job_dest[job_total] = DEST_IDX_W'(next_random());
+    job_to_ab[job_total] = next_random() % 4 == 0;
+    roll = next_random() % 100;
+    if (roll < err_percent) begin
+      job_kind[job_total] = KindJobErr;
+    end else if (roll < 2 * err_percent && !rec_solid[record] && rec_body_beats[record] != 0) begin
+      job_kind[job_total] = KindBodyErr;
+      job_err_beat[job_total] = next_random() % rec_body_beats[record];
+    end
+    job_first_write[job_total] = -1;
+    job_total++;
+  endtask
+
+  // DRIVERS
+  logic running;
+  logic body_hold;
+  int unsigned job_gap;  // percent of cycles without a new job
+  int unsigned body_gap;  // percent of cycles without a body beat
+  int unsigned jobs_presented;
+  int unsigned body_job;
+  int unsigned body_beat;
+  int unsigned body_sent;
+  int unsigned body_popped;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid <= 1'b0;
+    end else if (running) begin
+      if (job_valid && job_ready) job_valid <= 1'b0;
+      if ((!job_valid || job_ready) && jobs_presented < job_total &&
+          next_random() % 100 >= job_gap) begin
+        job.to_ab <= job_to_ab[jobs_presented];
+        job.dest <= job_dest[jobs_presented];
+        job.format <= skf_fmt_e'(rec_format[job_rec[jobs_presented]]);
+        job.solid <= rec_solid[job_rec[jobs_presented]];
+        job.err <= job_kind[jobs_presented] == KindJobErr;
+        job.len <= rec_len[job_rec[jobs_presented]];
+        job.colour <= rec_colour[job_rec[jobs_presented]];
+        job.body_beats <= BEATS_W'(rec_body_beats[job_rec[jobs_presented]]);
+        job_valid <= 1'b1;
+        jobs_presented++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    body_valid <= 1'b0;
+    if (body_pop) body_popped++;
+    if (running && !body_hold) begin
+      while (body_job < jobs_presented && !has_body(body_job)) body_job++;
+      if (body_job < jobs_presented && body_sent - body_popped < FifoBeats &&
+          next_random() % 100 >= body_gap) begin
+        body_valid <= 1'b1;
+        body.data  <= body_mem[rec_body[job_rec[body_job]]+body_beat];
+        body.err   <= (job_kind[body_job] == KindBodyErr) && (body_beat == job_err_beat[body_job]);
+        body.last  <= body_beat + 1 == rec_body_beats[job_rec[body_job]];
+        // the DUT takes the beat at the next edge
+        if (body_beat == 0) job_body_first[body_job] = cycle + 1;
+        job_body_last[body_job] = cycle + 1;
+        if (body_job == 0) body_cycle[body_beat] = cycle + 1;
+        body_sent++;
+        body_beat++;
+        if (body_beat == rec_body_beats[job_rec[body_job]]) begin
+          body_beat = 0;
+          body_job++;
+        end
+      end
+    end
+  end
+
+  // MONITOR
+  int unsigned failures;
+  int unsigned mon_job;
+  int unsigned mon_beat;
+  logic mon_err_seen;
+  int unsigned beats_seen;
+  int first_write_cycle;
+  int last_write_cycle;
+
+  // true when output beat `beat` of the record holds a tile whose bytes lie in body beat `body_beat`
+  function automatic logic touches(int unsigned record, int unsigned beat, int unsigned body_beat);
+    int unsigned tile_bytes;
+    int unsigned first_tile;
+    int unsigned last_tile;
+    int unsigned offset;
+    int unsigned length;
+    logic hit;
+    tile_bytes = 32'(fmt_tile_bytes(skf_fmt_e'(rec_format[record])));
+    if (tile_bytes < 32) begin
+      first_tile = 2 * beat;
+      last_tile  = 2 * beat + 1;
+    end else begin
+      first_tile = beat * 32 / tile_bytes;
+      last_tile  = first_tile;
+    end
+    offset = 0;
+    hit = 1'b0;
+    for (int unsigned tile = 0; tile <= last_tile; tile++) begin
+      length = 32'(rec_len[record][LEN_W*tile+:LEN_W]);
+      if (tile >= first_tile && offset < 32 * (body_beat + 1) && offset + length > 32 * body_beat)
+        hit = 1'b1;
+      offset += length;
+    end
+    return hit;
+  endfunction
+
+  // last body beat that the first output beat of the record reads
+  function automatic int unsigned tile_beat(int unsigned record);
+    int unsigned bytes;
+    bytes = 32'(rec_len[record][LEN_W-1:0]);
+    if (rec_format[record] == 3'(FMT_R8)) bytes += 32'(rec_len[record][2*LEN_W-1:LEN_W]);
+    return (bytes + 31) / 32 - 1;
+  endfunction
+
+  task automatic fail(input string message);
+    failures++;
+    if (failures <= 10) $display("ERROR tb_dec %0d: %s", cycle, message);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && write_valid) begin
+      int unsigned record;
+      int unsigned beats;
+      logic [DATA_W-1:0] expected;
+      logic expected_err;
+      if (mon_job >= job_total) begin
+        fail("write beyond the job list");
+      end else begin
+        record = job_rec[mon_job];
+        beats = 32'(fmt_sb_beats(skf_fmt_e'(rec_format[record])));
+        expected = client_mem[rec_client[record]+mon_beat];
+        expected_err = 1'b0;
+        if (job_kind[mon_job] == KindJobErr) begin
+          expected_err = 1'b1;
+        end else if (job_kind[mon_job] == KindBodyErr) begin
+          // Beats ahead of the faulty body beat may still be good, every later one is faulty.
+          if (mon_err_seen || write.err || touches(
+                  record, mon_beat, job_err_beat[mon_job]
+              ) || mon_beat + 1 == beats) begin
+            expected_err = 1'b1;
+          end
+        end
+        if (expected_err) expected = '0;
+        if (write.err) mon_err_seen = 1'b1;
+        if (write.beat != BEAT_W'(mon_beat))
+          fail($sformatf("job %0d beat %0d written as beat %0d", mon_job, mon_beat, write.beat));
+        if (write.last != (mon_beat + 1 == beats))
+          fail($sformatf("job %0d beat %0d last %0b", mon_job, mon_beat, write.last));
+        if (write.dest != job_dest[mon_job] || write.to_ab != job_to_ab[mon_job])
+          fail($sformatf("job %0d beat %0d destination", mon_job, mon_beat));
+        if (write.err != expected_err)
+          fail($sformatf(
+               "job %0d (%s, kind %0d) beat %0d err %0b",
+               mon_job,
+               format_name(
+                   rec_format[record]
+               ),
+               job_kind[mon_job],
+               mon_beat,
+               write.err
+               ));
+        if (write.data !== expected)
+          fail($sformatf(
+               "job %0d (%s record %0d) beat %0d data\n  got  %h\n  want %h",
+               mon_job,
+               format_name(
+                   rec_format[record]
+               ),
+               record - format_first[rec_format[record]],
+               mon_beat,
+               write.data,
+               expected
+               ));
+        if (mon_beat == 0) job_first_write[mon_job] = cycle;
+        if (beats_seen == 0) first_write_cycle = cycle;
+        last_write_cycle = cycle;
+        beats_seen++;
+        mon_beat++;
+        if (mon_beat == beats) begin
+          mon_beat = 0;
+          mon_job++;
+          mon_err_seen = 1'b0;
+        end
+      end
+    end
+  end
+
+  // PHASES
+  task automatic start_phase();
+    job_total = 0;
+    jobs_presented = 0;
+    body_job = 0;
+    body_beat = 0;
+    mon_job = 0;
+    mon_beat = 0;
+    mon_err_seen = 1'b0;
+    beats_seen = 0;
+  endtask
+
+  task automatic run_phase(input string name);
+    int unsigned last_progress;
+    int unsigned last_count;
+    running = 1'b1;
+    last_progress = 0;
+    last_count = 0;
+    while (!(mon_job == job_total && idle && jobs_presented == job_total)) begin
+      @(posedge clk);
+      if (beats_seen != last_count) begin
+        last_count = beats_seen;
+        last_progress = 0;
+      end else begin
+        last_progress++;
+      end
+      if (last_progress > Watchdog) begin
+        $display("ERROR tb_dec %s hangs: job %0d of %0d, beat %0d, %0d beats sent, %0d popped",
+                 name, mon_job, job_total, mon_beat, body_sent, body_popped);
+        $fatal(1, "FAIL tb_dec %s hangs", name);
+      end
+    end
+    running = 1'b0;
+    if (body_sent != body_popped)
+      fail($sformatf("%s: %0d beats left in the body FIFO", name, body_sent - body_popped));
+  endtask
+
+  int unsigned throughput_beats[Formats];
+  int unsigned throughput_cycles[Formats];
+  int latency_first[Formats];
+  int latency_tile[Formats];
+  int latency_last[Formats];
+
+  initial begin
+    string path;
+    random_state = 32'h1234_5678;
+    running = 1'b0;
+    body_hold = 1'b0;
+    body_sent = 0;
+    body_popped = 0;
+    failures = 0;
+    cycle = 0;
+    job = '0;
+    body = '0;
+    record_count = 0;
+    client_used = 0;
+    body_used = 0;
+    if (!$value$plusargs("vectors=%s", path)) $fatal(1, "FAIL tb_dec no +vectors=DIR given");
+    for (int unsigned code = 0; code < Formats; code++) begin
+      load_vectors($sformatf("%s/dec_%0d.txt", path, code), code);
+    end
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // back to back, one format at a time: throughput
+    for (int unsigned code = 0; code < Formats; code++) begin
+      start_phase();
+      job_gap  = 0;
+      body_gap = 0;
+      for (int unsigned index = 0; index < format_count[code]; index++) begin
+        add_job(format_first[code] + index, 0);
+      end
+      run_phase($sformatf("back-to-back %s", format_name(3'(code))));
+      throughput_beats[code]  = beats_seen;
+      throughput_cycles[code] = 32'(last_write_cycle - first_write_cycle + 1);
+    end
+
+    // gaps, job errors and body errors
+    for (int unsigned code = 0; code < Formats; code++) begin
+      start_phase();
+      job_gap  = 30;
+      body_gap = 40;
+      for (int unsigned index = 0; index < 2 * format_count[code]; index++) begin
+        add_job(format_first[code] + next_random() % format_count[code], 10);
+      end
+      run_phase($sformatf("gaps %s", format_name(3'(code))));
+    end
+
+    // formats mixed, back to back and with gaps
+    for (int unsigned round = 0; round < 2; round++) begin
+      start_phase();
+      job_gap  = (round == 0) ? 0 : 20;
+      body_gap = (round == 0) ? 0 : 20;
+      for (int unsigned index = 0; index < 200; index++) begin
+        add_job(next_random() % record_count, (round == 0) ? 0 : 8);
+      end
+      run_phase($sformatf("mixed %0d", round));
+    end
+
+    // lone job, body sent back to back once the job waits: latency
+    for (int unsigned code = 0; code < Formats; code++) begin
+      int unsigned record;
+      record = format_first[code];
+      while (rec_solid[record] || rec_body_beats[record] == 0) record++;
+      start_phase();
+      job_gap  = 0;
+      body_gap = 0;
+      add_job(record, 0);
+      body_hold = 1'b1;
+      running   = 1'b1;
+      repeat (20) @(posedge clk);
+      body_hold = 1'b0;
+      run_phase($sformatf("latency %s", format_name(3'(code))));
+      latency_first[code] = job_first_write[0] - job_body_first[0];
+      latency_tile[code]  = job_first_write[0] - body_cycle[tile_beat(record)];
+      latency_last[code]  = job_first_write[0] - job_body_last[0];
+      $display("latency %-8s %2d body beats: first write %0d cycles after the first body beat,",
+               format_name(3'(code)), rec_body_beats[record], latency_first[code],
+               " %0d after the last beat of tile 0, %0d after the last body beat",
+               latency_tile[code], latency_last[code]);
+      if (latency_tile[code] > 9)
+        fail($sformatf("%s latency above 9 cycles", format_name(3'(code))));
+    end
+
+    for (int unsigned code = 0; code < Formats; code++) begin
+      $display("throughput %-8s %0d beats in %0d cycles: %.2f bytes per cycle", format_name(
+               3'(code)), throughput_beats[code], throughput_cycles[code],
+               32.0 * throughput_beats[code] / throughput_cycles[code]);
+      if (32 * throughput_beats[code] < 31 * throughput_cycles[code])
+        fail($sformatf("%s throughput below 31 bytes per cycle", format_name(3'(code))));
+    end
+
+    if (failures != 0) $fatal(1, "FAIL tb_dec %0d errors", failures);
+    $display("PASS tb_dec");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,513 @@
+// Streaming decoder: record unpack, inverse prediction and transform, format pack at 32 bytes a cycle.
+module skf_dec #(
+    parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  skf_pkg::skf_dec_job_t   job_i,
+    input  logic                    job_valid_i,
+    output logic                    job_ready_o,
+    input  skf_pkg::skf_body_beat_t body_i,
+    input  logic                    body_valid_i,
+    output logic                    body_pop_o,
+    output skf_pkg::skf_dec_write_t write_o,
+    output logic                    write_valid_o,
+    output logic                    idle_o
+);
+
+  import skf_pkg::*;
+
+  localparam int unsigned FifoBeats = cfg_field(Cfg, CfgBodyFifoBeats);
+  localparam int unsigned JobDepth = 4;
+  localparam int unsigned JobCountW = $clog2(JobDepth + 1);
+  localparam int unsigned WindowBeats = 8;
+  localparam int unsigned SlotW = $clog2(WindowBeats);
+  localparam int unsigned CountW = 8;  // body beat counters, compared as signed differences
+  localparam int unsigned OffsetW = SB_OFS_W + 1;
+  localparam int unsigned PrefixW = LEN_W + 2;
+  localparam int unsigned GroupW = 4;
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned RecordW = 8 * TILE_BYTES_MAX;
+  localparam int unsigned SecondW = 128;
+  localparam int unsigned TagW = 1 + DEST_IDX_W + BEAT_W + 2;
+
+  typedef struct packed {
+    skf_dec_job_t job;
+    logic [NUM_TILES-1:0][OffsetW-1:0] tile_end;  // body byte after each record
+  } job_entry_t;
+
+  typedef struct packed {
+    logic to_ab;
+    logic [DEST_IDX_W-1:0] dest;
+    logic [BEAT_W-1:0] beat;
+    logic last;
+    logic err;
+  } tag_t;
+
+  function automatic logic [2:0] group_beats(skf_fmt_e format);
+    unique case (format)
+      FMT_RGBA8, FMT_RGB10A2: return 3'd2;
+      FMT_RGBA16F: return 3'd4;
+      default: return 3'd1;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] group_shift(skf_fmt_e format);
+    unique case (format)
+      FMT_RGBA8, FMT_RGB10A2: return 2'd1;
+      FMT_RGBA16F: return 2'd2;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  // JOB INTAKE
+  // Room is counted over both prefix stages and the queue, so the prefix stages never stall.
+  logic job_accept;
+  logic job_pop;
+  logic [BEATS_W-1:0] job_beats;
+  logic [JobCountW-1:0] jobs_pending_q;
+
+  assign job_ready_o = jobs_pending_q < JobCountW'(JobDepth);
+  assign job_accept  = job_valid_i && job_ready_o;
+  assign job_beats   = (job_i.solid || job_i.err) ? '0 : job_i.body_beats;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) jobs_pending_q <= '0;
+    else jobs_pending_q <= jobs_pending_q + JobCountW'(job_accept) - JobCountW'(job_pop);
+  end
+
+  // PREFIX SUMS, STAGE 1
+  // From here on body_beats holds the beats that the job takes, zero without a body.
+  logic j1_valid_q;
+  skf_dec_job_t j1_job_q;
+  logic [NUM_TILES-1:0][PrefixW-1:0] j1_prefix_q;  // inclusive sum inside each group of four
+  logic [NUM_TILES-1:0][PrefixW-1:0] prefix;
+  logic [NUM_TILES-1:0][LEN_W-1:0] job_len;
+
+  assign job_len = job_i.len;
+
+  always_comb begin
+    for (int unsigned group = 0; group < NUM_TILES / 4; group++) begin
+      logic [PrefixW-1:0] sum;
+      sum = '0;
+      for (int unsigned index = 0; index < 4; index++) begin
+        sum += PrefixW'(job_len[4*group+index]);
+        prefix[4*group+index] = sum;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) j1_valid_q <= 1'b0;
+    else j1_valid_q <= job_accept;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_accept) begin
+      j1_job_q <= job_i;
+      j1_job_q.body_beats <= job_beats;
+      j1_prefix_q <= prefix;
+    end
+  end
+
+  // PREFIX SUMS, STAGE 2
+  logic j2_valid_q;
+  job_entry_t j2_entry_q;
+  logic [NUM_TILES-1:0][OffsetW-1:0] tile_end;
+
+  logic [3:0][OffsetW-1:0] group_base;
+
+  assign group_base[0] = '0;
+  assign group_base[1] = OffsetW'(j1_prefix_q[3]);
+  assign group_base[2] = group_base[1] + OffsetW'(j1_prefix_q[7]);
+  assign group_base[3] = group_base[2] + OffsetW'(j1_prefix_q[11]);
+
+  always_comb begin
+    for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+      tile_end[tile] = group_base[tile/4] + OffsetW'(j1_prefix_q[tile]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) j2_valid_q <= 1'b0;
+    else j2_valid_q <= j1_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (j1_valid_q) begin
+      j2_entry_q.job <= j1_job_q;
+      j2_entry_q.tile_end <= tile_end;
+    end
+  end
+
+  // JOB QUEUE
+  job_entry_t queue_entry;
+  logic queue_valid;
+  logic queue_in_ready;
+  logic [$clog2(JobDepth+1)-1:0] queue_count;
+
+  skf_fifo #(
+      .data_t(job_entry_t),
+      .Depth (JobDepth)
+  ) u_job_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (j2_entry_q),
+      .in_valid_i (j2_valid_q),
+      .in_ready_o (queue_in_ready),
+      .out_data_o (queue_entry),
+      .out_valid_o(queue_valid),
+      .out_ready_i(job_pop),
+      .count_o    (queue_count)
+  );
+
+  // BODY FIFO AND WINDOW
+  logic [CountW-1:0] head_q;
+  logic [CountW-1:0] tail;
+  logic [WindowBeats-1:0][DATA_W-1:0] window;
+  logic [WindowBeats-1:0] window_err;
+  logic body_empty;
+
+  skf_dec_body #(
+      .FifoBeats  (FifoBeats),
+      .WindowBeats(WindowBeats),
+      .CountW     (CountW)
+  ) u_body (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .body_i        (body_i),
+      .body_valid_i  (body_valid_i),
+      .body_pop_o    (body_pop_o),
+      .assign_valid_i(job_accept),
+      .assign_beats_i(job_beats),
+      .head_i        (head_q),
+      .tail_o        (tail),
+      .window_o      (window),
+      .window_err_o  (window_err),
+      .empty_o       (body_empty)
+  );
+
+  // CURRENT JOB
+  logic cur_valid_q;
+  skf_dec_job_t cur_job_q;
+  logic [NUM_TILES-1:0][OffsetW-1:0] cur_end_q;
+  logic [NUM_TILES-1:0][BEATS_W-1:0] cur_need_q;  // body beats loaded before the tile can go
+  logic [GroupW-1:0] group_q;
+  logic [1:0] spacing_q;  // cycles until the output stage takes another group
+  logic [CountW-1:0] base_q;  // first body beat of the current job
+  logic err_sticky_q;
+
+  logic [NUM_TILES-1:0][BEATS_W-1:0] need;
+  logic [NUM_TILES-1:0][OffsetW-1:0] queue_end;
+  logic [BEATS_W-1:0] queue_beats;
+
+  assign queue_end   = queue_entry.tile_end;
+  assign queue_beats = queue_entry.job.body_beats;
+
+  always_comb begin
+    for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+      logic [BEATS_W-1:0] ceiling;
+      logic [OffsetW-1:0] end_offset;
+      end_offset = queue_end[tile];
+      ceiling = BEATS_W'(end_offset >> BEAT_SHIFT) + BEATS_W'(|end_offset[BEAT_SHIFT-1:0]);
+      need[tile] = (ceiling < queue_beats) ? ceiling : queue_beats;
+    end
+  end
+
+  // GROUP ISSUE
+  // A group is two R8 tiles or one tile of any other format, and becomes one to four output beats.
+  logic pair;
+  logic no_body;
+  logic last_group;
+  logic [3:0] tile_first;
+  logic [3:0] tile_last;
+  logic [OffsetW-1:0] start_offset;
+  logic [7:0] second_offset;
+  logic [OffsetW-1:0] end_offset;
+  logic [BEATS_W-1:0] start_beat;
+  logic [BEATS_W-1:0] next_beat;
+  logic [BEATS_W-1:0] group_need;
+  logic [CountW-1:0] loaded;
+  logic body_ready;
+  logic issue;
+  logic [WindowBeats-1:0] group_slots;
+  logic body_err;
+  logic [Lanes-1:0] raw;
+  logic [LEN_W:0] tile_bytes;
+  logic [NUM_TILES-1:0][LEN_W-1:0] cur_len;
+  logic [COLOUR_W-1:0] cur_colour;
+
+  assign cur_len = cur_job_q.len;
+  assign cur_colour = cur_job_q.colour;
+  assign pair = (cur_job_q.format == FMT_R8);
+  assign no_body = cur_job_q.solid || cur_job_q.err;
+  assign last_group = pair ? (group_q == GroupW'(7)) : (group_q == GroupW'(15));
+  assign tile_first = pair ? {group_q[2:0], 1'b0} : group_q;
+  assign tile_last = pair ? {group_q[2:0], 1'b1} : group_q;
+  assign start_offset = (tile_first == '0) ? '0 : cur_end_q[tile_first-1'b1];
+  assign second_offset = 8'(cur_end_q[tile_first]);
+  assign end_offset = cur_end_q[tile_last];
+  assign group_need = cur_need_q[tile_last];
+  assign tile_bytes = fmt_tile_bytes(cur_job_q.format);
+
+  always_comb begin
+    logic [BEATS_W-1:0] start_floor;
+    logic [BEATS_W-1:0] end_floor;
+    start_floor = BEATS_W'(start_offset >> BEAT_SHIFT);
+    end_floor   = BEATS_W'(end_offset >> BEAT_SHIFT);
+    start_beat  = (start_floor < cur_job_q.body_beats) ? start_floor : cur_job_q.body_beats;
+    next_beat   = (end_floor < cur_job_q.body_beats) ? end_floor : cur_job_q.body_beats;
+  end
+
+  assign loaded = tail - base_q;
+  assign body_ready = no_body || ($signed(loaded) >= $signed(CountW'(group_need)));
+  assign issue = cur_valid_q && (spacing_q == '0) && body_ready;
+  assign job_pop = queue_valid && (!cur_valid_q || (issue && last_group));
+
+  // body error on any beat that the group reads
+  always_comb begin
+    logic [  SlotW-1:0] first;
+    logic [BEATS_W-1:0] count;
+    first = base_q[SlotW-1:0] + SlotW'(start_beat);
+    count = (group_need > start_beat) ? group_need - start_beat : '0;
+    for (int unsigned slot = 0; slot < WindowBeats; slot++) begin
+      logic [SlotW-1:0] distance;
+      distance = SlotW'(slot) - first;
+      group_slots[slot] = (count >= BEATS_W'(WindowBeats)) || (BEATS_W'(distance) < count);
+    end
+    body_err = !no_body && (err_sticky_q || |(group_slots & window_err));
+  end
+
+  always_comb begin
+    if (no_body) begin
+      raw = '1;
+    end else if (pair) begin
+      raw = {
+        2'b11, {1'b0, cur_len[tile_last]} == tile_bytes, {1'b0, cur_len[tile_first]} == tile_bytes
+      };
+    end else begin
+      raw = {Lanes{{1'b0, cur_len[tile_first]} == tile_bytes}};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_job_q <= '0;
+      group_q <= '0;
+      spacing_q <= '0;
+      base_q <= '0;
+      head_q <= '0;
+      err_sticky_q <= 1'b0;
+    end else begin
+      if (issue) begin
+        spacing_q <= 2'(group_beats(cur_job_q.format) - 3'd1);
+        group_q <= last_group ? '0 : group_q + 1'b1;
+        err_sticky_q <= err_sticky_q || body_err;
+        if (last_group) begin
+          base_q <= base_q + CountW'(cur_job_q.body_beats);
+          head_q <= base_q + CountW'(cur_job_q.body_beats);
+        end else begin
+          head_q <= base_q + CountW'(next_beat);
+        end
+      end else if (spacing_q != '0) begin
+        spacing_q <= spacing_q - 1'b1;
+      end
+
+      if (job_pop) begin
+        cur_valid_q <= 1'b1;
+        cur_job_q <= queue_entry.job;
+        group_q <= '0;
+        err_sticky_q <= 1'b0;
+      end else if (issue && last_group) begin
+        cur_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_pop) begin
+      cur_end_q  <= queue_entry.tile_end;
+      cur_need_q <= need;
+    end
+  end
+
+  // X1: RECORD ALIGN
+  // The window is a ring of beats. Five beats from the record's first beat cover any record, and a
+  // byte shift inside them puts the record at bit 0.
+  localparam int unsigned SpanBeats = RecordW / DATA_W + 1;
+
+  logic [7:0] first_rotate;
+  logic [7:0] second_rotate;
+  logic [SpanBeats*DATA_W-1:0] first_span;
+  logic [2*DATA_W-1:0] second_span;
+  logic [RecordW-1:0] pattern;
+  logic [RecordW-1:0] record;
+  logic [SecondW-1:0] second;
+
+  assign first_rotate  = {base_q[SlotW-1:0], 5'd0} + start_offset[7:0];
+  assign second_rotate = {base_q[SlotW-1:0], 5'd0} + second_offset;
+
+  always_comb begin
+    for (int unsigned index = 0; index < SpanBeats; index++) begin
+      first_span[DATA_W*index+:DATA_W] = window[first_rotate[7:5]+SlotW'(index)];
+    end
+    for (int unsigned index = 0; index < 2; index++) begin
+      second_span[DATA_W*index+:DATA_W] = window[second_rotate[7:5]+SlotW'(index)];
+    end
+  end
+
+  always_comb begin
+    unique case (fmt_pix_shift(
+        cur_job_q.format
+    ))
+      2'd0: pattern = {(RecordW / 8) {cur_colour[7:0]}};
+      2'd1: pattern = {(RecordW / 16) {cur_colour[15:0]}};
+      2'd2: pattern = {(RecordW / 32) {cur_colour[31:0]}};
+      default: pattern = {(RecordW / 64) {cur_colour}};
+    endcase
+  end
+
+  assign record = cur_job_q.solid ? pattern : RecordW'(first_span >> {first_rotate[4:0], 3'd0});
+  assign second = cur_job_q.solid ? pattern[SecondW-1:0] :
+      SecondW'(second_span >> {second_rotate[4:0], 3'd0});
+
+  logic x1_valid_q;
+  skf_fmt_e x1_format_q;
+  logic [Lanes-1:0] x1_raw_q;
+  tag_t x1_tag_q;
+  logic [RecordW-1:0] x1_record_q;
+  logic [SecondW-1:0] x1_second_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) x1_valid_q <= 1'b0;
+    else x1_valid_q <= issue;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      x1_format_q <= cur_job_q.format;
+      x1_raw_q <= raw;
+      x1_tag_q.to_ab <= cur_job_q.to_ab;
+      x1_tag_q.dest <= cur_job_q.dest;
+      x1_tag_q.beat <= BEAT_W'(group_q) << group_shift(cur_job_q.format);
+      x1_tag_q.last <= last_group;
+      x1_tag_q.err <= cur_job_q.err || body_err;
+      x1_record_q <= record;
+      x1_second_q <= second;
+    end
+  end
+
+  // X2, X3: FIELD EXTRACTION
+  logic unpack_valid;
+  skf_fmt_e unpack_format;
+  logic [Lanes-1:0] unpack_raw;
+  logic [TagW-1:0] unpack_tag;
+  logic [Lanes-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] sample;
+  logic unpack_busy;
+
+  skf_dec_unpack #(
+      .TagW(TagW)
+  ) u_unpack (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (x1_valid_q),
+      .format_i(x1_format_q),
+      .raw_i   (x1_raw_q),
+      .tag_i   (x1_tag_q),
+      .record_i(x1_record_q),
+      .second_i(x1_second_q),
+      .valid_o (unpack_valid),
+      .format_o(unpack_format),
+      .raw_o   (unpack_raw),
+      .tag_o   (unpack_tag),
+      .sample_o(sample),
+      .busy_o  (unpack_busy)
+  );
+
+  // P1 TO P3: INVERSE PREDICTION
+  logic predict_valid;
+  skf_fmt_e predict_format;
+  logic [Lanes-1:0] predict_raw;
+  tag_t predict_tag;
+  logic [Lanes-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] value;
+  logic predict_busy;
+
+  skf_dec_predict #(
+      .TagW(TagW)
+  ) u_predict (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (unpack_valid),
+      .format_i(unpack_format),
+      .raw_i   (unpack_raw),
+      .tag_i   (unpack_tag),
+      .sample_i(sample),
+      .valid_o (predict_valid),
+      .format_o(predict_format),
+      .raw_o   (predict_raw),
+      .tag_o   (predict_tag),
+      .value_o (value),
+      .busy_o  (predict_busy)
+  );
+
+  // T1, T2: INVERSE TRANSFORM, PACK AND OUTPUT
+  logic pack_busy;
+
+  skf_dec_pack u_pack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (predict_valid),
+      .format_i     (predict_format),
+      .raw_i        (predict_raw),
+      .to_ab_i      (predict_tag.to_ab),
+      .dest_i       (predict_tag.dest),
+      .beat_i       (predict_tag.beat),
+      .last_i       (predict_tag.last),
+      .err_i        (predict_tag.err),
+      .value_i      (value),
+      .write_o      (write_o),
+      .write_valid_o(write_valid_o),
+      .busy_o       (pack_busy)
+  );
+
+  assign idle_o = !j1_valid_q && !j2_valid_q && !queue_valid && !cur_valid_q && !x1_valid_q &&
+      !unpack_busy && !predict_busy && !pack_busy && body_empty;
+
+`ifndef SKF_NO_ASSERT
+  // ASSERTIONS
+  a_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   job_valid_i && !job_ready_o |=> job_valid_i && $stable(
+      job_i
+  ));
+  a_job_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) j2_valid_q |-> queue_in_ready);
+  a_job_queue_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= JobCountW'(JobDepth));
+  a_jobs_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jobs_pending_q <= JobCountW'(JobDepth));
+  a_job_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> !$isunknown(
+      {job_i.format, job_i.solid, job_i.err, job_i.body_beats}
+  ));
+  a_job_format :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> fmt_valid(job_i.format));
+  a_issue_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && !no_body |-> $signed(
+      tail - base_q
+  ) >= $signed(
+      CountW'(group_need)
+  ));
+  a_head_behind_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $signed(
+      tail - head_q
+  ) <= $signed(
+      CountW'(WindowBeats)
+  ));
+  a_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !write_valid_o && !body_pop_o);
+`endif
+
+endmodule

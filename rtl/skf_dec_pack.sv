@@ -1,0 +1,273 @@
+// Decoder inverse colour transform, format pack and beat output.
+module skf_dec_pack (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic valid_i,
+    input skf_pkg::skf_fmt_e format_i,
+    input logic [3:0] raw_i,
+    input logic to_ab_i,
+    input logic [skf_pkg::DEST_IDX_W-1:0] dest_i,
+    input logic [skf_pkg::BEAT_W-1:0] beat_i,  // first beat of the group
+    input logic last_i,  // last group of the job
+    input logic err_i,
+    input logic [3:0][skf_pkg::TILE_PIX-1:0][skf_pkg::SAMPLE_W-1:0] value_i,
+    output skf_pkg::skf_dec_write_t write_o,
+    output logic write_valid_o,
+    output logic busy_o
+);
+
+  import skf_pkg::*;
+
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned WordW = 16;
+  localparam int unsigned GroupBeats = 4;
+  localparam int unsigned SignedW = SAMPLE_W + 2;
+
+  typedef logic [Lanes-1:0][TILE_PIX-1:0][WordW-1:0] word_grid_t;
+
+  function automatic logic [2:0] group_beats(skf_fmt_e format);
+    unique case (format)
+      FMT_RGBA8, FMT_RGB10A2: return 3'd2;
+      FMT_RGBA16F: return 3'd4;
+      default: return 3'd1;
+    endcase
+  endfunction
+
+  // (N+1)-bit chroma pattern as a signed number
+  function automatic logic signed [SignedW-1:0] chroma(logic [SAMPLE_W-1:0] value,
+                                                       skf_fmt_e format);
+    unique case (format)
+      FMT_RGB565: return SignedW'($signed(value[6:0]));
+      FMT_RGBA8: return SignedW'($signed(value[8:0]));
+      FMT_RGB10A2: return SignedW'($signed(value[10:0]));
+      default: return SignedW'($signed(value[16:0]));
+    endcase
+  endfunction
+
+  function automatic logic [WordW-1:0] rgb_mask(skf_fmt_e format);
+    unique case (format)
+      FMT_RGB565: return 16'h003f;
+      FMT_RGBA8: return 16'h00ff;
+      FMT_RGB10A2: return 16'h03ff;
+      default: return 16'hffff;
+    endcase
+  endfunction
+
+  // inverse of the order-preserving half-float map
+  function automatic logic [WordW-1:0] half_float(logic [WordW-1:0] mapped);
+    return mapped[15] ? {1'b0, mapped[14:0]} : ~mapped;
+  endfunction
+
+  // T1: INVERSE YCOCG-R
+  // R is rebuilt as t + (Co - (Co >> 1)) so that it does not wait for B, which keeps the stage
+  // at two dependent adds.
+  word_grid_t word;
+  logic transform;
+  logic [WordW-1:0] rgb_limit;
+
+  assign transform = !raw_i[0] && (format_i != FMT_R8) && (format_i != FMT_RG8);
+  assign rgb_limit = rgb_mask(format_i);
+
+  for (genvar pixel = 0; pixel < TILE_PIX; pixel++) begin : g_transform
+    logic signed [SignedW-1:0] luma;
+    logic signed [SignedW-1:0] co;
+    logic signed [SignedW-1:0] cg;
+    logic signed [SignedW-1:0] temp;
+    logic signed [SignedW-1:0] co_rest;
+    assign luma = SignedW'(value_i[0][pixel]);
+    assign co = chroma(value_i[1][pixel], format_i);
+    assign cg = chroma(value_i[2][pixel], format_i);
+    assign temp = luma - (cg >>> 1);
+    assign co_rest = co - (co >>> 1);
+    assign word[0][pixel] = transform ? WordW'(temp + co_rest) & rgb_limit :
+        value_i[0][pixel][WordW-1:0];
+    assign word[1][pixel] = transform ? WordW'(cg + temp) & rgb_limit :
+        value_i[1][pixel][WordW-1:0];
+    assign word[2][pixel] = transform ? WordW'(temp - (co >>> 1)) & rgb_limit :
+        value_i[2][pixel][WordW-1:0];
+    assign word[3][pixel] = value_i[3][pixel][WordW-1:0];
+  end
+
+  logic t1_valid_q;
+  skf_fmt_e t1_format_q;
+  logic [Lanes-1:0] t1_raw_q;
+  logic t1_to_ab_q;
+  logic [DEST_IDX_W-1:0] t1_dest_q;
+  logic [BEAT_W-1:0] t1_beat_q;
+  logic t1_last_q;
+  logic t1_err_q;
+  word_grid_t t1_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) t1_valid_q <= 1'b0;
+    else t1_valid_q <= valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      t1_format_q <= format_i;
+      t1_raw_q <= raw_i;
+      t1_to_ab_q <= to_ab_i;
+      t1_dest_q <= dest_i;
+      t1_beat_q <= beat_i;
+      t1_last_q <= last_i;
+      t1_err_q <= err_i;
+      t1_word_q <= word;
+    end
+  end
+
+  // T2: FORMAT PACK
+  logic [GroupBeats-1:0][DATA_W-1:0] packed_group;
+  logic [GroupBeats*DATA_W-1:0] raw_bytes;
+  logic [GroupBeats*DATA_W-1:0] pixel_bytes;
+  logic [DATA_W-1:0] r8_bytes;
+  logic [DATA_W-1:0] rg8_bytes;
+  logic [DATA_W-1:0] rgb565_bytes;
+  logic [2*DATA_W-1:0] rgba8_bytes;
+  logic [2*DATA_W-1:0] rgb10a2_bytes;
+  logic [4*DATA_W-1:0] rgba16f_bytes;
+
+  for (genvar pixel = 0; pixel < TILE_PIX; pixel++) begin : g_pack
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_raw
+      assign raw_bytes[DATA_W*lane+WordW*pixel+:WordW] = t1_word_q[lane][pixel];
+      assign rgba16f_bytes[64*pixel+16*lane+:16] = half_float(t1_word_q[lane][pixel]);
+    end
+    for (genvar tile = 0; tile < 2; tile++) begin : g_r8
+      assign r8_bytes[128*tile+8*pixel+:8] = t1_raw_q[tile] ?
+          t1_word_q[tile][pixel/2][8*(pixel%2)+:8] : t1_word_q[tile][pixel][7:0];
+    end
+    assign rg8_bytes[16*pixel+:16] = {t1_word_q[1][pixel][7:0], t1_word_q[0][pixel][7:0]};
+    assign rgb565_bytes[16*pixel+:16] = {
+      t1_word_q[0][pixel][5:1], t1_word_q[1][pixel][5:0], t1_word_q[2][pixel][5:1]
+    };
+    assign rgba8_bytes[32*pixel+:32] = {
+      t1_word_q[3][pixel][7:0],
+      t1_word_q[2][pixel][7:0],
+      t1_word_q[1][pixel][7:0],
+      t1_word_q[0][pixel][7:0]
+    };
+    assign rgb10a2_bytes[32*pixel+:32] = {
+      t1_word_q[3][pixel][1:0],
+      t1_word_q[2][pixel][9:0],
+      t1_word_q[1][pixel][9:0],
+      t1_word_q[0][pixel][9:0]
+    };
+  end
+
+  always_comb begin
+    unique case (t1_format_q)
+      FMT_R8: pixel_bytes = (GroupBeats * DATA_W)'(r8_bytes);
+      FMT_RG8: pixel_bytes = (GroupBeats * DATA_W)'(rg8_bytes);
+      FMT_RGB565: pixel_bytes = (GroupBeats * DATA_W)'(rgb565_bytes);
+      FMT_RGBA8: pixel_bytes = (GroupBeats * DATA_W)'(rgba8_bytes);
+      FMT_RGB10A2: pixel_bytes = (GroupBeats * DATA_W)'(rgb10a2_bytes);
+      default: pixel_bytes = rgba16f_bytes;
+    endcase
+    if (t1_err_q) packed_group = '0;
+    else if (t1_raw_q[0] && (t1_format_q != FMT_R8)) packed_group = raw_bytes;
+    else packed_group = pixel_bytes;
+  end
+
+  // OUTPUT
+  // A group of two or four beats is held and sent one beat a cycle. The next group can only
+  // arrive once the last of them has gone, because the issue stage spaces groups by their beats.
+  logic [GroupBeats-2:0][DATA_W-1:0] hold_q;
+  logic [DATA_W-1:0] data_q;
+  logic [1:0] remaining_q;
+  logic job_last_q;
+  logic out_valid_q;
+  logic out_to_ab_q;
+  logic [DEST_IDX_W-1:0] out_dest_q;
+  logic [BEAT_W-1:0] out_beat_q;
+  logic out_last_q;
+  logic out_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      remaining_q <= '0;
+      job_last_q  <= 1'b0;
+      out_to_ab_q <= 1'b0;
+      out_dest_q  <= '0;
+      out_beat_q  <= '0;
+      out_last_q  <= 1'b0;
+      out_err_q   <= 1'b0;
+    end else if (t1_valid_q) begin
+      out_valid_q <= 1'b1;
+      remaining_q <= 2'(group_beats(t1_format_q) - 3'd1);
+      job_last_q  <= t1_last_q;
+      out_to_ab_q <= t1_to_ab_q;
+      out_dest_q  <= t1_dest_q;
+      out_beat_q  <= t1_beat_q;
+      out_last_q  <= t1_last_q && (group_beats(t1_format_q) == 3'd1);
+      out_err_q   <= t1_err_q;
+    end else if (remaining_q != '0) begin
+      out_valid_q <= 1'b1;
+      remaining_q <= remaining_q - 1'b1;
+      out_beat_q  <= out_beat_q + 1'b1;
+      out_last_q  <= job_last_q && (remaining_q == 2'd1);
+    end else begin
+      out_valid_q <= 1'b0;
+      out_last_q  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t1_valid_q) begin
+      data_q <= packed_group[0];
+      hold_q <= packed_group[GroupBeats-1:1];
+    end else if (remaining_q != '0) begin
+      data_q <= hold_q[0];
+      hold_q <= {DATA_W'(0), hold_q[GroupBeats-2:1]};
+    end
+  end
+
+  assign write_valid_o = out_valid_q;
+  assign write_o.to_ab = out_to_ab_q;
+  assign write_o.dest = out_dest_q;
+  assign write_o.beat = out_beat_q;
+  assign write_o.last = out_last_q;
+  assign write_o.err = out_err_q;
+  assign write_o.data = data_q;
+
+  assign busy_o = t1_valid_q || out_valid_q || (remaining_q != '0);
+
+  // BEAT COUNT PER JOB
+  logic [BEATS_W-1:0] job_beats_q;
+  skf_fmt_e job_format_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_beats_q  <= '0;
+      job_format_q <= FMT_R8;
+    end else begin
+      if (write_valid_o) job_beats_q <= write_o.last ? '0 : job_beats_q + 1'b1;
+      if (t1_valid_q) job_format_q <= t1_format_q;
+    end
+  end
+
+`ifndef SKF_NO_ASSERT
+  // ASSERTIONS
+  a_raw_whole_tile :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   t1_valid_q && (t1_format_q != FMT_R8) |-> t1_raw_q == {Lanes{t1_raw_q[0]}});
+  a_group_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t1_valid_q |-> remaining_q == '0);
+  a_beat_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   write_valid_o |-> BEATS_W'(write_o.beat) == job_beats_q);
+  a_beat_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   write_valid_o |->
+                   (write_o.last == (BEATS_W'(write_o.beat) == fmt_sb_beats(
+      job_format_q
+  ) - 1'b1)));
+  a_write_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_o |-> !$isunknown(write_o));
+  a_input_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(
+      {format_i, raw_i, to_ab_i, dest_i, beat_i, last_i, err_i}
+  ));
+`endif
+
+endmodule

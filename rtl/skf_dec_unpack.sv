@@ -1,0 +1,168 @@
+// Decoder field extraction: width codes, bases and zigzagged residuals per channel lane.
+module skf_dec_unpack #(
+    parameter int unsigned TagW = 1,
+    localparam int unsigned Lanes = 4,
+    localparam int unsigned RecordW = 8 * skf_pkg::TILE_BYTES_MAX,
+    localparam int unsigned SecondW = 128
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic valid_i,
+    input skf_pkg::skf_fmt_e format_i,
+    input logic [Lanes-1:0] raw_i,
+    input logic [TagW-1:0] tag_i,
+    input logic [RecordW-1:0] record_i,  // record from byte 0
+    input logic [SecondW-1:0] second_i,  // second R8 record
+    output logic valid_o,
+    output skf_pkg::skf_fmt_e format_o,
+    output logic [Lanes-1:0] raw_o,
+    output logic [TagW-1:0] tag_o,
+    output logic [Lanes-1:0][skf_pkg::TILE_PIX-1:0][skf_pkg::SAMPLE_W-1:0] sample_o,
+    output logic busy_o
+);
+
+  import skf_pkg::*;
+
+  localparam int unsigned FieldW = 256;  // residual field of one lane, 15 x 17 bits at most
+  localparam int unsigned OffsetW = 11;
+  localparam int unsigned MaxWidth = SAMPLE_W;
+
+  // FORMAT TABLES
+  function automatic int unsigned channel_bits(skf_fmt_e format, int unsigned lane);
+    unique case (format)
+      FMT_RGB565: return (lane == 0) ? 6 : 7;
+      FMT_RGBA8: return (lane == 1 || lane == 2) ? 9 : 8;
+      FMT_RGB10A2: return (lane == 3) ? 2 : ((lane == 0) ? 10 : 11);
+      FMT_RGBA16F: return (lane == 1 || lane == 2) ? 17 : 16;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic int unsigned channel_count(skf_fmt_e format);
+    unique case (format)
+      FMT_R8: return 1;
+      FMT_RG8: return 2;
+      FMT_RGB565: return 3;
+      default: return 4;
+    endcase
+  endfunction
+
+  function automatic int unsigned code_bits(skf_fmt_e format);
+    return (format == FMT_RGBA16F) ? 5 : 4;
+  endfunction
+
+  // bit offset of the base of a lane, after the width codes
+  function automatic int unsigned base_offset(skf_fmt_e format, int unsigned lane);
+    int unsigned offset;
+    offset = channel_count(format) * code_bits(format);
+    for (int unsigned prior = 0; prior < lane; prior++) offset += channel_bits(format, prior);
+    return offset;
+  endfunction
+
+  // X2: WIDTH CODES, BASES AND LANE FIELDS
+  logic [Lanes-1:0][ WCODE_W-1:0] code;
+  logic [Lanes-1:0][SAMPLE_W-1:0] base;
+  logic [Lanes-1:0][  FieldW-1:0] field;
+  logic [Lanes-1:0][ OffsetW-1:0] field_offset;
+
+  always_comb begin
+    logic [OffsetW-1:0] header_bits;
+    logic [OffsetW-1:0] code_sum;
+    header_bits = OffsetW'(base_offset(format_i, channel_count(format_i)));
+    code_sum = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      code[lane] = (format_i == FMT_RGBA16F) ? record_i[5*lane+:5] : {1'b0, record_i[4*lane+:4]};
+      base[lane] = SAMPLE_W'(record_i >> base_offset(format_i, lane)) &
+          SAMPLE_W'((1 << channel_bits(format_i, lane)) - 1);
+      field_offset[lane] = header_bits + (code_sum << 4) - code_sum;
+      code_sum += OffsetW'(code[lane]);
+    end
+
+    // the second R8 tile of the pair sits in lane 1
+    if (format_i == FMT_R8) begin
+      code[1] = {1'b0, second_i[3:0]};
+      base[1] = SAMPLE_W'(second_i[11:4]);
+    end
+
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (raw_i[lane]) field[lane] = record_i[FieldW*lane+:FieldW];
+      else field[lane] = FieldW'(record_i >> field_offset[lane]);
+    end
+    if (format_i == FMT_R8) begin
+      field[1] = raw_i[1] ? FieldW'(second_i) : FieldW'(second_i >> 12);
+    end
+  end
+
+  logic x2_valid_q;
+  skf_fmt_e x2_format_q;
+  logic [Lanes-1:0] x2_raw_q;
+  logic [TagW-1:0] x2_tag_q;
+  logic [Lanes-1:0][WCODE_W-1:0] x2_code_q;
+  logic [Lanes-1:0][SAMPLE_W-1:0] x2_base_q;
+  logic [Lanes-1:0][FieldW-1:0] x2_field_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) x2_valid_q <= 1'b0;
+    else x2_valid_q <= valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      x2_format_q <= format_i;
+      x2_raw_q <= raw_i;
+      x2_tag_q <= tag_i;
+      x2_code_q <= code;
+      x2_base_q <= base;
+      x2_field_q <= field;
+    end
+  end
+
+  // X3: RESIDUAL SELECT AND INVERSE ZIGZAG
+  // Residual i of a lane sits at bit (i-1)*w of the field. Every width has its own candidate, so
+  // the select is a mux on the width code rather than a shifter.
+  logic [Lanes-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] sample;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    logic [SAMPLE_W-1:0] mask;
+    assign mask = SAMPLE_W'((1 << channel_bits(x2_format_q, lane)) - 1);
+    assign sample[lane][0] = x2_raw_q[lane] ? SAMPLE_W'(x2_field_q[lane][15:0]) : x2_base_q[lane];
+    for (genvar pixel = 1; pixel < TILE_PIX; pixel++) begin : g_pixel
+      logic [MaxWidth:0][SAMPLE_W-1:0] candidate;
+      logic [SAMPLE_W-1:0] zigzag;
+      assign candidate[0] = '0;
+      for (genvar width = 1; width <= MaxWidth; width++) begin : g_width
+        assign candidate[width] = SAMPLE_W'(x2_field_q[lane][(pixel-1)*width+:width]);
+      end
+      assign zigzag = (x2_code_q[lane] <= WCODE_W'(MaxWidth)) ? candidate[x2_code_q[lane]] : '0;
+      assign sample[lane][pixel] = x2_raw_q[lane] ? SAMPLE_W'(x2_field_q[lane][16*pixel+:16]) :
+          (({1'b0, zigzag[SAMPLE_W-1:1]} ^ {SAMPLE_W{zigzag[0]}}) & mask);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) valid_o <= 1'b0;
+    else valid_o <= x2_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (x2_valid_q) begin
+      format_o <= x2_format_q;
+      raw_o <= x2_raw_q;
+      tag_o <= x2_tag_q;
+      sample_o <= sample;
+    end
+  end
+
+  assign busy_o = x2_valid_q || valid_o;
+
+`ifndef SKF_NO_ASSERT
+  // ASSERTIONS
+  a_format_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(
+      {format_i, raw_i, tag_i}
+  ));
+  a_format_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> fmt_valid(format_i));
+`endif
+
+endmodule
