@@ -1,0 +1,48 @@
+# Skimmia-FBC: make lint, make test, make elab (CI); make model, make synth, make pnr (outside CI).
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+RTL_F := rtl/skf.f
+MACRO_F := rtl/skf_macro.f
+TOP := skf_top
+
+.PHONY: all ci lint test elab model clean
+
+all: ci
+
+ci: lint test elab
+
+# LINT
+# Both shipped builds: behavioural RAMs for simulation, PDK register-file macros for synthesis.
+lint:
+	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall rtl/lint.vlt -DSKF_RAM_MACRO -f $(MACRO_F) --top-module $(TOP)
+	slang -q -f $(RTL_F) --top $(TOP)
+	slang -q -DSKF_RAM_MACRO -f $(MACRO_F) --top $(TOP)
+
+# TESTS
+test:
+	python3 dv/run_tests.py --list dv/tests.txt --known dv/known_issues.txt --jobs $(JOBS) \
+	  --logs $(BUILD)/logs
+
+# PROTOCOL MODELS (outside CI)
+MODELS := skf_commit skf_wrpipe
+
+model: $(MODELS:%=$(BUILD)/protocol/%.ok)
+
+$(BUILD)/protocol/%.ok: dv/protocol/%.m
+	mkdir -p $(BUILD)/protocol
+	rumur $< --output $(BUILD)/protocol/$*.c
+	cc -O2 -mcx16 -o $(BUILD)/protocol/$* $(BUILD)/protocol/$*.c -lpthread
+	timeout 300 $(BUILD)/protocol/$* | tee $(BUILD)/protocol/$*.log
+	grep -q "No error found" $(BUILD)/protocol/$*.log
+	touch $@
+
+clean:
+	rm -rf $(BUILD)
+
+include tools/tools.mk
+include dv/unit/unit.mk
+-include dv/tb/sim.mk
+-include dv/mutants/mutants.mk

@@ -1,0 +1,39 @@
+# Unit testbenches: make unit-NAME-verilator or unit-NAME-icarus (NAME: enc, dec, commit, rd_buf, rd_front, wr_front).
+
+UNIT_DIR := $(BUILD)/unit
+UNIT_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 rtl/lint.vlt
+UNIT_ICARUS := iverilog -g2012 -DSKF_NO_ASSERT
+
+# stimulus and expected values from the reference model
+$(UNIT_DIR)/vec_commit/done:
+	python3 dv/unit/gen_commit_cases.py --out $(UNIT_DIR)/vec_commit --seed 1
+	touch $@
+
+$(UNIT_DIR)/vec_dec/done:
+	mkdir -p $(UNIT_DIR)/vec_dec
+	for format in 0 1 2 3 4 5; do \
+	  python3 dv/ref/gen_vectors.py dec --format $$format --count 24 --seed 7 \
+	    --out $(UNIT_DIR)/vec_dec/dec_$$format.txt || exit 1; \
+	done
+	touch $@
+
+$(UNIT_DIR)/vec_enc/done:
+	python3 dv/unit/tb_enc_vectors.py --out $(UNIT_DIR)/vec_enc
+	touch $@
+
+UNIT_VEC_commit := $(UNIT_DIR)/vec_commit/done
+UNIT_VEC_dec := $(UNIT_DIR)/vec_dec/done
+UNIT_VEC_enc := $(UNIT_DIR)/vec_enc/done
+UNIT_ARGS_commit := +vec=$(abspath $(UNIT_DIR))/vec_commit
+UNIT_ARGS_dec := +vectors=$(abspath $(UNIT_DIR))/vec_dec
+UNIT_ARGS_enc := +vecdir=$(abspath $(UNIT_DIR))/vec_enc
+
+.SECONDEXPANSION:
+unit-%-verilator: $$(UNIT_VEC_$$*)
+	$(UNIT_VERILATOR) -f $(RTL_F) dv/unit/tb_$*.sv --top-module tb_$* -Mdir $(UNIT_DIR)/vl_$* -o tb
+	cd $(UNIT_DIR) && ./vl_$*/tb $(UNIT_ARGS_$*) +seed=1
+
+unit-%-icarus: $$(UNIT_VEC_$$*)
+	mkdir -p $(UNIT_DIR)
+	$(UNIT_ICARUS) -f $(RTL_F) dv/unit/tb_$*.sv -s tb_$* -o $(UNIT_DIR)/tb_$*.vvp
+	cd $(UNIT_DIR) && vvp -n tb_$*.vvp $(UNIT_ARGS_$*) +seed=1

@@ -1,0 +1,2 @@
+syn/fakeregfile_64x64.sv
+-f rtl/skf.f
