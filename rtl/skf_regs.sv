@@ -102,6 +102,11 @@ module skf_regs #(
 
   // surface register decode
   logic surf_hit;
+  // Only the surface number bits of the offsets are decoded.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [11:0] surf_offset;
+  logic [11:0] count_offset;
+  // verilator lint_on UNUSEDSIGNAL
   logic [SURF_W-1:0] surf_sel;
   logic [2:0] surf_reg;
   logic count_hit;
@@ -110,11 +115,13 @@ module skf_regs #(
 
   assign surf_hit = (address >= SurfBlock) && (address < SurfBlock + 12'(NumSurf * 32)) &&
       (address[4:2] != 3'd7);
-  assign surf_sel = address[5+:SURF_W];
+  assign surf_offset = address - SurfBlock;
+  assign surf_sel = surf_offset[5+:SURF_W];
   assign surf_reg = address[4:2];
   assign count_hit = (address >= CountBlock) && (address < CountBlock + 12'(NumSurf * 16)) &&
       (address[3:2] != 2'd3);
-  assign count_sel = address[4+:SURF_W];
+  assign count_offset = address - CountBlock;
+  assign count_sel = count_offset[4+:SURF_W];
   assign count_reg = address[3:2];
 
   // WRITABLE STATE
