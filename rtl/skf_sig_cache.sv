@@ -81,7 +81,7 @@ module skf_sig_cache #(
   logic [NumAb-1:0][DATA_W-1:0] old_sig_high_q;
   logic [NumAb-1:0][CRC_W-1:0] old_crc_q;  // running CRC after beat 0, digest after beat 1
   skf_hdr_t [NumAb-1:0] old_hdr_q;
-  logic [NumAb-1:0] hdr_faulty_q;
+  logic [NumAb-1:0] hdr_corrupt_q;  // check code or mode bad: live half unknown
   logic [NumAb-1:0] hdr_match_q;  // good, sig_valid, format, epoch and body_page current
   logic [NumAb-1:0][SIG_BEATS-1:0][DATA_W-1:0] new_crc_q;
   skf_enc_result_t [NumAb-1:0] enc_q;
@@ -120,6 +120,7 @@ module skf_sig_cache #(
   logic [NUM_TILES-1:0][LEN_W-1:0] r_lens;
   logic r_len_fault;
   logic r_faulty;
+  logic r_corrupt;
   logic r_match;
   logic rd_err_q;
 
@@ -323,7 +324,9 @@ module skf_sig_cache #(
     end
   end
 
-  assign r_faulty = (r_hdr.check != r_check) || r_hdr.mode[1] ||
+  // A format or length fault keeps the old live half, because the body there may be the only good one.
+  assign r_corrupt = (r_hdr.check != r_check) || r_hdr.mode[1];
+  assign r_faulty = r_corrupt ||
       ((r_hdr.mode == MODE_COMP) && ((r_hdr.format != info_q[r_ab].format) || r_len_fault));
   assign r_match = !r_faulty && r_hdr.sig_valid && (r_hdr.format == info_q[r_ab].format) &&
       (r_hdr.epoch == info_q[r_ab].epoch) && (r_hdr.body_page == info_q[r_ab].body_page);
@@ -339,7 +342,7 @@ module skf_sig_cache #(
     end
     if (r_valid_i && r_kind_hdr) begin
       old_hdr_q[r_ab]    <= r_hdr;
-      hdr_faulty_q[r_ab] <= r_faulty;
+      hdr_corrupt_q[r_ab] <= r_corrupt;
       hdr_match_q[r_ab]  <= r_match;
     end
   end
@@ -454,7 +457,7 @@ module skf_sig_cache #(
   assign digest_equal = (old_crc_q[order_head] == hdr_digest(old_hdr_q[order_head]));
   assign head_eliminate = !partial_q[order_head] && info_q[order_head].elim_en &&
       !pf_err_q[order_head] && hdr_match_q[order_head] && crc_equal && digest_equal;
-  assign head_half = (hdr_faulty_q[order_head] || hdr_err_q[order_head]) ? 1'b0 :
+  assign head_half = (hdr_corrupt_q[order_head] || hdr_err_q[order_head]) ? 1'b0 :
       !old_hdr_q[order_head].half;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -562,7 +562,10 @@ class Fbc:
 
         # body, signatures, header
         code = encode_sb(fmt, data)
-        half = 0 if faulty else 1 - old.half
+        # Only a corrupt header (faults 1 and 2) loses its live half; a format or length fault
+        # still names the half that may hold the only good body.
+        corrupt = bool({1, 2} & set(header_faults(raw, fmt)))
+        half = 0 if corrupt else 1 - old.half
         if code.mode == MODE_COMPRESSED:
             self.dram.write(self.body_addr(s, k, half), code.body)
         sigs = sig_block(crcs)
