@@ -1,0 +1,60 @@
+# Top-level testbench in Verilator and Icarus Verilog. Run from the repository root:
+#   make sim-verilator CASE=frame_rgba8_testsrc2      plays the case's ops.txt (TEST=ops)
+#   make sim-icarus TEST=bfm_selftest                 bus models looped into the memory model
+# TEST is one of ops, split_strobe, burst4k, random_reads, reset_mid_traffic, apb_regs, scan_throughput,
+# write_throughput and bfm_selftest. CASE names a case of the reference model, generated into
+# build/tb/cases. SEED seeds all randomness, SIM_ARGS adds plusargs (+dram_bp=N, +client_bp=N,
+# +dram_latency=N, +dram_jitter=N, +dry_run) and COVERAGE=1 builds Verilator with line and branch coverage.
+# A run passes when its log ends in "PASS <name>"; MEASURE and TARGET lines report the targets.
+
+SIM_BUILD ?= build/tb
+SIM_RTL_F ?= rtl/skf.f
+SIM_TB_F := dv/tb/tb.f
+SIM_SOURCES = $(shell cat $(SIM_RTL_F) $(SIM_TB_F)) $(SIM_RTL_F) $(SIM_TB_F)
+CASE ?= frame_rgba8_testsrc2
+TEST ?= ops
+SEED ?= 1
+SIM_ARGS ?=
+COVERAGE ?= 0
+
+SIM_NO_CASE := apb_regs bfm_selftest
+SIM_CASE_DIR = $(SIM_BUILD)/cases/$(CASE)
+SIM_NAME = $(if $(filter $(TEST),$(SIM_NO_CASE)),$(TEST),$(TEST).$(CASE))
+SIM_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(if $(filter $(TEST),$(SIM_NO_CASE)),,+case=$(abspath $(SIM_CASE_DIR))) \
+	$(SIM_TARGET_$(CASE)) $(SIM_ARGS)
+
+# memory traffic target of the lavfi frames
+SIM_TARGET_frame_rgba8_testsrc2 := +target_dram_pct=60
+SIM_TARGET_frame_rgba8_smptebars := +target_dram_pct=60
+
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --top-module tb_top -j 8 \
+  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1
+ifeq ($(COVERAGE),1)
+VERILATOR_FLAGS += --coverage-line
+endif
+
+$(SIM_BUILD)/verilator/tb_top: $(SIM_SOURCES)
+	verilator $(VERILATOR_FLAGS) -f $(SIM_RTL_F) -f $(SIM_TB_F) --Mdir $(SIM_BUILD)/verilator -o tb_top
+
+$(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)
+	@mkdir -p $(@D)
+	iverilog -g2012 -DSKF_NO_ASSERT -s tb_top -o $@ -f $(SIM_RTL_F) -f $(SIM_TB_F)
+
+$(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/skf_model.py dv/ref/gen_vectors.py
+	rm -rf $(@D)
+	python3 dv/ref/gen_case.py $* $(@D)
+
+# sim-run SIMULATOR, COMMAND
+define sim-run
+	@rm -rf $(SIM_BUILD)/run/$(1)/$(SIM_NAME) && mkdir -p $(SIM_BUILD)/run/$(1)/$(SIM_NAME)
+	cd $(SIM_BUILD)/run/$(1)/$(SIM_NAME) && $(2) $(SIM_PLUSARGS) > sim.log 2>&1; \
+	tail -n 20 sim.log; grep -q "^PASS " sim.log && ! grep -q "^FAIL" sim.log
+endef
+
+.PHONY: sim-verilator sim-icarus
+sim-verilator: $(SIM_BUILD)/verilator/tb_top $(if $(filter $(TEST),$(SIM_NO_CASE)),,$(SIM_CASE_DIR)/ops.txt)
+	$(call sim-run,verilator,$(abspath $<) +verilator+seed+$(SEED) \
+	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+coverage.dat))
+
+sim-icarus: $(SIM_BUILD)/icarus/tb_top.vvp $(if $(filter $(TEST),$(SIM_NO_CASE)),,$(SIM_CASE_DIR)/ops.txt)
+	$(call sim-run,icarus,vvp -n $(abspath $<))

@@ -1,0 +1,809 @@
+module skf_tb_dram
+  import skf_pkg::*;
+#(
+  parameter type req_t = skf_pkg::skf_axi_mst_req_t,
+  parameter type rsp_t = skf_pkg::skf_axi_mst_rsp_t,
+  parameter int unsigned IdWidth = skf_pkg::MST_ID_W,
+  parameter int unsigned NumPages = 4096,  // power of two
+  parameter int unsigned Salt = 0
+) (
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  logic [63:0] cycle_i,
+  input  req_t        req_i,
+  output rsp_t        rsp_o
+);
+
+  localparam int unsigned PageBeats = (1 << PAGE_SHIFT) / BEAT_BYTES;
+  localparam int unsigned NumBeats = NumPages * PageBeats;
+  localparam int unsigned HashSize = 2 * NumPages;
+  localparam int unsigned MaxReads = 64;
+  localparam int unsigned MaxWrites = 64;
+  localparam int unsigned NumIds = 1 << IdWidth;
+  localparam int unsigned MaxRegions = 64;
+  localparam int unsigned MaxSb = 4096;  // SBs tracked per surface
+
+  localparam int KindNone = 0;
+  localparam int KindHdr = 1;
+  localparam int KindBody = 2;
+  localparam int KindSig = 3;
+
+  // SETTINGS
+  int unsigned seed;
+  int unsigned latency = 60;
+  int unsigned jitter = 0;  // extra random latency per transaction
+  int unsigned bp_ar = 0;  // percent of cycles a channel is held
+  int unsigned bp_aw = 0;
+  int unsigned bp_w = 0;
+  int unsigned bp_r = 0;
+  int unsigned bp_b = 0;
+  bit hl_fatal = 1'b1;  // header-last violation fails the run
+
+  // ERROR INJECTION
+  bit err_on = 1'b0;
+  logic [ADDR_W-1:0] err_lo;
+  logic [ADDR_W-1:0] err_hi;
+  logic [1:0] err_resp;
+
+  // FAILURE REPORT
+  bit failed = 1'b0;
+  string fail_msg = "";
+  int unsigned hl_violations = 0;
+  int unsigned image_parse_errors = 0;
+
+  // SPARSE MEMORY
+  bit [DATA_W-1:0] mem[0:NumBeats-1];
+  bit written[0:NumBeats-1];
+  bit listed[0:NumBeats-1];
+  int unsigned write_count[0:NumBeats-1];
+  bit [PAGE_W-1:0] page_tag[0:NumPages-1];
+  int page_used = 0;
+  int hash_slot[0:HashSize-1];  // page index + 1, 0 when empty
+  longint unsigned total_write_beats = 0;
+
+  // REGIONS FOR IMAGE CHECKS
+  logic [ADDR_W-1:0] region_lo[0:MaxRegions-1];
+  logic [ADDR_W-1:0] region_hi[0:MaxRegions-1];
+  int region_count = 0;
+
+  // SURFACES FOR HEADER-LAST TRACKING
+  bit surf_enable[0:NUM_SURF-1];
+  int unsigned surf_shift[0:NUM_SURF-1];  // log2 of the SB size
+  int unsigned surf_count[0:NUM_SURF-1];
+  logic [ADDR_W-1:0] surf_hdr[0:NUM_SURF-1];
+  logic [ADDR_W-1:0] surf_body[0:NUM_SURF-1];
+  logic [ADDR_W-1:0] surf_sig[0:NUM_SURF-1];
+
+  int hl_outstanding[0:NUM_SURF*MaxSb-1];
+  bit [SIG_BEATS-1:0] hl_sig_done[0:NUM_SURF*MaxSb-1];
+  bit [SB_BEATS_MAX-1:0] hl_body_done0[0:NUM_SURF*MaxSb-1];
+  bit [SB_BEATS_MAX-1:0] hl_body_done1[0:NUM_SURF*MaxSb-1];
+  longint signed body_last_cycle[0:NUM_SURF*MaxSb-1];
+  bit hdr_aw_checked;
+
+  // READ TABLE
+  bit rd_busy[0:MaxReads-1];
+  logic [IdWidth-1:0] rd_id[0:MaxReads-1];
+  logic [ADDR_W-1:0] rd_addr[0:MaxReads-1];
+  logic [7:0] rd_len[0:MaxReads-1];
+  logic [2:0] rd_size[0:MaxReads-1];
+  logic [1:0] rd_burst[0:MaxReads-1];
+  longint unsigned rd_time[0:MaxReads-1];
+  longint unsigned rd_seq[0:MaxReads-1];
+  int rd_beat[0:MaxReads-1];
+  int rd_fifo[0:NumIds*MaxReads-1];
+  int rd_fifo_head[0:NumIds-1];
+  int rd_fifo_count[0:NumIds-1];
+  int rd_used;
+  int r_active;
+
+  // WRITE TABLE
+  bit wr_busy[0:MaxWrites-1];
+  logic [IdWidth-1:0] wr_id[0:MaxWrites-1];
+  logic [ADDR_W-1:0] wr_addr[0:MaxWrites-1];
+  logic [7:0] wr_len[0:MaxWrites-1];
+  logic [2:0] wr_size[0:MaxWrites-1];
+  logic [1:0] wr_burst[0:MaxWrites-1];
+  longint unsigned wr_time[0:MaxWrites-1];
+  bit wr_data_done[0:MaxWrites-1];
+  bit wr_error[0:MaxWrites-1];
+  int wr_beat[0:MaxWrites-1];
+  int wr_fifo[0:NumIds*MaxWrites-1];
+  int wr_fifo_head[0:NumIds-1];
+  int wr_fifo_count[0:NumIds-1];
+  int w_order[0:MaxWrites-1];
+  int w_order_head;
+  int w_order_count;
+  int wr_used;
+  int b_active;
+
+  longint unsigned seq_next;
+  bit seeded = 1'b0;
+  bit in_reset = 1'b0;
+
+  rsp_t rsp_q;
+  rsp_t rsp_n;
+
+  assign rsp_o = rsp_q;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($value$plusargs("dram_latency=%d", latency)) begin
+    end
+    if ($value$plusargs("dram_jitter=%d", jitter)) begin
+    end
+    if ($value$plusargs("dram_bp=%d", bp_ar)) begin
+      bp_aw = bp_ar;
+      bp_w  = bp_ar;
+      bp_r  = bp_ar;
+      bp_b  = bp_ar;
+    end
+    for (int i = 0; i < HashSize; i++) hash_slot[i] = 0;
+    for (int s = 0; s < NUM_SURF; s++) surf_enable[s] = 1'b0;
+    for (int i = 0; i < NUM_SURF * MaxSb; i++) body_last_cycle[i] = -1;
+    clear_channels();
+  end
+
+  // FAILURES
+  function automatic void fail(input string msg);
+    if (!failed) begin
+      failed   = 1'b1;
+      fail_msg = msg;
+    end
+    $display("%m: cycle %0d: %s", cycle_i, msg);
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return percent != 0 && $urandom_range(99, 0) < percent;
+  endfunction
+
+  // ADDRESS HELPERS
+  function automatic logic [ADDR_W-1:0] beat_addr(input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                                                  input logic [2:0] size, input logic [1:0] burst,
+                                                  input int beat);
+    logic [ADDR_W-1:0] bytes;
+    logic [ADDR_W-1:0] total;
+    logic [ADDR_W-1:0] low;
+    bytes = ADDR_W'(1) << size;
+    if (burst == BURST_FIXED || beat == 0) return addr;
+    if (burst == BURST_WRAP) begin
+      total = bytes * (ADDR_W'(len) + 1);
+      low   = addr & ~(total - 1);
+      return low + ((addr - low + ADDR_W'(beat) * bytes) & (total - 1));
+    end
+    return (addr & ~(bytes - 1)) + ADDR_W'(beat) * bytes;
+  endfunction
+
+  function automatic logic [STRB_W-1:0] lane_mask(input logic [ADDR_W-1:0] addr, input logic [2:0] size);
+    logic [STRB_W-1:0] mask;
+    int unsigned first;
+    int unsigned last;
+    first = addr[BEAT_SHIFT-1:0];
+    last  = (first & ~((1 << size) - 1)) + (1 << size) - 1;
+    mask  = '0;
+    for (int unsigned b = first; b <= last; b++) mask[b] = 1'b1;
+    return mask;
+  endfunction
+
+  // PAGE TABLE
+  function automatic int unsigned page_hash(input logic [PAGE_W-1:0] page);
+    logic [31:0] mix;
+    mix = 32'(page) ^ 32'(page >> 13) * 32'h9E37_79B1;
+    return (mix ^ (mix >> 16)) & (HashSize - 1);
+  endfunction
+
+  function automatic int page_find(input logic [ADDR_W-1:0] addr, input bit alloc);
+    logic [PAGE_W-1:0] page;
+    int unsigned slot;
+    page = addr[ADDR_W-1:PAGE_SHIFT];
+    slot = page_hash(page);
+    for (int probe = 0; probe < HashSize; probe++) begin
+      if (hash_slot[slot] == 0) begin
+        if (!alloc) return -1;
+        if (page_used == NumPages) begin
+          fail($sformatf("DRAM model is out of pages at address %h", addr));
+          return -1;
+        end
+        page_tag[page_used] = page;
+        for (int b = 0; b < PageBeats; b++) begin
+          mem[page_used*PageBeats+b] = '0;
+          written[page_used*PageBeats+b] = 1'b0;
+          listed[page_used*PageBeats+b] = 1'b0;
+          write_count[page_used*PageBeats+b] = 0;
+        end
+        page_used++;
+        hash_slot[slot] = page_used;
+        return page_used - 1;
+      end
+      if (page_tag[hash_slot[slot]-1] == page) return hash_slot[slot] - 1;
+      slot = (slot + 1) & (HashSize - 1);
+    end
+    return -1;
+  endfunction
+
+  function automatic int beat_index(input logic [ADDR_W-1:0] addr, input bit alloc);
+    int page;
+    page = page_find(addr, alloc);
+    if (page < 0) return -1;
+    return page * PageBeats + int'(addr[PAGE_SHIFT-1:BEAT_SHIFT]);
+  endfunction
+
+  function automatic logic [DATA_W-1:0] peek(input logic [ADDR_W-1:0] addr);
+    int index;
+    index = beat_index(addr, 1'b0);
+    if (index < 0) return '0;
+    return mem[index];
+  endfunction
+
+  function automatic void poke(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data);
+    int index;
+    index = beat_index(addr, 1'b1);
+    if (index < 0) return;
+    mem[index] = data;
+    written[index] = 1'b1;
+  endfunction
+
+  function automatic void store(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data,
+                                input logic [STRB_W-1:0] strb);
+    logic [DATA_W-1:0] mask;
+    int index;
+    index = beat_index(addr, 1'b1);
+    if (index < 0) return;
+    for (int b = 0; b < STRB_W; b++) mask[8*b+:8] = {8{strb[b]}};
+    mem[index] = (mem[index] & ~mask) | (data & mask);
+    if (strb != '0) written[index] = 1'b1;
+    write_count[index]++;
+    total_write_beats++;
+  endfunction
+
+  // REGIONS AND COUNTERS
+  function automatic void add_region(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi);
+    if (region_count == MaxRegions) begin
+      fail("too many regions");
+      return;
+    end
+    region_lo[region_count] = lo;
+    region_hi[region_count] = hi;
+    region_count++;
+  endfunction
+
+  function automatic bit in_region(input logic [ADDR_W-1:0] addr);
+    for (int r = 0; r < region_count; r++) begin
+      if (addr >= region_lo[r] && addr < region_hi[r]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void count_reset();
+    for (int i = 0; i < page_used * PageBeats; i++) write_count[i] = 0;
+  endfunction
+
+  function automatic longint unsigned count_writes(input logic [ADDR_W-1:0] lo,
+                                                   input logic [ADDR_W-1:0] hi);
+    longint unsigned total;
+    logic [ADDR_W-1:0] addr;
+    total = 0;
+    for (int p = 0; p < page_used; p++) begin
+      for (int b = 0; b < PageBeats; b++) begin
+        addr = {page_tag[p], PAGE_SHIFT'(b * BEAT_BYTES)};
+        if (addr >= lo && addr < hi) total += write_count[p*PageBeats+b];
+      end
+    end
+    return total;
+  endfunction
+
+  // IMAGE COMPARE
+  // Returns the number of differences, or -1 when the file can't be read.
+  function automatic int check_image(input string path);
+    int fd;
+    int fields;
+    int index;
+    int line_number;
+    string line;
+    logic [63:0] addr;
+    logic [DATA_W-1:0] data;
+    logic [DATA_W-1:0] value;
+    logic [ADDR_W-1:0] beat;
+    bit page_in;
+    int errors;
+    errors = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("%m: can't open image %s", path);
+      return -1;
+    end
+    for (int i = 0; i < page_used * PageBeats; i++) listed[i] = 1'b0;
+
+    // listed beats
+    line_number = 0;
+    while ($fgets(line, fd) != 0) begin
+      line_number++;
+      fields = 0;
+      for (int i = 0; i < line.len(); i++) begin
+        if ((i == 0 || line[i - 1] == " ") && line[i] != " " && line[i] != "\n") fields++;
+      end
+      if (fields == 0) continue;
+      for (int i = 0; i < line.len(); i++) begin
+        if (!(line[i] == " " || line[i] == "\n" || line[i] == 8'd13 ||
+              (line[i] >= "0" && line[i] <= "9") ||
+              (line[i] >= "a" && line[i] <= "f"))) fields = 0;
+      end
+      if (fields == 2) fields = $sscanf(line, "%h %h", addr, data);
+      if (fields != 2 || addr[4:0] != 0 || addr >> ADDR_W != 0) begin
+        $display("%m: %s line %0d not parsed: %s", path, line_number, line);
+        image_parse_errors++;
+        errors++;
+        continue;
+      end
+      index = beat_index(addr[ADDR_W-1:0], 1'b0);
+      value = index < 0 ? '0 : mem[index];
+      if (value !== data) begin
+        if (errors < 10) $display("%m: image mismatch at %h\n  expected %h\n  seen     %h", addr, data, value);
+        errors++;
+      end
+      if (index >= 0) listed[index] = 1'b1;
+    end
+    $fclose(fd);
+
+    // unlisted beats inside the regions
+    for (int p = 0; p < page_used; p++) begin
+      page_in = 1'b0;
+      for (int r = 0; r < region_count; r++) begin
+        if ({page_tag[p], 12'hFFF} >= region_lo[r] && {page_tag[p], 12'h000} < region_hi[r]) page_in = 1'b1;
+      end
+      if (!page_in) continue;
+      for (int b = 0; b < PageBeats; b++) begin
+        index = p * PageBeats + b;
+        beat  = {page_tag[p], PAGE_SHIFT'(b * BEAT_BYTES)};
+        if (!listed[index] && (written[index] || mem[index] != '0) && in_region(beat)) begin
+          if (errors < 10) begin
+            $display("%m: beat %h (written %0d) is missing from the image\n  seen %h", beat, written[index],
+                     mem[index]);
+          end
+          errors++;
+        end
+      end
+    end
+    return errors;
+  endfunction
+
+  // SURFACES
+  function automatic void set_surface(input int s, input bit enable, input logic [2:0] format,
+                                      input int unsigned pages, input logic [ADDR_W-1:0] hdr,
+                                      input logic [ADDR_W-1:0] body, input logic [ADDR_W-1:0] sig);
+    surf_enable[s] = enable && fmt_valid(format);
+    surf_shift[s] = fmt_valid(format) ? fmt_sb_shift(skf_fmt_e'(format)) : 10;
+    surf_count[s] = (pages << PAGE_SHIFT) >> surf_shift[s];
+    if (surf_count[s] > MaxSb) surf_count[s] = MaxSb;
+    surf_hdr[s] = hdr;
+    surf_body[s] = body;
+    surf_sig[s] = sig;
+  endfunction
+
+  // Kind of buffer of an address; surface, SB, body half and beat index go to the cls_ variables.
+  int cls_surf;
+  int cls_sb;
+  int cls_half;
+  int cls_beat;
+
+  function automatic int classify(input logic [ADDR_W-1:0] addr);
+    logic [ADDR_W-1:0] offset;
+    int s;
+    cls_half = 0;
+    cls_beat = 0;
+    for (s = 0; s < NUM_SURF; s++) begin
+      cls_surf = s;
+      if (!surf_enable[s]) continue;
+      offset = addr - surf_hdr[s];
+      if (addr >= surf_hdr[s] && (offset >> 5) < surf_count[s]) begin
+        cls_sb = int'(offset >> 5);
+        return KindHdr;
+      end
+      offset = addr - surf_sig[s];
+      if (addr >= surf_sig[s] && (offset >> 6) < surf_count[s]) begin
+        cls_sb   = int'(offset >> 6);
+        cls_beat = int'(offset[5]);
+        return KindSig;
+      end
+      offset = addr - surf_body[s];
+      if (addr >= surf_body[s] && (offset >> (surf_shift[s] + 1)) < surf_count[s]) begin
+        cls_sb   = int'(offset >> (surf_shift[s] + 1));
+        cls_half = int'(offset[surf_shift[s]]);
+        cls_beat = int'((offset & ((ADDR_W'(1) << surf_shift[s]) - 1)) >> BEAT_SHIFT);
+        return KindBody;
+      end
+    end
+    cls_surf = 0;
+    cls_sb   = 0;
+    return KindNone;
+  endfunction
+
+  function automatic void hl_clear();
+    for (int i = 0; i < NUM_SURF * MaxSb; i++) begin
+      hl_outstanding[i] = 0;
+      hl_sig_done[i]   = '0;
+      hl_body_done0[i] = '0;
+      hl_body_done1[i] = '0;
+    end
+    hdr_aw_checked = 1'b0;
+  endfunction
+
+  function automatic void hl_violation(input string msg);
+    hl_violations++;
+    if (hl_fatal) fail({"header-last: ", msg});
+    else $display("%m: cycle %0d: header-last (expected): %s", cycle_i, msg);
+  endfunction
+
+  // Header AW seen while an earlier write of the SB is open.
+  function automatic void hl_check_aw(input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                                      input logic [2:0] size, input logic [1:0] burst);
+    int s;
+    int sb;
+    int half;
+    int beat;
+    int slot;
+    for (int i = 0; i <= int'(len); i++) begin
+      if (classify(beat_addr(addr, len, size, burst, i)) != KindHdr) continue;
+      s = cls_surf;
+      sb = cls_sb;
+      slot = s * MaxSb + sb;
+      if (hl_outstanding[slot] != 0) begin
+        hl_violation($sformatf("header AW of surface %0d SB %0d with %0d body or signature beats unanswered", s,
+                               sb, hl_outstanding[slot]));
+      end
+      if (hl_sig_done[slot] != '1) begin
+        hl_violation($sformatf("header AW of surface %0d SB %0d before its signature writes completed", s, sb));
+      end
+    end
+  endfunction
+
+  // Header data: every body beat it names must have been answered.
+  function automatic void hl_check_header(input int s, input int sb, input logic [DATA_W-1:0] data);
+    skf_hdr_t header;
+    int total;
+    int beats;
+    int slot;
+    bit [SB_BEATS_MAX-1:0] done;
+    header = data;
+    slot = s * MaxSb + sb;
+    if (header.mode == MODE_COMP) begin
+      total = 0;
+      for (int t = 0; t < NUM_TILES; t++) total += int'(data[16+8*t+:8]);
+      beats = (total + BEAT_BYTES - 1) / BEAT_BYTES;
+      done  = header.half ? hl_body_done1[slot] : hl_body_done0[slot];
+      if (beats > (1 << surf_shift[s]) / BEAT_BYTES) begin
+        hl_violation($sformatf("header of surface %0d SB %0d names %0d body beats", s, sb, beats));
+      end else begin
+        for (int b = 0; b < beats; b++) begin
+          if (!done[b]) begin
+            hl_violation($sformatf("header of surface %0d SB %0d written before body beat %0d of half %0d", s, sb,
+                                   b, header.half));
+            break;
+          end
+        end
+      end
+    end else if (header.mode != MODE_SOLID) begin
+      hl_violation($sformatf("header of surface %0d SB %0d written with mode %0d", s, sb, header.mode));
+    end
+    hl_sig_done[slot]   = '0;
+    hl_body_done0[slot] = '0;
+    hl_body_done1[slot] = '0;
+  endfunction
+
+  // Body and signature beats of a write, opened at AW and closed at B.
+  function automatic void hl_track(input int entry, input bit open, input bit okay);
+    int s;
+    int sb;
+    int half;
+    int beat;
+    int slot;
+    int kind;
+    for (int i = 0; i <= int'(wr_len[entry]); i++) begin
+      kind = classify(beat_addr(wr_addr[entry], wr_len[entry], wr_size[entry], wr_burst[entry], i));
+      if (kind != KindBody && kind != KindSig) continue;
+      half = cls_half;
+      beat = cls_beat;
+      slot = cls_surf * MaxSb + cls_sb;
+      if (open) begin
+        hl_outstanding[slot]++;
+      end else begin
+        hl_outstanding[slot]--;
+        if (okay && kind == KindSig) hl_sig_done[slot][beat] = 1'b1;
+        if (okay && kind == KindBody && half == 0) hl_body_done0[slot][beat] = 1'b1;
+        if (okay && kind == KindBody && half == 1) hl_body_done1[slot][beat] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void body_times_reset();
+    for (int i = 0; i < NUM_SURF * MaxSb; i++) body_last_cycle[i] = -1;
+  endfunction
+
+  // PROTOCOL CHECKS
+  function automatic void check_ax(input string channel, input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                                   input logic [2:0] size, input logic [1:0] burst);
+    logic [ADDR_W-1:0] last;
+    if (size > BEAT_SHIFT) fail($sformatf("%s size %0d wider than the bus", channel, size));
+    if (burst == 2'b11) fail($sformatf("%s reserved burst type", channel));
+    if (burst == BURST_WRAP) begin
+      if (!(len == 1 || len == 3 || len == 7 || len == 15)) fail($sformatf("%s WRAP length %0d", channel, len));
+      if ((addr & ((ADDR_W'(1) << size) - 1)) != 0) fail($sformatf("%s unaligned WRAP at %h", channel, addr));
+    end
+    if (burst == BURST_INCR) begin
+      last = beat_addr(addr, len, size, burst, int'(len));
+      if (last[ADDR_W-1:PAGE_SHIFT] != addr[ADDR_W-1:PAGE_SHIFT]) begin
+        fail($sformatf("%s burst at %h length %0d crosses 4 KB", channel, addr, len));
+      end
+    end
+  endfunction
+
+  // CHANNEL STATE
+  function automatic void clear_channels();
+    for (int i = 0; i < MaxReads; i++) rd_busy[i] = 1'b0;
+    for (int i = 0; i < MaxWrites; i++) wr_busy[i] = 1'b0;
+    for (int i = 0; i < NumIds; i++) begin
+      rd_fifo_head[i]  = 0;
+      rd_fifo_count[i] = 0;
+      wr_fifo_head[i]  = 0;
+      wr_fifo_count[i] = 0;
+    end
+    rd_used = 0;
+    wr_used = 0;
+    r_active = -1;
+    b_active = -1;
+    w_order_head = 0;
+    w_order_count = 0;
+    seq_next = 0;
+    hl_clear();
+  endfunction
+
+  // Oldest transaction at the head of its ID whose response is due.
+  function automatic int pick_read();
+    int best;
+    int entry;
+    best = -1;
+    if (rd_used == 0) return -1;
+    for (int id = 0; id < NumIds; id++) begin
+      if (rd_fifo_count[id] == 0) continue;
+      entry = rd_fifo[id*MaxReads+rd_fifo_head[id]];
+      if (rd_time[entry] > cycle_i) continue;
+      if (best < 0 || rd_seq[entry] < rd_seq[best]) best = entry;
+    end
+    return best;
+  endfunction
+
+  function automatic int pick_write();
+    int best;
+    int entry;
+    best = -1;
+    if (wr_used == 0) return -1;
+    for (int id = 0; id < NumIds; id++) begin
+      if (wr_fifo_count[id] == 0) continue;
+      entry = wr_fifo[id*MaxWrites+wr_fifo_head[id]];
+      if (!wr_data_done[entry] || wr_time[entry] > cycle_i) continue;
+      if (best < 0 || wr_time[entry] < wr_time[best]) best = entry;
+    end
+    return best;
+  endfunction
+
+  function automatic int free_entry(input bit read);
+    for (int i = 0; i < (read ? MaxReads : MaxWrites); i++) begin
+      if (read ? !rd_busy[i] : !wr_busy[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit error_addr(input logic [ADDR_W-1:0] addr);
+    return err_on && addr >= err_lo && addr < err_hi;
+  endfunction
+
+  function automatic void set_error(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi,
+                                    input logic [1:0] resp);
+    err_on   = 1'b1;
+    err_lo   = lo;
+    err_hi   = hi;
+    err_resp = resp;
+  endfunction
+
+  function automatic void clear_error();
+    err_on = 1'b0;
+  endfunction
+
+  function automatic void set_backpressure(input int unsigned percent);
+    bp_ar = percent;
+    bp_aw = percent;
+    bp_w  = percent;
+    bp_r  = percent;
+    bp_b  = percent;
+  endfunction
+
+  // CHANNELS
+  always @(posedge clk_i or negedge rst_ni) begin
+    int entry;
+    int id;
+    int kind;
+    int s;
+    int sb;
+    int half;
+    int beat;
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] noise;
+    if (!rst_ni) begin
+      // Channel state goes with the block's reset; memory keeps what it has written.
+      if (!in_reset) clear_channels();
+      in_reset = 1'b1;
+      rsp_q <= '0;
+    end else begin
+      in_reset = 1'b0;
+      if (!seeded) begin
+        seed = seed * 7919 + Salt;
+        void'($urandom(seed));
+        seeded = 1'b1;
+      end
+      rsp_n = rsp_q;
+
+      // header AW before this edge's responses
+      if (req_i.aw_valid && !hdr_aw_checked) begin
+        hl_check_aw(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst);
+        hdr_aw_checked = 1'b1;
+      end
+      if (req_i.aw_valid && rsp_q.aw_ready) hdr_aw_checked = 1'b0;
+
+      // B
+      if (rsp_q.b_valid && req_i.b_ready) begin
+        entry = b_active;
+        id = int'(wr_id[entry]);
+        hl_track(entry, 1'b0, !wr_error[entry]);
+        wr_fifo_head[id] = (wr_fifo_head[id] + 1) % MaxWrites;
+        wr_fifo_count[id]--;
+        wr_busy[entry] = 1'b0;
+        wr_used--;
+        b_active = -1;
+        rsp_n.b_valid = 1'b0;
+      end
+      if (!rsp_n.b_valid) begin
+        if (b_active < 0) b_active = pick_write();
+        if (b_active >= 0 && !chance(bp_b)) begin
+          rsp_n.b_valid = 1'b1;
+          rsp_n.b.id = wr_id[b_active];
+          rsp_n.b.resp = wr_error[b_active] ? err_resp : RESP_OKAY;
+        end
+      end
+
+      // R
+      if (rsp_q.r_valid && req_i.r_ready) begin
+        entry = r_active;
+        if (rsp_q.r.last) begin
+          kind = classify(rd_addr[entry]);
+          if (kind == KindBody) body_last_cycle[cls_surf*MaxSb+cls_sb] = longint'(cycle_i);
+          id = int'(rd_id[entry]);
+          rd_fifo_head[id] = (rd_fifo_head[id] + 1) % MaxReads;
+          rd_fifo_count[id]--;
+          rd_busy[entry] = 1'b0;
+          rd_used--;
+          r_active = -1;
+        end else begin
+          rd_beat[entry]++;
+        end
+        rsp_n.r_valid = 1'b0;
+      end
+      if (!rsp_n.r_valid) begin
+        if (r_active < 0) r_active = pick_read();
+        if (r_active >= 0 && !chance(bp_r)) begin
+          entry = r_active;
+          addr = beat_addr(rd_addr[entry], rd_len[entry], rd_size[entry], rd_burst[entry], rd_beat[entry]);
+          rsp_n.r_valid = 1'b1;
+          rsp_n.r.id = rd_id[entry];
+          rsp_n.r.last = rd_beat[entry] == int'(rd_len[entry]);
+          if (error_addr(addr)) begin
+            // Error beats carry noise, so a design that forwards them is caught.
+            rsp_n.r.resp = err_resp;
+            for (int w = 0; w < DATA_W / 32; w++) noise[32*w+:32] = $urandom();
+            rsp_n.r.data = noise;
+          end else begin
+            rsp_n.r.resp = RESP_OKAY;
+            rsp_n.r.data = peek({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)});
+          end
+        end
+      end
+
+      // W
+      if (req_i.w_valid && rsp_q.w_ready) begin
+        entry = w_order[w_order_head];
+        addr = beat_addr(wr_addr[entry], wr_len[entry], wr_size[entry], wr_burst[entry], wr_beat[entry]);
+        if ((req_i.w.strb & ~lane_mask(addr, wr_size[entry])) != '0) begin
+          fail($sformatf("WSTRB %h outside the lanes of beat %h", req_i.w.strb, addr));
+        end
+        if (error_addr(addr)) wr_error[entry] = 1'b1;
+        else store({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, req_i.w.data, req_i.w.strb);
+        kind = classify(addr);
+        if (kind == KindHdr) hl_check_header(cls_surf, cls_sb, req_i.w.data);
+        if (req_i.w.last != (wr_beat[entry] == int'(wr_len[entry]))) begin
+          fail($sformatf("WLAST %0d on beat %0d of a %0d-beat burst at %h", req_i.w.last, wr_beat[entry],
+                         wr_len[entry] + 1, wr_addr[entry]));
+        end
+        if (wr_beat[entry] == int'(wr_len[entry])) begin
+          wr_data_done[entry] = 1'b1;
+          wr_time[entry] = cycle_i + latency + (jitter == 0 ? 0 : $urandom_range(jitter, 0));
+          w_order_head = (w_order_head + 1) % MaxWrites;
+          w_order_count--;
+        end else begin
+          wr_beat[entry]++;
+        end
+      end
+
+      // AW
+      if (req_i.aw_valid && rsp_q.aw_ready) begin
+        entry = free_entry(1'b0);
+        id = int'(req_i.aw.id);
+        check_ax("AW", req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst);
+        wr_busy[entry] = 1'b1;
+        wr_id[entry] = req_i.aw.id;
+        wr_addr[entry] = req_i.aw.addr;
+        wr_len[entry] = req_i.aw.len;
+        wr_size[entry] = req_i.aw.size;
+        wr_burst[entry] = req_i.aw.burst;
+        wr_data_done[entry] = 1'b0;
+        wr_error[entry] = 1'b0;
+        wr_beat[entry] = 0;
+        wr_fifo[id*MaxWrites+(wr_fifo_head[id]+wr_fifo_count[id])%MaxWrites] = entry;
+        wr_fifo_count[id]++;
+        w_order[(w_order_head+w_order_count)%MaxWrites] = entry;
+        w_order_count++;
+        wr_used++;
+        hl_track(entry, 1'b1, 1'b1);
+      end
+
+      // AR
+      if (req_i.ar_valid && rsp_q.ar_ready) begin
+        entry = free_entry(1'b1);
+        id = int'(req_i.ar.id);
+        check_ax("AR", req_i.ar.addr, req_i.ar.len, req_i.ar.size, req_i.ar.burst);
+        rd_busy[entry] = 1'b1;
+        rd_id[entry] = req_i.ar.id;
+        rd_addr[entry] = req_i.ar.addr;
+        rd_len[entry] = req_i.ar.len;
+        rd_size[entry] = req_i.ar.size;
+        rd_burst[entry] = req_i.ar.burst;
+        rd_time[entry] = cycle_i + latency + (jitter == 0 ? 0 : $urandom_range(jitter, 0));
+        rd_seq[entry] = seq_next++;
+        rd_beat[entry] = 0;
+        rd_fifo[id*MaxReads+(rd_fifo_head[id]+rd_fifo_count[id])%MaxReads] = entry;
+        rd_fifo_count[id]++;
+        rd_used++;
+      end
+
+      rsp_n.aw_ready = wr_used < MaxWrites && !chance(bp_aw);
+      rsp_n.w_ready = w_order_count > 0 && !chance(bp_w);
+      rsp_n.ar_ready = rd_used < MaxReads && !chance(bp_ar);
+      rsp_q <= rsp_n;
+    end
+  end
+
+  // Payload must hold while valid waits for ready.
+  logic [$bits(req_i.aw)-1:0] aw_hold;
+  logic [$bits(req_i.ar)-1:0] ar_hold;
+  logic [$bits(req_i.w)-1:0] w_hold;
+  bit aw_wait = 1'b0;
+  bit ar_wait = 1'b0;
+  bit w_wait = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (aw_wait && (!req_i.aw_valid || req_i.aw !== aw_hold)) fail("AW changed before its handshake");
+      if (ar_wait && (!req_i.ar_valid || req_i.ar !== ar_hold)) fail("AR changed before its handshake");
+      if (w_wait && (!req_i.w_valid || req_i.w !== w_hold)) fail("W changed before its handshake");
+      aw_wait = req_i.aw_valid && !rsp_q.aw_ready;
+      ar_wait = req_i.ar_valid && !rsp_q.ar_ready;
+      w_wait  = req_i.w_valid && !rsp_q.w_ready;
+      aw_hold = req_i.aw;
+      ar_hold = req_i.ar;
+      w_hold  = req_i.w;
+    end else begin
+      aw_wait = 1'b0;
+      ar_wait = 1'b0;
+      w_wait  = 1'b0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1451 @@
+module tb_top;
+  import skf_pkg::*;
+
+  localparam int unsigned BufBeats = 65536;
+  localparam longint unsigned WatchdogCycles = 100000;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegInvalMask = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegIrqStatus = 12'h010;
+  localparam logic [11:0] RegIrqEnable = 12'h014;
+  localparam logic [11:0] RegErrLog = 12'h018;
+  localparam logic [11:0] RegQos = 12'h01C;
+  localparam logic [11:0] RegWfloor = 12'h020;
+  localparam logic [11:0] RegFetchLead = 12'h024;
+  localparam logic [11:0] RegSurf = 12'h100;
+  localparam logic [11:0] RegCount = 12'h400;
+  localparam logic [31:0] IrqFrameDone = 32'h20;
+
+  // Pass-through addresses used by the reset test, outside every surface and region
+  localparam logic [ADDR_W-1:0] PtWriteAddr = 40'h30_0000_0000;
+  localparam logic [ADDR_W-1:0] PtReadAddr = 40'h30_0000_1000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [63:0] cycle = '0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DESIGN UNDER TEST
+  skf_axi_slv_req_t slv_req;
+  skf_axi_slv_rsp_t slv_rsp;
+  skf_axi_mst_req_t mst_req;
+  skf_axi_mst_rsp_t mst_rsp;
+  skf_apb_req_t apb_req;
+  skf_apb_rsp_t apb_rsp;
+  logic irq;
+
+  skf_axi_slv_req_t client_req;
+  skf_axi_slv_rsp_t client_rsp;
+  skf_axi_slv_req_t loop_req;
+  skf_axi_slv_rsp_t loop_rsp;
+  bit loopback = 1'b0;  // client BFM wired straight to a second memory model
+
+  assign slv_req = loopback ? '0 : client_req;
+  assign loop_req = loopback ? client_req : '0;
+  assign client_rsp = loopback ? loop_rsp : slv_rsp;
+
+  skf_top #(
+    .slv_req_t(skf_axi_slv_req_t),
+    .slv_rsp_t(skf_axi_slv_rsp_t),
+    .mst_req_t(skf_axi_mst_req_t),
+    .mst_rsp_t(skf_axi_mst_rsp_t),
+    .apb_req_t(skf_apb_req_t),
+    .apb_rsp_t(skf_apb_rsp_t)
+  ) u_dut (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .slv_req_i(slv_req),
+    .slv_rsp_o(slv_rsp),
+    .mst_req_o(mst_req),
+    .mst_rsp_i(mst_rsp),
+    .apb_req_i(apb_req),
+    .apb_rsp_o(apb_rsp),
+    .irq_o    (irq)
+  );
+
+  // BUS MODELS
+  skf_tb_axi_master #(
+    .Salt(11)
+  ) u_client (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .cycle_i(cycle),
+    .req_o  (client_req),
+    .rsp_i  (client_rsp)
+  );
+
+  skf_tb_dram #(
+    .Salt(23)
+  ) u_dram (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .cycle_i(cycle),
+    .req_i  (mst_req),
+    .rsp_o  (mst_rsp)
+  );
+
+  skf_tb_dram #(
+    .req_t   (skf_axi_slv_req_t),
+    .rsp_t   (skf_axi_slv_rsp_t),
+    .IdWidth (SLV_ID_W),
+    .NumPages(64),
+    .Salt    (37)
+  ) u_loop_dram (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .cycle_i(cycle),
+    .req_i  (loop_req),
+    .rsp_o  (loop_rsp)
+  );
+
+  skf_tb_apb_master u_apb (
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .req_o (apb_req),
+    .rsp_i (apb_rsp)
+  );
+
+  // RUN STATE
+  string case_dir = "";
+  string case_name = "";
+  string test_name = "ops";
+  string run_name = "";
+  string current_op = "start";
+  int unsigned seed = 1;
+  bit finished = 1'b0;
+  bit dry_run = 1'b0;  // parse the case and load its files, no bus traffic
+  int target_misses = 0;
+
+  // descriptors as programmed (shadow) and as taken by the last FRAME (active)
+  bit desc_valid[0:NUM_SURF-1];
+  logic [2:0] desc_fmt[0:NUM_SURF-1];
+  bit desc_elim[0:NUM_SURF-1];
+  logic [ADDR_W-1:0] desc_base[0:NUM_SURF-1];
+  int unsigned desc_pages[0:NUM_SURF-1];
+  logic [ADDR_W-1:0] desc_hdr[0:NUM_SURF-1];
+  logic [ADDR_W-1:0] desc_body[0:NUM_SURF-1];
+  logic [ADDR_W-1:0] desc_sig[0:NUM_SURF-1];
+  bit active_valid[0:NUM_SURF-1];
+  logic [2:0] active_fmt[0:NUM_SURF-1];
+  logic [ADDR_W-1:0] active_base[0:NUM_SURF-1];
+  int unsigned active_pages[0:NUM_SURF-1];
+
+  // data of the current write, the expected read, and the first frame written
+  logic [DATA_W-1:0] data_buf[0:BufBeats-1];
+  logic [DATA_W-1:0] expect_buf[0:BufBeats-1];
+  logic [DATA_W-1:0] frame_buf[0:BufBeats-1];
+  bit frame_valid = 1'b0;
+  logic [ADDR_W-1:0] frame_addr;
+  int frame_bytes;
+
+  // test modes
+  bit split_strobes = 1'b0;
+  int burst_override = 0;
+  bit random_reads = 1'b0;
+  bit measure_writes = 1'b0;
+  bit measure_scan = 1'b0;
+  int max_writes_open = 32;
+  int max_reads_open = 16;
+  int read_ids = 16;
+  bit abort_traffic = 1'b0;
+  bit writer_done = 1'b0;
+  bit apb_done = 1'b0;
+  bit apb_slverr = 1'b0;
+  logic [31:0] apb_value;
+  longint unsigned uncompressed_bytes = 0;
+
+  // open writes and reads of the helpers below
+  int wp_tag[0:255];
+  int wp_head = 0;
+  int wp_count = 0;
+  int rp_tag[0:255];
+  logic [ADDR_W-1:0] rp_addr[0:255];
+  logic [7:0] rp_len[0:255];
+  logic [2:0] rp_size[0:255];
+  logic [1:0] rp_burst[0:255];
+  int rp_buf[0:255];
+  int rp_head = 0;
+  int rp_count = 0;
+  int rp_slot = 0;
+  int rp_mismatches = 0;
+  int rp_slverr_beats = 0;
+  bit rp_allow_slverr = 1'b0;
+  bit rp_compare = 1'b1;  // check read data against the expected bytes
+
+  // expected bytes for random reads: the case file from exp_base, or the reference window
+  bit exp_from_ref = 1'b0;
+  logic [ADDR_W-1:0] exp_base;
+  logic [ADDR_W-1:0] ref_base = 40'h00_1234_0000;
+  localparam int unsigned RefBytes = 65536;
+  byte unsigned ref_mem[0:RefBytes-1];
+  bit ref_written[0:RefBytes/BEAT_BYTES-1];
+
+  // FAILURE AND PROGRESS
+  function automatic void fail(input string reason);
+    if (!finished) begin
+      finished = 1'b1;
+      $display("FAIL %s %s", run_name, reason);
+      $fatal(1, "failed during '%s' at cycle %0d", current_op, cycle);
+    end
+  endfunction
+
+  longint unsigned last_progress = 0;
+
+  function automatic void note_progress();
+    last_progress = cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) last_progress = cycle;
+    if ((client_req.aw_valid && client_rsp.aw_ready) || (client_req.w_valid && client_rsp.w_ready) ||
+        (client_rsp.b_valid && client_req.b_ready) || (client_req.ar_valid && client_rsp.ar_ready) ||
+        (client_rsp.r_valid && client_req.r_ready) || (mst_req.aw_valid && mst_rsp.aw_ready) ||
+        (mst_req.w_valid && mst_rsp.w_ready) || (mst_rsp.b_valid && mst_req.b_ready) ||
+        (mst_req.ar_valid && mst_rsp.ar_ready) || (mst_rsp.r_valid && mst_req.r_ready)) begin
+      last_progress = cycle;
+    end
+    if (cycle > last_progress + WatchdogCycles) begin
+      fail($sformatf("watchdog: no progress for %0d cycles during '%s'", WatchdogCycles, current_op));
+    end
+    if (u_dram.failed) fail({"memory: ", u_dram.fail_msg});
+    if (u_loop_dram.failed) fail({"loopback memory: ", u_loop_dram.fail_msg});
+    if (u_client.failed) fail({"client: ", u_client.fail_msg});
+  end
+
+  // REGISTER ACCESS
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+    bit slverr;
+    u_apb.write(addr, data, 4'hF, slverr);
+    if (slverr) fail($sformatf("PSLVERR on write of %h to %h", data, addr));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    bit slverr;
+    u_apb.read(addr, data, slverr);
+    if (slverr) fail($sformatf("PSLVERR on read of %h", addr));
+  endtask
+
+  task automatic wait_frame_done();
+    logic [31:0] status;
+    status = '0;
+    while ((status & IrqFrameDone) == 0) reg_read(RegIrqStatus, status);
+    reg_write(RegIrqStatus, IrqFrameDone);
+  endtask
+
+  task automatic wait_idle();
+    logic [31:0] status;
+    status = '0;
+    while (status[0] == 1'b0) reg_read(RegStatus, status);
+  endtask
+
+  task automatic program_desc(input int s);
+    reg_write(RegSurf + 12'(32 * s) + 12'h00, {27'b0, desc_elim[s], desc_fmt[s], 1'b1});
+    reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'(desc_base[s] >> PAGE_SHIFT));
+    reg_write(RegSurf + 12'(32 * s) + 12'h08, desc_pages[s]);
+    reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'(desc_hdr[s] >> PAGE_SHIFT));
+    reg_write(RegSurf + 12'(32 * s) + 12'h10, 32'(desc_body[s] >> PAGE_SHIFT));
+    reg_write(RegSurf + 12'(32 * s) + 12'h14, 32'(desc_sig[s] >> PAGE_SHIFT));
+  endtask
+
+  // FRAME, then the testbench takes the shadow descriptors as active.
+  task automatic frame();
+    reg_write(RegCtrl, 32'h1);
+    wait_frame_done();
+    for (int s = 0; s < NUM_SURF; s++) begin
+      active_valid[s] = desc_valid[s];
+      active_fmt[s]   = desc_fmt[s];
+      active_base[s]  = desc_base[s];
+      active_pages[s] = desc_pages[s];
+      u_dram.set_surface(s, desc_valid[s], desc_fmt[s], desc_pages[s], desc_hdr[s], desc_body[s], desc_sig[s]);
+    end
+  endtask
+
+  // SB size of the active surface that holds an address (found_surf), 0 outside every surface
+  int found_surf;
+
+  function automatic int sb_bytes_at(input logic [ADDR_W-1:0] addr);
+    for (int s = 0; s < NUM_SURF; s++) begin
+      found_surf = s;
+      if (active_valid[s] && addr >= active_base[s] &&
+          addr < active_base[s] + (ADDR_W'(active_pages[s]) << PAGE_SHIFT)) begin
+        return 1 << fmt_sb_shift(skf_fmt_e'(active_fmt[s]));
+      end
+    end
+    found_surf = -1;
+    return 0;
+  endfunction
+
+  // DATA FILES
+  // Loads a file of exactly `beats` lines into data_buf (0) or expect_buf (1).
+  function automatic void load_hex(input string file, input int beats, input int target);
+    int fd;
+    int count;
+    string line;
+    string token;
+    logic [DATA_W-1:0] value;
+    if (beats > BufBeats) fail($sformatf("%s: %0d beats exceed the testbench buffer", file, beats));
+    fd = $fopen({case_dir, "/", file}, "r");
+    if (fd == 0) fail($sformatf("can't open data file %s/%s", case_dir, file));
+    count = 0;
+    while ($fgets(line, fd) != 0) begin
+      if (tokens(line) == 0) continue;
+      if (tokens(line) != 1 || $sscanf(line, "%s", token) != 1) fail($sformatf("%s line %0d not parsed", file, count + 1));
+      if (token.len() != 2 * BEAT_BYTES || !hex_fields({"- ", token}, 0) || $sscanf(token, "%h", value) != 1) begin
+        fail($sformatf("%s line %0d not parsed", file, count + 1));
+      end
+      if (count < beats) begin
+        if (target == 0) data_buf[count] = value;
+        else expect_buf[count] = value;
+      end
+      count++;
+    end
+    $fclose(fd);
+    if (count != beats) fail($sformatf("%s holds %0d beats, the operation needs %0d", file, count, beats));
+  endfunction
+
+  // CLIENT WRITES
+  function automatic void write_retired(input logic [1:0] resp, input bit abandoned);
+    wp_head = (wp_head + 1) % 256;
+    wp_count--;
+    if (abandoned && !abort_traffic) fail("write abandoned without a reset");
+    if (!abandoned && resp != RESP_OKAY) fail($sformatf("write answered with BRESP %0d", resp));
+  endfunction
+
+  task automatic retire_write();
+    logic [1:0] resp;
+    bit abandoned;
+    u_client.wait_write(wp_tag[wp_head], resp, abandoned);
+    write_retired(resp, abandoned);
+  endtask
+
+  task automatic push_write(input logic [SLV_ID_W-1:0] id, input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                            input logic [2:0] size, input logic [1:0] burst);
+    int tag;
+    while (wp_count >= max_writes_open) retire_write();
+    u_client.write_burst(id, addr, len, size, burst, tag);
+    wp_tag[(wp_head+wp_count)%256] = tag;
+    wp_count++;
+  endtask
+
+  task automatic drain_writes();
+    while (wp_count > 0) retire_write();
+  endtask
+
+  function automatic logic [DATA_W-1:0] strobe_bits(input logic [STRB_W-1:0] strb);
+    logic [DATA_W-1:0] bits;
+    for (int b = 0; b < STRB_W; b++) bits[8*b+:8] = {8{strb[b]}};
+    return bits;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] noise();
+    logic [DATA_W-1:0] value;
+    for (int w = 0; w < DATA_W / 32; w++) value[32*w+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] strobed(input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] strb);
+    if (strb == '1) return data;
+    return (data & strobe_bits(strb)) | (noise() & ~strobe_bits(strb));
+  endfunction
+
+  // Full-beat INCR bursts from data_buf; with split strobes every burst goes twice, each pass carrying the
+  // complement of the other's strobes and noise on its idle lanes.
+  task automatic client_write(input logic [ADDR_W-1:0] addr, input int nbytes, input int burst_bytes);
+    int offset;
+    int chunk;
+    int beats;
+    logic [ADDR_W-1:0] start;
+    logic [SLV_ID_W-1:0] id;
+    logic [STRB_W-1:0] masks[0:255];
+    logic [STRB_W-1:0] strb;
+    offset = 0;
+    while (offset < nbytes && !abort_traffic) begin
+      start = addr + ADDR_W'(offset);
+      chunk = burst_bytes;
+      if (chunk > nbytes - offset) chunk = nbytes - offset;
+      if (chunk > 4096 - int'(start[11:0])) chunk = 4096 - int'(start[11:0]);
+      beats = chunk / BEAT_BYTES;
+      id = SLV_ID_W'($urandom_range(15, 0));
+      for (int b = 0; b < beats; b++) masks[b] = split_strobes ? STRB_W'($urandom()) : '1;
+      for (int pass = 0; pass < (split_strobes ? 2 : 1); pass++) begin
+        push_write(id, start, 8'(beats - 1), 3'd5, BURST_INCR);
+        for (int b = 0; b < beats; b++) begin
+          strb = pass == 0 ? masks[b] : ~masks[b];
+          u_client.write_beat(strobed(data_buf[offset/BEAT_BYTES+b], strb), strb, b == beats - 1);
+        end
+      end
+      offset += chunk;
+    end
+    drain_writes();
+  endtask
+
+  // CLIENT READS
+  function automatic byte unsigned expected_byte(input logic [ADDR_W-1:0] addr);
+    logic [ADDR_W-1:0] offset;
+    if (exp_from_ref) return ref_mem[addr-ref_base];
+    offset = addr - exp_base;
+    return expect_buf[offset>>BEAT_SHIFT][8*offset[BEAT_SHIFT-1:0]+:8];
+  endfunction
+
+  function automatic void check_read(input int slot, input bit abandoned);
+    logic [ADDR_W-1:0] beat;
+    logic [STRB_W-1:0] lanes;
+    logic [DATA_W-1:0] seen;
+    logic [DATA_W-1:0] expected;
+    logic [7:0] want;
+    bit bad;
+    int index;
+    rp_head = (rp_head + 1) % 256;
+    rp_count--;
+    if (abandoned) begin
+      if (!abort_traffic) fail("read abandoned without a reset");
+      return;
+    end
+    if (!rp_compare) return;
+    for (int i = 0; i <= int'(rp_len[slot]); i++) begin
+      index = rp_buf[slot] + i;
+      beat  = u_client.beat_addr(rp_addr[slot], rp_len[slot], rp_size[slot], rp_burst[slot], i);
+      lanes = u_client.lane_mask(beat, rp_size[slot]);
+      seen  = u_client.rdata[index];
+      bad   = 1'b0;
+      expected = '0;
+      if (u_client.rresp[index] == RESP_SLVERR && rp_allow_slverr) rp_slverr_beats++;
+      else if (u_client.rresp[index] != RESP_OKAY) bad = 1'b1;
+      for (int l = 0; l < STRB_W; l++) begin
+        if (!lanes[l]) continue;
+        want = expected_byte({beat[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(l)});
+        expected[8*l+:8] = want;
+        if (u_client.rresp[index] == RESP_SLVERR && (seen[8*l+:8] != 0 || want != 0)) bad = 1'b1;
+        if (u_client.rresp[index] == RESP_OKAY && seen[8*l+:8] != want) bad = 1'b1;
+      end
+      if (bad) begin
+        if (rp_mismatches < 8) begin
+          $display("read mismatch: burst %h len %0d size %0d burst type %0d, beat %0d at %h, RRESP %0d",
+                   rp_addr[slot], rp_len[slot] + 1, rp_size[slot], rp_burst[slot], i, beat,
+                   u_client.rresp[index]);
+          $display("  lanes    %h", lanes);
+          $display("  expected %h", expected);
+          $display("  seen     %h", seen);
+        end
+        rp_mismatches++;
+      end
+    end
+  endfunction
+
+  task automatic retire_read();
+    logic [1:0] resp;
+    bit abandoned;
+    u_client.wait_read(rp_tag[rp_head], resp, abandoned);
+    check_read(rp_head, abandoned);
+  endtask
+
+  function automatic void read_pushed(input int tag, input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                                     input logic [2:0] size, input logic [1:0] burst, input int buf_index);
+    int slot;
+    slot = (rp_head + rp_count) % 256;
+    rp_tag[slot] = tag;
+    rp_addr[slot] = addr;
+    rp_len[slot] = len;
+    rp_size[slot] = size;
+    rp_burst[slot] = burst;
+    rp_buf[slot] = buf_index;
+    rp_count++;
+  endfunction
+
+  task automatic push_read(input logic [SLV_ID_W-1:0] id, input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                           input logic [2:0] size, input logic [1:0] burst, input int buf_index);
+    int tag;
+    while (rp_count >= max_reads_open) retire_read();
+    u_client.read_burst(id, addr, len, size, burst, buf_index, tag);
+    read_pushed(tag, addr, len, size, burst, buf_index);
+  endtask
+
+  task automatic drain_reads();
+    while (rp_count > 0) retire_read();
+  endtask
+
+  // Reads in slots of 256 beats, so beats of open reads never overlap.
+  task automatic push_read_slot(input logic [SLV_ID_W-1:0] id, input logic [ADDR_W-1:0] addr,
+                                input logic [7:0] len, input logic [2:0] size, input logic [1:0] burst);
+    push_read(id, addr, len, size, burst, (rp_slot % (BufBeats / 256)) * 256);
+    rp_slot++;
+  endtask
+
+  // Full-beat INCR bursts of a whole range; beat i lands in rdata[i].
+  task automatic client_read(input logic [ADDR_W-1:0] addr, input int nbytes, input int burst_bytes);
+    int offset;
+    int chunk;
+    int count;
+    logic [ADDR_W-1:0] start;
+    offset = 0;
+    count  = 0;
+    while (offset < nbytes) begin
+      start = addr + ADDR_W'(offset);
+      chunk = burst_bytes;
+      if (chunk > nbytes - offset) chunk = nbytes - offset;
+      if (chunk > 4096 - int'(start[11:0])) chunk = 4096 - int'(start[11:0]);
+      push_read(SLV_ID_W'(count % read_ids), start, 8'(chunk / BEAT_BYTES - 1), 3'd5, BURST_INCR,
+                offset / BEAT_BYTES);
+      offset += chunk;
+      count++;
+    end
+    drain_reads();
+  endtask
+
+  // A legal burst inside [lo, hi) that crosses no 4 KB boundary.
+  // kind 0: INCR full width, 1: INCR narrow, 2: INCR unaligned, 3: WRAP
+  logic [ADDR_W-1:0] rb_addr;
+  logic [7:0] rb_len;
+  logic [2:0] rb_size;
+  logic [1:0] rb_burst;
+
+  function automatic void random_burst(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi, input int kind);
+    logic [ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [ADDR_W-1:0] span;
+    logic [ADDR_W-1:0] bytes;
+    logic [ADDR_W-1:0] total;
+    logic [ADDR_W-1:0] base;
+    logic [ADDR_W-1:0] aligned;
+    logic [ADDR_W-1:0] room;
+    int wraps;
+    span  = hi - lo;
+    size  = kind == 0 ? 3'd5 : 3'($urandom_range(kind == 1 ? 4 : 5, 0));
+    bytes = ADDR_W'(1) << size;
+    burst = BURST_INCR;
+    if (kind == 3) begin
+      burst = BURST_WRAP;
+      wraps = $urandom_range(3, 0);
+      len   = 8'((2 << wraps) - 1);
+      while ((bytes * (ADDR_W'(len) + 1)) > span && len > 1) len = 8'((len + 1) / 2 - 1);
+      total = bytes * (ADDR_W'(len) + 1);
+      base  = (lo + total - 1) & ~(total - 1);
+      base = base + total * ADDR_W'($urandom_range(int'((hi - base) / total) - 1, 0));
+      addr = base + bytes * ADDR_W'($urandom_range(int'(len), 0));
+      rb_addr = addr;
+      rb_len = len;
+      rb_size = size;
+      rb_burst = burst;
+      return;
+    end
+    if (kind == 2) addr = lo + ADDR_W'($urandom_range(int'(span) - 1, 0));
+    else addr = lo + bytes * ADDR_W'($urandom_range(int'(span / bytes) - 1, 0));
+    aligned = addr & ~(bytes - 1);
+    room = hi - aligned;
+    if (room > ADDR_W'(4096) - ADDR_W'(aligned[11:0])) room = ADDR_W'(4096) - ADDR_W'(aligned[11:0]);
+    room = room / bytes;
+    if (room > 64) room = 64;
+    len = 8'($urandom_range(int'(room) - 1, 0));
+    rb_addr = addr;
+    rb_len = len;
+    rb_size = size;
+    rb_burst = burst;
+  endfunction
+
+  // Sweep of the whole range with random lengths, then narrow, unaligned and WRAP bursts, on all IDs.
+  task automatic random_read(input logic [ADDR_W-1:0] addr, input int nbytes);
+    int offset;
+    int room;
+    int beats;
+    logic [ADDR_W-1:0] start;
+    exp_from_ref = 1'b0;
+    exp_base = addr;
+    offset = 0;
+    while (offset < nbytes) begin
+      start = addr + ADDR_W'(offset);
+      room  = (4096 - int'(start[11:0])) / BEAT_BYTES;
+      if (room > (nbytes - offset) / BEAT_BYTES) room = (nbytes - offset) / BEAT_BYTES;
+      if (room > 64) room = 64;
+      beats = $urandom_range(room, 1);
+      push_read_slot(SLV_ID_W'($urandom_range(15, 0)), start, 8'(beats - 1), 3'd5, BURST_INCR);
+      offset += beats * BEAT_BYTES;
+    end
+    for (int i = 0; i < 96; i++) begin
+      random_burst(addr, addr + ADDR_W'(nbytes), $urandom_range(3, 1));
+      push_read_slot(SLV_ID_W'($urandom_range(15, 0)), rb_addr, rb_len, rb_size, rb_burst);
+    end
+    drain_reads();
+  endtask
+
+  // OPERATIONS PLAYER
+  // Tokens after the first must be hex numbers, except those flagged as file names.
+  function automatic bit hex_fields(input string line, input int unsigned file_mask);
+    int unsigned count;
+    bit in_token;
+    bit digit;
+    count = 0;
+    in_token = 1'b0;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == 8'd9 || line[i] == "\n" || line[i] == 8'd13) begin
+        in_token = 1'b0;
+      end else begin
+        if (!in_token) count++;
+        in_token = 1'b1;
+        digit = (line[i] >= "0" && line[i] <= "9") || (line[i] >= "a" && line[i] <= "f") ||
+            (line[i] >= "A" && line[i] <= "F");
+        if (count > 1 && ((file_mask >> (count - 1)) & 1) == 0 && !digit) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int tokens(input string line);
+    int count;
+    bit in_token;
+    count  = 0;
+    in_token = 1'b0;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == 8'd9 || line[i] == "\n" || line[i] == 8'd13) begin
+        in_token = 1'b0;
+      end else if (!in_token) begin
+        in_token = 1'b1;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic op_write(input logic [ADDR_W-1:0] addr, input int nbytes, input int burst_bytes,
+                          input string file);
+    real percent;
+    if (addr[4:0] != 0 || nbytes % BEAT_BYTES != 0 || nbytes == 0 || burst_bytes % BEAT_BYTES != 0 ||
+        burst_bytes == 0) begin
+      fail("write operation not in whole beats");
+    end
+    load_hex(file, nbytes / BEAT_BYTES, 0);
+    if (!frame_valid) begin
+      for (int i = 0; i < nbytes / BEAT_BYTES; i++) frame_buf[i] = data_buf[i];
+      frame_valid = 1'b1;
+      frame_addr  = addr;
+      frame_bytes = nbytes;
+    end
+    if (burst_override != 0) burst_bytes = burst_override;
+    if (measure_writes) u_client.measure_reset();
+    client_write(addr, nbytes, burst_bytes);
+    uncompressed_bytes += longint'(nbytes);
+    if (measure_writes) begin
+      measure_writes = 1'b0;
+      percent = 100.0 * real'(u_client.w_beats) / real'(u_client.last_w_cycle - u_client.first_aw_cycle + 1);
+      $display("MEASURE write_accept_pct %0.2f", percent);
+      target("write_accept_pct", percent, 95.0, 1'b1);
+    end
+  endtask
+
+  task automatic op_read(input logic [ADDR_W-1:0] addr, input int nbytes, input int burst_bytes,
+                         input string file, input int resp);
+    if (addr[4:0] != 0 || nbytes % BEAT_BYTES != 0 || nbytes == 0 || burst_bytes % BEAT_BYTES != 0 ||
+        burst_bytes == 0) begin
+      fail("read operation not in whole beats");
+    end
+    if (resp != 0 && resp != 2) fail($sformatf("read operation with response %0d", resp));
+    load_hex(file, nbytes / BEAT_BYTES, 1);
+    rp_mismatches = 0;
+    rp_slverr_beats = 0;
+    rp_allow_slverr = resp == 2;
+    exp_from_ref = 1'b0;
+    exp_base = addr;
+    if (random_reads) begin
+      random_read(addr, nbytes);
+    end else if (measure_scan) begin
+      measure_scan = 1'b0;
+      scan(addr, nbytes, burst_bytes);
+    end else begin
+      client_read(addr, nbytes, burst_bytes);
+    end
+    if (rp_mismatches != 0) fail($sformatf("%0d read beats differ from %s", rp_mismatches, file));
+    if (resp == 2 && rp_slverr_beats == 0) fail($sformatf("read of %s expected SLVERR and saw none", file));
+  endtask
+
+  task automatic run_ops();
+    int fd;
+    int fields;
+    int line_number;
+    int ops;
+    int errors;
+    string line;
+    string op;
+    string file;
+    string token;
+    logic [63:0] v[0:8];
+    logic [DATA_W-1:0] data;
+    logic [31:0] status;
+    longint unsigned count;
+    fd = $fopen({case_dir, "/ops.txt"}, "r");
+    if (fd == 0) fail($sformatf("can't open %s/ops.txt", case_dir));
+    line_number = 0;
+    ops = 0;
+    while ($fgets(line, fd) != 0) begin
+      line_number++;
+      op = "";
+      if (tokens(line) == 0 || $sscanf(line, "%s", op) != 1 || op[0] == "#") continue;
+      while (line.len() > 0 && (line[line.len() - 1] == "\n" || line[line.len() - 1] == 8'd13)) begin
+        line = line.substr(0, line.len() - 2);
+      end
+      current_op = $sformatf("ops.txt line %0d: %s", line_number, line);
+      ops++;
+      if (!hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 : 32'h0)) begin
+        fail({"bad number in operation: ", line});
+      end
+      if (op == "desc") begin
+        fields = tokens(line) == 9 ? $sscanf(line, "%s %h %h %h %h %h %h %h %h", op, v[0], v[1], v[2], v[3], v[4],
+                                             v[5], v[6], v[7]) : 0;
+        if (fields != 9 || v[0] >= NUM_SURF || v[1] > 7 || v[2] > 1 || v[4] == 0 || v[4] >> SIZE_W != 0) begin
+          fail({"bad operation: ", line});
+        end
+        for (int i = 3; i < 8; i++) begin
+          if (i != 4 && (v[i][PAGE_SHIFT-1:0] != 0 || v[i] >> ADDR_W != 0)) fail({"unaligned address: ", line});
+        end
+        desc_valid[v[0]] = 1'b1;
+        desc_fmt[v[0]] = v[1][2:0];
+        desc_elim[v[0]] = v[2][0];
+        desc_base[v[0]] = v[3][ADDR_W-1:0];
+        desc_pages[v[0]] = v[4];
+        desc_hdr[v[0]] = v[5][ADDR_W-1:0];
+        desc_body[v[0]] = v[6][ADDR_W-1:0];
+        desc_sig[v[0]] = v[7][ADDR_W-1:0];
+        if (!dry_run) program_desc(int'(v[0]));
+      end else if (op == "frame") begin
+        if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
+        if (!dry_run) frame();
+      end else if (op == "inval") begin
+        if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
+        if (!dry_run) begin
+          reg_write(RegInvalMask, v[0][31:0]);
+          reg_write(RegCtrl, 32'h2);
+          wait_frame_done();
+        end
+      end else if (op == "write") begin
+        if (tokens(line) != 5 || $sscanf(line, "%s %h %h %h %s", op, v[0], v[1], v[2], file) != 5) begin
+          fail({"bad operation: ", line});
+        end
+        if (dry_run) load_hex(file, int'(v[1]) / BEAT_BYTES, 0);
+        else op_write(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]), file);
+      end else if (op == "read") begin
+        if (tokens(line) != 6 || $sscanf(line, "%s %h %h %h %s %h", op, v[0], v[1], v[2], file, v[3]) != 6) begin
+          fail({"bad operation: ", line});
+        end
+        if (dry_run) load_hex(file, int'(v[1]) / BEAT_BYTES, 1);
+        else op_read(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]), file, int'(v[3]));
+      end else if (op == "idle") begin
+        if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
+        if (!dry_run) wait_idle();
+      end else if (op == "check") begin
+        if (tokens(line) != 2 || $sscanf(line, "%s %s", op, file) != 2) fail({"bad operation: ", line});
+        errors = u_dram.check_image({case_dir, "/", file});
+        if (errors < 0 || u_dram.image_parse_errors != 0 || (errors != 0 && !dry_run)) fail($sformatf("memory image differs from %s in %0d beats", file, errors));
+      end else if (op == "region") begin
+        if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3) fail({"bad operation: ", line});
+        u_dram.add_region(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
+      end else if (op == "poke") begin
+        if (tokens(line) != 3 || $sscanf(line, "%s %h %s", op, v[0], token) != 3 || token.len() != 2 * BEAT_BYTES ||
+            $sscanf(token, "%h", data) != 1 || v[0][4:0] != 0) begin
+          fail({"bad operation: ", line});
+        end
+        if (!dry_run) u_dram.poke(v[0][ADDR_W-1:0], data);
+      end else if (op == "expect_irq") begin
+        if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
+        if (!dry_run) begin
+          reg_read(RegIrqStatus, status);
+          if ((status & v[0][31:0]) != v[0][31:0]) fail($sformatf("IRQ_STATUS %h lacks %h", status, v[0][31:0]));
+          reg_write(RegIrqStatus, v[0][31:0]);
+        end
+      end else if (op == "count_writes") begin
+        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
+        count = u_dram.count_writes(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
+        if (count != v[2] && !dry_run) begin
+          fail($sformatf("%0d write beats into [%h, %h), the model wrote %0d", count, v[0], v[1], v[2]));
+        end
+      end else if (op == "count_reset") begin
+        if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
+        u_dram.count_reset();
+      end else begin
+        fail({"unknown operation: ", line});
+      end
+      note_progress();
+    end
+    $fclose(fd);
+    if (ops == 0) fail("ops.txt holds no operation");
+    current_op = "end of ops.txt";
+  endtask
+
+  // MEASUREMENTS
+  task automatic target(input string name, input real value, input real limit, input bit at_least);
+    bit pass;
+    pass = at_least ? value >= limit : value <= limit;
+    if (pass) $display("TARGET %s %0.2f %0.2f PASS", name, value, limit);
+    else $display("TARGET %s %0.2f %0.2f MISS", name, value, limit);
+    if (!pass) target_misses++;
+  endtask
+
+  function automatic longint signed body_time(input int s, input int sb);
+    return u_dram.body_last_cycle[s*4096+sb];
+  endfunction
+
+  // Linear scan of a surface: bytes a cycle from the first to the last R beat, and for every SB with a body
+  // the cycles from its last body beat on the master to its first beat on the slave.
+  task automatic scan(input logic [ADDR_W-1:0] addr, input int nbytes, input int burst_bytes);
+    int s;
+    int sb_bytes;
+    int sb;
+    longint signed latency;
+    longint signed worst;
+    real percent;
+    u_client.measure_reset();
+    u_dram.body_times_reset();
+    client_read(addr, nbytes, burst_bytes);
+    percent = 100.0 * real'(u_client.r_beats) / real'(u_client.last_r_cycle - u_client.first_r_cycle + 1);
+    $display("MEASURE scan_bytes_per_cycle_pct %0.2f", percent);
+    target("scan_bytes_per_cycle_pct", percent, 90.0, 1'b1);
+    sb_bytes = sb_bytes_at(addr);
+    s = found_surf;
+    if (sb_bytes == 0) fail("scan outside every surface");
+    worst = -1000000;
+    for (int offset = 0; offset < nbytes; offset += sb_bytes) begin
+      sb = int'((addr + ADDR_W'(offset) - active_base[s]) / ADDR_W'(sb_bytes));
+      if (body_time(s, sb) < 0) continue;
+      latency = longint'(u_client.rtime[offset/BEAT_BYTES]) - body_time(s, sb);
+      if (latency > worst) worst = latency;
+    end
+    if (worst == -1000000) fail("scan fetched no body");
+    $display("MEASURE first_data_latency_max %0d", worst);
+    target("first_data_latency_max", real'(worst), 14.0, 1'b0);
+  endtask
+
+  // RESET
+  task automatic reset_block(input int cycles);
+    @(posedge clk);
+    #2 rst_n = 1'b0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (apb_rsp.pready) fail("PREADY high in reset");
+    end
+    @(negedge clk) rst_n = 1'b1;
+  endtask
+
+  // TEST: RESET IN MID-TRAFFIC
+  // Frame B holds the client bytes of SB k+1 in SB k.
+  task automatic load_frame_b(input int sb_bytes);
+    int beats;
+    int sb_beats;
+    beats = frame_bytes / BEAT_BYTES;
+    sb_beats = sb_bytes / BEAT_BYTES;
+    for (int i = 0; i < beats; i++) data_buf[i] = frame_buf[(i+sb_beats)%beats];
+  endtask
+
+  // Every SB must read back wholly as frame A or wholly as frame B.
+  function automatic void check_old_or_new(input int sb_bytes, input bit new_only);
+    int sb_beats;
+    int old_count;
+    int new_count;
+    bit is_old;
+    bit is_new;
+    sb_beats = sb_bytes / BEAT_BYTES;
+    old_count = 0;
+    new_count = 0;
+    for (int k = 0; k < frame_bytes / sb_bytes; k++) begin
+      is_old = 1'b1;
+      is_new = 1'b1;
+      for (int b = 0; b < sb_beats; b++) begin
+        if (u_client.rresp[k*sb_beats+b] != RESP_OKAY) fail($sformatf("SB %0d read with an error", k));
+        if (u_client.rdata[k*sb_beats+b] != frame_buf[k*sb_beats+b]) is_old = 1'b0;
+        if (u_client.rdata[k*sb_beats+b] != data_buf[k*sb_beats+b]) is_new = 1'b0;
+      end
+      if (is_new) new_count++;
+      else if (is_old && !new_only) old_count++;
+      else if (new_only) fail($sformatf("SB %0d does not read back the new image", k));
+      else fail($sformatf("SB %0d reads back neither the old nor the new image", k));
+    end
+    $display("reset test: %0d SBs old, %0d SBs new", old_count, new_count);
+  endfunction
+
+  function automatic void check_first_accesses(input logic [DATA_W-1:0] pattern, input logic [DATA_W-1:0] marker,
+                                               input logic [31:0] id_value, input bit slverr);
+    if (u_client.rdata[0] != pattern) fail("pass-through read after reset returned other data");
+    if (slverr || id_value != 32'h534B_4601) fail($sformatf("ID read %h after reset", id_value));
+    if (u_dram.peek(PtWriteAddr) != marker) fail("pass-through write after reset did not reach memory");
+  endfunction
+
+  // Frame B is written twice over the case's frame A: first cut by a reset at a random point, then in full,
+  // followed by FRAME, IDLE and a controlled reset.
+  task automatic test_reset_mid_traffic();
+    int s;
+    int sb_bytes;
+    int delay;
+    int tag;
+    logic [1:0] resp;
+    bit abandoned;
+    logic [DATA_W-1:0] pattern;
+    logic [DATA_W-1:0] marker;
+
+    if (!frame_valid) fail("the case writes no frame");
+    sb_bytes = sb_bytes_at(frame_addr);
+    s = found_surf;
+    if (sb_bytes == 0) fail("the first write of the case is outside every surface");
+    load_frame_b(sb_bytes);
+
+    for (int phase = 0; phase < 2; phase++) begin
+      if (phase == 0) current_op = "reset in mid-traffic";
+      else current_op = "controlled reset";
+      abort_traffic = 1'b0;
+      writer_done = 1'b0;
+      fork
+        begin
+          client_write(frame_addr, frame_bytes, 1024);
+          writer_done = 1'b1;
+        end
+      join_none
+
+      if (phase == 0) begin
+        delay = $urandom_range(frame_bytes / BEAT_BYTES, 64);
+        repeat (delay) @(posedge clk);
+        abort_traffic = 1'b1;
+        u_client.gate = 1'b0;
+      end else begin
+        wait (writer_done);
+        reg_write(RegCtrl, 32'h1);
+        wait_frame_done();
+        wait_idle();
+      end
+      @(posedge clk);
+      #2 rst_n = 1'b0;
+      repeat (5) begin
+        @(posedge clk);
+        if (apb_rsp.pready) fail("PREADY high in reset");
+      end
+      wait (writer_done);
+      u_client.gate = 1'b1;
+      abort_traffic = 1'b0;
+
+      // one access on every port in the first cycle after reset
+      current_op = "first cycle after reset";
+      pattern = noise();
+      marker = noise();
+      u_dram.poke(PtReadAddr, pattern);
+      u_client.write_burst(4'h3, PtWriteAddr, 8'd0, 3'd5, BURST_INCR, wp_tag[0]);
+      u_client.write_beat(marker, '1, 1'b1);
+      u_client.read_burst(4'h5, PtReadAddr, 8'd0, 3'd5, BURST_INCR, 0, tag);
+      apb_done = 1'b0;
+      @(negedge clk) rst_n = 1'b1;
+      fork
+        begin
+          u_apb.read(RegId, apb_value, apb_slverr);
+          apb_done = 1'b1;
+        end
+      join_none
+      u_client.wait_write(wp_tag[0], resp, abandoned);
+      if (abandoned || resp != RESP_OKAY) fail("pass-through write after reset failed");
+      u_client.wait_read(tag, resp, abandoned);
+      if (abandoned || resp != RESP_OKAY) fail("pass-through read after reset failed");
+      wait (apb_done);
+      check_first_accesses(pattern, marker, apb_value, apb_slverr);
+
+      // read back
+      current_op = "read back after reset";
+      for (int d = 0; d < NUM_SURF; d++) if (desc_valid[d]) program_desc(d);
+      frame();
+      read_ids = 4;
+      rp_compare = 1'b0;
+      client_read(frame_addr, frame_bytes, 1024);
+      rp_compare = 1'b1;
+      check_old_or_new(sb_bytes, phase == 1);
+    end
+  endtask
+
+  // TEST: REGISTERS
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] value);
+    logic [31:0] seen;
+    reg_read(addr, seen);
+    if (seen != value) fail($sformatf("register %h reads %h, expected %h", addr, seen, value));
+  endtask
+
+  task automatic expect_unmapped(input logic [11:0] addr);
+    logic [31:0] seen;
+    bit slverr;
+    u_apb.write(addr, 32'hFFFF_FFFF, 4'hF, slverr);
+    if (!slverr) fail($sformatf("no PSLVERR on write to unmapped %h", addr));
+    u_apb.read(addr, seen, slverr);
+    if (!slverr || seen != 0) fail($sformatf("unmapped %h reads %h with PSLVERR %0d", addr, seen, slverr));
+  endtask
+
+  function automatic logic [31:0] cfg_value(input int s);
+    return {27'b0, 1'(s / 2), 3'(s % 6), 1'(s)};
+  endfunction
+
+  task automatic test_apb_regs();
+    logic [31:0] value;
+    bit slverr;
+    current_op = "register reset values";
+    expect_reg(RegId, 32'h534B_4601);
+    expect_reg(RegCtrl, 32'h0);
+    expect_reg(RegInvalMask, 32'h0);
+    expect_reg(RegStatus, 32'h1);
+    expect_reg(RegIrqStatus, 32'h0);
+    expect_reg(RegIrqEnable, 32'h0);
+    expect_reg(RegErrLog, 32'h0);
+    expect_reg(RegQos, 32'h0000_4C08);
+    expect_reg(RegWfloor, 32'h0000_0400);
+    expect_reg(RegFetchLead, 32'h0000_0040);
+    for (int s = 0; s < NUM_SURF; s++) begin
+      for (int r = 0; r < 7; r++) expect_reg(RegSurf + 12'(32 * s + 4 * r), 32'h0);
+      for (int r = 0; r < 3; r++) expect_reg(RegCount + 12'(16 * s + 4 * r), 32'h0);
+    end
+    note_progress();
+
+    // read-write fields and byte strobes
+    current_op = "register fields";
+    reg_write(RegInvalMask, 32'hFFFF_FFFF);
+    expect_reg(RegInvalMask, 32'h0000_FFFF);
+    reg_write(RegIrqEnable, 32'hFFFF_FFFF);
+    expect_reg(RegIrqEnable, 32'h0000_003F);
+    reg_write(RegQos, 32'hFFFF_FFFF);
+    expect_reg(RegQos, 32'h0000_FFFF);
+    reg_write(RegWfloor, 32'h1234_5678);
+    expect_reg(RegWfloor, 32'h1234_5678);
+    reg_write(RegFetchLead, 32'hFFFF_FF55);
+    expect_reg(RegFetchLead, 32'h0000_0055);
+    u_apb.write(RegWfloor, 32'hAABB_CCDD, 4'b0101, slverr);
+    if (slverr) fail("PSLVERR on a strobed write");
+    expect_reg(RegWfloor, 32'h12BB_56DD);
+    u_apb.write(RegQos, 32'h0000_0000, 4'b0010, slverr);
+    expect_reg(RegQos, 32'h0000_00FF);
+    reg_write(RegQos, 32'h0000_4C08);
+    reg_write(RegInvalMask, 32'h0);
+    reg_write(RegIrqEnable, 32'h0);
+    note_progress();
+
+    // shadow descriptors: read back, and only FRAME moves the epoch of a changed surface
+    current_op = "shadow descriptors";
+    for (int s = 0; s < NUM_SURF; s++) begin
+      reg_write(RegSurf + 12'(32 * s) + 12'h00, 32'hFFFF_FFE0 | cfg_value(s));
+      reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'hF000_0000 | 32'(s + 1));
+      reg_write(RegSurf + 12'(32 * s) + 12'h08, 32'hFFFF_0000 | 32'(s + 2));
+      reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'hF000_0000 | 32'(s + 3));
+      reg_write(RegSurf + 12'(32 * s) + 12'h10, 32'hF000_0000 | 32'(s + 4));
+      reg_write(RegSurf + 12'(32 * s) + 12'h14, 32'hF000_0000 | 32'(s + 5));
+    end
+    for (int s = 0; s < NUM_SURF; s++) begin
+      expect_reg(RegSurf + 12'(32 * s) + 12'h00, cfg_value(s));
+      expect_reg(RegSurf + 12'(32 * s) + 12'h04, 32'(s + 1));
+      expect_reg(RegSurf + 12'(32 * s) + 12'h08, 32'(s + 2));
+      expect_reg(RegSurf + 12'(32 * s) + 12'h0C, 32'(s + 3));
+      expect_reg(RegSurf + 12'(32 * s) + 12'h10, 32'(s + 4));
+      expect_reg(RegSurf + 12'(32 * s) + 12'h14, 32'(s + 5));
+      expect_reg(RegSurf + 12'(32 * s) + 12'h18, 32'h0);
+    end
+    note_progress();
+
+    // every surface changed; the odd ones are enabled over pages that see no traffic
+    reg_write(RegIrqEnable, IrqFrameDone);
+    reg_write(RegCtrl, 32'h1);
+    value = '0;
+    while ((value & IrqFrameDone) == 0) reg_read(RegIrqStatus, value);
+    if (irq !== 1'b1) fail("irq_o low with FRAME_DONE set and enabled");
+    expect_reg(RegCtrl, 32'h0);
+    reg_write(RegIrqStatus, IrqFrameDone);
+    expect_reg(RegIrqStatus, 32'h0);
+    @(posedge clk);
+    if (irq !== 1'b0) fail("irq_o high after FRAME_DONE was cleared");
+    for (int s = 0; s < NUM_SURF; s++) expect_reg(RegSurf + 12'(32 * s) + 12'h18, 32'h1);
+    note_progress();
+
+    // unchanged surfaces keep their epoch, a changed one moves
+    reg_write(RegSurf + 12'(32 * 5) + 12'h08, 32'(5 + 9));
+    reg_write(RegCtrl, 32'h1);
+    wait_frame_done();
+    for (int s = 0; s < NUM_SURF; s++) expect_reg(RegSurf + 12'(32 * s) + 12'h18, s == 5 ? 32'h2 : 32'h1);
+    reg_write(RegIrqEnable, 32'h0);
+    note_progress();
+
+    // unmapped addresses
+    current_op = "unmapped registers";
+    expect_unmapped(12'h028);
+    expect_unmapped(12'h0FC);
+    expect_unmapped(12'h11C);
+    expect_unmapped(12'h2FC);
+    expect_unmapped(12'h300);
+    expect_unmapped(12'h40C);
+    expect_unmapped(12'h500);
+    expect_unmapped(12'hFFC);
+    expect_reg(RegSurf + 12'h00, 32'h0);
+    expect_reg(RegInvalMask, 32'h0);
+    expect_reg(RegId, 32'h534B_4601);
+    note_progress();
+  endtask
+
+  // TEST: BUS MODEL SELF-TEST
+  // The client BFM drives the loopback memory model; a byte-wide reference of one window checks both.
+  task automatic selftest_write(input int kind, input bit random_strobes);
+    logic [ADDR_W-1:0] addr;
+    logic [ADDR_W-1:0] beat;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [STRB_W-1:0] lanes;
+    logic [STRB_W-1:0] strb;
+    logic [DATA_W-1:0] data;
+    int offset;
+    random_burst(ref_base, ref_base + RefBytes, kind);
+    addr = rb_addr;
+    len = rb_len;
+    size = rb_size;
+    burst = rb_burst;
+    push_write(SLV_ID_W'($urandom_range(15, 0)), addr, len, size, burst);
+    for (int i = 0; i <= int'(len); i++) begin
+      beat  = u_client.beat_addr(addr, len, size, burst, i);
+      lanes = u_client.lane_mask(beat, size);
+      strb  = random_strobes ? lanes & STRB_W'($urandom()) : lanes;
+      data  = noise();
+      for (int l = 0; l < STRB_W; l++) begin
+        if (!strb[l]) continue;
+        offset = int'({beat[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(l)} - ref_base);
+        ref_mem[offset] = data[8*l+:8];
+        ref_written[offset/BEAT_BYTES] = 1'b1;
+      end
+      u_client.write_beat(data, strb, i == int'(len));
+    end
+  endtask
+
+  task automatic selftest_image(input string path, input int corrupt, input int omit, output int errors);
+    int fd;
+    logic [DATA_W-1:0] data;
+    fd = $fopen(path, "w");
+    if (fd == 0) fail({"can't write ", path});
+    for (int b = 0; b < RefBytes / BEAT_BYTES; b++) begin
+      for (int l = 0; l < BEAT_BYTES; l++) data[8*l+:8] = ref_mem[b*BEAT_BYTES+l];
+      if (b == corrupt) data[0] = ~data[0];
+      if (b != omit && (ref_written[b] || data != 0)) $fdisplay(fd, "%010h %064h", ref_base + ADDR_W'(b * BEAT_BYTES), data);
+    end
+    $fclose(fd);
+    errors = u_loop_dram.check_image(path);
+  endtask
+
+  task automatic test_bfm_selftest();
+    logic [ADDR_W-1:0] hdr;
+    logic [ADDR_W-1:0] body;
+    logic [ADDR_W-1:0] sig;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [DATA_W-1:0] data;
+    logic [1:0] resp;
+    skf_hdr_t header;
+    bit abandoned;
+    int errors;
+    int tag;
+    int kind;
+    longint unsigned count;
+
+    for (int i = 0; i < RefBytes; i++) ref_mem[i] = 0;
+    for (int i = 0; i < RefBytes / BEAT_BYTES; i++) ref_written[i] = 1'b0;
+    u_loop_dram.latency = 20;
+    u_loop_dram.jitter = 12;
+    u_loop_dram.set_backpressure(30);
+    u_client.set_backpressure(30, 20);
+    u_loop_dram.add_region(ref_base, ref_base + RefBytes);
+
+    // random writes: INCR and WRAP, narrow and unaligned, full and random strobes
+    current_op = "self-test writes";
+    for (int i = 0; i < 300; i++) selftest_write($urandom_range(3, 0), $urandom_range(1, 0));
+    drain_writes();
+    note_progress();
+
+    // split strobes: the same beats twice with complementary strobes
+    current_op = "self-test split strobes";
+    for (int i = 0; i < 20; i++) begin
+      random_burst(ref_base, ref_base + RefBytes, 0);
+      addr = rb_addr;
+      len = rb_len;
+      size = rb_size;
+      burst = rb_burst;
+      for (int pass = 0; pass < 2; pass++) begin
+        push_write(4'(i), addr, len, size, burst);
+        for (int b = 0; b <= int'(len); b++) begin
+          data = noise();
+          u_client.write_beat(data, pass == 0 ? 32'h5555_5555 : 32'hAAAA_AAAA, b == int'(len));
+          for (int l = pass; l < STRB_W; l += 2) begin
+            ref_mem[int'(addr-ref_base)+32*b+l] = data[8*l+:8];
+            ref_written[int'(addr-ref_base)/32+b] = 1'b1;
+          end
+        end
+      end
+    end
+    drain_writes();
+    note_progress();
+
+    // random reads on 16 IDs, many open, every byte lane checked against the reference
+    current_op = "self-test reads";
+    exp_from_ref = 1'b1;
+    rp_mismatches = 0;
+    rp_allow_slverr = 1'b0;
+    max_reads_open = 12;
+    for (int i = 0; i < 400; i++) begin
+      random_burst(ref_base, ref_base + RefBytes, $urandom_range(3, 0));
+      addr = rb_addr;
+      len = rb_len;
+      size = rb_size;
+      burst = rb_burst;
+      push_read_slot(SLV_ID_W'($urandom_range(15, 0)), addr, len, size, burst);
+    end
+    drain_reads();
+    if (rp_mismatches != 0) fail($sformatf("%0d self-test read beats differ", rp_mismatches));
+    for (int b = 0; b < RefBytes / BEAT_BYTES; b++) begin
+      for (int l = 0; l < BEAT_BYTES; l++) data[8*l+:8] = ref_mem[b*BEAT_BYTES+l];
+      if (u_loop_dram.peek(ref_base + ADDR_W'(b * BEAT_BYTES)) != data) begin
+        fail($sformatf("memory beat %0d differs from the reference", b));
+      end
+    end
+    note_progress();
+
+    // image compare: clean, a wrong beat, an unlisted beat
+    current_op = "self-test image";
+    selftest_image("selftest.img", -1, -1, errors);
+    if (errors != 0) fail($sformatf("clean image reports %0d differences", errors));
+    selftest_image("selftest.img", 7, -1, errors);
+    if (errors != 1) fail($sformatf("image with one wrong beat reports %0d differences", errors));
+    data = noise();
+    u_loop_dram.poke(ref_base + RefBytes - 32, data);
+    for (int l = 0; l < BEAT_BYTES; l++) ref_mem[RefBytes-32+l] = data[8*l+:8];
+    ref_written[RefBytes/BEAT_BYTES-1] = 1'b1;
+    selftest_image("selftest.img", -1, RefBytes / BEAT_BYTES - 1, errors);
+    if (errors != 1) fail($sformatf("image without a poked beat reports %0d differences", errors));
+    note_progress();
+
+    // write beat counters
+    current_op = "self-test counters";
+    u_loop_dram.count_reset();
+    push_write(4'h2, ref_base + 40'h4000, 8'd9, 3'd5, BURST_INCR);
+    for (int b = 0; b < 10; b++) u_client.write_beat('0, '1, b == 9);
+    push_write(4'h2, ref_base + 40'h4100, 8'd1, 3'd5, BURST_INCR);
+    for (int b = 0; b < 2; b++) u_client.write_beat('0, '1, b == 1);
+    drain_writes();
+    for (int i = 0; i < 10; i++) begin
+      for (int l = 0; l < 32; l++) ref_mem['h4000+32*i+l] = 0;
+      ref_written['h4000/32+i] = 1'b1;
+    end
+    count = u_loop_dram.count_writes(ref_base + 40'h4000, ref_base + 40'h4140);
+    if (count != 12) fail($sformatf("counted %0d write beats, wrote 12 (two overlap)", count));
+    count = u_loop_dram.count_writes(ref_base, ref_base + 40'h4000);
+    if (count != 0) fail($sformatf("counted %0d write beats where none went", count));
+    note_progress();
+
+    // error injection on reads and writes
+    current_op = "self-test errors";
+    u_loop_dram.set_error(ref_base + 40'h2040, ref_base + 40'h2080, RESP_SLVERR);
+    u_client.read_burst(4'h9, ref_base + 40'h2000, 8'd5, 3'd5, BURST_INCR, 0, tag);
+    u_client.wait_read(tag, resp, abandoned);
+    for (int b = 0; b < 6; b++) begin
+      if (u_client.rresp[b] != ((b == 2 || b == 3) ? RESP_SLVERR : RESP_OKAY)) fail("error range on reads");
+    end
+    push_write(4'h9, ref_base + 40'h2000, 8'd3, 3'd5, BURST_INCR);
+    for (int b = 0; b < 4; b++) u_client.write_beat('1, '1, b == 3);
+    u_client.wait_write(wp_tag[wp_head], resp, abandoned);
+    wp_head = (wp_head + 1) % 256;
+    wp_count--;
+    if (resp != RESP_SLVERR) fail("write into the error range answered OKAY");
+    for (int l = 0; l < 64; l++) ref_mem['h2000+l] = 8'hFF;
+    ref_written['h2000/32] = 1'b1;
+    ref_written['h2000/32+1] = 1'b1;
+    u_loop_dram.clear_error();
+    note_progress();
+
+    // header-last check: body, signatures, then header, and two violations
+    current_op = "self-test header-last";
+    hdr  = 40'h00_2000_0000;
+    body = 40'h00_2100_0000;
+    sig  = 40'h00_2200_0000;
+    u_loop_dram.set_surface(0, 1'b1, 3'(FMT_RGBA8), 1, hdr, body, sig);
+    push_write(4'h1, body + 40'd3072, 8'd2, 3'd5, BURST_INCR);
+    for (int b = 0; b < 3; b++) u_client.write_beat(noise(), '1, b == 2);
+    push_write(4'h4, sig + 40'd64, 8'd1, 3'd5, BURST_INCR);
+    for (int b = 0; b < 2; b++) u_client.write_beat(noise(), '1, b == 1);
+    drain_writes();
+    header = '0;
+    header.mode = MODE_COMP;
+    header.half = 1'b1;
+    header.len = {{6{8'd0}}, {10{8'd7}}};
+    push_write(4'h1, hdr + 40'd32, 8'd0, 3'd5, BURST_INCR);
+    u_client.write_beat(header, '1, 1'b1);
+    drain_writes();
+    if (u_loop_dram.hl_violations != 0) fail("header-last check flags a correct commit");
+    u_loop_dram.hl_fatal = 1'b0;
+    push_write(4'h1, hdr + 40'd64, 8'd0, 3'd5, BURST_INCR);
+    u_client.write_beat('0, '1, 1'b1);
+    drain_writes();
+    if (u_loop_dram.hl_violations != 1) fail("header-last check misses a header without signatures");
+    push_write(4'h4, sig + 40'd192, 8'd1, 3'd5, BURST_INCR);
+    for (int b = 0; b < 2; b++) u_client.write_beat(noise(), '1, b == 1);
+    drain_writes();
+    push_write(4'h1, hdr + 40'd96, 8'd0, 3'd5, BURST_INCR);
+    header.half = 1'b0;
+    u_client.write_beat(header, '1, 1'b1);
+    drain_writes();
+    if (u_loop_dram.hl_violations != 2) fail("header-last check misses a header without its body");
+    u_loop_dram.hl_fatal = 1'b1;
+
+    // body read time stamp
+    u_loop_dram.body_times_reset();
+    u_client.read_burst(4'h6, body + 40'd3072, 8'd2, 3'd5, BURST_INCR, 0, tag);
+    u_client.wait_read(tag, resp, abandoned);
+    if (u_loop_dram.body_last_cycle[1] != longint'(u_client.rtime[2])) fail("body read time stamp");
+    note_progress();
+
+    // reset in mid-traffic: open transactions are abandoned, memory stays
+    current_op = "self-test reset";
+    abort_traffic = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      random_burst(ref_base, ref_base + 40'h1000, 0);
+      addr = rb_addr;
+      len = rb_len;
+      size = rb_size;
+      burst = rb_burst;
+      push_read_slot(SLV_ID_W'(i), addr, len, size, burst);
+    end
+    for (int i = 0; i < 4; i++) begin
+      push_write(SLV_ID_W'(i), ref_base + 40'h8000 + ADDR_W'(i * 256), 8'd7, 3'd5, BURST_INCR);
+      for (int b = 0; b < 8; b++) u_client.write_beat('0, '1, b == 7);
+    end
+    repeat (3) @(posedge clk);
+    u_client.gate = 1'b0;
+    #2 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    drain_reads();
+    drain_writes();
+    u_client.gate = 1'b1;
+    abort_traffic = 1'b0;
+    @(negedge clk) rst_n = 1'b1;
+    for (int b = 0; b < RefBytes / BEAT_BYTES; b++) begin
+      data = u_loop_dram.peek(ref_base + ADDR_W'(b * BEAT_BYTES));
+      if (b >= 'h8000 / 32 && b < 'h8400 / 32) begin
+        // the writes cut by the reset may have landed in part
+        for (int l = 0; l < BEAT_BYTES; l++) ref_mem[b*BEAT_BYTES+l] = data[8*l+:8];
+        continue;
+      end
+      for (int l = 0; l < BEAT_BYTES; l++) begin
+        if (data[8*l+:8] != ref_mem[b*BEAT_BYTES+l]) fail("memory lost data at reset");
+      end
+    end
+
+    // traffic resumes after reset
+    for (int i = 0; i < 100; i++) selftest_write($urandom_range(3, 0), 1'b1);
+    drain_writes();
+    rp_mismatches = 0;
+    for (int i = 0; i < 100; i++) begin
+      kind = $urandom_range(3, 0);
+      random_burst(ref_base, ref_base + RefBytes, kind);
+      addr = rb_addr;
+      len = rb_len;
+      size = rb_size;
+      burst = rb_burst;
+      push_read_slot(SLV_ID_W'($urandom_range(15, 0)), addr, len, size, burst);
+    end
+    drain_reads();
+    if (rp_mismatches != 0) fail($sformatf("%0d read beats differ after reset", rp_mismatches));
+    note_progress();
+  endtask
+
+  // MAIN
+  initial begin
+    string value;
+    int unsigned number;
+    if ($value$plusargs("seed=%d", number)) seed = number;
+    void'($urandom(seed));
+    if ($value$plusargs("test=%s", value)) test_name = value;
+    if ($value$plusargs("case=%s", value)) case_dir = value;
+    case_name = case_dir;
+    for (int i = case_dir.len() - 1; i >= 0; i--) begin
+      if (case_dir[i] == "/") begin
+        case_name = case_dir.substr(i + 1, case_dir.len() - 1);
+        break;
+      end
+    end
+    if (test_name == "ops") run_name = case_name;
+    else if (case_name == "") run_name = test_name;
+    else run_name = {test_name, ".", case_name};
+    for (int s = 0; s < NUM_SURF; s++) begin
+      desc_valid[s]   = 1'b0;
+      active_valid[s] = 1'b0;
+    end
+
+    // default backpressure outside the throughput tests
+    if (!$value$plusargs("dram_bp=%d", number)) u_dram.set_backpressure(10);
+    if ($value$plusargs("client_bp=%d", number)) u_client.set_backpressure(number, number / 2);
+    else u_client.set_backpressure(10, 5);
+    if (test_name == "write_throughput" || test_name == "scan_throughput") begin
+      u_dram.set_backpressure(0);
+      u_dram.jitter = 0;
+      u_client.set_backpressure(0, 0);
+    end
+    if (test_name == "bfm_selftest") loopback = 1'b1;
+    if ($test$plusargs("dry_run")) dry_run = 1'b1;
+    if (test_name != "apb_regs" && test_name != "bfm_selftest" && case_dir == "") fail("no +case=DIR given");
+
+    current_op = "reset";
+    repeat (10) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+    note_progress();
+
+    if (test_name == "split_strobe") begin
+      split_strobes = 1'b1;
+      u_client.set_backpressure(0, 0);
+    end else if (test_name == "burst4k") begin
+      burst_override = 4096;
+    end else if (test_name == "random_reads") begin
+      random_reads = 1'b1;
+      u_client.set_backpressure(30, 10);
+    end else if (test_name == "write_throughput") begin
+      measure_writes = 1'b1;
+    end else if (test_name == "scan_throughput") begin
+      measure_scan = 1'b1;
+      read_ids = 4;
+    end else if (test_name != "ops" && test_name != "reset_mid_traffic" && test_name != "apb_regs" &&
+                 test_name != "bfm_selftest") begin
+      fail({"unknown test ", test_name});
+    end
+    if (test_name == "apb_regs") test_apb_regs();
+    else if (test_name == "bfm_selftest") test_bfm_selftest();
+    else run_ops();
+    if (measure_writes) fail("the case writes nothing to measure");
+    if (measure_scan) fail("the case reads nothing to measure");
+    if (test_name == "reset_mid_traffic") test_reset_mid_traffic();
+
+    if (test_name != "apb_regs" && test_name != "bfm_selftest") begin
+      $display("MEASURE dram_write_bytes %0d", u_dram.total_write_beats * BEAT_BYTES);
+      $display("MEASURE uncompressed_bytes %0d", uncompressed_bytes);
+      if ($value$plusargs("target_dram_pct=%d", number)) begin
+        if (uncompressed_bytes == 0) fail("no client bytes written for the memory traffic target");
+        target("dram_write_pct", 100.0 * real'(u_dram.total_write_beats * BEAT_BYTES) / real'(uncompressed_bytes),
+               real'(number), 1'b0);
+      end
+    end
+    if (target_misses != 0) fail($sformatf("%0d targets missed", target_misses));
+    finished = 1'b1;
+    if (dry_run) $display("PARSED %s", run_name);
+    else $display("PASS %s", run_name);
+    $finish;
+  end
+
+`ifndef SKF_NO_ASSERT
+  // ASSERTIONS
+  property hold_until_ready(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
+  endproperty
+
+  slv_b_hold : assert property (hold_until_ready(slv_rsp.b_valid, slv_req.b_ready, slv_rsp.b));
+  slv_r_hold : assert property (hold_until_ready(slv_rsp.r_valid, slv_req.r_ready, slv_rsp.r));
+  mst_aw_hold : assert property (hold_until_ready(mst_req.aw_valid, mst_rsp.aw_ready, mst_req.aw));
+  mst_ar_hold : assert property (hold_until_ready(mst_req.ar_valid, mst_rsp.ar_ready, mst_req.ar));
+  mst_w_hold : assert property (hold_until_ready(mst_req.w_valid, mst_rsp.w_ready, mst_req.w));
+  irq_known : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq));
+`endif
+
+endmodule
