@@ -7,7 +7,7 @@ RTL_F := rtl/skf.f
 MACRO_F := rtl/skf_macro.f
 TOP := skf_top
 
-.PHONY: all ci lint test elab model clean
+.PHONY: all ci lint test test-build elab model clean
 
 all: ci
 
@@ -22,7 +22,15 @@ lint:
 	slang -q -DSKF_RAM_MACRO -f $(MACRO_F) --top $(TOP)
 
 # TESTS
-test:
+# The top-level testbench and the cases are built once, then the list runs in parallel.
+TB_CASES := frame_rgba8_testsrc2 frame_rgba8_smptebars elim_second_frame noise_rgba8 raw_boundary \
+  solid_sbs fp16_specials frame_r8 frame_rg8 frame_rgb565 frame_rgb10a2 frame_rgba16f \
+  frame_format_change corrupt_header invalidate_clear
+
+test-build: build/tb/verilator/tb_top build/tb/icarus/tb_top.vvp \
+  $(TB_CASES:%=build/tb/cases/%/ops.txt)
+
+test: test-build
 	python3 dv/run_tests.py --list dv/tests.txt --known dv/known_issues.txt --jobs $(JOBS) \
 	  --logs $(BUILD)/logs
 
@@ -33,10 +41,9 @@ model: $(MODELS:%=$(BUILD)/protocol/%.ok)
 
 $(BUILD)/protocol/%.ok: dv/protocol/%.m
 	mkdir -p $(BUILD)/protocol
-	rumur $< --output $(BUILD)/protocol/$*.c
+	rumur --deadlock-detection stuck $< --output $(BUILD)/protocol/$*.c
 	cc -O2 -mcx16 -o $(BUILD)/protocol/$* $(BUILD)/protocol/$*.c -lpthread
-	timeout 300 $(BUILD)/protocol/$* | tee $(BUILD)/protocol/$*.log
-	grep -q "No error found" $(BUILD)/protocol/$*.log
+	timeout 300 $(BUILD)/protocol/$* > $(BUILD)/protocol/$*.log
 	touch $@
 
 clean:
