@@ -13,8 +13,9 @@ elab:
 
 # One top-level case in the simulator, four-state, assertions on: make sim-poppy CASE=name [TEST=name] [SEED=n]
 POPPY_SEED ?= 1
-sim-poppy: $(BUILD)/cases/$(CASE)/ops.txt
-	mkdir -p $(BUILD)/poppy/$(CASE)
-	cd $(BUILD)/poppy/$(CASE) && $(POPPY) sim -F $(CURDIR)/$(RTL_F) -F $(CURDIR)/dv/tb/tb.f \
-	  --top tb_top --seed $(POPPY_SEED) +case=$(CURDIR)/$(BUILD)/cases/$(CASE) \
-	  $(if $(TEST),+test=$(TEST)) +seed=$(POPPY_SEED)
+sim-poppy: build/tb/cases/$(CASE)/ops.txt
+	rm -rf $(BUILD)/poppy/$(CASE) && mkdir -p $(BUILD)/poppy/$(CASE)
+	$(POPPY) sim -f $(RTL_F) -f dv/tb/tb.f \
+	  --top tb_top --seed $(POPPY_SEED) +case=$(CURDIR)/build/tb/cases/$(CASE) \
+	  +test=$(or $(TEST),ops) +seed=$(POPPY_SEED) > $(BUILD)/poppy/$(CASE)/sim.log 2>&1; \
+	tail -n 20 $(BUILD)/poppy/$(CASE)/sim.log; grep -q "^PASS " $(BUILD)/poppy/$(CASE)/sim.log
