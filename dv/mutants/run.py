@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "status"]
+MAX_WAIVED = 2
+
+# LOG PATTERNS
+# Build errors are matched first, because a wrapper may print FAIL when the compile step fails.
+BUILD_ERROR = re.compile(r"%Error(-\w+)?: \S+:\d+:\d+:|Exiting due to \d+ error|syntax error"
+                         r"|I give up|error\(s\) during elaboration|Unable to elaborate"
+                         r"|^\S+:\d+: error:", re.MULTILINE)
+KILL = re.compile(r"\bFAIL\b|assert\w*\b.*\bfail|\bfail\w*\b.*\bassert", re.IGNORECASE)
+
+
+def read_table(path):
+    lines = path.read_text().splitlines()
+    note = [line for line in lines if line.startswith("#")]
+    rows = list(csv.DictReader(line for line in lines if line and not line.startswith("#")))
+    for row in rows:
+        row["status"] = row.get("status") or ""
+    return note, rows
+
+
+def write_table(path, note, rows):
+    with open(path, "w", newline="") as handle:
+        handle.write("\n".join(note) + "\n")
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def read_tests(path):
+    tests = {}
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            name, _, command = line.partition(" ")
+            tests[name] = command.strip()
+    return tests
+
+
+# COPY AND PLANT
+def copy_tree(destination, out):
+    skipped = {".git", "build", "__pycache__", ".pytest_cache"}
+    if out.is_relative_to(ROOT) and out != ROOT:
+        skipped.add(out.relative_to(ROOT).parts[0])
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    for entry in ROOT.iterdir():
+        if entry.name in skipped:
+            continue
+        if entry.is_dir():
+            shutil.copytree(entry, destination / entry.name, symlinks=True,
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(entry, destination / entry.name)
+
+
+def plant(destination, row):
+    path = destination / row["file"]
+    if not path.exists():
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    text = lines[index]
+    indent = text[:len(text) - len(text.lstrip())]
+    ending = text[len(text.rstrip("\r\n")):]
+    lines[index] = indent + row["new"] + ending
+    path.write_text("".join(lines))
+    return True
+
+
+# RUN
+def run_command(command, folder, log_path, timeout):
+    # A make above us passes its command-line variables down, BUILD among them, which would point
+    # every copy at one build folder.
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "BUILD")}
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, shell=True, cwd=folder, stdout=log,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   env=environment, executable="/bin/bash", start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # The simulator runs under make or a script, so the whole group is stopped.
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    return code, time.monotonic() - start
+
+
+def classify(code, log_path):
+    if code is None:
+        return "timeout"
+    text = log_path.read_text(errors="replace")
+    if BUILD_ERROR.search(text):
+        return "no-build"
+    if code == 0:
+        return "survived"
+    if KILL.search(text):
+        return "killed"
+    return "error"
+
+
+def run_row(row, command, out, timeout):
+    folder = out / row["id"]
+    copy_tree(folder, out)
+    log_path = out / f"{row['id']}.log"
+    if row.get("new") is not None and not plant(folder, row):
+        return row, "line gone", 0.0, log_path
+    code, seconds = run_command(command, folder, log_path, timeout)
+    return row, classify(code, log_path), seconds, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="row ids, all rows when none are given")
+    parser.add_argument("--table", default=str(ROOT / "dv/mutants/table.csv"))
+    parser.add_argument("--tests", default=str(ROOT / "dv/tests.txt"))
+    parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--only", default="all", help="comma-separated test names, or all")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1200, help="wall clock per run, seconds")
+    parser.add_argument("--record", action="store_true", help="write each status into the table")
+    args = parser.parse_args()
+
+    table = pathlib.Path(args.table)
+    tests_path = pathlib.Path(args.tests)
+    for path in (table, tests_path):
+        if not path.exists():
+            print(f"missing {path}")
+            return 1
+    note, rows = read_table(table)
+    tests = read_tests(tests_path)
+    out = pathlib.Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+
+    # selection
+    selected = [row for row in rows if not args.ids or row["id"] in args.ids]
+    if args.only != "all":
+        wanted = set(args.only.split(","))
+        selected = [row for row in selected if row["test"] in wanted]
+    unknown = set(args.ids) - {row["id"] for row in rows}
+    if unknown or not selected:
+        print(f"no such rows: {', '.join(sorted(unknown))}" if unknown else "no rows selected")
+        return 1
+    settled = [row for row in selected if re.match(r"(equivalent|waived)\b", row["status"])]
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    unreasoned = [row["id"] for row in waived if not row["status"].partition(":")[2].strip()]
+    to_run = [row for row in selected if row not in settled]
+
+    # Each test runs once on an unmutated copy first, so that a test that fails anyway kills
+    # nothing.
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        test_names = sorted({row["test"] for row in to_run if row["test"] in tests})
+        baselines = [pool.submit(run_row, {"id": f"base-{name}"}, tests[name], out, args.timeout)
+                     for name in test_names]
+        clean = set()
+        for future in baselines:
+            row, status, seconds, log_path = future.result()
+            name = row["id"].removeprefix("base-")
+            print(f"{'BASE' if status == 'survived' else 'BROKEN'}  {name}  {seconds:.0f} s  "
+                  f"log {log_path}", flush=True)
+            if status == "survived":
+                clean.add(name)
+
+        futures = []
+        for row in to_run:
+            if row["test"] not in tests:
+                results[row["id"]] = ("error", f"test {row['test']} not in {tests_path.name}")
+            elif row["test"] not in clean:
+                results[row["id"]] = ("error", f"{row['test']} fails without the mutant")
+            else:
+                futures.append(pool.submit(run_row, row, tests[row["test"]], out, args.timeout))
+        for future in concurrent.futures.as_completed(futures):
+            row, status, seconds, log_path = future.result()
+            results[row["id"]] = (status, f"{seconds:.0f} s  log {log_path}")
+
+    # report in table order
+    counts = {}
+    for row in selected:
+        status, detail = (row["status"], "not run") if row in settled else results[row["id"]]
+        counts[status] = counts.get(status, 0) + 1
+        label = status.split(":")[0].upper()
+        print(f"{label:10} {row['id']}  {row['test']}  {row['file']}:{row['line']}  {detail}",
+              flush=True)
+        if args.record and row not in settled:
+            row["status"] = status
+    if args.record:
+        write_table(table, note, rows)
+
+    leaving = [row["id"] for row in selected if results.get(row["id"], ("",))[0] in
+               ("no-build", "line gone")]
+    if leaving:
+        print(f"no-build or line gone, to be removed from the table: {', '.join(leaving)}")
+    if len(waived) > MAX_WAIVED or unreasoned:
+        print(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed, each as 'waived: reason'"
+              + (f"; no reason given for {', '.join(unreasoned)}" if unreasoned else ""))
+    passed = counts.get("killed", 0)
+    failed = sum(counts.get(status, 0) for status in ("survived", "timeout", "error"))
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or leaving or len(waived) > MAX_WAIVED or unreasoned else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
