@@ -34,6 +34,7 @@ VERILATOR_FLAGS += --coverage-line
 endif
 
 $(SIM_BUILD)/verilator/tb_top: $(SIM_SOURCES)
+	@mkdir -p $(@D)
 	verilator $(VERILATOR_FLAGS) -f $(SIM_RTL_F) -f $(SIM_TB_F) --Mdir $(SIM_BUILD)/verilator -o tb_top
 
 $(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)

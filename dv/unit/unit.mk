@@ -30,6 +30,7 @@ UNIT_ARGS_enc := +vecdir=$(abspath $(UNIT_DIR))/vec_enc
 
 .SECONDEXPANSION:
 unit-%-verilator: $$(UNIT_VEC_$$*)
+	mkdir -p $(UNIT_DIR)
 	$(UNIT_VERILATOR) -f $(RTL_F) dv/unit/tb_$*.sv --top-module tb_$* -Mdir $(UNIT_DIR)/vl_$* -o tb
 	cd $(UNIT_DIR) && ./vl_$*/tb $(UNIT_ARGS_$*) +seed=1
 
