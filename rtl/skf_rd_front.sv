@@ -382,7 +382,10 @@ module skf_rd_front #(
   logic part_head_valid;
   logic part_pop;
   logic part_active_q;
+  // The client's lock bit is dropped: exclusive accesses are not passed on.
+  // verilator lint_off UNUSEDSIGNAL
   skf_axi_slv_ax_t part_q;  // address and beats left of the burst being split
+  // verilator lint_on UNUSEDSIGNAL
   logic [8:0] part_left_q;
   logic [8:0] part_beats;
   logic [SLV_ID_W-1:0] part_last_id_q;
@@ -440,7 +443,7 @@ module skf_rd_front #(
         pt_ar_q.len    <= 8'(part_beats - 9'd1);
         pt_ar_q.size   <= part_q.size;
         pt_ar_q.burst  <= part_q.burst;
-        pt_ar_q.lock   <= part_q.lock;
+        pt_ar_q.lock   <= 1'b0;
         pt_ar_q.cache  <= part_q.cache;
         pt_ar_q.prot   <= part_q.prot;
         pt_ar_q.qos    <= part_q.qos;
