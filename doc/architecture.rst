@@ -85,9 +85,8 @@ Units
      - commit table, body read-out, body, signature and header writes, B tracking, retirement
      - 8 commit entries
    * - ``skf_rd_front``
-     - AXI read slave with 16 IDs, surface decode, split into SB pieces, hazard check, registered readers,
-       pass-through AR
-     - piece queue, registered-reader table
+     - AXI read slave with 16 IDs, surface decode, split into SB pieces, hazard check, pass-through AR
+     - hazard snapshot, pass-through part queue
    * - ``skf_hdr_cache``
      - header cache, MSHRs, header checks, body fetch, decoder job issue
      - tags, header RAM, MSHRs
@@ -113,20 +112,24 @@ Write path
 ----------
 
 #. ``skf_wr_front`` takes AW and W in order and splits a surface write into SB pieces. The first piece for SB X
-   allocates a free assembly buffer in state FILL, or joins the FILL buffer that already holds X. WSTRB is the
-   byte write mask of the buffer RAM and is ORed into the byte-valid mask, so partial beats need no
-   read-modify-write. The B of a write returns OKAY once its last beat is in a buffer.
+   allocates a free assembly buffer in state FILL, or joins the FILL buffer that already holds X. WSTRB, cut to the
+   lanes of the beat's transfer, is the byte write mask of the buffer RAM and is ORed into the byte-valid mask, so
+   partial beats need no read-modify-write. A beat left with no strobe is dropped in the fill stage and allocates
+   no buffer. The B of a write returns OKAY once its last beat is in a buffer. At most 16 bursts are held between
+   AW and B.
 #. At allocation ``skf_sig_cache`` reads the old signatures (2 beats) and the old header (1 beat) of X straight from
    memory. Both land in the buffer's own slot, so their R beats are always accepted. The header cache is not used
    for this, because memory holds the newest header of X at that point (see the same-SB rule below).
-#. A buffer closes as soon as every byte is valid. It also closes when a read of X hits it, when FRAME is written,
-   or when another SB needs a buffer and none is free (the least recently written FILL buffer closes). Only a
-   partial buffer that the burst in progress will still write stays open. An INCR burst never returns to an SB it
-   has left, and a WRAP burst (512 bytes at most) touches two SBs at most.
+#. A full buffer closes two cycles after the beat that completes it reaches the fill stage. It also closes when a
+   read of X hits it, when FRAME or INVALIDATE is written, or when another SB needs a buffer and none is free (the
+   least recently written FILL buffer closes). Only a partial buffer that the burst in progress will still write
+   stays open. An INCR burst never returns to an SB it has left, and a WRAP burst (512 bytes at most) touches two
+   SBs at most. A buffer whose prefetch has not started yet (see same-SB ordering below) is not closed.
 #. A closed partial buffer merges. The old body is fetched on the body stream with the old header from the
    prefetch, and ``skf_dec`` writes the decoded SB into the holes through the inverted byte mask. A solid old SB
-   fills the holes with its colour. A faulty old header fills them with zeros and raises MERGE_HDR_ERR. The write
-   path owns one decoder job entry and its own read credits, so display reads can't starve a merge.
+   fills the holes with its colour. A faulty old header fills them with zeros and raises MERGE_HDR_ERR. The merge
+   shares the header check, the body stream and the read-path credits with client reads, and the header check
+   serves hits, fills and merges in turn, so display reads can't starve a merge.
 #. The encode pass reads the full buffer at one beat a cycle into ``skf_sig`` and ``skf_enc_xform``. ``skf_enc_pack``
    writes the packed body back into the same buffer from beat 0. This is safe in place because packed tile t ends
    at or before byte ``(t+1)*T``, and a raw tile has been read in full before its record is written.
@@ -141,27 +144,32 @@ Write path
    An eliminated SB frees its buffer with no memory write. A merged SB is always written.
 #. Otherwise ``skf_sig_cache`` completes the header (digest, live half, epoch, body page, check code) from the mode
    and lengths that ``skf_enc_pack`` produced, and the SB takes a commit entry in ``skf_wr_engine``.
-#. The first memory write of the commit (the body, or the signatures of a solid SB) waits until every reader of X
-   that was registered before this SB's buffer was allocated has deregistered. Readers that registered later wait
-   for this write instead, so they are not waited for.
+#. The first memory write of the commit (the body, or the signatures of a solid SB) waits until no reader of X is
+   registered. ``skf_wr_engine`` checks its entries in allocation order and lets the first write go after the
+   reader flag for X has stayed low for three cycles, because the flag lags the read path by up to two cycles. A reader
+   registers only at the end of its hazard wait, so a read that waits for this write is never waited for.
 #. The body leaves the buffer as one burst with its exact AWLEN, and the buffer is freed after its last beat. The
    signature write follows. The header is issued only after both B responses have returned OKAY, and the entry
    retires when the header B returns. At retirement the cached header of X is updated in place if present, the
    counters are updated and the hazard on X drops.
 
-Body placement. The new body goes into the half that the old header does not name. Only a header that fails its
-check code or has a reserved mode selects half 0. A compressed header of another format is faulty for reads and
-merges but its half field is still used, because its body is the live image of the SB and a reset before the new
-header would otherwise expose an overwritten body. With the header as the last write, a reset or a write error at
-any point leaves every SB wholly old or wholly new.
+Body placement. The new body goes into the half that the old header does not name whenever the old header's check
+code and mode are good. Only a corrupt header (bad check code or reserved mode) or a failed header read selects
+half 0. A compressed header of another format is faulty for reads and merges but its half field is still used,
+because its body is the live image of the SB and a reset before the new header would otherwise expose an
+overwritten body. With the header as the last write, a reset or a write error at any point leaves every SB wholly
+old or wholly new. A failed old header read is a known limitation, because half 0 can then be the live half, and a
+reset or a body write error before the new header lands can leave the old header over a partly rewritten body.
 
 Same-SB ordering. A younger buffer for X may fill while an older write of X is in flight. It starts its prefetch,
 merges and decides only after the older write has retired or been eliminated. Otherwise it could read signatures
 that the older write is about to replace and eliminate wrongly.
 
 Write errors. A SLVERR or DECERR on a body or signature write skips the header write of that SB, drops its cache
-entry and raises MST_WR_ERR. The posted data is lost, memory keeps the old image, and the new signatures that may
-have landed no longer match the old header's digest, so the next identical write of X is not eliminated.
+entry and raises MST_WR_ERR. The signature write is issued even after a body error. The posted data is lost, memory
+keeps the old image, and the new signatures that may have landed no longer match the old header's digest, so the
+next identical write of X is not eliminated. An error on the header write retires the entry, drops the cached
+header and raises MST_WR_ERR. Neither case updates the counters.
 
 Counters. An eliminated SB adds S to the surface's body bytes saved and 1 to its eliminated count. A written SB
 adds ``S - 32 * body_beats``.
@@ -169,13 +177,15 @@ adds ``S - 32 * body_beats``.
 Read path
 ---------
 
-#. ``skf_rd_front`` accepts AR and splits the burst into SB pieces (INCR and WRAP, FIXED to a surface gets SLVERR).
+#. ``skf_rd_front`` accepts AR and splits the burst into SB pieces (INCR and WRAP). A FIXED read to a surface, or a
+   WRAP read whose length is not 2, 4, 8 or 16, gets SLVERR and raises ILLEGAL. AxSIZE above 5 is taken as 5.
    Pieces are processed in arrival order. Per slave ID, surface and pass-through reads are never in flight
    together, and a read of the other class waits until that ID drains. The same holds for writes.
 #. Hazard check. When X is in an assembly buffer or a commit entry, the piece waits until every such write present
    at the check has retired, and a FILL buffer of X is asked to close. Writes of X that arrive later do not extend
-   the wait. From the check on the piece is a registered reader of X, until its body fetch has ended or it
-   attaches to a slot whose fetch has ended.
+   the wait. From the end of its wait the piece is a registered reader of X, until the decoder job of its slot has
+   finished (at once when it attaches to a finished slot). A waiting piece is not a reader, so it never blocks the
+   write it waits for.
 #. ``skf_rd_buf`` looks X up in the slot tags. A hit on a slot that is not stale attaches the piece. A miss
    allocates the least recently used free slot and sends a lookup to ``skf_hdr_cache``. A slot is free only when
    no piece is attached and its decoder job has finished. A slot allocated while any write of X is in flight starts
@@ -192,19 +202,21 @@ Read path
 #. ``skf_rd_buf`` returns pieces in order per ID. A beat can return as soon as the decoder has written it. A burst
    is returned without interleaving and starts only when all its pieces hold slots or it is the oldest unreturned
    burst. A faulty header returns SLVERR with zero data for the beats of that SB, raises RD_HDR_ERR and logs the
-   surface and SB index in ERR_LOG. A master error on a header or body read is returned the same way with
-   MST_RD_ERR.
+   surface and SB index in ERR_LOG. A master error on a header read is returned the same way with MST_RD_ERR. A
+   master error on a body beat makes the decoder write zeros with the error flag for the rest of that job, so the
+   beats of the SB returned from then on get SLVERR with zero data while those already returned stay OKAY.
 
 FRAME and INVALIDATE
 --------------------
 
-A write of FRAME or INVALIDATE sets HOLD. Both slave fronts then drop AWREADY and ARREADY, while bursts already
-accepted continue and their W beats are still taken. FRAME also closes every FILL buffer. When no assembly buffer,
-commit entry, read piece, decoder job, busy slot or master transaction remains, the changed shadow descriptors are
-copied to the active set and each changed surface's epoch increments. The header cache entries and slots of the
-affected surfaces (FRAME: the changed surfaces, INVALIDATE: INVAL_MASK) are dropped, HOLD falls and FRAME_DONE is
-set. Every request therefore sees one active descriptor from acceptance to completion, and units read descriptor
-fields from the active set by surface number.
+A write of FRAME or INVALIDATE sets HOLD. Both slave fronts then drop AWREADY and ARREADY, while bursts already accepted
+continue and their W beats are still taken. Both commands pulse ``close_all``, which closes every FILL buffer. The close
+stays armed until the bursts accepted before the command have drained and no FILL buffer is left, so a buffer that those
+bursts open later is closed as well. When no assembly buffer, commit entry, read piece, decoder job, busy slot or master
+transaction remains, the changed shadow descriptors are copied to the active set and each changed surface's epoch
+increments. The header cache entries and slots of the affected surfaces (FRAME: the changed surfaces, INVALIDATE:
+INVAL_MASK) are dropped, HOLD falls and FRAME_DONE is set. Every request therefore sees one active descriptor from
+acceptance to completion, and units read descriptor fields from the active set by surface number.
 
 Software writes INVALIDATE after it changes a surface's header, body or signature memory by another path, for
 example after zero-filling a header buffer to clear the surface.
@@ -219,9 +231,10 @@ Pass-through
 Addresses outside every enabled surface go to the master unchanged. A pass-through write burst is cut into parts
 of at most 16 beats. All W beats of a part are held in ``skf_wr_front`` before its AW is issued, so master W never
 waits for slave data and a commit can always use the W channel. One B returns to the slave per original burst,
-with the worst response of its parts. A pass-through read is cut into parts of at most 16 beats, and a part's AR
-is issued only when the pass-through R FIFO has room for all its beats. Master R and B are never held by the slave
-side, so surface and pass-through traffic can't block each other.
+with the worst response of its parts. WSTRB goes out unchanged. A pass-through read is cut into parts of at most
+16 beats, and a part's AR is issued only when the pass-through R FIFO has room for all its beats. The FIFO is one
+queue, so a part of another slave ID waits until it has drained and only one ID has pass-through reads in flight.
+Master R and B are never held by the slave side, so surface and pass-through traffic can't block each other.
 
 Master port
 -----------
@@ -250,11 +263,12 @@ The master ID is ``{class[1:0], index[3:0]}``.
      - pass-through reads and writes
      - slave ID
 
-Read credits are 32. The write path holds 9 of them (two prefetch reads per assembly buffer and one merge body),
-pass-through and the display path hold at least one each, and the rest are shared. Write credits are 16 and are
-shared by commit writes and pass-through parts. ARQOS of display reads and write-side reads and AWQOS of commit
-writes come from QOS. A window of WFLOOR cycles counts commit write beats. While the count is under the floor,
-write-side reads win AR arbitration and AWQOS takes the urgent value. Otherwise display reads win.
+Read credits are 32. Header and body reads (for client reads and merges) have 16 reserved, the write-side
+prefetch 8 (two reads per assembly buffer) and pass-through 4, and the other 4 are shared. Write credits are 16 and
+are shared by commit writes and pass-through parts. The block's own reads and writes carry AxCACHE 0011, AxPROT 0
+and AxLOCK 0. ARQOS of header and body reads and of write-side reads and AWQOS of commit writes come from QOS, and
+pass-through keeps the client's AxQOS. A window of WFLOOR cycles counts commit write beats. While the count is
+under the floor, write-side reads win AR arbitration and AWQOS takes the urgent value. Otherwise display reads win.
 
 Reset
 -----
@@ -401,8 +415,12 @@ signature bases, so the epoch guards only base changes that the model leaves out
 whose fixes are the rules stated above:
 
 * A reader that registers while X is still in an assembly buffer waits for that write, and the write's body (or
-  first) write waited for every registered reader, so the two waited for each other. The first write now waits
-  only for readers registered before its buffer was allocated.
+  first) write waited for every registered reader, so the two waited for each other. The models fix this by letting
+  the first write wait only for readers registered before its buffer was allocated, with a reader registering at
+  acceptance. The RTL reaches the same outcome differently: a piece registers only at the end of its hazard wait,
+  and the first write waits for every registered reader. Readers that passed their check before the buffer was
+  allocated are waited for, and readers that wait for the write never are. The models keep registration at
+  acceptance and do not check this form.
 * A compressed old header of another format put the new body into half 0, which can be its own live half. A reset
   before the new header then left the old header over an overwritten body, and an identical rewrite of the old
   image was eliminated. Placement now uses the half field of any header with a good check code and mode.

@@ -26,7 +26,7 @@ Bus widths are package constants, not parameters.
      - use
    * - ``num_surf``
      - 16
-     - surfaces decoded (at most 16, the register map always has 16)
+     - surfaces decoded (at most 16, the descriptors and counters of the others are not mapped)
    * - ``num_ab``
      - 4
      - write assembly buffers (at most 4)
@@ -166,8 +166,8 @@ Surface writes
 
 A write burst to a surface may be INCR or WRAP, of any length, size and alignment that AXI4 allows. For each beat
 the block writes the bytes whose WSTRB bit is set and which lie inside that beat's transfer as AXI defines
-it from the address, size and burst type. Strobes outside the transfer are ignored, and a beat with no byte
-enabled leaves the surface unchanged. AxCACHE, AxPROT and AxQOS of surface writes are ignored.
+it from the address, size and burst type. Strobes outside the transfer are ignored. A beat with no byte enabled
+leaves the surface unchanged and takes no assembly buffer. AxCACHE, AxPROT and AxQOS of surface writes are ignored.
 
 Writes are collected per SB in one of four assembly buffers. The B response of a surface write is posted. It is
 OKAY and is returned once the burst's last beat is in an assembly buffer, before anything reaches memory.
@@ -189,15 +189,16 @@ Surface reads
 
 A read burst to a surface may be INCR or WRAP, of any length, size and alignment that AXI4 allows. Each R beat carries
 the whole 32-byte row of the SB that holds its address, so the lanes outside a narrow or unaligned transfer hold the
-neighbouring bytes of the surface. RRESP is OKAY, or SLVERR with zero data under the conditions listed in "Errors"
-below. A burst that covers several SBs can get SLVERR on the beats of one SB and OKAY on the others. AxCACHE, AxPROT
-and AxQOS of surface reads are ignored.
+neighbouring bytes of the surface. An AxSIZE above 5, which a 256-bit bus does not allow, is taken as 5. RRESP is
+OKAY, or SLVERR with zero data under the conditions listed in "Errors" below. A burst that covers several SBs can get
+SLVERR on the beats of one SB and OKAY on the others. AxCACHE, AxPROT and AxQOS of surface reads are ignored.
 
 FIXED bursts and exclusive accesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A FIXED burst to a surface is refused and raises ILLEGAL. A FIXED write takes all its W beats, drops their data
-and gets SLVERR. A FIXED read gets SLVERR with zero data on all its beats.
+and gets SLVERR. A FIXED read gets SLVERR with zero data on all its beats. A WRAP read to a surface whose length is
+not 2, 4, 8 or 16 beats is treated as a FIXED read.
 
 An exclusive access (AxLOCK set) is performed as a normal access, to a surface or through pass-through, and its
 response is OKAY, not EXOKAY. Note that a client takes OKAY to an exclusive write as a failed exclusive access even
@@ -212,9 +213,12 @@ only, since AXI4 limits FIXED and WRAP to 16) are split into parts of at most 16
 at the address that follows the previous one.
 
 * Writes. The W beats of each part are all buffered in the block before the part's AW is issued on the master, so
-  master W does not wait for a client. One B is returned per client burst, after the B of all its parts, and it
-  carries the worst response of its parts in the order DECERR, SLVERR, OKAY. Pass-through B is not posted.
-* Reads. A part's AR is issued only when the block has room for all its beats. The client gets the beats of all parts
+  master W does not wait for a client. WSTRB is passed on unchanged, including bits outside the beat's transfer. One
+  B is returned per client burst, after the B of all its parts, and it carries the worst response of its parts in
+  the order DECERR, SLVERR, OKAY. Pass-through B is not posted.
+* Reads. The returned beats of all slave IDs share one queue of 32 beats (``pt_ret_beats``), so only one slave ID has
+  pass-through reads in flight at a time. A part's AR is issued only when the queue has room for all its beats, and a
+  part of another ID waits until every beat already requested has left the queue. The client gets the beats of all parts
   in order as one burst, with RLAST only on the last beat, and each beat carries the RRESP that memory gave it.
 
 Pass-through errors are returned to the client only. They raise no interrupt.
@@ -230,6 +234,8 @@ Ordering on the slave port
   that ID in the same direction have completed (B or last R beat handshaken). Requests of other IDs that
   follow it may wait as well, because the block handles bursts of one direction in arrival order.
 * W beats are taken in AW order, as AXI4 requires. This W order fixes the order of all writes to one SB.
+* At most 16 write bursts, surface and pass-through together, are accepted and still without their B. AWREADY is low
+  while 16 are outstanding.
 
 Master port
 -----------
@@ -285,13 +291,19 @@ Commit order
 
 A written SB is committed as follows:
 
-#. the body burst to the half that the old header does not name, or to half 0 when the old header is faulty or
-   its read failed (a solid SB has no body);
+#. the body burst to the half that the old header does not name, or to half 0 when the old header is corrupt (bad
+   check code or reserved mode) or its read failed (a solid SB has no body);
 #. the signature burst, two beats at ``sig_base + 64*k``, issued after the body AW;
 #. the header, one beat at ``hdr_base + 32*k``, issued only after the body and signature B have both returned
    OKAY.
 
-The half field of the new header names the half chosen in step 1, also for a solid SB.
+The half field of the new header names the half chosen in step 1, also for a solid SB. An old header that is not
+corrupt names the live half even when it is faulty for reads because of its format or lengths, so its half field is
+used.
+
+The first of these writes (the body, or the signatures of a solid SB) also waits until no read of the SB is
+registered. A read is registered for an SB once it has stopped waiting for the earlier writes of that SB (see
+"Requests that meet"), and stays registered until the SB has been decoded for it.
 
 Two commits of one SB are not in flight together. The old header and signature reads of a younger write of SB X
 are issued only after the older commit of X has retired (its header B returned, or its last B after an error), so
@@ -425,8 +437,8 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - 0
      - SBs eliminated
 
-The surface index s runs from 0 to 15. Offsets 0x11C + 0x20*s and 0x40C + 0x10*s are not mapped. Unlisted bits
-read as 0 and ignore writes.
+The surface index s runs from 0 to ``num_surf - 1`` (15 by default). Offsets 0x11C + 0x20*s and 0x40C + 0x10*s are
+not mapped, and neither are the offsets of surfaces ``num_surf`` to 15. Unlisted bits read as 0 and ignore writes.
 
 Descriptors
 ~~~~~~~~~~~
@@ -467,7 +479,7 @@ cycle later.
      - a header, body, old header or old signature read gets SLVERR or DECERR
    * - 4
      - ILLEGAL
-     - a FIXED burst addresses a surface
+     - a FIXED burst, or a WRAP read of illegal length, addresses a surface
    * - 5
      - FRAME_DONE
      - a FRAME or INVALIDATE drain completes
@@ -526,16 +538,19 @@ the AW or AR handshake, and the W order is the order in which the slave took the
        X in W order. The prefix holds every beat of the writes whose B was given before the read was accepted.
        Each SB of a burst may see a different prefix.
    * - write of SB X accepted while an earlier read of X is fetching
-     - The write's first memory write for X waits until the reads of X that are already fetching its header or
-       body have finished those fetches, so they return the image from before the write.
+     - A read of X waits for every write of X that is in an assembly buffer or commit entry when it is checked.
+       The write's first memory write waits for the reads of X registered by then (see "Commit order"), so these
+       return the image from before the write. A read that waits for the write is not registered and cannot hold it
+       up.
    * - two writes to SB X
      - Each byte ends with the value of the later write in W order, and a read accepted after both B returns it.
        Free whether the earlier write reaches memory on its own or only together with the later one.
    * - partial write of SB X
      - Merged with the old image in memory. The bytes written take the new values, and the other bytes keep the
        values decoded from the old header and body. A solid old SB fills them with its colour. A faulty old header
-       fills them with zeros and raises MERGE_HDR_ERR, and a master error on the old header or body read fills
-       them with zeros and raises MST_RD_ERR. A merged SB is always written.
+       fills them with zeros and raises MERGE_HDR_ERR. A master error on the old header read fills them with zeros,
+       and one on the old body read fills the holes from the first tile that reads a failed beat onwards with zeros
+       (from the first tile pair in R8). Both raise MST_RD_ERR. A merged SB is always written.
    * - full write of SB X equal to what memory holds
      - Eliminated when all conditions in "Elimination" hold, otherwise written.
    * - reads of SB X by several IDs
@@ -569,14 +584,19 @@ Errors
 
 * A faulty header on a client read (see "Compressed surface format", section "Header faults") gives SLVERR with
   zero data on the beats of that SB in the burst and raises RD_HDR_ERR. ERR_LOG records it if it is the first.
-* A master SLVERR or DECERR on the header or body read for a client read gives the same SLVERR with zero data and
-  raises MST_RD_ERR. It is not logged in ERR_LOG.
+* A master SLVERR or DECERR on the header read for a client read gives the same SLVERR with zero data and raises
+  MST_RD_ERR. It is not logged in ERR_LOG.
+* A master SLVERR or DECERR on a body beat raises MST_RD_ERR and zeroes the decode of that SB from the first tile
+  that reads the failed beat. Every beat of the SB returned after that point gets SLVERR with zero data, while the
+  beats already returned stay OKAY.
 * A master error on the old signature read prevents elimination and raises MST_RD_ERR.
 * A master error on the old header read prevents elimination, sends the new body to half 0 and raises MST_RD_ERR.
   For a partial SB it also fills the holes with zeros, as in the table above.
-* A master error on a body or signature write skips the header write and raises MST_WR_ERR. The SB keeps its old
-  image, so that write is lost although its client got OKAY. An error on the header write also raises
-  MST_WR_ERR, and the SB then holds whichever header memory has.
+* A master error on a body or signature write skips the header write, drops the cached header of the SB and raises
+  MST_WR_ERR. The signature write is issued even after a body write error. The SB keeps its old image (but see the
+  limitation in "Idle and reset"), so that write is lost although its client got OKAY.
+* A master error on the header write retires the commit, drops the cached header and raises MST_WR_ERR. The SB then
+  holds whichever header memory has.
 * A good header over a body that does not match it decodes to unspecified bytes with OKAY, as "Compressed surface
   format" states. No header or body content can hang the block.
 
@@ -597,10 +617,11 @@ Reset returns the registers to their reset values, which disables all surfaces, 
 caches. The block's reset is also a reset of its AXI and APB links. The clients and the interconnect abandon what
 they had in flight with the block, and memory keeps every write it has completed. Because the header is the last
 write of a commit, is a single beat, and the new body goes to the other half, each SB keeps either its old or its
-new image, whichever header memory holds. The one exception is a commit whose old header read failed on the master.
-Its body goes to half 0, which can be the live half, so a reset during that commit can leave the old header over a
-partly rewritten body. Writes whose B was given but that were still in an assembly buffer or commit entry are lost.
-Software that must lose no write therefore writes FRAME and waits for IDLE before a controlled reset.
+new image, whichever header memory holds. As a known limitation, a commit whose old header read failed sends its
+body to half 0, which can be the live half, so a reset or a body write error before its header lands can leave the
+old header over a partly rewritten body. Writes whose B was given but that were still in an assembly buffer or
+commit entry are lost. Software that must lose no write therefore writes FRAME and waits for IDLE before a controlled
+reset.
 
 Software rules
 --------------
