@@ -1,0 +1,86 @@
+# ARGUMENTS
+lassign $argv top sdc out_dir threads file_list
+set rest [lrange $argv 5 end]
+set split [lsearch -exact $rest --]
+set liberty_files [lrange $rest 0 [expr {$split - 1}]]
+set lef_files [lrange $rest [expr {$split + 1}] end]
+
+# FILE LIST
+# Paths count from the current folder, as with -f on the command line.
+proc read_file_list {name} {
+  set sources {}
+  set channel [open $name r]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      lappend sources {*}[read_file_list [string trim [string range $line 2 end]]]
+    } else {
+      lappend sources $line
+    }
+  }
+  close $channel
+  return $sources
+}
+
+# LIBRARIES
+# The first Liberty file sets the units, so the standard cells (ps) come before the macro (ns). The
+# don't-use list is the platform's own.
+set_thread_count $threads
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$liberty_files
+read_lef {*}$lef_files
+
+# SOURCES
+# The register file's simulation model stays a black box, timed by its Liberty model.
+read_rtl -top $top -define SKF_RAM_MACRO -define SKF_NO_ASSERT -ignore_assertions \
+  -blackbox fakeregfile_64x64 {*}[read_file_list $file_list]
+set_reset_inputs rst_ni
+set_design_rules -same_polarity
+
+# The 16-beat pass-through buffers (4,624 bits) are flops by design, over the default limit of 4,096.
+set_memory_limit 8192
+read_sdc $sdc
+
+# BUILD
+synthesize
+
+# NETLIST AND REPORTS
+file mkdir $out_dir
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.rpt
+report_cell_usage -flat > $out_dir/cells.rpt
+report_memories > $out_dir/memories.rpt
+report_checks -path_count 20 -digits 1 > $out_dir/timing.rpt
+report_checks -path_count 100000 -slack_max 0 -format end -digits 1 > $out_dir/failing.rpt
+
+# FAILING ENDPOINTS BY UNIT
+# The unit is the first instance in the endpoint's name, or the port itself.
+set worst [dict create]
+set count [dict create]
+set channel [open $out_dir/failing.rpt r]
+foreach line [split [read $channel] "\n"] {
+  if {![regexp {^Endpoint ([^./\[]+)\S*, slack ([-0-9.]+)} $line -> unit slack]} {
+    continue
+  }
+  dict incr count $unit
+  if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
+    dict set worst $unit $slack
+  }
+}
+close $channel
+
+set rows {}
+dict for {unit slack} $worst {
+  lappend rows [list $unit [dict get $count $unit] $slack]
+}
+set channel [open $out_dir/units.rpt w]
+puts $channel [format "%-24s %10s %12s" unit endpoints "worst slack"]
+foreach row [lsort -real -index 2 $rows] {
+  puts $channel [format "%-24s %10d %12.1f" {*}$row]
+}
+close $channel
+
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_check_types > $out_dir/drv.rpt
