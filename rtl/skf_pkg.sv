@@ -238,16 +238,38 @@ package skf_pkg;
     return next;
   endfunction
 
-  // Header check code over bytes 0 to 29
+  // Header check code over bytes 0 to 29. Each code bit is the parity of a constant set of header
+  // bits (the code is linear with a zero start), which synthesizes as balanced XOR trees.
+  localparam int unsigned CHECK_IN_W = 240;
+
+  function automatic logic [16*CHECK_IN_W-1:0] hdr_check_masks();
+    logic [16*CHECK_IN_W-1:0] masks;
+    logic [CHECK_IN_W-1:0] unit;
+    logic [15:0] response;
+    for (int in_bit = 0; in_bit < CHECK_IN_W; in_bit++) begin
+      unit = '0;
+      unit[in_bit] = 1'b1;
+      response = '0;
+      for (int byte_index = 0; byte_index < 30; byte_index++) begin
+        response = crc16_byte(response, unit[8*byte_index+:8]);
+      end
+      for (int out_bit = 0; out_bit < 16; out_bit++) begin
+        masks[out_bit*CHECK_IN_W+in_bit] = response[out_bit];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [16*CHECK_IN_W-1:0] HDR_CHECK_MASKS = hdr_check_masks();
+
   function automatic logic [15:0] hdr_check_code(skf_hdr_t hdr);
     logic [255:0] flat;
-    logic [ 15:0] crc;
+    logic [ 15:0] code;
     flat = hdr;
-    crc  = '0;
-    for (int byte_index = 0; byte_index < 30; byte_index++) begin
-      crc = crc16_byte(crc, flat[8*byte_index+:8]);
+    for (int out_bit = 0; out_bit < 16; out_bit++) begin
+      code[out_bit] = ^(flat[CHECK_IN_W-1:0] & HDR_CHECK_MASKS[out_bit*CHECK_IN_W+:CHECK_IN_W]);
     end
-    return crc;
+    return code;
   endfunction
 
   // AXI4 CHANNELS, SLAVE PORT
