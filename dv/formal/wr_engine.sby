@@ -1,0 +1,30 @@
+[tasks]
+order
+stream
+
+[options]
+order: mode prove
+stream: mode bmc
+stream: depth 18
+
+[engines]
+order: abc pdr
+stream: smtbmc boolector
+
+[script]
+read_slang -DFORMAL -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
+prep -top fv_wr_engine
+flatten
+memory_map
+opt -fast
+splitcells
+opt_clean
+order: chformal -remove fv_wr_engine/f_w_after_aw fv_wr_engine/f_burst_room fv_wr_engine/f_release_owned
+stream: chformal -remove fv_wr_engine/f_hdr_after_okay fv_wr_engine/f_aw_once fv_wr_engine/f_aw_kind_order fv_wr_engine/f_aw_fields fv_wr_engine/f_alloc_matches fv_wr_engine/f_retire_once fv_wr_engine/f_retire_reported
+
+[files]
+../../rtl/skf_pkg.sv
+../../rtl/skf_fifo.sv
+../../rtl/skf_rr_arb.sv
+../../rtl/skf_wr_engine.sv
+fv_wr_engine.sv
