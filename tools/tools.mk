@@ -19,3 +19,22 @@ sim-poppy: build/tb/cases/$(CASE)/ops.txt
 	  --top tb_top --seed $(POPPY_SEED) +case=$(CURDIR)/build/tb/cases/$(CASE) \
 	  +test=$(or $(TEST),ops) +seed=$(POPPY_SEED) > $(BUILD)/poppy/$(CASE)/sim.log 2>&1; \
 	tail -n 20 $(BUILD)/poppy/$(CASE)/sim.log; grep -q "^PASS " $(BUILD)/poppy/$(CASE)/sim.log
+
+# The formal properties as concurrent assertions in the simulator, on random stimulus.
+FORMAL_SVA_SEEDS ?= 1 2
+.PHONY: formal-sva
+formal-sva:
+	set -e; for seed in $(FORMAL_SVA_SEEDS); do \
+	  $(POPPY) sim rtl/skf_pkg.sv rtl/skf_fifo.sv rtl/skf_rr_arb.sv rtl/skf_wr_engine.sv \
+	    dv/formal/fv_wr_engine.sv --top fv_wr_engine --seed $$seed; \
+	  for width in 4 5 8; do \
+	    $(POPPY) sim dv/formal/fv_tile_round_trip.sv --top fv_tile_round_trip -G Width=$$width --seed $$seed; \
+	  done; \
+	  for format in 0 4; do \
+	    $(POPPY) sim rtl/skf_pkg.sv rtl/skf_enc_xform.sv rtl/skf_dec_predict.sv dv/formal/fv_xform_predict.sv \
+	      --top fv_xform_predict -G FormatCode=$$format --seed $$seed; \
+	  done; \
+	  for depth in 2 3; do \
+	    $(POPPY) sim rtl/skf_fifo.sv dv/formal/fv_fifo.sv --top fv_fifo -G Depth=$$depth --seed $$seed; \
+	  done; \
+	done
