@@ -1,4 +1,30 @@
 #!/usr/bin/env python3
+# OPS.TXT
+# One operation a line, numbers in hex, "#" starts a comment. The testbench plays them in order.
+#
+#   desc S FMT ELIM BASE PAGES HDR BODY SIG   program shadow descriptor S
+#   region LO HI                             memory range that check compares in full
+#   frame | inval MASK                       FRAME, or INVALIDATE of MASK, and wait for FRAME_DONE
+#   write ADDR BYTES BURST FILE              full-beat INCR writes, B must be OKAY
+#   read ADDR BYTES BURST FILE RESP          full-beat INCR reads against FILE, RESP 0 or 2
+#   idle | check FILE | poke ADDR BEAT       poll IDLE, compare memory, write memory behind the block
+#   expect_irq MASK                          IRQ_STATUS holds MASK, which is then cleared
+#   count_reset | count_writes LO HI BEATS   master write beats into [LO, HI) since count_reset
+#
+#   reset                      controlled reset of the block, bus models drop open transfers, memory stays
+#   reset_after_b LO HI        arm a reset at the first master B of a write that starts in [LO, HI)
+#   wait_reset                 wait for the armed reset, whichever operation it cut
+#   expect_status MASK VALUE CYCLES   STATUS & MASK reads VALUE on every poll for CYCLES cycles
+#   wait CYCLES                idle the player
+#   backpressure CLIENT DRAM   percent of cycles the client and memory models stall each channel
+#   inject_write_error LO HI N SLVERR for the next N master write bursts that touch [LO, HI)
+#   read_either ADDR BYTES BURST SB OLD NEW   every SB of SB bytes reads wholly as OLD or as NEW
+#   aw ID ADDR LEN SIZE BURST FILE FIRST   open a write burst, FILE lines "STRB DATA", the first
+#                              FIRST beats go out now and the rest at w_rest
+#   w_rest                     send the held beats of the last aw
+#   ar ID ADDR LEN SIZE BURST FILE    open a read burst, FILE holds the 32-byte row of each beat and
+#                              only the lanes of the transfer are compared, RRESP must be OKAY
+#   sync                       wait for every open aw and ar, check B and R
 import argparse
 import shutil
 import subprocess
@@ -30,7 +56,12 @@ HDR_STRIDE = 0x10_0000
 BODY_STRIDE = 0x100_0000
 SIG_STRIDE = 0x10_0000
 
+PT_BASE = 0x30_0000_0000
+PT_SPAN = 0x10000
+
 RGBA8 = model.BY_NAME["RGBA8"]
+INCR = 1
+WRAP = 2
 
 
 # FRAME SOURCES
@@ -76,6 +107,8 @@ class Case:
         self.listed = set()
         self.mark = 0
         self.client_written = 0
+        self.regions = []
+        self.held = False
 
     def file(self, suffix, lines):
         name = f"{self.files:03d}.{suffix}"
@@ -111,10 +144,11 @@ class Case:
         self.fbc.invalidate(mask)
         self.ops.append(f"inval {mask:x}")
 
-    def write(self, addr, data, burst=1024):
+    def write(self, addr, data, burst=1024, emit=True):
         outcomes = self.fbc.write(addr, data)
         self.client_written += len(data)
-        self.ops.append(f"write {addr:x} {len(data):x} {burst:x} {self.file('hex', beat_lines(data))}")
+        if emit:
+            self.ops.append(f"write {addr:x} {len(data):x} {burst:x} {self.file('hex', beat_lines(data))}")
         return outcomes
 
     def read(self, addr, size, burst=1024):
@@ -131,6 +165,7 @@ class Case:
             regions += [(HDR_BASE + s * HDR_STRIDE, HDR_BASE + (s + 1) * HDR_STRIDE),
                         (BODY_BASE + s * BODY_STRIDE, BODY_BASE + (s + 1) * BODY_STRIDE),
                         (SIG_BASE + s * SIG_STRIDE, SIG_BASE + (s + 1) * SIG_STRIDE)]
+        regions += self.regions
         lines = [f"{addr:010x} {data[::-1].hex()}" for addr, data in self.fbc.dram.image(regions)]
         self.ops.append(f"check {self.file('img', lines)}")
 
@@ -161,10 +196,147 @@ class Case:
             total += self.count_writes(lo, lo + span, expected)
         return total
 
+    def region(self, lo, hi):
+        self.regions.append((lo, hi))
+        self.ops.append(f"region {lo:x} {hi:x}")
+
+    def reset(self):
+        self.fbc.reset()
+        self.ops.append("reset")
+
+    def reset_after_b(self, lo, hi):
+        self.ops.append(f"reset_after_b {lo:x} {hi:x}")
+
+    def wait_reset(self):
+        self.fbc.reset()
+        self.ops.append("wait_reset")
+
+    def expect_status(self, mask, value, cycles=0):
+        self.ops.append(f"expect_status {mask:x} {value:x} {cycles:x}")
+
+    def wait(self, cycles):
+        self.ops.append(f"wait {cycles:x}")
+
+    def backpressure(self, client, dram):
+        self.ops.append(f"backpressure {client:x} {dram:x}")
+
+    def inject_write_error(self, lo, hi, count):
+        self.fbc.write_errors.append([lo, hi, count])
+        self.ops.append(f"inject_write_error {lo:x} {hi:x} {count:x}")
+
+    def read_either(self, addr, old, new, sb_bytes, burst=1024):
+        assert len(old) == len(new)
+        old_file = self.file("hex", beat_lines(old))
+        new_file = self.file("hex", beat_lines(new))
+        self.ops.append(f"read_either {addr:x} {len(new):x} {burst:x} {sb_bytes:x} {old_file} {new_file}")
+
+    def client_view(self, row):
+        """The 32 bytes a read beat of this row returns: decoded surface bytes or plain memory."""
+        try:
+            self.fbc.locate(row)
+        except ValueError:
+            return self.fbc.dram.read(row, model.BEAT)
+        data, resp = self.fbc.read(row, model.BEAT)
+        assert resp == 0
+        return data
+
+    def aw(self, axi_id, addr, size, burst, beats, first=None):
+        """beats: (strobe, 32 data bytes) per beat. Surface writes must be whole SBs."""
+        assert not self.held
+        lines = [f"{strb:08x} {data[::-1].hex()}" for strb, data in beats]
+        first = len(beats) if first is None else first
+        self.held = first < len(beats)
+        name = self.file("hex", lines)
+        self.ops.append(f"aw {axi_id:x} {addr:x} {len(beats) - 1:x} {size:x} {burst:x} {name} {first:x}")
+        try:
+            self.fbc.locate(addr)
+            surface = True
+        except ValueError:
+            surface = False
+        if surface:
+            assert burst == INCR and size == 5 and all(strb == 0xFFFFFFFF for strb, _ in beats)
+            self.write(addr, b"".join(data for _, data in beats), 0, emit=False)
+            return
+        for beat, (strb, data) in zip(beat_addrs(addr, len(beats), size, burst), beats):
+            row = beat & ~31
+            if strb == 0:
+                continue
+            merged = bytearray(self.fbc.dram.read(row, model.BEAT))
+            for lane in range(model.BEAT):
+                if strb >> lane & 1:
+                    merged[lane] = data[lane]
+            self.fbc.dram.write(row, bytes(merged))
+
+    def w_rest(self):
+        assert self.held
+        self.held = False
+        self.ops.append("w_rest")
+
+    def ar(self, axi_id, addr, length, size, burst):
+        rows = [self.client_view(beat & ~31) for beat in beat_addrs(addr, length, size, burst)]
+        name = self.file("hex", [row[::-1].hex() for row in rows])
+        self.ops.append(f"ar {axi_id:x} {addr:x} {length - 1:x} {size:x} {burst:x} {name}")
+
+    def sync(self):
+        assert not self.held
+        self.ops.append("sync")
+
     def save(self):
         (self.out / "ops.txt").write_text("\n".join(self.ops) + "\n")
         written = len(self.fbc.dram.log) * model.BEAT
         print(f"{self.out.name}: dram_write_bytes {written} client_bytes {self.client_written}")
+
+
+# AXI BURSTS
+
+
+def beat_addrs(addr, length, size, burst):
+    step = 1 << size
+    if burst == WRAP:
+        total = step * length
+        low = addr & ~(total - 1)
+        return [low + ((addr - low + i * step) & (total - 1)) for i in range(length)]
+    return [addr] + [(addr & ~(step - 1)) + i * step for i in range(1, length)]
+
+
+def lane_strobe(addr, size):
+    first = addr % model.BEAT
+    last = (first & ~((1 << size) - 1)) + (1 << size) - 1
+    return ((1 << (last + 1)) - 1) & ~((1 << first) - 1)
+
+
+def random_burst(rng, lo, hi, kind):
+    """(addr, length, size, burst) inside [lo, hi), which is aligned to its power-of-two size.
+    kind: full, long, narrow, unaligned or wrap."""
+    if kind == "wrap":
+        size = int(rng.integers(0, 6))
+        length = int(rng.choice([2, 4, 8, 16]))
+        total = length << size
+        base = lo + total * int(rng.integers(0, (hi - lo) // total))
+        return base + (int(rng.integers(0, length)) << size), length, size, WRAP
+    size = 5 if kind in ("full", "long") else int(rng.integers(0, 5 if kind == "narrow" else 6))
+    if kind == "unaligned":
+        addr = lo + int(rng.integers(0, hi - lo))
+    else:
+        addr = lo + (int(rng.integers(0, (hi - lo) >> size)) << size)
+    aligned = addr & ~((1 << size) - 1)
+    room = (min(hi, (aligned | 0xFFF) + 1) - aligned) >> size
+    if kind == "long" and room > 16:
+        return addr, int(rng.integers(17, min(room, 128) + 1)), size, INCR
+    return addr, int(rng.integers(1, min(room, 64) + 1)), size, INCR
+
+
+def random_beats(rng, addr, length, size, burst, strobes):
+    beats = []
+    for beat in beat_addrs(addr, length, size, burst):
+        lanes = lane_strobe(beat, size)
+        strb = lanes & int(rng.integers(0, 1 << 32)) if strobes else lanes
+        beats.append((strb, rng.integers(0, 256, model.BEAT, dtype=np.uint8).tobytes()))
+    return beats
+
+
+def sb_beats(data):
+    return [(0xFFFFFFFF, bytes(data[i:i + model.BEAT])) for i in range(0, len(data), model.BEAT)]
 
 
 # CASES
@@ -429,6 +601,257 @@ def invalidate_clear(case, rng):
     assert back == data
 
 
+def passthrough(case, rng):
+    case.backpressure(30, 20)
+    d0 = case.surface(0, RGBA8, 4)
+    d1 = case.surface(1, "R8", 1)
+    case.frame()
+    case.region(PT_BASE, PT_BASE + PT_SPAN)
+    rgba = frame_in(RGBA8, "smptebars")[:16 * 1024]
+    grey = frame_in("R8")[:4096]
+    surface_writes = {
+        1: [(d0.base + k * 1024, rgba[k * 1024:(k + 1) * 1024]) for k in range(8)]
+        + [(d1.base + k * 256, grey[k * 256:(k + 1) * 256]) for k in range(8)],
+        2: [(d0.base + k * 1024, rgba[k * 1024:(k + 1) * 1024]) for k in range(8, 16)]
+        + [(d1.base + k * 256, grey[k * 256:(k + 1) * 256]) for k in range(8, 16)],
+    }
+    surface_reads = {
+        2: [(d0.base, 8 * 1024), (d1.base, 8 * 256)],
+        3: [(d0.base + 8 * 1024, 8 * 1024), (d1.base + 8 * 256, 8 * 256)],
+    }
+
+    # 4 KB, 1 KB and 512-byte chunks, each aligned to its size
+    sizes = [4096] * 4 + [1024] * 8 + [512] * 16
+    chunks, offset = [], 0
+    for size in sizes:
+        chunks.append((PT_BASE + offset, PT_BASE + offset + size))
+        offset += size
+    assert offset <= PT_SPAN
+    first, second = chunks[0::2], chunks[1::2]
+    pt_kinds = ["long", "narrow", "unaligned", "wrap", "full"]
+
+    def pt_writes(targets, strobes):
+        items = []
+        for lo, hi in targets:
+            kinds = ["long"] if hi - lo == 4096 else list(rng.choice(pt_kinds[1:], 2))
+            for kind in kinds:
+                items.append(("pw", lo, hi, kind, strobes))
+        return items
+
+    def pt_reads(targets, count):
+        items = []
+        for lo, hi in targets:
+            for kind in rng.choice(pt_kinds, count):
+                items.append(("pr", lo, hi, str(kind)))
+        return items
+
+    def surface_items(phase):
+        items = [("sw", addr, data) for addr, data in surface_writes.get(phase, [])]
+        for base, size in surface_reads.get(phase, []):
+            for kind in rng.choice(pt_kinds, 6):
+                items.append(("sr", base, base + size, str(kind)))
+        return items
+
+    def play(items):
+        # ID 15 keeps switching between surface and pass-through bursts; the rest spread over 0 to 14.
+        order = [items[i] for i in rng.permutation(len(items))]
+        surface = [i for i, item in enumerate(order) if item[0][0] == "s"]
+        plain = [i for i, item in enumerate(order) if item[0][0] == "p"]
+        switching = set(surface[0::3] + plain[0::3])
+        for i, item in enumerate(order):
+            axi_id = 15 if i in switching else int(rng.integers(0, 4) if item[0][0] == "s" else rng.integers(4, 15))
+            if item[0] == "sw":
+                addr, data = item[1], item[2]
+                case.aw(axi_id, addr, 5, INCR, sb_beats(data))
+            elif item[0] == "pw":
+                addr, length, size, burst = random_burst(rng, item[1], item[2], item[3])
+                case.aw(axi_id, addr, size, burst, random_beats(rng, addr, length, size, burst, item[4]))
+            else:
+                addr, length, size, burst = random_burst(rng, item[1], item[2], item[3])
+                case.ar(axi_id, addr, length, size, burst)
+        case.sync()
+
+    case.comment("surface and pass-through writes")
+    play(surface_items(1) + pt_writes(first, False))
+    case.comment("reads of the first writes beside new writes")
+    play(surface_items(2) + pt_writes(second, True) + pt_reads(first, 3))
+    case.comment("strobed rewrites of the first chunks beside reads of the second")
+    play(surface_items(3) + pt_writes(first, True) + pt_reads(second, 3))
+
+    case.comment("whole read-back")
+    for lo, hi in chunks:
+        for addr in range(lo, hi, 2048):
+            length = min(hi - addr, 2048) // 32
+            case.ar(int(rng.integers(0, 16)), addr, length, 5, INCR)
+    for base, size in ((d0.base, 16 * 1024), (d1.base, 4096)):
+        for addr in range(base, base + size, 2048):
+            case.ar(int(rng.integers(0, 16)), addr, 64, 5, INCR)
+    case.sync()
+    case.idle()
+    case.check()
+
+
+def passthrough_w_late(case, rng):
+    data = frame_in(RGBA8)[:16 * 1024]
+    d = case.surface(0, RGBA8, 4)
+    case.frame()
+    write_frame(case, d, data)
+    y = 6
+    fresh = smooth_sb(RGBA8, rng).tobytes()
+    case.region(PT_BASE, PT_BASE + PT_SPAN)
+
+    # Part one of the 32-beat pass-through burst is complete; part two waits for the client.
+    case.comment("full write of SB Y, then a pass-through burst held after 20 beats")
+    case.write(d.base + y * 1024, fresh, 1024)
+    case.aw(9, PT_BASE + 0x400, 5, INCR, random_beats(rng, PT_BASE + 0x400, 32, 5, INCR, True), first=20)
+    back, resp = case.read(d.base + y * 1024, 1024, 1024)
+    assert back == fresh and resp == 0
+    case.w_rest()
+    case.sync()
+    case.ar(9, PT_BASE, 64, 5, INCR)
+    case.ar(2, PT_BASE + 0x400, 32, 5, INCR)
+    case.sync()
+    case.idle()
+    case.check()
+
+
+def idle_partial(case, rng):
+    data = frame_in(RGBA8)[:16 * 1024]
+    d = case.surface(0, RGBA8, 4)
+    case.frame()
+    write_frame(case, d, data)
+
+    case.comment("partial SB holds IDLE low until FRAME closes it")
+    partial = rng.integers(0, 256, 512, dtype=np.uint8).tobytes()
+    assert case.write(d.base + 5 * 1024 + 256, partial, 512) == ["merged"]
+    case.expect_status(0x1, 0x0, 0x200)
+    case.frame()
+    case.idle()
+    case.reset()
+    case.program(0, d)
+    case.frame()
+    back, resp = case.read(d.base, len(data), 1024)
+    assert resp == 0 and back[5 * 1024 + 256:5 * 1024 + 768] == partial
+    case.check()
+
+
+def epoch_after_reset(case, rng):
+    data = frame_in(RGBA8)[:64 * 1024]
+    d = case.surface(0, RGBA8, 16)
+    case.frame()
+    write_frame(case, d, data)
+    case.reset()
+
+    case.comment("same buffers and epoch, new body base")
+    moved = model.Descriptor(d.fmt, d.elim, d.base, d.pages, d.hdr, d.body + 0x80_0000, d.sig)
+    case.program(0, moved)
+    case.frame()
+    case.count_reset()
+    assert set(case.write(moved.base, data, 1024)) == {"written"}
+    case.idle()
+    case.count_writes(moved.hdr, moved.hdr + HDR_STRIDE, moved.sb_count)
+    assert case.count_writes(moved.body, moved.body + 2 * len(data)) > 0
+    case.count_writes(d.body, d.body + 2 * len(data), 0)
+    case.check()
+    back, _ = case.read(moved.base, len(data), 2048)
+    assert back == data
+
+
+def write_error(case, rng):
+    old = frame_in(RGBA8)[:16 * 1024]
+    new = frame_in(RGBA8, "smptebars")[:16 * 1024]
+    d = case.surface(0, RGBA8, 4)
+    case.frame()
+    write_frame(case, d, old)
+    headers = [model.parse_header(case.fbc.dram.read(d.hdr + 32 * k, 32)) for k in range(16)]
+    k = next(k for k in range(4, 16) if model.encode_sb(RGBA8, new[k * 1024:(k + 1) * 1024]).mode == 1
+             and old[k * 1024:(k + 1) * 1024] != new[k * 1024:(k + 1) * 1024])
+    slot = d.body + 2048 * k
+
+    case.comment(f"SLVERR on the body write of SB {k}")
+    case.inject_write_error(slot, slot + 2048, 1)
+    case.count_reset()
+    outcomes = case.write(d.base, new, 1024)
+    assert outcomes[k] == "error" and outcomes.count("error") == 1
+    case.idle()
+    case.expect_irq(model.IRQ_MST_WR_ERR)
+    case.count_writes(d.hdr + 32 * k, d.hdr + 32 * (k + 1), 0)
+    assert model.parse_header(case.fbc.dram.read(d.hdr + 32 * k, 32)) == headers[k]
+    case.read(d.base + k * 1024, 1024, 1024)
+    case.read(d.base, len(new), 2048)
+
+    case.comment("identical rewrite")
+    case.count_reset()
+    outcomes = case.write(d.base, new, 1024)
+    assert outcomes[k] == "written" and outcomes.count("written") == 1
+    case.idle()
+    case.count_writes(d.hdr + 32 * k, d.hdr + 32 * (k + 1), 1)
+    case.check()
+    back, _ = case.read(d.base, len(new), 2048)
+    assert back == new
+
+
+def reset_before_header(case, rng):
+    old = frame_in(RGBA8)[:64 * 1024]
+    new = old[1024:] + old[:1024]
+    d = case.surface(0, RGBA8, 16)
+    case.frame()
+    write_frame(case, d, old)
+    k = next(k for k in range(40, 64) if old[k * 1024:(k + 1) * 1024] != new[k * 1024:(k + 1) * 1024])
+
+    # The frame is written again below, so the model takes it in full here.
+    case.comment(f"reset between the signature B and the header AW of SB {k}")
+    case.reset_after_b(d.sig + 64 * k, d.sig + 64 * (k + 1))
+    case.write(d.base, new, 1024)
+    case.wait_reset()
+    case.program(0, d)
+    case.frame()
+    case.read_either(d.base, old, new, 1024)
+
+    case.comment("identical rewrite")
+    case.count_reset()
+    case.ops.append(f"write {d.base:x} {len(new):x} 400 {case.file('hex', beat_lines(new))}")
+    case.idle()
+    case.ops.append(f"count_writes {d.hdr + 32 * k:x} {d.hdr + 32 * (k + 1):x} 1")
+    case.check()
+    back, _ = case.read(d.base, len(new), 2048)
+    assert back == new
+
+
+def format_change_reset(case, rng):
+    data = frame_in(RGBA8)[:16 * 1024]
+    d = case.surface(0, RGBA8, 4)
+    case.frame()
+    write_frame(case, d, data)
+
+    # A second commit moves SB 0 to half 0, with a body that ends inside the first 256 bytes.
+    case.comment("SB 0 rewritten into half 0")
+    image = flat_tiles_sb(RGBA8, rng).tobytes()
+    code = model.encode_sb(RGBA8, image)
+    assert code.mode == model.MODE_COMPRESSED and code.body_beats <= 8
+    case.write(d.base, image, 1024)
+    case.idle()
+    assert model.parse_header(case.fbc.dram.read(d.hdr, 32)).half == 0
+
+    case.comment("R8 on the same buffers, reset after the body B of SB 0")
+    r8 = model.Descriptor(0, d.elim, d.base, d.pages, d.hdr, d.body, d.sig)
+    case.program(0, r8)
+    case.frame()
+    grey = smooth_sb("R8", rng).tobytes()
+    assert model.encode_sb("R8", grey).mode == model.MODE_COMPRESSED
+    case.reset_after_b(d.body, d.body + 512)
+    case.fbc.cut_before_header = True
+    assert case.write(d.base, grey, 256) == ["cut"]
+    case.wait_reset()
+
+    case.comment("back to RGBA8")
+    case.program(0, d)
+    case.frame()
+    back, resp = case.read(d.base, 1024, 1024)
+    assert back == image and resp == 0
+    case.read(d.base, len(data), 1024)
+
+
 CASES = {
     "frame_rgba8_testsrc2": frame_case(RGBA8, "testsrc2"),
     "frame_rgba8_smptebars": frame_case(RGBA8, "smptebars"),
@@ -445,6 +868,13 @@ CASES = {
     "frame_format_change": frame_format_change,
     "corrupt_header": corrupt_header,
     "invalidate_clear": invalidate_clear,
+    "passthrough": passthrough,
+    "passthrough_w_late": passthrough_w_late,
+    "idle_partial": idle_partial,
+    "epoch_after_reset": epoch_after_reset,
+    "write_error": write_error,
+    "reset_before_header": reset_before_header,
+    "format_change_reset": format_change_reset,
 }
 
 

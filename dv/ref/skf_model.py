@@ -44,6 +44,7 @@ MODE_COMPRESSED = 1
 
 IRQ_RD_HDR_ERR = 0x01
 IRQ_MERGE_HDR_ERR = 0x02
+IRQ_MST_WR_ERR = 0x04
 
 BEAT = 32
 HEADER_BYTES = 32
@@ -476,8 +477,19 @@ class Fbc:
         self.irq = 0
         self.eliminated = [0] * 16
         self.saved = [0] * 16
+        self.write_errors = []  # [lo, hi, bursts left] of master writes answered with SLVERR
+        self.cut_before_header = False  # a reset ends the next commit before its header
 
     # CONTROL
+
+    def reset(self):
+        """Block reset: registers, epochs and interrupts restart, memory stays."""
+        self.shadow = [None] * 16
+        self.active = [None] * 16
+        self.epoch = [0] * 16
+        self.irq = 0
+        self.eliminated = [0] * 16
+        self.saved = [0] * 16
 
     def program(self, surface, descriptor):
         self.shadow[surface] = descriptor
@@ -499,6 +511,17 @@ class Fbc:
         raise ValueError(f"address {addr:#x} is outside every surface")
 
     # SB ACCESS
+
+    def master_write(self, addr, data):
+        """One commit burst, False when an injected error drops it."""
+        for fault in self.write_errors:
+            lo, hi, left = fault
+            if left and addr < hi and addr + len(data) > lo:
+                fault[2] -= 1
+                self.irq |= IRQ_MST_WR_ERR
+                return False
+        self.dram.write(addr, data)
+        return True
 
     def header_addr(self, s, k):
         return self.active[s].hdr + HEADER_BYTES * k
@@ -566,10 +589,17 @@ class Fbc:
         # still names the half that may hold the only good body.
         corrupt = bool({1, 2} & set(header_faults(raw, fmt)))
         half = 0 if corrupt else 1 - old.half
+        body_ok = True
         if code.mode == MODE_COMPRESSED:
-            self.dram.write(self.body_addr(s, k, half), code.body)
+            body_ok = self.master_write(self.body_addr(s, k, half), code.body)
         sigs = sig_block(crcs)
-        self.dram.write(self.sig_addr(s, k), sigs)
+        # The signatures go out after the body AW, not after its B, so they land even when the body fails.
+        sig_ok = self.master_write(self.sig_addr(s, k), sigs)
+        if not (body_ok and sig_ok):
+            return "error"
+        if self.cut_before_header:
+            self.cut_before_header = False
+            return "cut"
         header = Header(
             mode=code.mode,
             format=fmt.code,

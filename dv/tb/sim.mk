@@ -4,8 +4,10 @@
 # TEST is one of ops, split_strobe, burst4k, random_reads, reset_mid_traffic, apb_regs, scan_throughput,
 # write_throughput and bfm_selftest. CASE names a case of the reference model, generated into
 # build/tb/cases. SEED seeds all randomness, SIM_ARGS adds plusargs (+dram_bp=N, +client_bp=N,
-# +dram_latency=N, +dram_jitter=N, +dry_run) and COVERAGE=1 builds Verilator with line and branch coverage.
-# A run passes when its log ends in "PASS <name>"; MEASURE and TARGET lines report the targets.
+# +dram_latency=N, +dram_jitter=N, +dry_run, +targets_advisory) and COVERAGE=1 builds Verilator with line and
+# branch coverage. A run passes when its log ends in "PASS <name>"; MEASURE and TARGET lines report the targets,
+# and +targets_advisory reports a missed target without failing the run.
+#   make sim-verilator-xinit CASE=frame_rgba8_testsrc2 SEED=5   flops start from random values (own build)
 
 SIM_BUILD ?= build/tb
 SIM_RTL_F ?= rtl/skf.f
@@ -37,6 +39,12 @@ $(SIM_BUILD)/verilator/tb_top: $(SIM_SOURCES)
 	@mkdir -p $(@D)
 	verilator $(VERILATOR_FLAGS) -f $(SIM_RTL_F) -f $(SIM_TB_F) --Mdir $(SIM_BUILD)/verilator -o tb_top
 
+# Every flop without a reset starts from a random value, drawn from SEED at run time.
+$(SIM_BUILD)/verilator_xinit/tb_top: $(SIM_SOURCES)
+	@mkdir -p $(@D)
+	verilator $(VERILATOR_FLAGS) --x-assign unique --x-initial unique -f $(SIM_RTL_F) -f $(SIM_TB_F) \
+	  --Mdir $(SIM_BUILD)/verilator_xinit -o tb_top
+
 $(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)
 	@mkdir -p $(@D)
 	iverilog -g2012 -DSKF_NO_ASSERT -s tb_top -o $@ -f $(SIM_RTL_F) -f $(SIM_TB_F)
@@ -52,10 +60,13 @@ define sim-run
 	tail -n 20 sim.log; grep -q "^PASS " sim.log && ! grep -q "^FAIL" sim.log
 endef
 
-.PHONY: sim-verilator sim-icarus
+.PHONY: sim-verilator sim-verilator-xinit sim-icarus
 sim-verilator: $(SIM_BUILD)/verilator/tb_top $(if $(filter $(TEST),$(SIM_NO_CASE)),,$(SIM_CASE_DIR)/ops.txt)
 	$(call sim-run,verilator,$(abspath $<) +verilator+seed+$(SEED) \
 	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+coverage.dat))
+
+sim-verilator-xinit: $(SIM_BUILD)/verilator_xinit/tb_top $(if $(filter $(TEST),$(SIM_NO_CASE)),,$(SIM_CASE_DIR)/ops.txt)
+	$(call sim-run,verilator_xinit,$(abspath $<) +verilator+seed+$(SEED) +verilator+rand+reset+2)
 
 sim-icarus: $(SIM_BUILD)/icarus/tb_top.vvp $(if $(filter $(TEST),$(SIM_NO_CASE)),,$(SIM_CASE_DIR)/ops.txt)
 	$(call sim-run,icarus,vvp -n $(abspath $<))

@@ -45,6 +45,18 @@ module skf_tb_dram
   logic [ADDR_W-1:0] err_hi;
   logic [1:0] err_resp;
 
+  // INJECTED WRITE ERRORS
+  int unsigned inject_left = 0;  // bursts still to answer with SLVERR
+  logic [ADDR_W-1:0] inject_lo;
+  logic [ADDR_W-1:0] inject_hi;
+
+  // RESET TRIGGER
+  // Once a write B in the range has been given, AW stays low until the block is reset.
+  bit trigger_armed = 1'b0;
+  bit trigger_fired = 1'b0;
+  logic [ADDR_W-1:0] trigger_lo;
+  logic [ADDR_W-1:0] trigger_hi;
+
   // FAILURE REPORT
   bit failed = 1'b0;
   string fail_msg = "";
@@ -107,6 +119,7 @@ module skf_tb_dram
   longint unsigned wr_time[0:MaxWrites-1];
   bit wr_data_done[0:MaxWrites-1];
   bit wr_error[0:MaxWrites-1];
+  bit wr_inject[0:MaxWrites-1];
   int wr_beat[0:MaxWrites-1];
   int wr_fifo[0:NumIds*MaxWrites-1];
   int wr_fifo_head[0:NumIds-1];
@@ -554,6 +567,7 @@ module skf_tb_dram
     w_order_head = 0;
     w_order_count = 0;
     seq_next = 0;
+    trigger_fired = 1'b0;
     hl_clear();
   endfunction
 
@@ -609,6 +623,20 @@ module skf_tb_dram
     err_on = 1'b0;
   endfunction
 
+  function automatic void inject_write_error(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi,
+                                             input int unsigned count);
+    inject_lo   = lo;
+    inject_hi   = hi;
+    inject_left = count;
+  endfunction
+
+  function automatic void arm_trigger(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi);
+    trigger_lo = lo;
+    trigger_hi = hi;
+    trigger_armed = 1'b1;
+    trigger_fired = 1'b0;
+  endfunction
+
   function automatic void set_backpressure(input int unsigned percent);
     bp_ar = percent;
     bp_aw = percent;
@@ -654,6 +682,10 @@ module skf_tb_dram
         entry = b_active;
         id = int'(wr_id[entry]);
         hl_track(entry, 1'b0, !wr_error[entry]);
+        if (trigger_armed && wr_addr[entry] >= trigger_lo && wr_addr[entry] < trigger_hi) begin
+          trigger_armed = 1'b0;
+          trigger_fired = 1'b1;
+        end
         wr_fifo_head[id] = (wr_fifo_head[id] + 1) % MaxWrites;
         wr_fifo_count[id]--;
         wr_busy[entry] = 1'b0;
@@ -666,7 +698,7 @@ module skf_tb_dram
         if (b_active >= 0 && !chance(bp_b)) begin
           rsp_n.b_valid = 1'b1;
           rsp_n.b.id = wr_id[b_active];
-          rsp_n.b.resp = wr_error[b_active] ? err_resp : RESP_OKAY;
+          rsp_n.b.resp = wr_inject[b_active] ? RESP_SLVERR : wr_error[b_active] ? err_resp : RESP_OKAY;
         end
       end
 
@@ -714,7 +746,7 @@ module skf_tb_dram
         if ((req_i.w.strb & ~lane_mask(addr, wr_size[entry])) != '0) begin
           fail($sformatf("WSTRB %h outside the lanes of beat %h", req_i.w.strb, addr));
         end
-        if (error_addr(addr)) wr_error[entry] = 1'b1;
+        if (error_addr(addr) || wr_inject[entry]) wr_error[entry] = 1'b1;
         else store({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, req_i.w.data, req_i.w.strb);
         kind = classify(addr);
         if (kind == KindHdr) hl_check_header(cls_surf, cls_sb, req_i.w.data);
@@ -745,6 +777,12 @@ module skf_tb_dram
         wr_burst[entry] = req_i.aw.burst;
         wr_data_done[entry] = 1'b0;
         wr_error[entry] = 1'b0;
+        wr_inject[entry] = 1'b0;
+        if (inject_left != 0 && req_i.aw.addr < inject_hi &&
+            beat_addr(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst, int'(req_i.aw.len)) >= inject_lo) begin
+          wr_inject[entry] = 1'b1;
+          inject_left--;
+        end
         wr_beat[entry] = 0;
         wr_fifo[id*MaxWrites+(wr_fifo_head[id]+wr_fifo_count[id])%MaxWrites] = entry;
         wr_fifo_count[id]++;
@@ -773,7 +811,7 @@ module skf_tb_dram
         rd_used++;
       end
 
-      rsp_n.aw_ready = wr_used < MaxWrites && !chance(bp_aw);
+      rsp_n.aw_ready = wr_used < MaxWrites && !trigger_fired && !chance(bp_aw);
       rsp_n.w_ready = w_order_count > 0 && !chance(bp_w);
       rsp_n.ar_ready = rd_used < MaxReads && !chance(bp_ar);
       rsp_q <= rsp_n;

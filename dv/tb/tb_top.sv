@@ -122,6 +122,7 @@ module tb_top;
   bit finished = 1'b0;
   bit dry_run = 1'b0;  // parse the case and load its files, no bus traffic
   int target_misses = 0;
+  bit targets_advisory = 1'b0;  // TARGET misses are reported only
 
   // descriptors as programmed (shadow) and as taken by the last FRAME (active)
   bit desc_valid[0:NUM_SURF-1];
@@ -178,6 +179,21 @@ module tb_top;
   int rp_slverr_beats = 0;
   bit rp_allow_slverr = 1'b0;
   bit rp_compare = 1'b1;  // check read data against the expected bytes
+  bit rp_by_beat[0:255];  // expected row per beat in expect_buf, from rp_buf on
+  bit read_by_beat = 1'b0;
+
+  // W beats of an open aw burst that wait for w_rest
+  logic [DATA_W-1:0] held_data[0:255];
+  logic [STRB_W-1:0] held_strb[0:255];
+  int held_next = 0;
+  int held_last = 0;
+  bit held_open = 1'b0;
+
+  // reset cut by the memory trigger
+  bit cut_armed = 1'b0;
+  bit cut_busy = 1'b0;
+  bit cut_done = 1'b0;
+  bit cut_waiting = 1'b0;
 
   // expected bytes for random reads: the case file from exp_base, or the reference window
   bit exp_from_ref = 1'b0;
@@ -285,12 +301,16 @@ module tb_top;
   // DATA FILES
   // Loads a file of exactly `beats` lines into data_buf (0) or expect_buf (1).
   function automatic void load_hex(input string file, input int beats, input int target);
+    load_hex_at(file, beats, target, 0);
+  endfunction
+
+  function automatic void load_hex_at(input string file, input int beats, input int target, input int offset);
     int fd;
     int count;
     string line;
     string token;
     logic [DATA_W-1:0] value;
-    if (beats > BufBeats) fail($sformatf("%s: %0d beats exceed the testbench buffer", file, beats));
+    if (offset + beats > BufBeats) fail($sformatf("%s: %0d beats exceed the testbench buffer", file, beats));
     fd = $fopen({case_dir, "/", file}, "r");
     if (fd == 0) fail($sformatf("can't open data file %s/%s", case_dir, file));
     count = 0;
@@ -301,8 +321,37 @@ module tb_top;
         fail($sformatf("%s line %0d not parsed", file, count + 1));
       end
       if (count < beats) begin
-        if (target == 0) data_buf[count] = value;
-        else expect_buf[count] = value;
+        if (target == 0) data_buf[offset+count] = value;
+        else expect_buf[offset+count] = value;
+      end
+      count++;
+    end
+    $fclose(fd);
+    if (count != beats) fail($sformatf("%s holds %0d beats, the operation needs %0d", file, count, beats));
+  endfunction
+
+  // Loads "STRB DATA" lines into the held beats.
+  function automatic void load_beats(input string file, input int beats);
+    int fd;
+    int count;
+    string line;
+    string strb_token;
+    string data_token;
+    logic [STRB_W-1:0] strb;
+    logic [DATA_W-1:0] value;
+    fd = $fopen({case_dir, "/", file}, "r");
+    if (fd == 0) fail($sformatf("can't open data file %s/%s", case_dir, file));
+    count = 0;
+    while ($fgets(line, fd) != 0) begin
+      if (tokens(line) == 0) continue;
+      if (tokens(line) != 2 || !hex_fields({"- ", line}, 0) || $sscanf(line, "%s %s", strb_token, data_token) != 2 ||
+          strb_token.len() != STRB_W / 4 || data_token.len() != 2 * BEAT_BYTES ||
+          $sscanf(strb_token, "%h", strb) != 1 || $sscanf(data_token, "%h", value) != 1) begin
+        fail($sformatf("%s line %0d not parsed", file, count + 1));
+      end
+      if (count < beats && count < 256) begin
+        held_strb[count] = strb;
+        held_data[count] = value;
       end
       count++;
     end
@@ -420,7 +469,8 @@ module tb_top;
       else if (u_client.rresp[index] != RESP_OKAY) bad = 1'b1;
       for (int l = 0; l < STRB_W; l++) begin
         if (!lanes[l]) continue;
-        want = expected_byte({beat[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(l)});
+        if (rp_by_beat[slot]) want = expect_buf[index][8*l+:8];
+        else want = expected_byte({beat[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(l)});
         expected[8*l+:8] = want;
         if (u_client.rresp[index] == RESP_SLVERR && (seen[8*l+:8] != 0 || want != 0)) bad = 1'b1;
         if (u_client.rresp[index] == RESP_OKAY && seen[8*l+:8] != want) bad = 1'b1;
@@ -456,6 +506,7 @@ module tb_top;
     rp_size[slot] = size;
     rp_burst[slot] = burst;
     rp_buf[slot] = buf_index;
+    rp_by_beat[slot] = read_by_beat;
     rp_count++;
   endfunction
 
@@ -671,6 +722,7 @@ module tb_top;
     int line_number;
     int ops;
     int errors;
+    int buf_index;
     string line;
     string op;
     string file;
@@ -692,7 +744,8 @@ module tb_top;
       end
       current_op = $sformatf("ops.txt line %0d: %s", line_number, line);
       ops++;
-      if (!hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 : 32'h0)) begin
+      if (!hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
+                      (op == "aw" || op == "ar") ? 32'h40 : op == "read_either" ? 32'h60 : 32'h0)) begin
         fail({"bad number in operation: ", line});
       end
       if (op == "desc") begin
@@ -767,6 +820,106 @@ module tb_top;
       end else if (op == "count_reset") begin
         if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
         u_dram.count_reset();
+      end else if (op == "reset") begin
+        if (tokens(line) != 1) fail({"bad operation: ", line});
+        if (!dry_run) block_reset(1'b0);
+      end else if (op == "reset_after_b") begin
+        if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3) fail({"bad operation: ", line});
+        if (cut_armed) fail("a reset is already armed");
+        cut_armed = 1'b1;
+        if (!dry_run) u_dram.arm_trigger(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
+      end else if (op == "wait_reset") begin
+        if (tokens(line) != 1) fail({"bad operation: ", line});
+        if (!cut_armed) fail("wait_reset with no reset armed");
+        if (!dry_run) begin
+          cut_waiting = 1'b1;
+          wait (cut_done);
+          cut_waiting = 1'b0;
+          cut_done = 1'b0;
+        end
+        cut_armed = 1'b0;
+      end else if (op == "expect_status") begin
+        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
+        if (!dry_run) begin
+          count = cycle + v[2];
+          do begin
+            reg_read(RegStatus, status);
+            if ((status & v[0][31:0]) != v[1][31:0]) begin
+              fail($sformatf("STATUS %h, expected %h under mask %h", status, v[1][31:0], v[0][31:0]));
+            end
+          end while (cycle < count);
+        end
+      end else if (op == "wait") begin
+        if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
+        if (!dry_run) repeat (int'(v[0])) @(posedge clk);
+      end else if (op == "backpressure") begin
+        if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3 || v[0] > 100 || v[1] > 100) begin
+          fail({"bad operation: ", line});
+        end
+        u_client.set_backpressure(int'(v[0]), int'(v[0]) / 2);
+        u_dram.set_backpressure(int'(v[1]));
+      end else if (op == "inject_write_error") begin
+        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
+        if (!dry_run) u_dram.inject_write_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
+      end else if (op == "read_either") begin
+        if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %s %s", op, v[0], v[1], v[2], v[3], file, token) != 7 ||
+            v[0][4:0] != 0 || v[1] == 0 || v[1] % v[3] != 0 || v[3] % BEAT_BYTES != 0 || v[2] % BEAT_BYTES != 0) begin
+          fail({"bad operation: ", line});
+        end
+        load_hex(file, int'(v[1]) / BEAT_BYTES, 0);
+        load_hex(token, int'(v[1]) / BEAT_BYTES, 1);
+        if (!dry_run) begin
+          rp_compare = 1'b0;
+          client_read(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]));
+          rp_compare = 1'b1;
+          check_either(int'(v[1]), int'(v[3]));
+        end
+      end else if (op == "aw") begin
+        if (tokens(line) != 8 || $sscanf(line, "%s %h %h %h %h %h %s %h", op, v[0], v[1], v[2], v[3], v[4], file,
+                                          v[5]) != 8 || v[0] >> SLV_ID_W != 0 || v[2] > 255 || v[3] > BEAT_SHIFT ||
+            v[4] > 2 || v[5] > v[2] + 1) begin
+          fail({"bad operation: ", line});
+        end
+        if (held_open) fail("aw while the W beats of another burst are held");
+        load_beats(file, int'(v[2]) + 1);
+        if (!dry_run) begin
+          push_write(SLV_ID_W'(v[0]), v[1][ADDR_W-1:0], v[2][7:0], v[3][2:0], v[4][1:0]);
+          held_last = int'(v[2]);
+          for (int b = 0; b < int'(v[5]); b++) u_client.write_beat(held_data[b], held_strb[b], b == held_last);
+          held_next = int'(v[5]);
+          held_open = held_next <= held_last;
+        end
+      end else if (op == "w_rest") begin
+        if (tokens(line) != 1) fail({"bad operation: ", line});
+        if (!dry_run) begin
+          if (!held_open) fail("w_rest with no beats held");
+          for (int b = held_next; b <= held_last; b++) u_client.write_beat(held_data[b], held_strb[b], b == held_last);
+          held_open = 1'b0;
+        end
+      end else if (op == "ar") begin
+        if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %h %s", op, v[0], v[1], v[2], v[3], v[4], file) != 7 ||
+            v[0] >> SLV_ID_W != 0 || v[2] > 255 || v[3] > BEAT_SHIFT || v[4] > 2) begin
+          fail({"bad operation: ", line});
+        end
+        buf_index = (rp_slot % (BufBeats / 256)) * 256;
+        load_hex_at(file, int'(v[2]) + 1, 1, buf_index);
+        if (!dry_run) begin
+          rp_allow_slverr = 1'b0;
+          read_by_beat = 1'b1;
+          push_read(SLV_ID_W'(v[0]), v[1][ADDR_W-1:0], v[2][7:0], v[3][2:0], v[4][1:0], buf_index);
+          read_by_beat = 1'b0;
+        end
+        rp_slot++;
+      end else if (op == "sync") begin
+        if (tokens(line) != 1) fail({"bad operation: ", line});
+        if (held_open) fail("sync while W beats are held");
+        if (!dry_run) begin
+          rp_allow_slverr = 1'b0;
+          drain_reads();
+          drain_writes();
+          if (rp_mismatches != 0) fail($sformatf("%0d read beats differ from their files", rp_mismatches));
+          rp_mismatches = 0;
+        end
       end else begin
         fail({"unknown operation: ", line});
       end
@@ -774,6 +927,8 @@ module tb_top;
     end
     $fclose(fd);
     if (ops == 0) fail("ops.txt holds no operation");
+    if (cut_armed) fail("ops.txt ends with a reset armed");
+    if (held_open || rp_count != 0 || wp_count != 0) fail("ops.txt ends with bursts open, sync missing");
     current_op = "end of ops.txt";
   endtask
 
@@ -782,8 +937,9 @@ module tb_top;
     bit pass;
     pass = at_least ? value >= limit : value <= limit;
     if (pass) $display("TARGET %s %0.2f %0.2f PASS", name, value, limit);
+    else if (targets_advisory) $display("TARGET %s %0.2f %0.2f MISS (advisory)", name, value, limit);
     else $display("TARGET %s %0.2f %0.2f MISS", name, value, limit);
-    if (!pass) target_misses++;
+    if (!pass && !targets_advisory) target_misses++;
   endtask
 
   function automatic longint signed body_time(input int s, input int sb);
@@ -830,6 +986,69 @@ module tb_top;
     end
     @(negedge clk) rst_n = 1'b1;
   endtask
+
+  // Reset of the block in the ops player. Open client transfers are abandoned, and the descriptors
+  // return to their reset values. A reset cut by the memory trigger holds rst_ni low until the
+  // player has left the operation it cut.
+  task automatic block_reset(input bit cut);
+    abort_traffic = 1'b1;
+    u_client.gate = 1'b0;
+    if (!cut) @(posedge clk);
+    #2 rst_n = 1'b0;
+    repeat (5) begin
+      @(posedge clk);
+      if (apb_rsp.pready) fail("PREADY high in reset");
+    end
+    if (cut) wait (cut_waiting);
+    for (int s = 0; s < NUM_SURF; s++) begin
+      desc_valid[s]   = 1'b0;
+      active_valid[s] = 1'b0;
+      u_dram.set_surface(s, 1'b0, 3'd0, 1, '0, '0, '0);
+    end
+    held_open = 1'b0;
+    u_client.gate = 1'b1;
+    abort_traffic = 1'b0;
+    @(negedge clk) rst_n = 1'b1;
+    note_progress();
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (u_dram.trigger_fired && !cut_busy) begin
+        cut_busy = 1'b1;
+        $display("reset at cycle %0d, after a write B in the armed range", cycle);
+        block_reset(1'b1);
+        cut_done = 1'b1;
+        cut_busy = 1'b0;
+      end
+    end
+  end
+
+  // Every SB of the last read must be wholly old (data_buf) or wholly new (expect_buf).
+  function automatic void check_either(input int nbytes, input int sb_bytes);
+    int sb_beats;
+    int old_count;
+    int new_count;
+    bit is_old;
+    bit is_new;
+    sb_beats = sb_bytes / BEAT_BYTES;
+    old_count = 0;
+    new_count = 0;
+    for (int k = 0; k < nbytes / sb_bytes; k++) begin
+      is_old = 1'b1;
+      is_new = 1'b1;
+      for (int b = k * sb_beats; b < (k + 1) * sb_beats; b++) begin
+        if (u_client.rresp[b] != RESP_OKAY) fail($sformatf("SB %0d read with RRESP %0d", k, u_client.rresp[b]));
+        if (u_client.rdata[b] != data_buf[b]) is_old = 1'b0;
+        if (u_client.rdata[b] != expect_buf[b]) is_new = 1'b0;
+      end
+      if (is_new) new_count++;
+      else if (is_old) old_count++;
+      else fail($sformatf("SB %0d reads back neither the old nor the new image", k));
+    end
+    $display("read_either: %0d SBs old, %0d SBs new", old_count, new_count);
+  endfunction
 
   // TEST: RESET IN MID-TRAFFIC
   // Frame B holds the client bytes of SB k+1 in SB k.
@@ -1387,6 +1606,7 @@ module tb_top;
     end
     if (test_name == "bfm_selftest") loopback = 1'b1;
     if ($test$plusargs("dry_run")) dry_run = 1'b1;
+    if ($test$plusargs("targets_advisory")) targets_advisory = 1'b1;
     if (test_name != "apb_regs" && test_name != "bfm_selftest" && case_dir == "") fail("no +case=DIR given");
 
     current_op = "reset";
