@@ -25,9 +25,10 @@ lint:
 # The top-level testbench and the cases are built once, then the list runs in parallel.
 TB_CASES := frame_rgba8_testsrc2 frame_rgba8_smptebars elim_second_frame noise_rgba8 raw_boundary \
   solid_sbs fp16_specials frame_r8 frame_rg8 frame_rgb565 frame_rgb10a2 frame_rgba16f \
-  frame_format_change corrupt_header invalidate_clear
+  frame_format_change corrupt_header invalidate_clear \
+  passthrough passthrough_w_late idle_partial epoch_after_reset write_error reset_before_header format_change_reset
 
-test-build: build/tb/verilator/tb_top build/tb/icarus/tb_top.vvp \
+test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \
   $(TB_CASES:%=build/tb/cases/%/ops.txt)
 
 test: test-build
@@ -50,6 +51,8 @@ clean:
 	rm -rf $(BUILD)
 
 include tools/tools.mk
+include tools/synth.mk
 include dv/unit/unit.mk
 -include dv/tb/sim.mk
 -include dv/mutants/mutants.mk
+include dv/formal/formal.mk
