@@ -69,6 +69,7 @@ module skf_regs #(
   // APB ACCESS
   logic ready_q;
   logic access;
+  logic setup;
   logic write_access;
   logic [11:0] address;
   logic [31:0] write_data;
@@ -87,6 +88,7 @@ module skf_regs #(
   // verilator lint_on UNUSEDSIGNAL
 
   assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
+  assign setup = apb_req_i.psel && !apb_req_i.penable && ready_q;
   assign write_access = access && apb_req_i.pwrite;
   assign address = {apb_req_i.paddr[11:2], 2'b00};
 
@@ -378,7 +380,7 @@ module skf_regs #(
 
   logic saved_lo_read;
 
-  assign saved_lo_read = access && !apb_req_i.pwrite && count_hit && (count_reg == 2'd0);
+  assign saved_lo_read = setup && !apb_req_i.pwrite && count_hit && (count_reg == 2'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,9 +429,24 @@ module skf_regs #(
     endcase
   end
 
+  // Read data and the error flag are registered in the setup phase, so the access phase drives
+  // them from flops. The low counter word and its snapshot are taken in the same cycle.
+  logic [31:0] read_data_q;
+  logic slverr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_data_q <= '0;
+      slverr_q    <= 1'b0;
+    end else if (setup) begin
+      read_data_q <= (!apb_req_i.pwrite && address_ok) ? read_data : '0;
+      slverr_q    <= !address_ok;
+    end
+  end
+
   assign apb_rsp_o.pready  = ready_q;
-  assign apb_rsp_o.prdata  = (access && !apb_req_i.pwrite && address_ok) ? read_data : '0;
-  assign apb_rsp_o.pslverr = access && !address_ok;
+  assign apb_rsp_o.prdata  = read_data_q;
+  assign apb_rsp_o.pslverr = slverr_q && access;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS

@@ -33,12 +33,21 @@ module skf_surf_dec #(
 
   assign addr_page = in_addr_i[ADDR_W-1:PAGE_SHIFT];
 
+  // The end page comes from descriptor flops only, so the address meets two plain compares.
+  logic [NUM_SURF-1:0][PAGE_W:0] end_page;
+
+  // Only the range fields of each descriptor are compared here.
+  // verilator lint_off UNUSEDSIGNAL
   always_comb begin
+    skf_desc_t desc;
     for (int surf = 0; surf < NUM_SURF; surf++) begin
-      match[surf] = desc_i[surf].enable && (addr_page >= desc_i[surf].base_page) &&
-          ((addr_page - desc_i[surf].base_page) < PAGE_W'(desc_i[surf].size_pages));
+      desc = desc_i[surf];
+      end_page[surf] = {1'b0, desc.base_page} + (PAGE_W + 1)'(desc.size_pages);
+      match[surf] = desc.enable && (addr_page >= desc.base_page) &&
+          ({1'b0, addr_page} < end_page[surf]);
     end
   end
+  // verilator lint_on UNUSEDSIGNAL
 
   assign in_ready_o = !stage1_valid_q || stage1_ready;
 
