@@ -54,5 +54,6 @@ include tools/tools.mk
 include tools/synth.mk
 include dv/unit/unit.mk
 -include dv/tb/sim.mk
+-include dv/tb/hazard.mk
 -include dv/mutants/mutants.mk
 include dv/formal/formal.mk

@@ -1,0 +1,44 @@
+# Hazard testbench in Verilator and Icarus Verilog. Run from the repository root:
+#   make hazard-verilator TEST=slot_pressure
+#   make hazard-icarus TEST=read_during_write
+# TEST is one of read_during_write, partial_merge_busy, slot_pressure, mixed_id_bursts, frame_mid_traffic and
+# random_traffic. SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for random_traffic).
+# A run passes when its log ends in "PASS <test>" and holds no FAIL line.
+
+SIM_BUILD ?= build/tb
+SIM_RTL_F ?= rtl/skf.f
+SEED ?= 1
+SIM_ARGS ?=
+
+HAZARD_TB_F := dv/tb/hazard.f
+HAZARD_SOURCES = $(shell cat $(SIM_RTL_F) $(HAZARD_TB_F)) $(SIM_RTL_F) $(HAZARD_TB_F)
+HAZARD_VERILATOR := $(SIM_BUILD)/hazard_verilator/tb_hazard
+HAZARD_ICARUS := $(SIM_BUILD)/hazard_icarus/tb_hazard.vvp
+HAZARD_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(SIM_ARGS)
+
+# Parallel runs of the list share one build, so the builds take a lock.
+$(HAZARD_VERILATOR): $(HAZARD_SOURCES)
+	@mkdir -p $(@D)
+	flock $(@D).lock verilator --binary --timing --assert -Wno-fatal --top-module tb_hazard -j 8 \
+	  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 \
+	  -f $(SIM_RTL_F) -f $(HAZARD_TB_F) --Mdir $(@D) -o tb_hazard
+
+$(HAZARD_ICARUS): $(HAZARD_SOURCES)
+	@mkdir -p $(@D)
+	flock $(@D).lock iverilog -g2012 -DSKF_NO_ASSERT -s tb_hazard -o $@ -f $(SIM_RTL_F) -f $(HAZARD_TB_F)
+
+test-build: $(HAZARD_VERILATOR)
+
+# hazard-run SIMULATOR, COMMAND
+define hazard-run
+	@rm -rf $(SIM_BUILD)/run/hazard_$(1)/$(TEST) && mkdir -p $(SIM_BUILD)/run/hazard_$(1)/$(TEST)
+	cd $(SIM_BUILD)/run/hazard_$(1)/$(TEST) && $(2) $(HAZARD_PLUSARGS) > sim.log 2>&1; \
+	tail -n 20 sim.log; grep -q "^PASS $(TEST)$$" sim.log && ! grep -q "^FAIL" sim.log
+endef
+
+.PHONY: hazard-verilator hazard-icarus
+hazard-verilator: $(HAZARD_VERILATOR)
+	$(call hazard-run,verilator,$(abspath $<) +verilator+seed+$(SEED))
+
+hazard-icarus: $(HAZARD_ICARUS)
+	$(call hazard-run,icarus,vvp -n $(abspath $<))

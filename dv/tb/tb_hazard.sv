@@ -1,0 +1,1585 @@
+module tb_hazard;
+  import skf_pkg::*;
+
+  localparam longint unsigned WatchdogCycles = 20000;
+  localparam int Slots = 128;  // monitor entries, more than the open bursts of any test
+  localparam int MaxBeats = 256;
+  localparam int NumUnits = 128;
+  localparam int UnitBeatsMax = 64;
+  localparam int LogDepth = 256;
+  localparam int MaxOps = 65536;
+  localparam int PendDepth = 4096;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegInvalMask = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegIrqStatus = 12'h010;
+  localparam logic [11:0] RegSurf = 12'h100;
+  localparam logic [31:0] IrqFrameDone = 32'h20;
+  localparam logic [31:0] IrqErrors = 32'h1F;
+
+  // ADDRESS MAP
+  // Surface 0 is RGBA8 with two buffer sets (banks), surface 1 is R8, and a pass-through window follows.
+  localparam logic [ADDR_W-1:0] Surf0Base = 40'h01_0000_0000;
+  localparam logic [ADDR_W-1:0] Surf1Base = 40'h01_0010_0000;
+  localparam logic [ADDR_W-1:0] PtBase = 40'h03_0000_0000;
+  localparam logic [ADDR_W-1:0] BufBase = 40'h02_0000_0000;
+  localparam int Surf0Sbs = 16;
+  localparam int Surf1Sbs = 32;
+  localparam int PtUnits = 64;
+  localparam int Surf0Pages = 4;
+  localparam int Surf1Pages = 2;
+  localparam int UnitS1 = 32;  // first unit of surface 1
+  localparam int UnitPt = 64;  // first unit of the pass-through window
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [63:0] cycle = '0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DESIGN UNDER TEST
+  skf_axi_slv_req_t slv_req;
+  skf_axi_slv_rsp_t slv_rsp;
+  skf_axi_mst_req_t mst_req;
+  skf_axi_mst_rsp_t mst_rsp;
+  skf_apb_req_t apb_req;
+  skf_apb_rsp_t apb_rsp;
+  logic irq;
+
+  skf_top #(
+    .slv_req_t(skf_axi_slv_req_t),
+    .slv_rsp_t(skf_axi_slv_rsp_t),
+    .mst_req_t(skf_axi_mst_req_t),
+    .mst_rsp_t(skf_axi_mst_rsp_t),
+    .apb_req_t(skf_apb_req_t),
+    .apb_rsp_t(skf_apb_rsp_t)
+  ) u_dut (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .slv_req_i(slv_req),
+    .slv_rsp_o(slv_rsp),
+    .mst_req_o(mst_req),
+    .mst_rsp_i(mst_rsp),
+    .apb_req_i(apb_req),
+    .apb_rsp_o(apb_rsp),
+    .irq_o    (irq)
+  );
+
+  // BUS MODELS
+  skf_tb_axi_master #(
+    .Salt(13)
+  ) u_client (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .cycle_i(cycle),
+    .req_o  (slv_req),
+    .rsp_i  (slv_rsp)
+  );
+
+  skf_tb_dram #(
+    .Salt(29)
+  ) u_dram (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .cycle_i(cycle),
+    .req_i  (mst_req),
+    .rsp_o  (mst_rsp)
+  );
+
+  skf_tb_apb_master u_apb (
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .req_o (apb_req),
+    .rsp_i (apb_rsp)
+  );
+
+  // RUN STATE
+  string test_name = "";
+  string current_op = "start";
+  int unsigned seed = 1;
+  bit finished = 1'b0;
+  int rready_base = 10;  // RREADY low percentage outside stretches
+
+  // FAILURE AND PROGRESS
+  function automatic void fail(input string reason);
+    if (!finished) begin
+      finished = 1'b1;
+      $display("cycle %0d: %s", cycle, reason);
+      $display("FAIL %s %s", test_name, reason);
+      $fatal(1, "failed during '%s' at cycle %0d", current_op, cycle);
+    end
+  endfunction
+
+  longint unsigned last_progress = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) last_progress = cycle;
+    if ((slv_req.aw_valid && slv_rsp.aw_ready) || (slv_req.w_valid && slv_rsp.w_ready) ||
+        (slv_rsp.b_valid && slv_req.b_ready) || (slv_req.ar_valid && slv_rsp.ar_ready) ||
+        (slv_rsp.r_valid && slv_req.r_ready) || (mst_req.aw_valid && mst_rsp.aw_ready) ||
+        (mst_req.w_valid && mst_rsp.w_ready) || (mst_rsp.b_valid && mst_req.b_ready) ||
+        (mst_req.ar_valid && mst_rsp.ar_ready) || (mst_rsp.r_valid && mst_req.r_ready)) begin
+      last_progress = cycle;
+    end
+    if (cycle > last_progress + WatchdogCycles) begin
+      fail($sformatf("watchdog: no handshake on any port for %0d cycles during '%s'", WatchdogCycles,
+                     current_op));
+    end
+    if (u_dram.failed) fail({"memory: ", u_dram.fail_msg});
+    if (u_client.failed) fail({"client: ", u_client.fail_msg});
+  end
+
+  // AXI HELPERS
+  function automatic logic [ADDR_W-1:0] beat_addr(input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                                                  input logic [2:0] size, input logic [1:0] burst,
+                                                  input int beat);
+    logic [ADDR_W-1:0] bytes;
+    logic [ADDR_W-1:0] total;
+    logic [ADDR_W-1:0] low;
+    bytes = ADDR_W'(1) << size;
+    if (burst == BURST_FIXED || beat == 0) return addr;
+    if (burst == BURST_WRAP) begin
+      total = bytes * (ADDR_W'(len) + 1);
+      low   = addr & ~(total - 1);
+      return low + ((addr - low + ADDR_W'(beat) * bytes) & (total - 1));
+    end
+    return (addr & ~(bytes - 1)) + ADDR_W'(beat) * bytes;
+  endfunction
+
+  function automatic logic [STRB_W-1:0] lane_mask(input logic [ADDR_W-1:0] addr, input logic [2:0] size);
+    logic [STRB_W-1:0] mask;
+    int unsigned first;
+    int unsigned last;
+    first = addr[BEAT_SHIFT-1:0];
+    last  = (first & ~((1 << size) - 1)) + (1 << size) - 1;
+    mask  = '0;
+    for (int unsigned b = first; b <= last; b++) mask[b] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic bit [DATA_W-1:0] strobe_bits(input bit [STRB_W-1:0] strb);
+    bit [DATA_W-1:0] bits;
+    for (int b = 0; b < STRB_W; b++) bits[8*b+:8] = {8{strb[b]}};
+    return bits;
+  endfunction
+
+  function automatic bit [DATA_W-1:0] noise();
+    bit [DATA_W-1:0] value;
+    for (int w = 0; w < DATA_W / 32; w++) value[32*w+:32] = $urandom();
+    return value;
+  endfunction
+
+  // UNITS
+  // A unit is one SB of a surface bank, or one beat of the pass-through window. Surface 0 uses units 0 to 15
+  // in bank 0 and 16 to 31 in bank 1. The key of a byte row is unit * UnitBeatsMax + beat.
+  int s0_bank = 0;
+  int s0_bank_next = 0;
+  longint signed s0_switch_cycle = -1;  // requests accepted after this cycle use s0_bank_next
+
+  function automatic int bank_at(input longint unsigned when);
+    if (s0_switch_cycle >= 0 && longint'(when) > s0_switch_cycle) return s0_bank_next;
+    return s0_bank;
+  endfunction
+
+  function automatic int unit_key(input logic [ADDR_W-1:0] addr, input int bank);
+    logic [ADDR_W-1:0] offset;
+    if (addr >= Surf0Base && addr < Surf0Base + ADDR_W'(Surf0Sbs * 1024)) begin
+      offset = addr - Surf0Base;
+      return (bank * Surf0Sbs + int'(offset >> 10)) * UnitBeatsMax + int'(offset[9:5]);
+    end
+    if (addr >= Surf1Base && addr < Surf1Base + ADDR_W'(Surf1Sbs * 256)) begin
+      offset = addr - Surf1Base;
+      return (UnitS1 + int'(offset >> 8)) * UnitBeatsMax + int'(offset[7:5]);
+    end
+    if (addr >= PtBase && addr < PtBase + ADDR_W'(PtUnits * 32)) begin
+      offset = addr - PtBase;
+      return (UnitPt + int'(offset >> 5)) * UnitBeatsMax;
+    end
+    return -1;
+  endfunction
+
+  function automatic int unit_beats(input int u);
+    if (u < UnitS1) return 32;
+    if (u < UnitPt) return 8;
+    return 1;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] unit_addr(input int u);
+    if (u < UnitS1) return Surf0Base + ADDR_W'((u % Surf0Sbs) * 1024);
+    if (u < UnitPt) return Surf1Base + ADDR_W'((u - UnitS1) * 256);
+    return PtBase + ADDR_W'((u - UnitPt) * 32);
+  endfunction
+
+  function automatic string unit_name(input int u);
+    if (u < UnitS1) return $sformatf("surface 0 SB %0d (bank %0d, address %h)", u % Surf0Sbs, u / Surf0Sbs,
+                                     unit_addr(u));
+    if (u < UnitPt) return $sformatf("surface 1 SB %0d (address %h)", u - UnitS1, unit_addr(u));
+    return $sformatf("pass-through beat %h", unit_addr(u));
+  endfunction
+
+  // SCOREBOARD
+  // Every write beat with a strobe is logged per unit in W order. The base image holds the log folded up to
+  // unit_fold. A read piece may return the image after any log prefix from its lower bound (all beats of
+  // writes whose B was given before the AR) to the log length at its first R beat.
+  bit [DATA_W-1:0] base_img[0:NumUnits*UnitBeatsMax-1];
+  int unit_fold[0:NumUnits-1];
+  int unit_tail[0:NumUnits-1];
+  int unit_floor[0:NumUnits-1];
+  bit [DATA_W-1:0] log_data[0:NumUnits*LogDepth-1];
+  bit [STRB_W-1:0] log_strb[0:NumUnits*LogDepth-1];
+  int log_beat[0:NumUnits*LogDepth-1];
+  bit [DATA_W-1:0] img[0:UnitBeatsMax-1];  // scratch image of one unit
+
+  initial begin
+    for (int i = 0; i < NumUnits * UnitBeatsMax; i++) base_img[i] = '0;
+    for (int u = 0; u < NumUnits; u++) begin
+      unit_fold[u]  = 0;
+      unit_tail[u]  = 0;
+      unit_floor[u] = 0;
+    end
+  end
+
+  function automatic void sb_apply(input int u, input int pos);
+    int index;
+    bit [DATA_W-1:0] mask;
+    index = u * LogDepth + pos % LogDepth;
+    mask = strobe_bits(log_strb[index]);
+    img[log_beat[index]] = (img[log_beat[index]] & ~mask) | (log_data[index] & mask);
+  endfunction
+
+  // Image of unit u after the first `upto` log entries, into img.
+  function automatic void sb_image(input int u, input int upto);
+    for (int b = 0; b < unit_beats(u); b++) img[b] = base_img[u*UnitBeatsMax+b];
+    for (int pos = unit_fold[u]; pos < upto; pos++) sb_apply(u, pos);
+  endfunction
+
+  // MONITOR STATE
+  // writes by acceptance number
+  int mw_next = 0;
+  int mw_wcur = 0;  // write taking W beats
+  int mw_done_count = 0;
+  int mw_num[0:Slots-1];
+  logic [SLV_ID_W-1:0] mw_id[0:Slots-1];
+  logic [ADDR_W-1:0] mw_addr[0:Slots-1];
+  logic [7:0] mw_len[0:Slots-1];
+  logic [2:0] mw_size[0:Slots-1];
+  logic [1:0] mw_burst[0:Slots-1];
+  int mw_bank[0:Slots-1];
+  int mw_beat[0:Slots-1];
+  int mw_ucount[0:Slots-1];
+  int mw_unit[0:Slots*MaxBeats-1];
+  int mw_upos[0:Slots*MaxBeats-1];  // last log position of the write in that unit
+  int mw_fifo[0:16*Slots-1];
+  int mw_fifo_head[0:15];
+  int mw_fifo_count[0:15];
+  bit w_finished[0:MaxOps-1];
+
+  // W beats taken before their AW
+  bit [DATA_W-1:0] pw_data[0:PendDepth-1];
+  bit [STRB_W-1:0] pw_strb[0:PendDepth-1];
+  bit pw_last[0:PendDepth-1];
+  int pw_head = 0;
+  int pw_count = 0;
+  longint unsigned w_handshakes = 0;
+
+  // reads by acceptance number
+  int mr_next = 0;
+  int mr_done_count = 0;
+  bit mr_open[0:Slots-1];
+  int mr_num[0:Slots-1];
+  logic [SLV_ID_W-1:0] mr_id[0:Slots-1];
+  logic [ADDR_W-1:0] mr_addr[0:Slots-1];
+  logic [7:0] mr_len[0:Slots-1];
+  logic [2:0] mr_size[0:Slots-1];
+  logic [1:0] mr_burst[0:Slots-1];
+  longint unsigned mr_accept[0:Slots-1];
+  int mr_beat[0:Slots-1];
+  int mr_pcount[0:Slots-1];
+  int mr_key[0:Slots*MaxBeats-1];
+  int mr_piece[0:Slots*MaxBeats-1];
+  bit [DATA_W-1:0] mr_data[0:Slots*MaxBeats-1];
+  int mr_pu[0:Slots*MaxBeats-1];
+  int mr_plo[0:Slots*MaxBeats-1];
+  int mr_phi[0:Slots*MaxBeats-1];
+  longint unsigned mr_pfirst[0:Slots*MaxBeats-1];
+  int mr_fifo[0:16*Slots-1];
+  int mr_fifo_head[0:15];
+  int mr_fifo_count[0:15];
+  bit r_finished[0:MaxOps-1];
+
+  // statistics
+  bit mon_verbose = 1'b0;
+  int stat_pieces = 0;
+  int stat_open = 0;  // pieces with a choice of prefix
+  int stat_old = 0;
+  int stat_mid = 0;
+  int stat_new = 0;
+  int stat_untracked_w = 0;
+  longint unsigned r_beats = 0;
+  longint signed flip_beat = -1;  // +flip_beat=N corrupts R beat N as seen by the checker
+
+  initial begin
+    for (int i = 0; i < Slots; i++) begin
+      mw_num[i]  = -1;
+      mr_num[i]  = -1;
+      mr_open[i] = 1'b0;
+    end
+    for (int i = 0; i < 16; i++) begin
+      mw_fifo_head[i]  = 0;
+      mw_fifo_count[i] = 0;
+      mr_fifo_head[i]  = 0;
+      mr_fifo_count[i] = 0;
+    end
+    for (int i = 0; i < MaxOps; i++) begin
+      w_finished[i] = 1'b0;
+      r_finished[i] = 1'b0;
+    end
+  end
+
+  // Smallest lower bound of the open read pieces on unit u, or `limit`.
+  function automatic int open_floor(input int u, input int limit);
+    int low;
+    low = limit;
+    for (int r = 0; r < Slots; r++) begin
+      if (!mr_open[r]) continue;
+      for (int p = 0; p < mr_pcount[r]; p++) begin
+        if (mr_pu[r*MaxBeats+p] == u && mr_plo[r*MaxBeats+p] < low) low = mr_plo[r*MaxBeats+p];
+      end
+    end
+    return low;
+  endfunction
+
+  function automatic void sb_fold(input int u);
+    int limit;
+    limit = open_floor(u, unit_floor[u]);
+    if (limit <= unit_fold[u]) return;
+    sb_image(u, limit);
+    for (int b = 0; b < unit_beats(u); b++) base_img[u*UnitBeatsMax+b] = img[b];
+    unit_fold[u] = limit;
+  endfunction
+
+  function automatic int sb_append(input int u, input int beat, input bit [DATA_W-1:0] data,
+                                   input bit [STRB_W-1:0] strb);
+    int pos;
+    int index;
+    if (unit_tail[u] - unit_fold[u] >= LogDepth - 1) sb_fold(u);
+    if (unit_tail[u] - unit_fold[u] >= LogDepth - 1) begin
+      fail($sformatf("testbench: scoreboard log of %s is full", unit_name(u)));
+    end
+    pos = unit_tail[u];
+    index = u * LogDepth + pos % LogDepth;
+    log_data[index] = data;
+    log_strb[index] = strb;
+    log_beat[index] = beat;
+    unit_tail[u]++;
+    return pos;
+  endfunction
+
+  // Forget unit u and restart it from zeros, after its memory was cleared by another path.
+  function automatic void sb_clear(input int u);
+    if (open_floor(u, 32'h7FFF_FFFF) != 32'h7FFF_FFFF) fail($sformatf("testbench: %s cleared under a read",
+                                                                        unit_name(u)));
+    for (int b = 0; b < UnitBeatsMax; b++) base_img[u*UnitBeatsMax+b] = '0;
+    unit_fold[u]  = unit_tail[u];
+    unit_floor[u] = unit_tail[u];
+  endfunction
+
+  // MONITOR: WRITE BEATS
+  function automatic void apply_w(input bit [DATA_W-1:0] data, input bit [STRB_W-1:0] strb, input bit last);
+    int slot;
+    int key;
+    int u;
+    int pos;
+    int found;
+    logic [ADDR_W-1:0] addr;
+    bit [STRB_W-1:0] bytes;
+    slot = mw_wcur % Slots;
+    addr = beat_addr(mw_addr[slot], mw_len[slot], mw_size[slot], mw_burst[slot], mw_beat[slot]);
+    bytes = strb & lane_mask(addr, mw_size[slot]);
+    key = unit_key(addr, mw_bank[slot]);
+    if (key < 0) begin
+      stat_untracked_w++;
+    end else if (bytes != '0) begin
+      u = key / UnitBeatsMax;
+      pos = sb_append(u, key % UnitBeatsMax, data, bytes);
+      found = -1;
+      for (int i = 0; i < mw_ucount[slot]; i++) if (mw_unit[slot*MaxBeats+i] == u) found = i;
+      if (found < 0) begin
+        found = mw_ucount[slot];
+        mw_unit[slot*MaxBeats+found] = u;
+        mw_ucount[slot]++;
+      end
+      mw_upos[slot*MaxBeats+found] = pos;
+    end
+    if (last != (mw_beat[slot] == int'(mw_len[slot]))) begin
+      fail($sformatf("testbench: WLAST %0d on beat %0d of write %0d", last, mw_beat[slot], mw_wcur));
+    end
+    if (mw_beat[slot] == int'(mw_len[slot])) mw_wcur++;
+    else mw_beat[slot]++;
+  endfunction
+
+  function automatic void drain_pending_w();
+    while (pw_count > 0 && mw_wcur < mw_next) begin
+      apply_w(pw_data[pw_head], pw_strb[pw_head], pw_last[pw_head]);
+      pw_head = (pw_head + 1) % PendDepth;
+      pw_count--;
+    end
+  endfunction
+
+  // MONITOR: READ CHECK
+  function automatic bit piece_matches(input int slot, input int p);
+    int key;
+    int index;
+    bit [DATA_W-1:0] mask;
+    logic [ADDR_W-1:0] addr;
+    for (int i = 0; i <= int'(mr_len[slot]); i++) begin
+      index = slot * MaxBeats + i;
+      if (mr_piece[index] != p) continue;
+      key = mr_key[index];
+      mask = '1;
+      if (key / UnitBeatsMax >= UnitPt) begin
+        addr = beat_addr(mr_addr[slot], mr_len[slot], mr_size[slot], mr_burst[slot], i);
+        mask = strobe_bits(lane_mask(addr, mr_size[slot]));
+      end
+      if ((mr_data[index] & mask) != (img[key%UnitBeatsMax] & mask)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void report_piece(input int slot, input int p);
+    int u;
+    int key;
+    int index;
+    bit [DATA_W-1:0] at_lo;
+    bit [DATA_W-1:0] at_hi;
+    u = mr_pu[slot*MaxBeats+p];
+    $display("read %0d: ID %0d address %h len %0d size %0d burst %0d, accepted in cycle %0d", mr_num[slot],
+             mr_id[slot], mr_addr[slot], mr_len[slot] + 1, mr_size[slot], mr_burst[slot], mr_accept[slot]);
+    $display("  %s: no log prefix in [%0d, %0d] matches (log %0d to %0d, first R beat in cycle %0d)",
+             unit_name(u), mr_plo[slot*MaxBeats+p], mr_phi[slot*MaxBeats+p], unit_fold[u], unit_tail[u],
+             mr_pfirst[slot*MaxBeats+p]);
+    for (int i = 0; i <= int'(mr_len[slot]); i++) begin
+      index = slot * MaxBeats + i;
+      if (mr_piece[index] != p) continue;
+      key = mr_key[index];
+      sb_image(u, mr_plo[slot*MaxBeats+p]);
+      at_lo = img[key%UnitBeatsMax];
+      sb_image(u, mr_phi[slot*MaxBeats+p]);
+      at_hi = img[key%UnitBeatsMax];
+      if (mr_data[index] != at_lo && mr_data[index] != at_hi) begin
+        $display("  beat %0d (row %0d of the unit)", i, key % UnitBeatsMax);
+        $display("    oldest allowed %h", at_lo);
+        $display("    newest allowed %h", at_hi);
+        $display("    seen           %h", mr_data[index]);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void check_read(input int slot);
+    int u;
+    int lo;
+    int hi;
+    int found;
+    for (int p = 0; p < mr_pcount[slot]; p++) begin
+      u  = mr_pu[slot*MaxBeats+p];
+      lo = mr_plo[slot*MaxBeats+p];
+      hi = mr_phi[slot*MaxBeats+p];
+      sb_image(u, lo);
+      found = -1;
+      for (int pos = lo; pos <= hi; pos++) begin
+        if (piece_matches(slot, p)) begin
+          found = pos;
+          break;
+        end
+        if (pos < hi) sb_apply(u, pos);
+      end
+      stat_pieces++;
+      if (lo < hi) begin
+        stat_open++;
+        if (found == lo) stat_old++;
+        else if (found == hi) stat_new++;
+        else if (found > lo) stat_mid++;
+        if (mon_verbose && found >= 0) begin
+          $display("cycle %0d: read %0d of %s saw log prefix %0d of [%0d, %0d]", cycle, mr_num[slot],
+                   unit_name(u), found, lo, hi);
+        end
+      end
+      if (found < 0) begin
+        report_piece(slot, p);
+        fail($sformatf("read %0d (ID %0d at %h) returned data that no allowed write prefix of %s gives",
+                       mr_num[slot], mr_id[slot], mr_addr[slot], unit_name(u)));
+      end
+    end
+  endfunction
+
+  // MONITOR
+  // Channels are taken in this order within a cycle: AR, R, AW, W, B. A read accepted in the cycle of a B
+  // may miss that write, and an R beat never sees a W beat of its own cycle.
+  always @(posedge clk) begin
+    int slot;
+    int id;
+    int index;
+    int key;
+    int found;
+    int u;
+    int p;
+    logic [ADDR_W-1:0] addr;
+    if (rst_n) begin
+      // AR
+      if (slv_req.ar_valid && slv_rsp.ar_ready) begin
+        slot = mr_next % Slots;
+        if (mr_open[slot]) fail("testbench: too many reads open in the monitor");
+        mr_open[slot] = 1'b1;
+        mr_num[slot] = mr_next;
+        mr_id[slot] = slv_req.ar.id;
+        mr_addr[slot] = slv_req.ar.addr;
+        mr_len[slot] = slv_req.ar.len;
+        mr_size[slot] = slv_req.ar.size;
+        mr_burst[slot] = slv_req.ar.burst;
+        mr_accept[slot] = cycle;
+        mr_beat[slot] = 0;
+        mr_pcount[slot] = 0;
+        for (int i = 0; i <= int'(slv_req.ar.len); i++) begin
+          addr = beat_addr(slv_req.ar.addr, slv_req.ar.len, slv_req.ar.size, slv_req.ar.burst, i);
+          key = unit_key(addr, bank_at(cycle));
+          if (key < 0) fail($sformatf("testbench: read beat at %h is outside the scoreboard", addr));
+          u = key / UnitBeatsMax;
+          found = -1;
+          for (int q = 0; q < mr_pcount[slot]; q++) if (mr_pu[slot*MaxBeats+q] == u) found = q;
+          if (found < 0) begin
+            found = mr_pcount[slot];
+            mr_pu[slot*MaxBeats+found] = u;
+            mr_plo[slot*MaxBeats+found] = unit_floor[u];
+            mr_phi[slot*MaxBeats+found] = -1;
+            mr_pcount[slot]++;
+          end
+          mr_key[slot*MaxBeats+i] = key;
+          mr_piece[slot*MaxBeats+i] = found;
+        end
+        id = int'(slv_req.ar.id);
+        mr_fifo[id*Slots+(mr_fifo_head[id]+mr_fifo_count[id])%Slots] = mr_next;
+        mr_fifo_count[id]++;
+        mr_next++;
+      end
+
+      // R
+      if (slv_rsp.r_valid && slv_req.r_ready) begin
+        id = int'(slv_rsp.r.id);
+        if (mr_fifo_count[id] == 0) begin
+          fail($sformatf("R beat with ID %0d and no read of that ID open", id));
+        end else begin
+          slot = mr_fifo[id*Slots+mr_fifo_head[id]] % Slots;
+          index = slot * MaxBeats + mr_beat[slot];
+          mr_data[index] = slv_rsp.r.data;
+          if (longint'(r_beats) == flip_beat) mr_data[index][0] = ~mr_data[index][0];
+          r_beats++;
+          p = mr_piece[index];
+          if (mr_phi[slot*MaxBeats+p] < 0) begin
+            mr_phi[slot*MaxBeats+p] = unit_tail[mr_pu[slot*MaxBeats+p]];
+            mr_pfirst[slot*MaxBeats+p] = cycle;
+          end
+          if (slv_rsp.r.resp != RESP_OKAY) begin
+            fail($sformatf("read %0d (ID %0d at %h) beat %0d got RRESP %0d", mr_num[slot], id, mr_addr[slot],
+                           mr_beat[slot], slv_rsp.r.resp));
+          end
+          if (slv_rsp.r.last != (mr_beat[slot] == int'(mr_len[slot]))) begin
+            fail($sformatf("read %0d (ID %0d at %h): RLAST %0d on beat %0d of %0d", mr_num[slot], id,
+                           mr_addr[slot], slv_rsp.r.last, mr_beat[slot], mr_len[slot] + 1));
+          end
+          if (mr_beat[slot] == int'(mr_len[slot])) begin
+            check_read(slot);
+            mr_open[slot] = 1'b0;
+            mr_fifo_head[id] = (mr_fifo_head[id] + 1) % Slots;
+            mr_fifo_count[id]--;
+            r_finished[mr_num[slot]%MaxOps] = 1'b1;
+            mr_done_count++;
+          end else begin
+            mr_beat[slot]++;
+          end
+        end
+      end
+
+      // AW
+      if (slv_req.aw_valid && slv_rsp.aw_ready) begin
+        slot = mw_next % Slots;
+        if (mw_num[slot] >= 0 && !w_finished[mw_num[slot]%MaxOps]) begin
+          fail("testbench: too many writes open in the monitor");
+        end
+        mw_num[slot] = mw_next;
+        mw_id[slot] = slv_req.aw.id;
+        mw_addr[slot] = slv_req.aw.addr;
+        mw_len[slot] = slv_req.aw.len;
+        mw_size[slot] = slv_req.aw.size;
+        mw_burst[slot] = slv_req.aw.burst;
+        mw_bank[slot] = bank_at(cycle);
+        mw_beat[slot] = 0;
+        mw_ucount[slot] = 0;
+        id = int'(slv_req.aw.id);
+        mw_fifo[id*Slots+(mw_fifo_head[id]+mw_fifo_count[id])%Slots] = mw_next;
+        mw_fifo_count[id]++;
+        mw_next++;
+        drain_pending_w();
+      end
+
+      // W
+      if (slv_req.w_valid && slv_rsp.w_ready) begin
+        w_handshakes++;
+        if (pw_count == PendDepth) fail("testbench: too many W beats ahead of their AW");
+        index = (pw_head + pw_count) % PendDepth;
+        pw_data[index] = slv_req.w.data;
+        pw_strb[index] = slv_req.w.strb;
+        pw_last[index] = slv_req.w.last;
+        pw_count++;
+        drain_pending_w();
+      end
+
+      // B
+      if (slv_rsp.b_valid && slv_req.b_ready) begin
+        id = int'(slv_rsp.b.id);
+        if (mw_fifo_count[id] == 0) begin
+          fail($sformatf("B with ID %0d and no write of that ID open", id));
+        end else begin
+          slot = mw_fifo[id*Slots+mw_fifo_head[id]] % Slots;
+          if (mw_wcur <= mw_num[slot]) begin
+            fail($sformatf("write %0d (ID %0d at %h) got its B before its last W beat", mw_num[slot], id,
+                           mw_addr[slot]));
+          end
+          if (slv_rsp.b.resp != RESP_OKAY) begin
+            fail($sformatf("write %0d (ID %0d at %h) got BRESP %0d", mw_num[slot], id, mw_addr[slot],
+                           slv_rsp.b.resp));
+          end
+          for (int i = 0; i < mw_ucount[slot]; i++) begin
+            u = mw_unit[slot*MaxBeats+i];
+            if (mw_upos[slot*MaxBeats+i] + 1 > unit_floor[u]) unit_floor[u] = mw_upos[slot*MaxBeats+i] + 1;
+          end
+          mw_fifo_head[id] = (mw_fifo_head[id] + 1) % Slots;
+          mw_fifo_count[id]--;
+          w_finished[mw_num[slot]%MaxOps] = 1'b1;
+          mw_done_count++;
+        end
+      end
+    end
+  end
+
+  // CLIENT TRAFFIC
+  // AW and AR are handshaken in the order of the calls below, so the issue numbers are the monitor numbers.
+  int wr_issued = 0;
+  int rd_issued = 0;
+  bit rd_lock = 1'b0;
+  int wtag_ring[0:255];
+  int wtag_head = 0;
+  int wtag_count = 0;
+  int rtag_ring[0:255];
+  int rtag_head = 0;
+  int rtag_count = 0;
+
+  // beats of the next write
+  bit [DATA_W-1:0] wbuf_data[0:MaxBeats-1];
+  bit [STRB_W-1:0] wbuf_strb[0:MaxBeats-1];
+
+  // BFM tags are freed in issue order; the monitor does the checking.
+  initial begin : reap_writes
+    logic [1:0] resp;
+    bit abandoned;
+    forever begin
+      if (wtag_count > 0) begin
+        u_client.wait_write(wtag_ring[wtag_head], resp, abandoned);
+        wtag_head = (wtag_head + 1) % 256;
+        wtag_count--;
+      end else begin
+        @(posedge clk);
+      end
+    end
+  end
+
+  initial begin : reap_reads
+    logic [1:0] resp;
+    bit abandoned;
+    forever begin
+      if (rtag_count > 0) begin
+        u_client.wait_read(rtag_ring[rtag_head], resp, abandoned);
+        rtag_head = (rtag_head + 1) % 256;
+        rtag_count--;
+      end else begin
+        @(posedge clk);
+      end
+    end
+  end
+
+  task automatic start_write(input logic [SLV_ID_W-1:0] id, input logic [ADDR_W-1:0] addr,
+                             input logic [7:0] len, input logic [2:0] size, input logic [1:0] burst,
+                             output int wnum);
+    int tag;
+    while (wtag_count >= 200) @(posedge clk);
+    wnum = wr_issued;
+    if (wnum >= MaxOps) fail("testbench: too many writes");
+    wr_issued++;
+    u_client.write_burst(id, addr, len, size, burst, tag);
+    wtag_ring[(wtag_head+wtag_count)%256] = tag;
+    wtag_count++;
+  endtask
+
+  // W beats first to last of wbuf, `gap` idle cycles before each.
+  task automatic push_beats(input int first, input int last, input int len, input int gap);
+    for (int i = first; i <= last; i++) begin
+      if (gap > 0) repeat (gap) @(posedge clk);
+      u_client.write_beat(wbuf_data[i], wbuf_strb[i], i == len);
+    end
+  endtask
+
+  task automatic issue_write(input logic [SLV_ID_W-1:0] id, input logic [ADDR_W-1:0] addr,
+                             input logic [7:0] len, input logic [2:0] size, input logic [1:0] burst,
+                             input int gap, output int wnum);
+    start_write(id, addr, len, size, burst, wnum);
+    push_beats(0, int'(len), int'(len), gap);
+  endtask
+
+  task automatic issue_read(input logic [SLV_ID_W-1:0] id, input logic [ADDR_W-1:0] addr,
+                            input logic [7:0] len, input logic [2:0] size, input logic [1:0] burst,
+                            output int rnum);
+    int tag;
+    while (rd_lock || rtag_count >= 200) @(posedge clk);
+    rd_lock = 1'b1;
+    rnum = rd_issued;
+    if (rnum >= MaxOps) fail("testbench: too many reads");
+    rd_issued++;
+    u_client.read_burst(id, addr, len, size, burst, (rnum % 200) * 256, tag);
+    rtag_ring[(rtag_head+rtag_count)%256] = tag;
+    rtag_count++;
+    rd_lock = 1'b0;
+  endtask
+
+  task automatic wait_write_done(input int wnum);
+    while (!w_finished[wnum]) @(posedge clk);
+  endtask
+
+  task automatic wait_read_done(input int rnum);
+    while (!r_finished[rnum]) @(posedge clk);
+  endtask
+
+  task automatic wait_read_accepted(input int rnum);
+    while (mr_next <= rnum) @(posedge clk);
+  endtask
+
+  task automatic wait_write_accepted(input int wnum);
+    while (mw_next <= wnum) @(posedge clk);
+  endtask
+
+  task automatic limit_open(input int writes, input int reads);
+    while (wr_issued - mw_done_count >= writes || rd_issued - mr_done_count >= reads) @(posedge clk);
+  endtask
+
+  // Reads issued once a given write has its B.
+  int ch_wnum[0:1023];
+  logic [SLV_ID_W-1:0] ch_id[0:1023];
+  logic [ADDR_W-1:0] ch_addr[0:1023];
+  logic [7:0] ch_len[0:1023];
+  logic [2:0] ch_size[0:1023];
+  logic [1:0] ch_burst[0:1023];
+  bit ch_live[0:1023];
+  int ch_count = 0;
+  int ch_pending = 0;
+
+  function automatic void read_after_b(input int wnum, input logic [SLV_ID_W-1:0] id,
+                                       input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                                       input logic [2:0] size, input logic [1:0] burst);
+    int i;
+    i = ch_count % 1024;
+    if (ch_live[i]) fail("testbench: too many chained reads");
+    ch_wnum[i] = wnum;
+    ch_id[i] = id;
+    ch_addr[i] = addr;
+    ch_len[i] = len;
+    ch_size[i] = size;
+    ch_burst[i] = burst;
+    ch_live[i] = 1'b1;
+    ch_count++;
+    ch_pending++;
+  endfunction
+
+  initial begin : chained_reads
+    int rnum;
+    for (int i = 0; i < 1024; i++) ch_live[i] = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (ch_pending == 0) continue;
+      for (int i = 0; i < 1024; i++) begin
+        if (ch_live[i] && w_finished[ch_wnum[i]]) begin
+          ch_live[i] = 1'b0;
+          issue_read(ch_id[i], ch_addr[i], ch_len[i], ch_size[i], ch_burst[i], rnum);
+          ch_pending--;
+        end
+      end
+    end
+  end
+
+  task automatic wait_all();
+    while (ch_pending != 0 || mw_done_count != wr_issued || mr_done_count != rd_issued || pw_count != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // RREADY STRETCHES
+  bit stretch_on = 1'b0;
+  int stretch_low = 500;
+  int stretch_high = 150;
+
+  initial begin : rready_stretches
+    forever begin
+      if (stretch_on) begin
+        u_client.rready_low = 100;
+        repeat (stretch_low) @(posedge clk);
+        u_client.rready_low = rready_base;
+        repeat (stretch_high) @(posedge clk);
+      end else begin
+        @(posedge clk);
+      end
+    end
+  end
+
+  // REGISTER ACCESS
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+    bit slverr;
+    u_apb.write(addr, data, 4'hF, slverr);
+    if (slverr) fail($sformatf("PSLVERR on write of %h to %h", data, addr));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    bit slverr;
+    u_apb.read(addr, data, slverr);
+    if (slverr) fail($sformatf("PSLVERR on read of %h", addr));
+  endtask
+
+  task automatic wait_frame_done();
+    logic [31:0] status;
+    status = '0;
+    while ((status & IrqFrameDone) == 0) reg_read(RegIrqStatus, status);
+    reg_write(RegIrqStatus, IrqFrameDone);
+  endtask
+
+  task automatic wait_idle();
+    logic [31:0] status;
+    longint unsigned start;
+    start = cycle;
+    status = '0;
+    while (status[0] == 1'b0) begin
+      if (cycle > start + WatchdogCycles) fail("STATUS.IDLE not set with no traffic open");
+      reg_read(RegStatus, status);
+    end
+  endtask
+
+  // Buffer set 0 and 1 belong to the banks of surface 0, set 2 to surface 1.
+  function automatic logic [ADDR_W-1:0] set_hdr(input int set);
+    return BufBase + ADDR_W'(set) * 40'h10_0000;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] set_body(input int set);
+    return set_hdr(set) + 40'h1_0000;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] set_sig(input int set);
+    return set_hdr(set) + 40'h2_0000;
+  endfunction
+
+  task automatic program_surface(input int s, input int set);
+    logic [2:0] format;
+    logic [ADDR_W-1:0] base;
+    int pages;
+    format = s == 0 ? 3'(FMT_RGBA8) : 3'(FMT_R8);
+    base = s == 0 ? Surf0Base : Surf1Base;
+    pages = s == 0 ? Surf0Pages : Surf1Pages;
+    reg_write(RegSurf + 12'(32 * s) + 12'h00, {27'b0, 1'b1, format, 1'b1});
+    reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'(base >> PAGE_SHIFT));
+    reg_write(RegSurf + 12'(32 * s) + 12'h08, 32'(pages));
+    reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'(set_hdr(set) >> PAGE_SHIFT));
+    reg_write(RegSurf + 12'(32 * s) + 12'h10, 32'(set_body(set) >> PAGE_SHIFT));
+    reg_write(RegSurf + 12'(32 * s) + 12'h14, 32'(set_sig(set) >> PAGE_SHIFT));
+  endtask
+
+  // The memory model tracks header-last per SB of the active buffers.
+  function automatic void dram_surfaces();
+    u_dram.set_surface(0, 1'b1, 3'(FMT_RGBA8), Surf0Pages, set_hdr(s0_bank), set_body(s0_bank),
+                       set_sig(s0_bank));
+    u_dram.set_surface(1, 1'b1, 3'(FMT_R8), Surf1Pages, set_hdr(2), set_body(2), set_sig(2));
+  endfunction
+
+  // FRAME that moves surface 0 to buffer set `bank`. Requests accepted after the APB access use the new bank.
+  task automatic frame_to_bank(input int bank, input bit wait_done);
+    program_surface(0, bank);
+    reg_write(RegCtrl, 32'h1);
+    s0_bank_next = bank;
+    s0_switch_cycle = longint'(cycle);
+    if (wait_done) frame_done_bank();
+  endtask
+
+  task automatic frame_done_bank();
+    wait_frame_done();
+    s0_bank = s0_bank_next;
+    s0_switch_cycle = -1;
+    dram_surfaces();
+  endtask
+
+  task automatic frame_quiet();
+    reg_write(RegCtrl, 32'h1);
+    wait_frame_done();
+  endtask
+
+  // RANDOM BURSTS
+  logic [ADDR_W-1:0] rb_addr;
+  logic [7:0] rb_len;
+  logic [2:0] rb_size;
+  logic [1:0] rb_burst;
+
+  // A legal burst inside [lo, hi) that crosses no 4 KB boundary.
+  // kind 0: INCR full width, 1: INCR narrow, 2: INCR unaligned, 3: WRAP
+  function automatic void pick_burst(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi, input int kind,
+                                     input int max_beats);
+    logic [ADDR_W-1:0] span;
+    logic [ADDR_W-1:0] bytes;
+    logic [ADDR_W-1:0] total;
+    logic [ADDR_W-1:0] base;
+    logic [ADDR_W-1:0] aligned;
+    logic [ADDR_W-1:0] room;
+    int wraps;
+    span = hi - lo;
+    rb_size = kind == 0 ? 3'd5 : 3'($urandom_range(kind == 1 ? 4 : 5, 0));
+    bytes = ADDR_W'(1) << rb_size;
+    if (kind == 3) begin
+      rb_burst = BURST_WRAP;
+      wraps = $urandom_range(3, 0);
+      rb_len = 8'((2 << wraps) - 1);
+      while (bytes * (ADDR_W'(rb_len) + 1) > span && rb_len > 1) rb_len = 8'((int'(rb_len) + 1) / 2 - 1);
+      total = bytes * (ADDR_W'(rb_len) + 1);
+      base = (lo + total - 1) & ~(total - 1);
+      base = base + total * ADDR_W'($urandom_range(int'((hi - base) / total) - 1, 0));
+      rb_addr = base + bytes * ADDR_W'($urandom_range(int'(rb_len), 0));
+      return;
+    end
+    rb_burst = BURST_INCR;
+    if (kind == 2) rb_addr = lo + ADDR_W'($urandom_range(int'(span) - 1, 0));
+    else rb_addr = lo + bytes * ADDR_W'($urandom_range(int'(span / bytes) - 1, 0));
+    aligned = rb_addr & ~(bytes - 1);
+    room = hi - aligned;
+    if (room > ADDR_W'(4096) - ADDR_W'(aligned[11:0])) room = ADDR_W'(4096) - ADDR_W'(aligned[11:0]);
+    room = room / bytes;
+    if (room > ADDR_W'(max_beats)) room = ADDR_W'(max_beats);
+    rb_len = 8'($urandom_range(int'(room) - 1, 0));
+  endfunction
+
+  // IMAGES
+  bit [DATA_W-1:0] sb_img[0:UnitBeatsMax-1];
+
+  // kind 0 noise, 1 solid, 2 smooth ramp, 3 ramp with noise in the low bit
+  function automatic void make_image(input int u, input int kind);
+    int pix;
+    int beats;
+    bit [7:0] start[0:7];
+    bit [7:0] step[0:7];
+    bit [7:0] value;
+    pix = u < UnitS1 ? 4 : 1;
+    beats = unit_beats(u);
+    for (int c = 0; c < 8; c++) begin
+      start[c] = 8'($urandom());
+      step[c]  = 8'($urandom_range(3, 0));
+    end
+    for (int b = 0; b < beats; b++) begin
+      for (int l = 0; l < BEAT_BYTES; l++) begin
+        case (kind)
+          0: value = 8'($urandom());
+          1: value = start[l%pix];
+          2: value = start[l%pix] + step[l%pix] * 8'((b * BEAT_BYTES + l) / pix);
+          default: value = (start[l%pix] + step[l%pix] * 8'((b * BEAT_BYTES + l) / pix)) ^ 8'($urandom_range(1, 0));
+        endcase
+        sb_img[b][8*l+:8] = value;
+      end
+    end
+  endfunction
+
+  // Newest image of unit u, every logged beat included.
+  function automatic void latest_image(input int u);
+    sb_image(u, unit_tail[u]);
+    for (int b = 0; b < unit_beats(u); b++) sb_img[b] = img[b];
+  endfunction
+
+  task automatic write_image(input int u, input logic [SLV_ID_W-1:0] id, input int gap, output int wnum);
+    for (int b = 0; b < unit_beats(u); b++) begin
+      wbuf_data[b] = sb_img[b];
+      wbuf_strb[b] = '1;
+    end
+    issue_write(id, unit_addr(u), 8'(unit_beats(u) - 1), 3'd5, BURST_INCR, gap, wnum);
+  endtask
+
+  task automatic read_unit(input int u, input logic [SLV_ID_W-1:0] id, output int rnum);
+    issue_read(id, unit_addr(u), 8'(unit_beats(u) - 1), 3'd5, BURST_INCR, rnum);
+  endtask
+
+  // Random partial write inside [lo, hi): random burst, random strobes (also outside the transfer).
+  task automatic partial_write(input logic [SLV_ID_W-1:0] id, input logic [ADDR_W-1:0] lo,
+                               input logic [ADDR_W-1:0] hi, input int max_beats, output int wnum);
+    pick_burst(lo, hi, $urandom_range(3, 0), max_beats);
+    for (int b = 0; b <= int'(rb_len); b++) begin
+      wbuf_data[b] = noise();
+      wbuf_strb[b] = $urandom_range(9, 0) == 0 ? '0 : STRB_W'($urandom()) | STRB_W'($urandom());
+    end
+    issue_write(id, rb_addr, rb_len, rb_size, rb_burst, 0, wnum);
+  endtask
+
+  // Every surface SB written once with a random kind of image.
+  task automatic prefill();
+    int wnum;
+    current_op = "prefill";
+    for (int u = 0; u < UnitPt; u++) begin
+      if (u / Surf0Sbs == 1 - s0_bank && u < UnitS1) continue;
+      make_image(u, $urandom_range(3, 0));
+      write_image(u, SLV_ID_W'(u), 0, wnum);
+    end
+    wait_all();
+  endtask
+
+  // FINAL CHECK
+  // FRAME closes every open buffer; then every unit of the active banks is read back and no error is pending.
+  task automatic final_check();
+    int rnum;
+    logic [31:0] status;
+    current_op = "final read-back";
+    stretch_on = 1'b0;
+    u_client.rready_low = rready_base;
+    wait_all();
+    frame_quiet();
+    wait_idle();
+    for (int k = 0; k < Surf0Sbs / 4; k++) begin
+      issue_read(SLV_ID_W'(k), unit_addr(s0_bank * Surf0Sbs + 4 * k), 8'd127, 3'd5, BURST_INCR, rnum);
+    end
+    for (int k = 0; k < Surf1Sbs / 8; k++) begin
+      issue_read(SLV_ID_W'(4 + k), unit_addr(UnitS1 + 8 * k), 8'd63, 3'd5, BURST_INCR, rnum);
+    end
+    issue_read(4'd9, PtBase, 8'(PtUnits - 1), 3'd5, BURST_INCR, rnum);
+    wait_all();
+    reg_read(RegIrqStatus, status);
+    if ((status & IrqErrors) != 0) fail($sformatf("IRQ_STATUS %h has error causes set", status));
+    $display("scoreboard: %0d read pieces, %0d with a choice (%0d old, %0d between, %0d new)", stat_pieces,
+             stat_open, stat_old, stat_mid, stat_new);
+    $display("traffic: %0d writes, %0d reads, %0d W beats, %0d cycles", mw_next, mr_next, w_handshakes, cycle);
+  endtask
+
+  // TEST: READ DURING WRITE
+  // A slow full write of X, and a read of X accepted while X fills, at several fill points. Then a solid
+  // write of X behind a read of X whose header fetch is slow.
+  task automatic test_read_during_write();
+    int u;
+    int fill;
+    int wnum;
+    int rnum;
+    int rnum_wrap;
+    int beats;
+    longint unsigned taken;
+    mon_verbose = 1'b1;
+
+    for (int i = 0; i < 10; i++) begin
+      u = i < 6 ? 2 + (i % 5) : UnitS1 + 3 + (i % 3);
+      beats = unit_beats(u);
+      case (i)
+        0: fill = 0;
+        1: fill = 1;
+        2: fill = 8;
+        3: fill = 20;
+        4: fill = 31;
+        5: fill = 16;
+        6: fill = 0;
+        7: fill = 3;
+        8: fill = 7;
+        default: fill = 4;
+      endcase
+      current_op = $sformatf("read of %s at fill point %0d", unit_name(u), fill);
+      make_image(u, 2);
+      write_image(u, 4'd1, 0, wnum);
+      wait_write_done(wnum);
+      wait_idle();
+
+      make_image(u, i % 2 == 0 ? 0 : 3);
+      for (int b = 0; b < beats; b++) begin
+        wbuf_data[b] = sb_img[b];
+        wbuf_strb[b] = '1;
+      end
+      taken = w_handshakes;
+      start_write(4'd1, unit_addr(u), 8'(beats - 1), 3'd5, BURST_INCR, wnum);
+      wait_write_accepted(wnum);
+      push_beats(0, fill - 1, beats - 1, 0);
+      while (w_handshakes < taken + longint'(fill)) @(posedge clk);
+      read_unit(u, 4'd2, rnum);
+      issue_read(4'd3, unit_addr(u) + ADDR_W'(BEAT_BYTES * (beats / 2)), 8'd3, 3'd4, BURST_WRAP, rnum_wrap);
+      wait_read_accepted(rnum_wrap);
+      if (w_finished[wnum]) fail("testbench: write finished before the read was accepted");
+      push_beats(fill, beats - 1, beats - 1, 12);
+      wait_write_done(wnum);
+      wait_read_done(rnum);
+      wait_read_done(rnum_wrap);
+      read_unit(u, 4'd2, rnum);
+      wait_read_done(rnum);
+      $display("cycle %0d: %s done", cycle, current_op);
+    end
+
+    // SR1: the header read of the older read returns late, after the solid write has retired
+    current_op = "solid write behind a slow header read";
+    u_dram.latency = 10;
+    u_dram.jitter  = 300;
+    for (int i = 0; i < 8; i++) begin
+      u = 8 + i;
+      make_image(u, 3);
+      write_image(u, 4'd4, 0, wnum);
+      wait_write_done(wnum);
+      wait_idle();
+      if (i % 2 == 1) begin
+        read_unit(u, 4'd5, rnum);
+        wait_read_done(rnum);
+      end
+      read_unit(u, 4'd5, rnum);
+      wait_read_accepted(rnum);
+      make_image(u, 1);
+      write_image(u, 4'd6, 0, wnum);
+      wait_write_done(wnum);
+      read_unit(u, 4'd7, rnum);
+      wait_all();
+      wait_idle();
+      read_unit(u, 4'd8, rnum);
+      wait_all();
+    end
+    u_dram.latency = 60;
+    u_dram.jitter  = 0;
+    mon_verbose = 1'b0;
+  endtask
+
+  // TEST: PARTIAL MERGE WITH EVERY BUFFER BUSY
+  task automatic open_partials(input int first);
+    int wnum;
+    int u;
+    for (int k = 0; k < 4; k++) begin
+      u = first + k;
+      partial_write(SLV_ID_W'(8 + k), unit_addr(u), unit_addr(u) + 40'd1024, 6, wnum);
+      wait_write_done(wnum);
+    end
+  endtask
+
+  task automatic test_partial_merge_busy();
+    int x;
+    int wnum;
+    int rnum;
+    prefill();
+    for (int round = 0; round < 8; round++) begin
+      x = round % 4;
+      current_op = $sformatf("partial merge round %0d on %s", round, unit_name(x));
+      make_image(x, round % 4 == 0 ? 1 : round % 4 == 1 ? 2 : round % 4 == 2 ? 0 : 3);
+      write_image(x, 4'd0, 0, wnum);
+      wait_write_done(wnum);
+      frame_quiet();
+      wait_idle();
+
+      // four partial SBs hold every assembly buffer
+      open_partials(round % 2 == 0 ? 8 : 12);
+      u_client.rready_low = 100;
+
+      read_unit(x, 4'd1, rnum);
+      wait_read_accepted(rnum);
+      partial_write(4'd2, unit_addr(x), unit_addr(x) + 40'd1024, 32, wnum);
+      read_after_b(wnum, 4'd3, unit_addr(x), 8'd31, 3'd5, BURST_INCR);
+      partial_write(4'd2, unit_addr(x), unit_addr(x) + 40'd1024, 8, wnum);
+      read_after_b(wnum, 4'd4, unit_addr(x), 8'd31, 3'd5, BURST_INCR);
+      wait_write_done(wnum);
+
+      // pressure from a fifth SB and the four again
+      partial_write(4'd5, unit_addr(4 + round % 4), unit_addr(4 + round % 4) + 40'd1024, 8, wnum);
+      open_partials(round % 2 == 0 ? 12 : 8);
+      repeat (400) @(posedge clk);
+      u_client.rready_low = rready_base;
+      wait_all();
+      read_unit(x, 4'd6, rnum);
+      wait_all();
+      $display("cycle %0d: %s done", cycle, current_op);
+    end
+  endtask
+
+  // TEST: SLOT PRESSURE
+  int picked[0:63];
+
+  task automatic pick_units(input int count);
+    int u;
+    bit used[0:UnitPt-1];
+    for (int i = 0; i < UnitPt; i++) used[i] = 1'b0;
+    for (int i = 0; i < count; i++) begin
+      do begin
+        u = $urandom_range(UnitPt - 1, 0);
+      end while (used[u] || (u < UnitS1 && u / Surf0Sbs != s0_bank));
+      used[u] = 1'b1;
+      picked[i] = u;
+    end
+  endtask
+
+  task automatic short_read(input int u, input logic [SLV_ID_W-1:0] id, output int rnum);
+    logic [ADDR_W-1:0] addr;
+    addr = unit_addr(u) + ADDR_W'(BEAT_BYTES * $urandom_range(unit_beats(u) - 2, 0));
+    issue_read(id, addr, 8'($urandom_range(1, 0)), 3'($urandom_range(5, 0)), BURST_INCR, rnum);
+  endtask
+
+  task automatic test_slot_pressure();
+    int u;
+    int wnum;
+    int rnum;
+    int id;
+    prefill();
+    stretch_on = 1'b1;
+    id = 0;
+    for (int round = 0; round < 10; round++) begin
+      current_op = $sformatf("slot pressure round %0d", round);
+      pick_units(14);
+      for (int k = 0; k < 14; k++) begin
+        if (k % 4 == 3) short_read(picked[k], SLV_ID_W'(id), rnum);
+        else read_unit(picked[k], SLV_ID_W'(id), rnum);
+        id++;
+      end
+
+      // DR1: one write of X behind the read of X, and a read after its B
+      for (int k = 0; k < 5; k++) begin
+        u = picked[k];
+        make_image(u, $urandom_range(3, 0));
+        write_image(u, SLV_ID_W'(id), 0, wnum);
+        read_after_b(wnum, SLV_ID_W'(id + 1), unit_addr(u), 8'(unit_beats(u) - 1), 3'd5, BURST_INCR);
+        id += 2;
+      end
+
+      // DR2: two writes of X in flight, a read after each B
+      for (int k = 5; k < 8; k++) begin
+        u = picked[k];
+        make_image(u, $urandom_range(3, 0));
+        write_image(u, SLV_ID_W'(id), 0, wnum);
+        read_after_b(wnum, SLV_ID_W'(id + 1), unit_addr(u), 8'(unit_beats(u) - 1), 3'd5, BURST_INCR);
+        if (k == 7) begin
+          partial_write(SLV_ID_W'(id + 2), unit_addr(u), unit_addr(u) + ADDR_W'(32 * unit_beats(u)), 8, wnum);
+        end else begin
+          make_image(u, $urandom_range(3, 0));
+          write_image(u, SLV_ID_W'(id + 2), 0, wnum);
+        end
+        read_after_b(wnum, SLV_ID_W'(id + 3), unit_addr(u), 8'(unit_beats(u) - 1), 3'd5, BURST_INCR);
+        id += 4;
+      end
+
+      // more readers of the same SBs and short reads
+      for (int k = 0; k < 14; k++) begin
+        short_read(picked[k], SLV_ID_W'(id), rnum);
+        id++;
+      end
+      limit_open(16, 24);
+    end
+    stretch_on = 1'b0;
+    wait_all();
+  endtask
+
+  // TEST: MULTI-SB BURSTS ON SEVERAL IDS
+  task automatic test_mixed_id_bursts();
+    int rnum;
+    int wnum;
+    int u;
+    int kind;
+    logic [ADDR_W-1:0] lo;
+    logic [ADDR_W-1:0] hi;
+    prefill();
+
+    // DR4: one ID holds every slot, others start multi-SB bursts
+    for (int round = 0; round < 3; round++) begin
+      current_op = $sformatf("slots held by one ID, round %0d", round);
+      u_client.rready_low = 100;
+      for (int k = 0; k < 8; k++) read_unit(s0_bank * Surf0Sbs + (k + round) % Surf0Sbs, 4'd0, rnum);
+      issue_read(4'd1, unit_addr(s0_bank * Surf0Sbs + 8), 8'd63, 3'd5, BURST_INCR, rnum);
+      issue_read(4'd2, unit_addr(s0_bank * Surf0Sbs + 12), 8'd127, 3'd5, BURST_INCR, rnum);
+      issue_read(4'd3, unit_addr(UnitS1 + 8 * round), 8'd63, 3'd5, BURST_INCR, rnum);
+      issue_read(4'd4, unit_addr(UnitS1 + 25) + 40'h60, 8'd15, 3'd5, BURST_WRAP, rnum);
+      issue_read(4'd0, unit_addr(s0_bank * Surf0Sbs + 2), 8'd95, 3'd5, BURST_INCR, rnum);
+      repeat (300) @(posedge clk);
+      u_client.rready_low = rready_base;
+      wait_all();
+    end
+
+    // random multi-SB bursts under RREADY stretches, with writes of the same SBs between them
+    stretch_on = 1'b1;
+    for (int i = 0; i < 120; i++) begin
+      current_op = $sformatf("multi-SB burst %0d", i);
+      kind = $urandom_range(3, 0);
+      if (kind < 2) begin
+        lo = Surf0Base;
+        hi = Surf0Base + ADDR_W'(Surf0Sbs * 1024);
+      end else begin
+        lo = Surf1Base;
+        hi = Surf1Base + ADDR_W'(Surf1Sbs * 256);
+      end
+      pick_burst(lo, hi, kind == 3 ? 3 : 0, 128);
+      if (rb_burst == BURST_INCR && rb_len < 32) rb_len = 8'(int'(rb_len) + 32);
+      if (rb_burst == BURST_INCR && (int'(rb_addr[11:0]) + 32 * (int'(rb_len) + 1) > 4096 ||
+                                     rb_addr + 32 * (ADDR_W'(rb_len) + 1) > hi)) begin
+        rb_len = 8'((4096 - int'(rb_addr[11:0])) / 32 - 1);
+        if (rb_addr + 32 * (ADDR_W'(rb_len) + 1) > hi) rb_len = 8'((hi - rb_addr) / 32 - 1);
+      end
+      issue_read(SLV_ID_W'($urandom_range(5, 0)), rb_addr, rb_len, rb_size, rb_burst, rnum);
+      if (i % 6 == 5) begin
+        u = $urandom_range(UnitPt - 1, 0);
+        if (u < UnitS1) u = s0_bank * Surf0Sbs + u % Surf0Sbs;
+        make_image(u, $urandom_range(3, 0));
+        write_image(u, SLV_ID_W'($urandom_range(15, 6)), 0, wnum);
+      end
+      limit_open(8, 20);
+    end
+    stretch_on = 1'b0;
+    wait_all();
+  endtask
+
+  // TEST: FRAME AND INVALIDATE IN MID-TRAFFIC
+  task automatic queue_reads(input int count, output int last);
+    int u;
+    for (int i = 0; i < count; i++) begin
+      u = s0_bank * Surf0Sbs + $urandom_range(Surf0Sbs - 1, 0);
+      if (i % 3 == 2) issue_read(SLV_ID_W'(i), unit_addr(u & ~3), 8'd127, 3'd5, BURST_INCR, last);
+      else read_unit(u, SLV_ID_W'(i), last);
+    end
+  endtask
+
+  task automatic surface1_traffic(input int count);
+    int wnum;
+    int rnum;
+    int u;
+    for (int i = 0; i < count; i++) begin
+      u = UnitS1 + $urandom_range(Surf1Sbs - 1, 0);
+      if (i % 2 == 0) begin
+        partial_write(SLV_ID_W'(i), unit_addr(u), unit_addr(u) + 40'd256, 8, wnum);
+      end else begin
+        make_image(u, $urandom_range(3, 0));
+        write_image(u, SLV_ID_W'(i), 0, wnum);
+      end
+      read_unit(u, SLV_ID_W'(15 - i), rnum);
+    end
+  endtask
+
+  bit [DATA_W-1:0] saved_img[0:Surf0Sbs*32-1];
+
+  task automatic test_frame_mid_traffic();
+    int last;
+    int wnum;
+    int rnum;
+    logic [31:0] epoch_before;
+    logic [31:0] epoch_after;
+
+    // bank 0 holds image A, bank 1 image B
+    current_op = "write image A into bank 0";
+    prefill();
+    current_op = "write image B into bank 1";
+    frame_to_bank(1, 1'b1);
+    prefill();
+    frame_to_bank(0, 1'b1);
+
+    for (int round = 0; round < 4; round++) begin
+      current_op = $sformatf("FRAME to bank %0d with reads queued, round %0d", 1 - s0_bank, round);
+      u_client.rready_low = 100;
+      queue_reads(24, last);
+      surface1_traffic(4);
+      // the piece queue fills while RREADY is low, so some reads are taken only after the drain
+      for (int t = 0; t < 300 && mr_next <= last; t++) @(posedge clk);
+      reg_read(RegSurf + 12'h18, epoch_before);
+      frame_to_bank(1 - s0_bank, 1'b0);
+
+      // these wait for the drain and see the new bank
+      queue_reads(6, last);
+      if (round % 2 == 1) begin
+        make_image(s0_bank_next * Surf0Sbs + round, $urandom_range(3, 0));
+        write_image(s0_bank_next * Surf0Sbs + round, 4'd7, 0, wnum);
+        read_after_b(wnum, 4'd8, unit_addr(round), 8'd31, 3'd5, BURST_INCR);
+      end
+      repeat (800) @(posedge clk);
+      u_client.rready_low = rready_base;
+      frame_done_bank();
+      reg_read(RegSurf + 12'h18, epoch_after);
+      if (epoch_after[7:0] != epoch_before[7:0] + 8'd1) begin
+        fail($sformatf("SURF_EPOCH(0) went from %0d to %0d over one FRAME", epoch_before[7:0], epoch_after[7:0]));
+      end
+      wait_all();
+      $display("cycle %0d: %s done", cycle, current_op);
+    end
+
+    // INVALIDATE of both surfaces with reads and writes of both in flight
+    for (int round = 0; round < 2; round++) begin
+      current_op = $sformatf("INVALIDATE in mid-traffic, round %0d", round);
+      u_client.rready_low = 100;
+      queue_reads(12, last);
+      surface1_traffic(6);
+      partial_write(4'd3, unit_addr(s0_bank * Surf0Sbs + 5), unit_addr(s0_bank * Surf0Sbs + 5) + 40'd1024, 8,
+                    wnum);
+      reg_write(RegInvalMask, 32'h3);
+      reg_write(RegCtrl, 32'h2);
+      queue_reads(4, last);
+      surface1_traffic(2);
+      repeat (600) @(posedge clk);
+      u_client.rready_low = rready_base;
+      wait_frame_done();
+      wait_all();
+    end
+
+    // Surface 0 cleared by zeroing its header buffer through pass-through while surface 1 reads are stalled
+    current_op = "clear surface 0 through pass-through, INVALIDATE";
+    wait_all();
+    for (int k = 0; k < Surf0Sbs; k++) read_unit(s0_bank * Surf0Sbs + k, SLV_ID_W'(k), rnum);
+    wait_all();
+    u_client.rready_low = 100;
+    for (int k = 0; k < 8; k++) read_unit(UnitS1 + 3 * k, SLV_ID_W'(k), rnum);
+    for (int b = 0; b < Surf0Sbs; b++) begin
+      wbuf_data[b] = '0;
+      wbuf_strb[b] = '1;
+    end
+    // the fill is not a commit, so the memory model stops tracking header-last on surface 0 for it
+    u_dram.set_surface(0, 1'b0, 3'(FMT_RGBA8), Surf0Pages, set_hdr(s0_bank), set_body(s0_bank), set_sig(s0_bank));
+    issue_write(4'd12, set_hdr(s0_bank), 8'(Surf0Sbs - 1), 3'd5, BURST_INCR, 0, wnum);
+    wait_write_done(wnum);
+    dram_surfaces();
+    for (int k = 0; k < Surf0Sbs; k++) begin
+      latest_image(s0_bank * Surf0Sbs + k);
+      for (int b = 0; b < 32; b++) saved_img[k*32+b] = sb_img[b];
+      sb_clear(s0_bank * Surf0Sbs + k);
+    end
+    reg_write(RegInvalMask, 32'h1);
+    reg_write(RegCtrl, 32'h2);
+    repeat (300) @(posedge clk);
+    u_client.rready_low = rready_base;
+    wait_frame_done();
+    wait_all();
+    for (int k = 0; k < Surf0Sbs; k++) read_unit(s0_bank * Surf0Sbs + k, SLV_ID_W'(k), rnum);
+    wait_all();
+
+    // the old image written again must reach memory, not be eliminated against stale signatures
+    current_op = "rewrite surface 0 after the clear";
+    for (int k = 0; k < Surf0Sbs; k++) begin
+      for (int b = 0; b < 32; b++) sb_img[b] = saved_img[k*32+b];
+      write_image(s0_bank * Surf0Sbs + k, SLV_ID_W'(k), 0, wnum);
+    end
+    wait_all();
+    frame_quiet();
+    wait_idle();
+    for (int k = 0; k < Surf0Sbs; k++) read_unit(s0_bank * Surf0Sbs + k, SLV_ID_W'(k), rnum);
+    wait_all();
+  endtask
+
+  // TEST: RANDOM TRAFFIC
+  task automatic test_random_traffic();
+    int ops;
+    int choice;
+    int wnum;
+    int rnum;
+    int u;
+    int chunk;
+    logic [ADDR_W-1:0] lo;
+    logic [ADDR_W-1:0] hi;
+    if (!$value$plusargs("ops=%d", ops)) ops = 3000;
+    u_client.set_backpressure(20, 10);
+    rready_base = 20;
+    u_dram.set_backpressure(10);
+    u_dram.jitter = 40;
+    stretch_low = 300;
+    stretch_high = 1500;
+    stretch_on = 1'b1;
+    for (int i = 0; i < ops; i++) begin
+      current_op = $sformatf("random operation %0d", i);
+      choice = $urandom_range(99, 0);
+      if ($urandom_range(1, 0) == 0) begin
+        lo = Surf0Base;
+        hi = Surf0Base + ADDR_W'(Surf0Sbs * 1024);
+      end else begin
+        lo = Surf1Base;
+        hi = Surf1Base + ADDR_W'(Surf1Sbs * 256);
+      end
+      if (choice < 22) begin
+        // one full SB, sometimes with the image it already holds
+        u = $urandom_range(UnitPt - 1, 0);
+        if (u < UnitS1) u = s0_bank * Surf0Sbs + u % Surf0Sbs;
+        if ($urandom_range(4, 0) == 0) latest_image(u);
+        else make_image(u, $urandom_range(3, 0));
+        write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
+      end else if (choice < 30) begin
+        // full-strobe bursts across SBs
+        pick_burst(lo, hi, 0, 128);
+        for (int b = 0; b <= int'(rb_len); b++) begin
+          wbuf_data[b] = $urandom_range(1, 0) == 0 ? noise() : {8{32'($urandom_range(3, 0)) * 32'h0101_0101}};
+          wbuf_strb[b] = '1;
+        end
+        issue_write(SLV_ID_W'($urandom_range(15, 0)), rb_addr, rb_len, rb_size, rb_burst, 0, wnum);
+      end else if (choice < 48) begin
+        partial_write(SLV_ID_W'($urandom_range(15, 0)), lo, hi, 40, wnum);
+      end else if (choice < 54) begin
+        // pass-through chunk c of 128 bytes is written only by ID c, because writes of different IDs to one
+        // address have no order on the master
+        chunk = $urandom_range(15, 0);
+        pick_burst(PtBase + ADDR_W'(128 * chunk), PtBase + ADDR_W'(128 * chunk + 128), $urandom_range(3, 0), 4);
+        for (int b = 0; b <= int'(rb_len); b++) begin
+          wbuf_data[b] = noise();
+          wbuf_strb[b] = lane_mask(beat_addr(rb_addr, rb_len, rb_size, rb_burst, b), rb_size) & STRB_W'($urandom());
+        end
+        issue_write(SLV_ID_W'(chunk), rb_addr, rb_len, rb_size, rb_burst, 0, wnum);
+      end else if (choice < 60) begin
+        pick_burst(PtBase, PtBase + ADDR_W'(PtUnits * 32), $urandom_range(3, 0), 40);
+        issue_read(SLV_ID_W'($urandom_range(15, 0)), rb_addr, rb_len, rb_size, rb_burst, rnum);
+      end else if (choice < 99) begin
+        pick_burst(lo, hi, $urandom_range(3, 0), 48);
+        issue_read(SLV_ID_W'($urandom_range(15, 0)), rb_addr, rb_len, rb_size, rb_burst, rnum);
+      end else if ($urandom_range(1, 0) == 0) begin
+        reg_write(RegCtrl, 32'h1);
+      end else begin
+        reg_write(RegInvalMask, 32'($urandom_range(3, 1)));
+        reg_write(RegCtrl, 32'h2);
+      end
+      limit_open(24, 24);
+    end
+    stretch_on = 1'b0;
+    wait_all();
+    reg_write(RegIrqStatus, IrqFrameDone);
+  endtask
+
+  // MAIN
+  initial begin
+    string value;
+    int unsigned number;
+    if ($value$plusargs("seed=%d", number)) seed = number;
+    void'($urandom(seed));
+    if ($value$plusargs("test=%s", value)) test_name = value;
+    if ($value$plusargs("flip_beat=%d", number)) flip_beat = number;
+    if (test_name == "") begin
+      test_name = "none";
+      fail("no +test=NAME given");
+    end
+    u_dram.set_backpressure(10);
+    u_client.set_backpressure(rready_base, 5);
+
+    current_op = "reset";
+    repeat (10) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    current_op = "program surfaces";
+    program_surface(0, 0);
+    program_surface(1, 2);
+    frame_quiet();
+    dram_surfaces();
+
+    if (test_name == "read_during_write") test_read_during_write();
+    else if (test_name == "partial_merge_busy") test_partial_merge_busy();
+    else if (test_name == "slot_pressure") test_slot_pressure();
+    else if (test_name == "mixed_id_bursts") test_mixed_id_bursts();
+    else if (test_name == "frame_mid_traffic") test_frame_mid_traffic();
+    else if (test_name == "random_traffic") test_random_traffic();
+    else fail({"unknown test ", test_name});
+
+    final_check();
+    finished = 1'b1;
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
