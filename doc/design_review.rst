@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed by working concrete cases through it: operations that meet on one SB, full tables, errors
 and resets in mid-operation, and the budgets. A second review of the plan followed, and the Murphi protocol models
-added the cases at the end. Every fix below is part of the microarchitecture document. Tests marked planned are
-being written. ``make model`` runs both protocol models.
+added the cases at the end. Every fix below is part of the microarchitecture document. The tests are entries of
+the regression list that ``make test`` runs, ``make model`` runs both protocol models, ``make formal`` the proofs
+and ``make synth`` the synthesis at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -23,90 +24,90 @@ being written. ``make model`` runs both protocol models.
      - A piece is a registered reader of X from its hazard check until its body fetch ends, and the first commit
        write of X waits for the readers registered before the buffer. A slot allocated while a write of X is in
        flight starts stale.
-     - ``slot_pressure`` (planned), ``make model``
+     - ``hazard_slot_pressure``, ``unit_rd_buf``, ``make model``
    * - DR2
      - A read waits for write W0 of X while W1 of X arrives. W1 marks only existing slots stale. After W0 retires
        the read fills a fresh slot with W0's data, and once W1 retires a new read hits it and returns W0's bytes.
      - data corruption
      - As DR1: a slot allocated while any write of X is in flight starts stale.
-     - ``slot_pressure`` (planned, two writes of X in flight), ``make model``
+     - ``hazard_slot_pressure`` (two writes of X in flight), ``unit_rd_buf``, ``make model``
    * - DR3
      - A slot finishes returning a 2-beat piece while the decoder still writes the rest of the SB into it. A miss
        takes the slot and the late beats land in the new SB's data.
      - data corruption
      - A slot is free only when no piece is attached and its decoder job has finished.
-     - ``slot_pressure`` (planned, random short reads against the model)
+     - ``unit_rd_buf`` (slot reuse while the decoder writes), ``hazard_random_traffic``
    * - DR4
      - One ID holds all 8 slots with data waiting to return. A burst of another ID over two SBs starts returning
        its first SB and waits forever for a slot for the second.
      - hang
      - A burst starts returning only when all its pieces hold slots or it is the oldest unreturned burst.
-     - ``mixed_id_bursts`` (planned, watchdog on)
+     - ``hazard_mixed_id_bursts`` and ``unit_rd_buf``, watchdog on
    * - DR5
      - Software zero-fills a header buffer through pass-through to clear a surface. The cached header still
        matches, so the next identical frame is eliminated and memory keeps zeros.
      - data corruption
      - INVALIDATE drops the cached headers and slots of the surfaces in its mask after a global drain. The
        software rule is specified.
-     - ``invalidate_clear`` (planned)
+     - ``top_invalidate_clear``, ``hazard_frame_mid_traffic``
    * - DR6
      - FRAME changes a surface from RGBA8 to R8 while the RGBA8 commit of SB 1 is in flight. The body slot of R8
        SB 4 overlaps it and the two commits are unordered.
      - data corruption
      - FRAME holds both slave fronts until every unit has drained, then switches the descriptor.
-     - ``frame_format_change`` (planned), ``make model``
+     - ``top_frame_format_change``, ``hazard_frame_mid_traffic``, ``make model``
    * - DR7
      - A commit writes new signatures, then a reset or a body write error skips its header. An identical rewrite
        matches the new signatures and is eliminated, so the old image stays for good.
      - data corruption
      - The header carries the digest of its signatures, and elimination requires the fetched signatures to match
        it.
-     - ``write_error``, ``reset_mid_traffic`` (planned), ``make model``
+     - ``top_write_error``, ``top_reset_before_header``, ``unit_commit``, ``make model``
    * - DR8
      - Reset with AXI transactions outstanding: stale responses reach reused IDs, orphaned W beats pair with the
        next AW and the clients hang.
      - hang, data corruption
      - The reset of the block is a reset of its AXI and APB links, and memory keeps what it has written. IDLE
        lets software quiesce first.
-     - ``reset_mid_traffic`` (planned)
+     - ``top_reset_mid_traffic``
    * - DR9
      - A 20-beat body replaces a 20-beat body in an S-byte slot. A reset after 8 body beats leaves the old header
        over partly new bytes.
      - requirement missed
      - A body slot of 2S bytes in two halves. The header names the live half and a commit writes the other one.
-     - ``reset_mid_traffic`` (planned), ``make model``
+     - ``top_reset_before_header``, ``top_reset_mid_traffic``, ``make model``
    * - DR10
      - In a display scan every body AR is issued at once, bodies wait about 79 cycles in front of the decoder
        and fill its FIFO, and RREADY drops for all master reads.
      - target missed
      - A body AR waits for FIFO room for all its beats and for the queued decode work to be within FETCH_LEAD.
-     - ``scan_throughput`` (planned, first-data latency per SB)
+     - ``top_scan_throughput`` (first data 11 cycles after the last body beat)
    * - DR11
      - Back-to-back 4 KB RGBA8 bursts close all four buffers together and W idles for about 61 cycles. In R8,
        RG8 and RGB565 the fifth SB of a burst finds no buffer and W hangs.
      - target missed, hang
      - A full buffer closes at once. Only a partial buffer that the current burst will still write stays open.
-     - ``write_throughput``, ``burst4k`` (planned)
+     - ``top_write_throughput``, ``top_burst4k``, ``unit_wr_front`` (4 KB bursts in R8, RG8 and RGBA16F)
    * - DR12
      - Inverse prediction as ``floor((L + A) / 2) + r`` puts 11 adds on the path to pixel (3,3), which needs 6
        stages and a 15-cycle read latency.
      - timing, target missed
      - Rebuild as ``((L + A + 2r) >> 1) mod 2^N``, six adds deep in 3 stages.
-     - synthesis of ``skf_dec`` at 3.0 ns (planned), ``scan_throughput`` (planned)
+     - ``unit_dec`` (9 cycles from body to first beat), ``formal`` (round trip through the reconstruction), ``make synth``
    * - DR13
      - A second partial write to a partly valid beat needs a read-modify-write, so filling an SB in two
        half-strobe passes takes 96 cycles instead of 64.
      - minor
      - WSTRB is the byte write mask of the buffer RAM and is ORed into the valid mask.
-     - ``split_strobe`` (planned)
+     - ``top_split_strobe``, ``unit_wr_front`` (split-strobe fill at 99.8% of cycles)
    * - SR1
      - A read of X fetches the old header with a long latency. A solid write of X has no body, so its signatures
        and header go out at once and it retires with nothing cached. The old header then fills the cache and a
        later read returns the old colour.
      - data corruption
-     - The first memory write of every commit, body or signatures, waits for the readers of X registered before
-       its buffer was allocated.
-     - ``read_during_write`` (planned, solid case), ``make model``
+     - The first memory write of every commit, body or signatures, waits while a registered reader of X exists.
+       A read counts as registered from the end of its hazard wait until its slot's decoder job has finished.
+     - ``unit_commit`` (solid SB held by a registered reader), ``hazard_read_during_write`` (solid write behind a slow header read), ``make model``
    * - SR2
      - FRAME moves a surface to new buffers while an accepted read still waits for a slot. The hold ends with no
        write open, the cache and slots are dropped, and the read then fills a slot and the cache from the old
@@ -114,40 +115,42 @@ being written. ``make model`` runs both protocol models.
      - data corruption
      - FRAME and INVALIDATE hold both slave fronts until every read, write and master transaction has finished,
        and drop cached data only then.
-     - ``frame_format_change`` (planned, base change with reads stalled), ``make model``
+     - ``hazard_frame_mid_traffic``, ``make model``
    * - SR3
      - With a 64-beat body FIFO only two 32-beat bodies can be fetched at once, which limits a poorly compressible
        RGBA8 scan to about 69% and a raw RGBA16F scan to about 51%.
      - target missed
      - The body FIFO is 128 beats (8 macros).
-     - ``scan_throughput`` (planned, noise frame beside the test frames)
+     - ``top_scan_throughput_noise`` (90.7% on the noise frame)
    * - SR4
      - Posted bytes of a partial SB stay in a FILL buffer while IDLE is set. Software waits for IDLE, resets, and
        the acknowledged bytes are lost.
      - data corruption
      - IDLE also requires every assembly buffer and commit entry to be free. Software writes FRAME, which closes
        FILL buffers, and waits for IDLE before a reset.
-     - ``reset_mid_traffic`` (planned, partial write, FRAME, IDLE, reset)
+     - ``top_idle_partial``
    * - SR5
      - After a reset the epochs restart. The surface is programmed with a new body base and gets epoch 1 again,
        and an identical write of X matches everything and is eliminated, with nothing ever written at the new
        base. The 8-bit epoch wrap has the same effect.
      - data corruption
      - The header stores the body page, and elimination requires it to equal the active body page.
-     - ``elim_second_frame`` (planned, reset and new body base between frames), ``make model``
+     - ``top_epoch_after_reset``, ``make model``
    * - SR6
      - A pass-through write has its AW forwarded while its later W beats depend on a read of an SB whose commit
        waits for master W. The read waits for the commit, the commit for W, and W for the read.
      - hang
      - Pass-through writes are cut into parts of at most 16 beats, and all W beats of a part are buffered before
        its AW goes to the master.
-     - ``passthrough`` (planned, W beats held back by the client)
+     - ``top_passthrough_w_late``, ``top_passthrough``
    * - PM1
      - A read of X registers while the write of X is still in its assembly buffer and waits for it. The first
        write of the commit waits for every registered reader, including this one, so neither can proceed.
      - hang
-     - The first commit write waits only for readers registered before its buffer was allocated.
-     - ``read_during_write`` (planned, read of X issued while X fills), ``make model``
+     - A read registers only when its hazard wait ends, so a read that waits for the write never holds it up.
+       The models check the equivalent rule that the first write waits only for readers registered before its
+       buffer was allocated.
+     - ``hazard_read_during_write``, ``make model``
    * - PM2
      - FRAME changes the format of a surface. A write of X finds a compressed old header of the old format,
        treats it as faulty and writes its body into half 0, the live half. A reset before the new header and a
@@ -156,4 +159,4 @@ being written. ``make model`` runs both protocol models.
      - data corruption
      - The body goes into the half that the old header does not name whenever the header has a good check code
        and mode. Only a corrupt header selects half 0.
-     - ``frame_format_change`` (planned, with a reset between body and header), ``make model``
+     - ``top_format_change_reset``, ``make model``
