@@ -526,6 +526,7 @@ module tb_wr_front;
   int close_partial_count;
   int pf_count;
   int illegal_count;
+  skf_key_t closed_keys[$];
 
   int merge_queue[64];
   int merge_head;
@@ -557,6 +558,7 @@ module tb_wr_front;
         end
         tb_state[ab_close.ab]   = 2;
         tb_partial[ab_close.ab] = ab_close.partial;
+        closed_keys.push_back(tb_key[ab_close.ab]);
         if (ab_close.partial) begin
           close_partial_count++;
           merge_queue[merge_tail%64] = ab_close.ab;
@@ -1076,6 +1078,31 @@ module tb_wr_front;
     repeat (10) @(posedge clk);
     if (close_partial_count == mark) fail("close request did not close the partial buffer");
 
+    // buffer pressure closes the least recently written buffer
+    // One INCR burst leaves R8 SBs 56 to 59 partial, oldest first, so a beat to SB 60 must close
+    // SB 56, which the new burst does not write.
+    drain();
+    mark  = closed_keys.size();
+    first = burst_count;
+    add_burst(4'(5), surf_base[1] + 40'h38e0, 24, 5, BURST_INCR, 1'b0, 1, 0);
+    run_bursts(first, burst_count);
+    wait_b(first, burst_count);
+    repeat (20) @(posedge clk);
+    if (closed_keys.size() != mark) fail("partial SBs closed with buffers to spare");
+    mark  = closed_keys.size();
+    first = burst_count;
+    add_burst(4'(5), surf_base[1] + 40'h3c00, 0, 5, BURST_INCR, 1'b0, 1, 0);
+    run_bursts(first, burst_count);
+    wait_b(first, burst_count);
+    if (closed_keys.size() == mark) begin
+      fail("no buffer closed for a write to a fifth SB");
+    end else if (closed_keys[mark].surf != SURF_W'(1) ||
+                 closed_keys[mark].sb != SB_IDX_W'(56)) begin
+      fail($sformatf("buffer pressure closed surface %0d SB %0d, expected surface 1 SB 56",
+                     closed_keys[mark].surf, closed_keys[mark].sb));
+    end
+    drain();
+
     // FIXED burst to a surface and pass-through bursts, with class changes on one ID
     first = burst_count;
     add_burst(4'(13), surf_base[0] + 40'h5000, 3, 5, BURST_FIXED, 1'b0, 0, 0);
@@ -1175,7 +1202,7 @@ module tb_wr_front;
   end
 
   initial begin
-    #50_000_000;
+    #3_000_000;
     $display("FAIL tb_wr_front global timeout");
     $fatal(1);
   end

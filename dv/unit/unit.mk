@@ -1,4 +1,5 @@
 # Unit testbenches: make unit-NAME-verilator or unit-NAME-icarus (NAME: enc, dec, commit, rd_buf, rd_front, wr_front).
+# The mst_arb testbench runs in Verilator only, because Icarus does not elaborate its arrays of structs.
 
 UNIT_DIR := $(BUILD)/unit
 UNIT_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 rtl/lint.vlt

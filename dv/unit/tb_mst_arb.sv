@@ -1,0 +1,322 @@
+// Unit testbench of skf_mst_arb: AR priority under the write floor and the read credit pools.
+`timescale 1ns / 1ps
+module tb_mst_arb;
+  import skf_pkg::*;
+
+  localparam skf_cfg_t Cfg = SKF_CFG_DEFAULT;
+  localparam int RdCredits = cfg_field(Cfg, CfgRdCredits);
+  localparam int PoolRead = cfg_field(Cfg, CfgRdPoolRead);
+  localparam int PoolWrite = cfg_field(Cfg, CfgRdPoolWrite);
+  localparam int PoolPt = cfg_field(Cfg, CfgRdPoolPt);
+  localparam int PoolShared = RdCredits - PoolRead - PoolWrite - PoolPt;
+  localparam int NumSource = 4;
+  localparam int Watchdog = 20000;
+  localparam logic [3:0] ClientQos = 4'hd;
+
+  // AR sources, in the order of the ID classes
+  localparam int Hdr = 0;
+  localparam int Body = 1;
+  localparam int Wrp = 2;
+  localparam int Pt = 3;
+
+  logic clk;
+  logic rst_n;
+
+  // DUT PORTS
+  skf_qos_t qos;
+  logic rd_err;
+  logic idle;
+  skf_axi_mst_req_t mst_req;
+  skf_axi_mst_rsp_t mst_rsp;
+  skf_axi_mst_ax_t src_ar[NumSource];
+  logic [NumSource-1:0] src_valid;
+  logic [NumSource-1:0] src_ready;
+  skf_axi_mst_r_t hdr_r;
+  logic hdr_r_valid;
+  skf_body_beat_t body_r;
+  logic body_r_valid;
+  skf_axi_mst_r_t wrp_r;
+  logic wrp_r_valid;
+  skf_axi_mst_r_t pt_r;
+  logic pt_r_valid;
+  logic commit_aw_ready;
+  logic commit_w_ready;
+  logic pt_aw_ready;
+  logic pt_w_ready;
+  skf_axi_mst_b_t commit_b;
+  logic commit_b_valid;
+  skf_axi_mst_b_t pt_b;
+  logic pt_b_valid;
+
+  skf_mst_arb #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .qos_i            (qos),
+      .rd_err_o         (rd_err),
+      .idle_o           (idle),
+      .mst_req_o        (mst_req),
+      .mst_rsp_i        (mst_rsp),
+      .hdr_ar_i         (src_ar[Hdr]),
+      .hdr_ar_valid_i   (src_valid[Hdr]),
+      .hdr_ar_ready_o   (src_ready[Hdr]),
+      .body_ar_i        (src_ar[Body]),
+      .body_ar_valid_i  (src_valid[Body]),
+      .body_ar_ready_o  (src_ready[Body]),
+      .wrp_ar_i         (src_ar[Wrp]),
+      .wrp_ar_valid_i   (src_valid[Wrp]),
+      .wrp_ar_ready_o   (src_ready[Wrp]),
+      .pt_ar_i          (src_ar[Pt]),
+      .pt_ar_valid_i    (src_valid[Pt]),
+      .pt_ar_ready_o    (src_ready[Pt]),
+      .hdr_r_o          (hdr_r),
+      .hdr_r_valid_o    (hdr_r_valid),
+      .body_o           (body_r),
+      .body_valid_o     (body_r_valid),
+      .wrp_r_o          (wrp_r),
+      .wrp_r_valid_o    (wrp_r_valid),
+      .pt_r_o           (pt_r),
+      .pt_r_valid_o     (pt_r_valid),
+      .commit_aw_i      ('0),
+      .commit_aw_valid_i(1'b0),
+      .commit_aw_ready_o(commit_aw_ready),
+      .commit_w_i       ('0),
+      .commit_w_valid_i (1'b0),
+      .commit_w_ready_o (commit_w_ready),
+      .pt_aw_i          ('0),
+      .pt_aw_valid_i    (1'b0),
+      .pt_aw_ready_o    (pt_aw_ready),
+      .pt_w_i           ('0),
+      .pt_w_valid_i     (1'b0),
+      .pt_w_ready_o     (pt_w_ready),
+      .commit_b_o       (commit_b),
+      .commit_b_valid_o (commit_b_valid),
+      .pt_b_o           (pt_b),
+      .pt_b_valid_o     (pt_b_valid),
+      .pt_b_ready_i     (1'b1)
+  );
+
+  initial clk = 1'b0;
+  always #1.5 clk = !clk;
+
+  // ERRORS AND WATCHDOG
+  int failures;
+  int cycle;
+
+  task automatic fail(input string message);
+    failures++;
+    $display("ERROR %0d: %s", cycle, message);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "FAIL tb_mst_arb watchdog at cycle %0d", cycle);
+  end
+
+  // SOURCES
+  // Each source offers requests until it has sent its limit, one single-beat read each.
+  int limit[NumSource];
+  int sent[NumSource];
+
+  function automatic skf_id_class_e source_class(input int source);
+    case (source)
+      Hdr: return ID_HDR;
+      Body: return ID_BODY;
+      Wrp: return ID_WRP;
+      default: return ID_PT;
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int source = 0; source < NumSource; source++) begin
+      src_ar[source]       = '0;
+      src_ar[source].id    = mst_id(source_class(source), ID_INDEX_W'(sent[source]));
+      src_ar[source].addr  = (ADDR_W'(source + 1) << 24) + (ADDR_W'(sent[source]) << 5);
+      src_ar[source].size  = 3'(BEAT_SHIFT);
+      src_ar[source].burst = BURST_INCR;
+      src_ar[source].cache = 4'h3;
+      src_ar[source].qos   = (source == Pt) ? ClientQos : 4'h0;
+      src_valid[source]    = rst_n && (sent[source] < limit[source]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int source = 0; source < NumSource; source++) begin
+      if (src_valid[source] && src_ready[source]) sent[source] <= sent[source] + 1;
+    end
+  end
+
+  // MASTER AR MONITOR
+  int issued[NumSource];
+  int order[$];
+
+  always @(posedge clk) begin
+    if (rst_n && mst_req.ar_valid && mst_rsp.ar_ready) begin
+      int source;
+      logic [3:0] want_qos;
+      source = int'(mst_req.ar.id[MST_ID_W-1-:ID_CLASS_W]);
+      order.push_back(source);
+      issued[source]++;
+      case (source)
+        Hdr, Body: want_qos = qos.ar_display;
+        Wrp: want_qos = qos.ar_write;
+        default: want_qos = ClientQos;
+      endcase
+      if (mst_req.ar.qos != want_qos) begin
+        fail($sformatf("AR %h ARQOS %0d, expected %0d", mst_req.ar.id, mst_req.ar.qos, want_qos));
+      end
+      if (mst_req.ar.len != 8'd0 || mst_req.ar.burst != BURST_INCR) begin
+        fail($sformatf("AR %h changed on its way", mst_req.ar.id));
+      end
+    end
+  end
+
+  // MEMORY
+  // R beats are returned only when a case asks for them, so the outstanding reads are known.
+  int returned[NumSource];
+
+  task automatic return_read(input int source);
+    returned[source]++;
+    @(negedge clk);
+    mst_rsp.r_valid = 1'b1;
+    mst_rsp.r.id    = mst_id(source_class(source), '0);
+    mst_rsp.r.data  = '0;
+    mst_rsp.r.resp  = RESP_OKAY;
+    mst_rsp.r.last  = 1'b1;
+    @(negedge clk);
+    mst_rsp.r_valid = 1'b0;
+  endtask
+
+  task automatic start_case(input logic [15:0] floor_beats);
+    rst_n = 1'b0;
+    for (int source = 0; source < NumSource; source++) begin
+      limit[source]  = 0;
+      sent[source]   = 0;
+      issued[source] = 0;
+      returned[source] = 0;
+    end
+    order.delete();
+    qos              = '0;
+    qos.floor_beats  = floor_beats;
+    qos.floor_window = 16'h0400;
+    qos.ar_write     = 4'h4;
+    qos.aw_urgent    = 4'hc;
+    qos.ar_display   = 4'h8;
+    mst_rsp = '0;
+    mst_rsp.ar_ready = 1'b1;
+    mst_rsp.aw_ready = 1'b1;
+    mst_rsp.w_ready = 1'b1;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic settle();
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  function automatic int total_issued();
+    return issued[Hdr] + issued[Body] + issued[Wrp] + issued[Pt];
+  endfunction
+
+  function automatic int total_returned();
+    return returned[Hdr] + returned[Body] + returned[Wrp] + returned[Pt];
+  endfunction
+
+  function automatic int total_limit();
+    return limit[Hdr] + limit[Body] + limit[Wrp] + limit[Pt];
+  endfunction
+
+  // CASES
+  // With the floor off, header and body reads win over the other two sources.
+  task automatic display_priority();
+    int seen_other;
+    start_case(16'd0);
+    for (int source = 0; source < NumSource; source++) limit[source] = 4;
+    settle();
+    if (total_issued() != 16) fail($sformatf("floor off: %0d of 16 ARs issued", total_issued()));
+    seen_other = 0;
+    foreach (order[index]) begin
+      if (order[index] == Wrp || order[index] == Pt) seen_other = 1;
+      else if (seen_other != 0) fail("floor off: a display read waited behind another source");
+    end
+  endtask
+
+  // Under the floor, write-side reads win.
+  task automatic write_priority();
+    start_case(16'd8);
+    for (int source = 0; source < NumSource; source++) limit[source] = 4;
+    settle();
+    if (total_issued() != 16) fail($sformatf("floor on: %0d of 16 ARs issued", total_issued()));
+    for (int index = 0; index < 4 && index < order.size(); index++) begin
+      if (order[index] != Wrp) begin
+        fail($sformatf("floor on: AR %0d is from source %0d", index, order[index]));
+      end
+    end
+  endtask
+
+  // Each class keeps its own pool, and the shared credits go to whoever asks first.
+  task automatic credit_pools();
+    start_case(16'd0);
+    limit[Hdr] = RdCredits;
+    settle();
+    if (issued[Hdr] != PoolRead + PoolShared) begin
+      fail($sformatf("%0d header reads outstanding, expected %0d", issued[Hdr],
+                     PoolRead + PoolShared));
+    end
+
+    limit[Body] = 2;
+    settle();
+    if (issued[Body] != 0) fail("body read issued with the read pool and shared credits in use");
+
+    limit[Wrp] = PoolWrite + 2;
+    limit[Pt]  = PoolPt + 2;
+    settle();
+    if (issued[Wrp] != PoolWrite) begin
+      fail($sformatf("%0d write-side reads outstanding, expected %0d", issued[Wrp], PoolWrite));
+    end
+    if (issued[Pt] != PoolPt) begin
+      fail($sformatf("%0d pass-through reads outstanding, expected %0d", issued[Pt], PoolPt));
+    end
+    if (total_issued() != RdCredits) fail($sformatf("%0d reads outstanding", total_issued()));
+
+    // a returned read frees a credit of its own class
+    return_read(Wrp);
+    settle();
+    if (issued[Wrp] != PoolWrite + 1) fail("write-side credit not returned");
+    if (issued[Hdr] + issued[Body] != PoolRead + PoolShared) fail("read path took a write credit");
+    return_read(Pt);
+    settle();
+    if (issued[Pt] != PoolPt + 1) fail("pass-through credit not returned");
+    return_read(Hdr);
+    settle();
+    if (issued[Hdr] + issued[Body] != PoolRead + PoolShared + 1) fail("read credit not returned");
+
+    // return everything and end idle
+    while (total_issued() < total_limit() || total_returned() < total_issued()) begin
+      for (int source = 0; source < NumSource; source++) begin
+        if (returned[source] < issued[source]) return_read(source);
+      end
+      repeat (4) @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+    if (!idle) fail("not idle with every read returned");
+  endtask
+
+  initial begin
+    failures = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    mst_rsp = '0;
+    qos = '0;
+    display_priority();
+    write_priority();
+    credit_pools();
+    if (failures != 0) $fatal(1, "FAIL tb_mst_arb %0d errors", failures);
+    $display("PASS tb_mst_arb (%0d cycles)", cycle);
+    $finish;
+  end
+
+endmodule
