@@ -70,27 +70,32 @@ def copy_tree(destination, out):
 
 
 def plant(destination, row):
+    # Edits above a row's line move it, so the old text is looked for in the whole file, and the
+    # match nearest to the recorded line is taken.
     path = destination / row["file"]
     if not path.exists():
-        return False
+        return None
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    index = min(matches, key=lambda number: abs(number + 1 - int(row["line"])))
     text = lines[index]
     indent = text[:len(text) - len(text.lstrip())]
     ending = text[len(text.rstrip("\r\n")):]
     lines[index] = indent + row["new"] + ending
     path.write_text("".join(lines))
-    return True
+    return index + 1
 
 
 # RUN
-def run_command(command, folder, log_path, timeout):
+def run_command(command, folder, log_path, timeout, make_vars=""):
     # A make above us passes its command-line variables down, BUILD among them, which would point
     # every copy at one build folder.
     environment = {name: value for name, value in os.environ.items()
                    if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "BUILD")}
+    if make_vars:
+        environment["MAKEFLAGS"] = "-- " + make_vars
     start = time.monotonic()
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, shell=True, cwd=folder, stdout=log,
@@ -119,14 +124,25 @@ def classify(code, log_path):
     return "error"
 
 
-def run_row(row, command, out, timeout):
+def run_row(row, command, out, timeout, make_vars):
     folder = out / row["id"]
     copy_tree(folder, out)
     log_path = out / f"{row['id']}.log"
-    if row.get("new") is not None and not plant(folder, row):
-        return row, "line gone", 0.0, log_path
-    code, seconds = run_command(command, folder, log_path, timeout)
-    return row, classify(code, log_path), seconds, log_path
+    moved = ""
+    if row.get("new") is not None:
+        line = plant(folder, row)
+        if line is None:
+            return row, "line gone", 0.0, log_path, moved
+        if line != int(row["line"]):
+            moved = f"  (now line {line})"
+    code, seconds = run_command(command, folder, log_path, timeout, make_vars)
+    return row, classify(code, log_path), seconds, log_path, moved
+
+
+def weight(test, rows):
+    # Top-level builds are the longest, then the tests with the most rows, so that the last jobs
+    # to start are short ones.
+    return (not test.startswith("top_"), -sum(row["test"] == test for row in rows), test)
 
 
 def main():
@@ -139,6 +155,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1200, help="wall clock per run, seconds")
     parser.add_argument("--record", action="store_true", help="write each status into the table")
+    # Verilator spends nearly all of a test's time compiling C++, and the simulations are short.
+    parser.add_argument("--make-vars", default="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+                        help="make variables for every test command, empty for none")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -166,33 +185,35 @@ def main():
     unreasoned = [row["id"] for row in waived if not row["status"].partition(":")[2].strip()]
     to_run = [row for row in selected if row not in settled]
 
-    # Each test runs once on an unmutated copy first, so that a test that fails anyway kills
-    # nothing.
+    # Each test also runs on an unmutated copy, so that a test that fails anyway kills nothing.
+    # The baselines are queued first, and the rows do not wait for them.
     results = {}
+    test_names = sorted({row["test"] for row in to_run if row["test"] in tests},
+                        key=lambda name: weight(name, to_run))
+    queued = sorted((row for row in to_run if row["test"] in tests),
+                    key=lambda row: weight(row["test"], to_run))
+    for row in to_run:
+        if row["test"] not in tests:
+            results[row["id"]] = ("error", f"test {row['test']} not in {tests_path.name}")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        test_names = sorted({row["test"] for row in to_run if row["test"] in tests})
-        baselines = [pool.submit(run_row, {"id": f"base-{name}"}, tests[name], out, args.timeout)
-                     for name in test_names]
+        baselines = {name: pool.submit(run_row, {"id": f"base-{name}"}, tests[name], out,
+                                       args.timeout, args.make_vars)
+                     for name in test_names}
+        futures = [pool.submit(run_row, row, tests[row["test"]], out, args.timeout, args.make_vars)
+                   for row in queued]
         clean = set()
-        for future in baselines:
-            row, status, seconds, log_path = future.result()
-            name = row["id"].removeprefix("base-")
+        for name, future in baselines.items():
+            row, status, seconds, log_path, _ = future.result()
             print(f"{'BASE' if status == 'survived' else 'BROKEN'}  {name}  {seconds:.0f} s  "
                   f"log {log_path}", flush=True)
             if status == "survived":
                 clean.add(name)
-
-        futures = []
-        for row in to_run:
-            if row["test"] not in tests:
-                results[row["id"]] = ("error", f"test {row['test']} not in {tests_path.name}")
-            elif row["test"] not in clean:
-                results[row["id"]] = ("error", f"{row['test']} fails without the mutant")
-            else:
-                futures.append(pool.submit(run_row, row, tests[row["test"]], out, args.timeout))
         for future in concurrent.futures.as_completed(futures):
-            row, status, seconds, log_path = future.result()
-            results[row["id"]] = (status, f"{seconds:.0f} s  log {log_path}")
+            row, status, seconds, log_path, moved = future.result()
+            if row["test"] in clean:
+                results[row["id"]] = (status, f"{seconds:.0f} s  log {log_path}{moved}")
+            else:
+                results[row["id"]] = ("error", f"{row['test']} fails without the mutant")
 
     # report in table order
     counts = {}
