@@ -101,11 +101,13 @@ module skf_rd_buf #(
   // RETURN STATE
   logic cur_valid_q;
   logic cur_have_q;  // cur_entry_q holds the burst's next piece
-  logic cur_fresh_q;  // no beat of the current piece issued yet
   logic [SLV_ID_W-1:0] cur_id_q;
   logic [EntryW-1:0] cur_entry_q;
+  entry_t cur_piece_q;  // copy of entry_q[cur_entry_q]
   logic [SB_OFS_W-1:0] cur_offset_q;
   logic [8:0] cur_left_q;
+  logic cur_last_q;  // cur_left_q is one
+  logic [BEAT_W-1:0] ram_row_q;  // slot RAM read row
   logic sel_valid_q;
   logic [SLV_ID_W-1:0] sel_id_q;
   logic [EntryW-1:0] sel_entry_q;
@@ -286,9 +288,6 @@ module skf_rd_buf #(
   assign sel_load = !sel_valid_q && id_grant_valid;
 
   // BEAT ISSUE
-  entry_t cur_piece;
-  logic [SB_OFS_W-1:0] beat_offset;
-  logic [8:0] beat_left;
   logic [BEAT_W-1:0] beat_row;
   logic beat_avail;
   logic out_room;
@@ -299,6 +298,11 @@ module skf_rd_buf #(
   logic [SB_OFS_W-1:0] step;
   logic [SB_OFS_W-1:0] next_offset;
   logic [EntryW-1:0] cur_next_entry;
+  entry_t next_piece;
+  entry_t sel_piece;
+  logic cur_load;
+  logic [EntryW-1:0] load_entry;
+  entry_t load_piece;
   logic has_next_piece;
   logic append_cur;
   logic next_burst_ready;
@@ -307,18 +311,15 @@ module skf_rd_buf #(
   source_e issue_source;
   logic [1:0] issue_resp;
 
-  assign cur_piece = entry_q[cur_entry_q];
-  assign beat_offset = cur_fresh_q ? cur_piece.offset : cur_offset_q;
-  assign beat_left = cur_fresh_q ? cur_piece.beats : cur_left_q;
-  assign beat_row = beat_offset[SB_OFS_W-1:BEAT_SHIFT];
-  assign step = SB_OFS_W'(1) << cur_piece.size;
-  assign next_offset = (beat_offset & ~cur_piece.wrap_mask) |
-      ((beat_offset + step) & cur_piece.wrap_mask);
+  assign beat_row = cur_offset_q[SB_OFS_W-1:BEAT_SHIFT];
+  assign step = SB_OFS_W'(1) << cur_piece_q.size;
+  assign next_offset = (cur_offset_q & ~cur_piece_q.wrap_mask) |
+      ((cur_offset_q + step) & cur_piece_q.wrap_mask);
 
   always_comb begin
-    if (cur_piece.err) beat_avail = 1'b1;
-    else if (cur_piece.pt) beat_avail = (pt_count_q != '0);
-    else beat_avail = (slot_written_q[cur_piece.slot] > BEATS_W'(beat_row));
+    if (cur_piece_q.err) beat_avail = 1'b1;
+    else if (cur_piece_q.pt) beat_avail = (pt_count_q != '0);
+    else beat_avail = (slot_written_q[cur_piece_q.slot] > BEATS_W'(beat_row));
   end
 
   // Issue needs room for every beat already in the RAM read stage, so the output never
@@ -326,12 +327,14 @@ module skf_rd_buf #(
   assign out_room = (SkidCountW'(out_valid_q) + skid_count + SkidCountW'(s1_valid_q)) <
       SkidCountW'(OutDepth);
   assign issue = cur_valid_q && cur_have_q && beat_avail && out_room;
-  assign issue_pt = issue && cur_piece.pt;
-  assign piece_end = issue && (beat_left == 9'd1);
-  assign burst_end = piece_end && cur_piece.burst_last;
-  assign detach = piece_end && !cur_piece.pt && !cur_piece.err;
+  assign issue_pt = issue && cur_piece_q.pt;
+  assign piece_end = issue && cur_last_q;
+  assign burst_end = piece_end && cur_piece_q.burst_last;
+  assign detach = piece_end && !cur_piece_q.pt && !cur_piece_q.err;
 
   assign cur_next_entry = next_q[cur_entry_q];
+  assign next_piece = entry_q[cur_next_entry];
+  assign sel_piece = entry_q[sel_entry_q];
   assign has_next_piece = (tail_q[cur_id_q] != cur_entry_q);
   assign append_cur = take && (piece_i.id == cur_id_q);
 
@@ -340,20 +343,54 @@ module skf_rd_buf #(
                               (id_bursts_q[cur_id_q] == CountW'(2))) ||
       (total_bursts_q == CountW'(2));
   assign continue_id = !sel_valid_q && (id_bursts_q[cur_id_q] >= CountW'(2)) &&
-      next_burst_ready && !entry_q[cur_next_entry].pt;
+      next_burst_ready && !next_piece.pt;
 
   always_comb begin
     issue_source = SrcSlot;
     issue_resp   = RESP_OKAY;
-    if (cur_piece.err) begin
+    if (cur_piece_q.err) begin
       issue_source = SrcZero;
       issue_resp   = RESP_SLVERR;
-    end else if (cur_piece.pt) begin
+    end else if (cur_piece_q.pt) begin
       issue_source = SrcPt;
       issue_resp   = pt_resp_q[pt_rd_ptr_q];
-    end else if (slot_err_q[cur_piece.slot]) begin
+    end else if (slot_err_q[cur_piece_q.slot]) begin
       issue_source = SrcZero;
       issue_resp   = RESP_SLVERR;
+    end
+  end
+
+  // PIECE LOAD
+  // The piece is copied out of the table together with its entry number, so the table read
+  // stays off the issue and piece-end path. Table entries never change while allocated.
+  always_comb begin
+    cur_load   = 1'b0;
+    load_entry = cur_next_entry;
+    load_piece = next_piece;
+    if (piece_end) begin
+      if (burst_end) begin
+        if (sel_valid_q) begin
+          cur_load   = 1'b1;
+          load_entry = sel_entry_q;
+          load_piece = sel_piece;
+        end else begin
+          cur_load = continue_id;
+        end
+      end else if (has_next_piece) begin
+        cur_load = 1'b1;
+      end else if (append_cur) begin
+        cur_load   = 1'b1;
+        load_entry = new_entry;
+        load_piece = new_piece;
+      end
+    end else if (!cur_valid_q && sel_valid_q) begin
+      cur_load   = 1'b1;
+      load_entry = sel_entry_q;
+      load_piece = sel_piece;
+    end else if (cur_valid_q && !cur_have_q && append_cur) begin
+      cur_load   = 1'b1;
+      load_entry = new_entry;
+      load_piece = new_piece;
     end
   end
 
@@ -362,11 +399,13 @@ module skf_rd_buf #(
     if (!rst_ni) begin
       cur_valid_q  <= 1'b0;
       cur_have_q   <= 1'b0;
-      cur_fresh_q  <= 1'b0;
       cur_id_q     <= '0;
       cur_entry_q  <= '0;
+      cur_piece_q  <= '0;
       cur_offset_q <= '0;
       cur_left_q   <= '0;
+      cur_last_q   <= 1'b0;
+      ram_row_q    <= '0;
       sel_valid_q  <= 1'b0;
       sel_id_q     <= '0;
       sel_entry_q  <= '0;
@@ -378,40 +417,44 @@ module skf_rd_buf #(
       end
 
       if (issue) begin
-        cur_fresh_q  <= 1'b0;
         cur_offset_q <= next_offset;
-        cur_left_q   <= beat_left - 9'd1;
-        if (piece_end) begin
-          cur_fresh_q <= 1'b1;
-          if (burst_end) begin
-            if (sel_valid_q) begin
-              cur_id_q    <= sel_id_q;
-              cur_entry_q <= sel_entry_q;
-              sel_valid_q <= 1'b0;
-            end else if (continue_id) begin
-              cur_entry_q <= cur_next_entry;
-            end else begin
-              cur_valid_q <= 1'b0;
-              cur_have_q  <= 1'b0;
-            end
-          end else if (has_next_piece) begin
-            cur_entry_q <= cur_next_entry;
-          end else if (append_cur) begin
-            cur_entry_q <= new_entry;
-          end else begin
-            cur_have_q <= 1'b0;
+        cur_left_q   <= cur_left_q - 9'd1;
+        cur_last_q   <= (cur_left_q == 9'd2);
+        if (burst_end) begin
+          if (sel_valid_q) begin
+            cur_id_q    <= sel_id_q;
+            sel_valid_q <= 1'b0;
+          end else if (!continue_id) begin
+            cur_valid_q <= 1'b0;
+            cur_have_q  <= 1'b0;
           end
+        end else if (piece_end && !has_next_piece && !append_cur) begin
+          cur_have_q <= 1'b0;
         end
       end else if (!cur_valid_q && sel_valid_q) begin
         cur_valid_q <= 1'b1;
         cur_have_q  <= 1'b1;
-        cur_fresh_q <= 1'b1;
         cur_id_q    <= sel_id_q;
-        cur_entry_q <= sel_entry_q;
         sel_valid_q <= 1'b0;
       end else if (cur_valid_q && !cur_have_q && append_cur) begin
-        cur_have_q  <= 1'b1;
-        cur_entry_q <= new_entry;
+        cur_have_q <= 1'b1;
+      end
+
+      if (cur_load) begin
+        cur_entry_q  <= load_entry;
+        cur_piece_q  <= load_piece;
+        cur_offset_q <= load_piece.offset;
+        cur_left_q   <= load_piece.beats;
+        cur_last_q   <= (load_piece.beats == 9'd1);
+      end
+
+      // The slot RAM row is a register of its own, so the 32 macro address pins do not load the
+      // issue logic. Pass-through pieces leave it alone, which also keeps synthesis from merging
+      // it with cur_offset_q.
+      if (cur_load && !load_piece.pt) begin
+        ram_row_q <= load_piece.offset[SB_OFS_W-1:BEAT_SHIFT];
+      end else if (issue && !cur_piece_q.pt) begin
+        ram_row_q <= next_offset[SB_OFS_W-1:BEAT_SHIFT];
       end
     end
   end
@@ -482,7 +525,7 @@ module skf_rd_buf #(
       .in_ready_o (pt_order_room),
       .out_data_o (pt_order_id),
       .out_valid_o(pt_order_valid),
-      .out_ready_i(burst_end && cur_piece.pt),
+      .out_ready_i(burst_end && cur_piece_q.pt),
       .count_o    (pt_order_count)
   );
 
@@ -530,10 +573,10 @@ module skf_rd_buf #(
         end
 
         if (take && piece_surface && (take_slot == SLOT_IDX_W'(s))) begin
-          if (!(detach && (cur_piece.slot == SLOT_IDX_W'(s)))) begin
+          if (!(detach && (cur_piece_q.slot == SLOT_IDX_W'(s)))) begin
             slot_attach_q[s] <= slot_attach_q[s] + 1'b1;
           end
-        end else if (detach && (cur_piece.slot == SLOT_IDX_W'(s))) begin
+        end else if (detach && (cur_piece_q.slot == SLOT_IDX_W'(s))) begin
           slot_attach_q[s] <= slot_attach_q[s] - 1'b1;
         end
 
@@ -557,7 +600,7 @@ module skf_rd_buf #(
     logic rd_en;
 
     assign wr_en = dec_slot_write && (dec_slot == SLOT_IDX_W'(s));
-    assign rd_en = issue && (issue_source == SrcSlot) && (cur_piece.slot == SLOT_IDX_W'(s));
+    assign rd_en = issue && (issue_source == SrcSlot) && (cur_piece_q.slot == SLOT_IDX_W'(s));
 
     skf_ram_1r1w #(
         .Depth(SB_BEATS_MAX),
@@ -569,7 +612,7 @@ module skf_rd_buf #(
         .wr_data_i(dec_write_i.data),
         .wr_strb_i('1),
         .rd_en_i  (rd_en),
-        .rd_addr_i(beat_row),
+        .rd_addr_i(ram_row_q),
         .rd_data_o(slot_rdata[s])
     );
   end
@@ -625,7 +668,7 @@ module skf_rd_buf #(
       s1_last_q   <= burst_end;
       s1_resp_q   <= issue_resp;
       s1_source_q <= issue_source;
-      s1_slot_q   <= cur_piece.slot;
+      s1_slot_q   <= cur_piece_q.slot;
     end
   end
 
@@ -770,11 +813,22 @@ module skf_rd_buf #(
                    dec_slot_write |-> BEATS_W'(dec_write_i.beat) == slot_written_q[dec_slot]);
   a_attach_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   detach |-> slot_attach_q[cur_piece.slot] != '0);
+                   detach |-> slot_attach_q[cur_piece_q.slot] != '0);
   a_burst_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_end |-> total_bursts_q != '0);
   a_flush_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> idle_o);
+  a_cur_piece_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cur_valid_q && cur_have_q |-> !entry_free_q[cur_entry_q] &&
+                   (cur_piece_q == entry_q[cur_entry_q]));
+  a_cur_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cur_valid_q && cur_have_q |-> cur_left_q != '0 &&
+                   (cur_last_q == (cur_left_q == 9'd1)));
+  a_ram_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue && (issue_source == SrcSlot) |-> ram_row_q == beat_row);
 `endif
 
 endmodule

@@ -88,6 +88,7 @@ module skf_sig_cache #(
 
   // EVENT DECODE
   logic [NumAb-1:0] pf_hit;
+  logic [NumAb-1:0] pf_fill;  // slot info written, addresses usable next cycle
   logic [NumAb-1:0] close_hit;
   logic [NumAb-1:0] r_sig_hit;
   logic [NumAb-1:0] r_hdr_hit;
@@ -126,6 +127,10 @@ module skf_sig_cache #(
 
   // CAPTURE
   skf_desc_t pf_desc;
+  logic pf_valid_q;
+  ab_index_t pf_ab_q;
+  skf_key_t pf_key_q;
+  skf_desc_t pf_desc_q;
   slot_info_t pf_info;
 
   // MERGE
@@ -173,6 +178,7 @@ module skf_sig_cache #(
   assign commit_done = p2_valid_q && commit_req_ready_i;
 
   assign pf_hit = pf_start_valid_i ? ab_onehot(pf_start_i.ab) : '0;
+  assign pf_fill = pf_valid_q ? ab_onehot(pf_ab_q) : '0;
   assign close_hit = ab_close_valid_i ? ab_onehot(ab_close_i.ab) : '0;
   assign r_sig_hit = (r_valid_i && !r_kind_hdr) ? ab_onehot(r_ab) : '0;
   assign r_hdr_hit = (r_valid_i && r_kind_hdr) ? ab_onehot(r_ab) : '0;
@@ -201,8 +207,8 @@ module skf_sig_cache #(
       enc_res_q     <= '0;
     end else begin
       active_q <= (active_q | pf_hit) & ~commit_hit;
-      sig_ar_pend_q <= (sig_ar_pend_q | pf_hit) & ~ar_sig_clear;
-      hdr_ar_pend_q <= (hdr_ar_pend_q | pf_hit) & ~ar_hdr_clear;
+      sig_ar_pend_q <= (sig_ar_pend_q | pf_fill) & ~ar_sig_clear;
+      hdr_ar_pend_q <= (hdr_ar_pend_q | pf_fill) & ~ar_hdr_clear;
       sig_beat_q <= (sig_beat_q & ~pf_hit) ^ r_sig_hit;
       sig_done_q <= (sig_done_q & ~pf_hit) | (r_i.last ? r_sig_hit : '0);
       hdr_done_q <= (hdr_done_q & ~pf_hit) | r_hdr_hit;
@@ -219,25 +225,43 @@ module skf_sig_cache #(
 
   // CAPTURE
   // Addresses are taken from the active descriptor once, because it cannot change while a buffer
-  // of the surface is in use.
+  // of the surface is in use. The descriptor is registered first and the addresses are summed a
+  // cycle later, so the slot's prefetch reads are requested one cycle after the start.
   assign pf_desc = desc_i[pf_start_i.key.surf];
 
-  always_comb begin
-    pf_info                 = '0;
-    pf_info.key             = pf_start_i.key;
-    pf_info.format          = pf_desc.format;
-    pf_info.elim_en         = pf_desc.elim_en;
-    pf_info.epoch           = pf_desc.epoch;
-    pf_info.body_page       = pf_desc.body_page;
-    pf_info.hdr_address     = skf_pkg::hdr_addr(pf_desc, pf_start_i.key.sb);
-    pf_info.sig_address     = skf_pkg::sig_addr(pf_desc, pf_start_i.key.sb);
-    pf_info.body_address[0] = skf_pkg::body_addr(pf_desc, pf_start_i.key.sb, 1'b0);
-    pf_info.body_address[1] = skf_pkg::body_addr(pf_desc, pf_start_i.key.sb, 1'b1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_valid_q <= 1'b0;
+      pf_ab_q    <= '0;
+    end else begin
+      pf_valid_q <= pf_start_valid_i;
+      if (pf_start_valid_i) pf_ab_q <= pf_start_i.ab;
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (pf_start_valid_i) begin
-      info_q[pf_start_i.ab] <= pf_info;
+      pf_key_q  <= pf_start_i.key;
+      pf_desc_q <= pf_desc;
+    end
+  end
+
+  always_comb begin
+    pf_info                 = '0;
+    pf_info.key             = pf_key_q;
+    pf_info.format          = pf_desc_q.format;
+    pf_info.elim_en         = pf_desc_q.elim_en;
+    pf_info.epoch           = pf_desc_q.epoch;
+    pf_info.body_page       = pf_desc_q.body_page;
+    pf_info.hdr_address     = skf_pkg::hdr_addr(pf_desc_q, pf_key_q.sb);
+    pf_info.sig_address     = skf_pkg::sig_addr(pf_desc_q, pf_key_q.sb);
+    pf_info.body_address[0] = skf_pkg::body_addr(pf_desc_q, pf_key_q.sb, 1'b0);
+    pf_info.body_address[1] = skf_pkg::body_addr(pf_desc_q, pf_key_q.sb, 1'b1);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pf_valid_q) begin
+      info_q[pf_ab_q] <= pf_info;
     end
   end
 
@@ -603,6 +627,12 @@ module skf_sig_cache #(
                    commit_req_valid_o && pf_err_q[p2_ab_q] |-> !commit_req_o.eliminate);
   a_order_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= OrderCountW'(NumAb));
+  a_pf_fill_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pf_valid_q |-> active_q[pf_ab_q] && !pf_hit[pf_ab_q]);
+  a_ar_after_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ar_load |-> !pf_fill[ar_pick_ab] && !pf_hit[ar_pick_ab]);
 `endif
 
 endmodule
