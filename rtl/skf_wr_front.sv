@@ -158,14 +158,18 @@ module skf_wr_front #(
   logic class_ok;
   logic [3:0] dec_shift;
   logic [PosW-1:0] wrap_bytes;
+  logic wrap_len_ok;  // AXI allows WRAP bursts of 2, 4, 8 or 16 beats
 
-  assign dec_shift  = fmt_sb_shift(dec_format);
+  assign dec_shift = fmt_sb_shift(dec_format);
   assign wrap_bytes = PosW'({1'b0, dec_ax.len} + 1'b1) << dec_ax.size;
+  assign wrap_len_ok = (dec_ax.len == 8'd1) || (dec_ax.len == 8'd3) || (dec_ax.len == 8'd7) ||
+      (dec_ax.len == 8'd15);
 
   always_comb begin
     cmd_in.ax = dec_ax;
     cmd_in.surface = dec_hit;
-    cmd_in.err = dec_hit && (dec_ax.burst == BURST_FIXED);
+    cmd_in.err = dec_hit && ((dec_ax.burst == BURST_FIXED) ||
+                             ((dec_ax.burst == BURST_WRAP) && !wrap_len_ok));
     cmd_in.surf = dec_surf;
     cmd_in.format = dec_format;
     cmd_in.pos = (PosW'(dec_sb) << dec_shift) | PosW'(dec_offset);
