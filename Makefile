@@ -57,3 +57,4 @@ include dv/unit/unit.mk
 -include dv/tb/hazard.mk
 -include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/coverage.mk

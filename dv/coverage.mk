@@ -1,0 +1,55 @@
+# COVERAGE
+# This file appends to VERILATOR_FLAGS and reads the hazard build's variables, so it must be included
+# after sim.mk and hazard.mk.
+
+COV_DIR ?= $(BUILD)/cov
+COV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
+COV_ABS := $(abspath $(COV_DIR))
+COV_RUN = python3 dv/run_tests.py --known dv/known_issues.txt --logs $(COV_DIR)/logs
+
+.PHONY: coverage
+
+# cover properties
+ifeq ($(COVERAGE),1)
+VERILATOR_FLAGS += --coverage-user
+endif
+
+# The list is read when the target runs, so tests added to it are measured too. Each test runs in its
+# own folder under run/, which holds exactly one coverage.dat when the test ends. The unit tests build
+# their own models, so they run while the shared top-level builds are made.
+coverage:
+	rm -rf $(COV_DIR)/run $(COV_DIR)/logs $(COV_DIR)/annotate
+	mkdir -p $(COV_DIR)
+	python3 dv/coverage.py list --tests dv/tests.txt --units $(COV_DIR)/units.txt --top $(COV_DIR)/top.txt \
+	  --builds $(COV_DIR)/builds.txt --makefile $(COV_MAKEFILE) \
+	  --run-dir $(COV_ABS)/run --obj-dir $(COV_ABS)/obj --tb-dir $(COV_ABS)/tb
+	$(COV_RUN) --list $(COV_DIR)/units.txt --jobs $(JOBS) > $(COV_DIR)/units.log 2>&1 & units=$$!; \
+	$(MAKE) -f $(COV_MAKEFILE) -j $(JOBS) COVERAGE=1 SIM_BUILD=$(COV_ABS)/tb \
+	  $$(cat $(COV_DIR)/builds.txt) $(TB_CASES:%=$(COV_ABS)/tb/cases/%/ops.txt) \
+	  && $(COV_RUN) --list $(COV_DIR)/top.txt --jobs $(JOBS); \
+	top=$$?; \
+	wait $$units; units=$$?; \
+	cat $(COV_DIR)/units.log; \
+	python3 dv/coverage.py report --tests $(COV_DIR)/units.txt --tests $(COV_DIR)/top.txt \
+	  --run-dir $(COV_DIR)/run --builds $(COV_DIR)/builds.txt --obj-dir $(COV_DIR)/obj --merged $(COV_DIR)/merged.dat --annotate $(COV_DIR)/annotate \
+	  --uncovered $(COV_DIR)/uncovered.txt \
+	  && [ $$top = 0 ] && [ $$units = 0 ]
+
+# UNIT TESTBENCHES
+# Same sources, vectors and plusargs as unit-NAME-verilator, in a build folder of its own.
+COV_UNIT_MDIR ?=
+
+unit-%-coverage: $$(UNIT_VEC_$$*)
+	mkdir -p $(UNIT_DIR) $(COV_UNIT_MDIR)
+	$(UNIT_VERILATOR) --coverage-line --coverage-user -f $(RTL_F) dv/unit/tb_$*.sv --top-module tb_$* \
+	  -Mdir $(or $(COV_UNIT_MDIR),$(UNIT_DIR)/vl_$*_cov) -o tb
+	cd $(UNIT_DIR) && $(abspath $(or $(COV_UNIT_MDIR),$(UNIT_DIR)/vl_$*_cov))/tb $(UNIT_ARGS_$*) +seed=1 \
+	  +verilator+coverage+file+coverage.dat
+
+# HAZARD TESTBENCH
+# Same flags and sources as the hazard build, with coverage. Its tests run it through a link.
+$(COV_ABS)/tb/hazard_coverage/tb_hazard: $(HAZARD_SOURCES)
+	@mkdir -p $(@D)
+	verilator --binary --timing --assert -Wno-fatal --top-module tb_hazard -j 8 \
+	  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 --coverage-line --coverage-user \
+	  -f $(SIM_RTL_F) -f $(HAZARD_TB_F) --Mdir $(@D) -o tb_hazard
