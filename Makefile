@@ -1,4 +1,4 @@
-# Skimmia-FBC: make lint, make test, make elab (CI); make model, make synth, make pnr (outside CI).
+# Skimmia-FBC: make ci runs lint, test, elab, formal, mutants and coverage; make model and make synth run outside CI.
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -11,7 +11,7 @@ TOP := skf_top
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab formal mutants coverage
 
 # LINT
 # Both shipped builds: behavioural RAMs for simulation, PDK register-file macros for synthesis.
