@@ -362,6 +362,7 @@ module skf_hdr_cache #(
       .req_i   (check_request),
       .accept_i(check_in_ready),
       .grant_o (check_grant),
+      .grant_index_o(),
       .valid_o (check_grant_valid)
   );
 

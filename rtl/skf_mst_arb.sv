@@ -156,6 +156,7 @@ module skf_mst_arb #(
       .req_i   (ar_arb_request),
       .accept_i(ar_out_ready),
       .grant_o (ar_grant),
+      .grant_index_o(),
       .valid_o (ar_grant_valid)
   );
 
@@ -294,6 +295,7 @@ module skf_mst_arb #(
       .req_i   ((under_floor && aw_request[0]) ? 2'b01 : aw_request),
       .accept_i(aw_out_ready),
       .grant_o (aw_grant),
+      .grant_index_o(),
       .valid_o (aw_grant_valid)
   );
 

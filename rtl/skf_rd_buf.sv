@@ -282,6 +282,7 @@ module skf_rd_buf #(
       .req_i   (id_request),
       .accept_i(sel_load),
       .grant_o (id_grant),
+      .grant_index_o(),
       .valid_o (id_grant_valid)
   );
 

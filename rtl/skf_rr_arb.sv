@@ -1,12 +1,14 @@
 // Round-robin arbiter with a one-hot grant and a priority pointer that moves on accept.
 module skf_rr_arb #(
-    parameter int unsigned NumReq = 4
+    parameter  int unsigned NumReq = 4,
+    localparam int unsigned IndexW = (NumReq > 1) ? $clog2(NumReq) : 1
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic [NumReq-1:0] req_i,
     input  logic              accept_i,
     output logic [NumReq-1:0] grant_o,
+    output logic [IndexW-1:0] grant_index_o,
     output logic              valid_o
 );
 
@@ -25,6 +27,13 @@ module skf_rr_arb #(
   assign plain_grant  = lowest(req_i);
   assign grant_o      = (masked_req != '0) ? masked_grant : plain_grant;
   assign valid_o      = (req_i != '0);
+
+  always_comb begin
+    grant_index_o = '0;
+    for (int req = 0; req < NumReq; req++) begin
+      if (grant_o[req]) grant_index_o = IndexW'(req);
+    end
+  end
 
   // PRIORITY MASK
   // The mask keeps every requester above the last winner.

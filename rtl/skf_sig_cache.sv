@@ -37,6 +37,7 @@ module skf_sig_cache #(
 
   localparam int unsigned NumAb = cfg_field(Cfg, CfgNumAb);
   localparam int unsigned ArReqs = 2 * NumAb;
+  localparam int unsigned ArIndexW = $clog2(ArReqs);
   localparam int unsigned OrderCountW = $clog2(NumAb + 1);
   localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
   localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
@@ -101,10 +102,10 @@ module skf_sig_cache #(
 
   // PREFETCH ISSUE
   logic [ArReqs-1:0] ar_req;
-  logic [ArReqs-1:0] ar_grant;
   logic ar_grant_valid;
   logic ar_load;
   logic ar_pick_hdr;
+  logic [ArIndexW-1:0] ar_grant_index;
   ab_index_t ar_pick_ab;
   logic ar_valid_q;
   skf_axi_mst_ax_t ar_q;
@@ -135,7 +136,6 @@ module skf_sig_cache #(
 
   // MERGE
   logic [NumAb-1:0] merge_ready_slots;
-  logic [NumAb-1:0] merge_grant;
   logic merge_grant_valid;
   logic merge_load;
   ab_index_t merge_pick;
@@ -272,24 +272,18 @@ module skf_sig_cache #(
   skf_rr_arb #(
       .NumReq(ArReqs)
   ) u_ar_arb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (ar_req),
-      .accept_i(ar_load),
-      .grant_o (ar_grant),
-      .valid_o (ar_grant_valid)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ar_req),
+      .accept_i     (ar_load),
+      .grant_o      (),
+      .grant_index_o(ar_grant_index),
+      .valid_o      (ar_grant_valid)
   );
 
-  always_comb begin
-    ar_pick_hdr = 1'b0;
-    ar_pick_ab  = '0;
-    for (int req = 0; req < ArReqs; req++) begin
-      if (ar_grant[req]) begin
-        ar_pick_hdr = (req >= NumAb);
-        ar_pick_ab  = ab_index_t'(req % NumAb);
-      end
-    end
-  end
+  // Requests 0 to NumAb-1 are signature reads, the next NumAb header reads.
+  assign ar_pick_hdr = (ar_grant_index >= ArIndexW'(NumAb));
+  assign ar_pick_ab = ab_index_t'(ar_pick_hdr ? ar_grant_index - ArIndexW'(NumAb) : ar_grant_index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -398,22 +392,15 @@ module skf_sig_cache #(
   skf_rr_arb #(
       .NumReq(NumAb)
   ) u_merge_arb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (merge_ready_slots),
-      .accept_i(merge_load),
-      .grant_o (merge_grant),
-      .valid_o (merge_grant_valid)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (merge_ready_slots),
+      .accept_i     (merge_load),
+      .grant_o      (),
+      .grant_index_o(merge_pick),
+      .valid_o      (merge_grant_valid)
   );
 
-  always_comb begin
-    merge_pick = '0;
-    for (int slot = 0; slot < NumAb; slot++) begin
-      if (merge_grant[slot]) begin
-        merge_pick = ab_index_t'(slot);
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

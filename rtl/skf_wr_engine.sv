@@ -140,7 +140,6 @@ module skf_wr_engine #(
   logic data_req;
   write_kind_e data_kind;
   logic [NumCommit-1:0] hdr_req;
-  logic [NumCommit-1:0] hdr_grant;
   logic hdr_grant_valid;
   entry_t hdr_entry;
   logic aw_free;
@@ -331,22 +330,15 @@ module skf_wr_engine #(
   skf_rr_arb #(
       .NumReq(NumCommit)
   ) u_hdr_arb (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (hdr_req),
-      .accept_i(aw_load_hdr),
-      .grant_o (hdr_grant),
-      .valid_o (hdr_grant_valid)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (hdr_req),
+      .accept_i     (aw_load_hdr),
+      .grant_o      (),
+      .grant_index_o(hdr_entry),
+      .valid_o      (hdr_grant_valid)
   );
 
-  always_comb begin
-    hdr_entry = '0;
-    for (int entry = 0; entry < NumCommit; entry++) begin
-      if (hdr_grant[entry]) begin
-        hdr_entry = entry_t'(entry);
-      end
-    end
-  end
 
   assign aw_free = !aw_valid_q || aw_ready_i;
   assign aw_room = ({1'b0, wq_count} + {{WriteQueueCountW{1'b0}}, aw_valid_q}) < WriteQueueLimit;
