@@ -77,7 +77,7 @@ module skf_rd_front #(
   assign ar_ready_o   = dec_in_ready && !hold_i;
 
   skf_surf_dec #(
-      .data_t(skf_axi_slv_ax_t)
+      .payload_t(skf_axi_slv_ax_t)
   ) u_surf_dec (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -1,6 +1,6 @@
 // Two-stage surface decode of a request address against the active descriptors.
 module skf_surf_dec #(
-    parameter type data_t = logic
+    parameter type payload_t = logic
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -8,10 +8,10 @@ module skf_surf_dec #(
     input  logic                                       in_valid_i,
     output logic                                       in_ready_o,
     input  logic               [  skf_pkg::ADDR_W-1:0] in_addr_i,
-    input  data_t                                      in_data_i,
+    input  payload_t                                   in_data_i,
     output logic                                       out_valid_o,
     input  logic                                       out_ready_i,
-    output data_t                                      out_data_o,
+    output payload_t                                   out_data_o,
     output logic               [  skf_pkg::ADDR_W-1:0] out_addr_o,
     output logic                                       out_hit_o,
     output logic               [  skf_pkg::SURF_W-1:0] out_surf_o,
@@ -25,7 +25,7 @@ module skf_surf_dec #(
   // STAGE 1: RANGE COMPARES
   logic stage1_valid_q;
   logic stage1_ready;
-  data_t stage1_data_q;
+  payload_t stage1_data_q;
   logic [ADDR_W-1:0] stage1_addr_q;
   logic [NUM_SURF-1:0] stage1_match_q;
   logic [NUM_SURF-1:0] match;
@@ -69,7 +69,6 @@ module skf_surf_dec #(
 
   // STAGE 2: PRIORITY PICK AND SB INDEX
   // The lowest matching surface wins when software programs overlapping ranges.
-  logic stage2_valid_q;
   logic pick_hit;
   logic [SURF_W-1:0] pick_surf;
   // The picked descriptor is read for its base and format only.
@@ -93,29 +92,54 @@ module skf_surf_dec #(
     surface_offset = stage1_addr_q - page_addr(pick_desc.base_page);
   end
 
-  assign stage1_ready = !stage2_valid_q || out_ready_i;
+  // Results wait in a two-entry queue, so the consumer's ready reaches only its count and not the
+  // load enables of the decode registers.
+  typedef struct packed {
+    payload_t data;
+    logic [ADDR_W-1:0] addr;
+    logic hit;
+    logic [SURF_W-1:0] surf;
+    skf_fmt_e format;
+    logic [SB_IDX_W-1:0] sb;
+    logic [SB_OFS_W-1:0] offset;
+  } result_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage2_valid_q <= 1'b0;
-    end else if (stage1_ready) begin
-      stage2_valid_q <= stage1_valid_q;
-    end
+  result_t result;
+  result_t result_out;
+
+  always_comb begin
+    result.data   = stage1_data_q;
+    result.addr   = stage1_addr_q;
+    result.hit    = pick_hit;
+    result.surf   = pick_surf;
+    result.format = pick_desc.format;
+    result.sb     = SB_IDX_W'(surface_offset >> sb_shift);
+    result.offset = SB_OFS_W'(surface_offset) & ((SB_OFS_W'(1) << sb_shift) - 1'b1);
   end
 
-  always_ff @(posedge clk_i) begin
-    if (stage1_ready && stage1_valid_q) begin
-      out_data_o   <= stage1_data_q;
-      out_addr_o   <= stage1_addr_q;
-      out_hit_o    <= pick_hit;
-      out_surf_o   <= pick_surf;
-      out_format_o <= pick_desc.format;
-      out_sb_o     <= SB_IDX_W'(surface_offset >> sb_shift);
-      out_offset_o <= SB_OFS_W'(surface_offset) & ((SB_OFS_W'(1) << sb_shift) - 1'b1);
-    end
-  end
+  skf_fifo #(
+      .data_t(result_t),
+      .Depth (2)
+  ) u_result (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (result),
+      .in_valid_i (stage1_valid_q),
+      .in_ready_o (stage1_ready),
+      .out_data_o (result_out),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .count_o    ()
+  );
 
-  assign out_valid_o = stage2_valid_q;
+  assign out_data_o   = result_out.data;
+  assign out_addr_o   = result_out.addr;
+  assign out_hit_o    = result_out.hit;
+  assign out_surf_o   = result_out.surf;
+  assign out_format_o = result_out.format;
+  assign out_sb_o     = result_out.sb;
+  assign out_offset_o = result_out.offset;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS

@@ -127,7 +127,7 @@ module skf_wr_front #(
   logic [SB_OFS_W-1:0] dec_offset;
 
   skf_surf_dec #(
-      .data_t(skf_axi_slv_ax_t)
+      .payload_t(skf_axi_slv_ax_t)
   ) u_surf_dec (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
