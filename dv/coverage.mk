@@ -9,9 +9,16 @@ COV_RUN = python3 dv/run_tests.py --known dv/known_issues.txt --logs $(COV_DIR)/
 
 .PHONY: coverage
 
-# cover properties
+# COVER POINTS
+# The bind modules enter the coverage builds only. The top-level rule's prerequisites were read
+# before this file, so the cover file is added to them here, and it follows the testbench list on
+# the command line because it imports the package.
+COV_COVER := dv/cover/skf_cover.sv
+
 ifeq ($(COVERAGE),1)
 VERILATOR_FLAGS += --coverage-user
+SIM_TB_F += $(COV_COVER)
+$(SIM_BUILD)/verilator/tb_top $(SIM_BUILD)/verilator_xinit/tb_top: $(COV_COVER)
 endif
 
 # The list is read when the target runs, so tests added to it are measured too. Each test runs in its
@@ -41,15 +48,15 @@ COV_UNIT_MDIR ?=
 
 unit-%-coverage: $$(UNIT_VEC_$$*)
 	mkdir -p $(UNIT_DIR) $(COV_UNIT_MDIR)
-	$(UNIT_VERILATOR) --coverage-line --coverage-user -f $(RTL_F) dv/unit/tb_$*.sv --top-module tb_$* \
+	$(UNIT_VERILATOR) --coverage-line --coverage-user -f $(RTL_F) $(COV_COVER) dv/unit/tb_$*.sv --top-module tb_$* \
 	  -Mdir $(or $(COV_UNIT_MDIR),$(UNIT_DIR)/vl_$*_cov) -o tb
 	cd $(UNIT_DIR) && $(abspath $(or $(COV_UNIT_MDIR),$(UNIT_DIR)/vl_$*_cov))/tb $(UNIT_ARGS_$*) +seed=1 \
 	  +verilator+coverage+file+coverage.dat
 
 # HAZARD TESTBENCH
 # Same flags and sources as the hazard build, with coverage. Its tests run it through a link.
-$(COV_ABS)/tb/hazard_coverage/tb_hazard: $(HAZARD_SOURCES)
+$(COV_ABS)/tb/hazard_coverage/tb_hazard: $(HAZARD_SOURCES) $(COV_COVER)
 	@mkdir -p $(@D)
 	verilator --binary --timing --assert -Wno-fatal --top-module tb_hazard -j 8 \
 	  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 --coverage-line --coverage-user \
-	  -f $(SIM_RTL_F) -f $(HAZARD_TB_F) --Mdir $(@D) -o tb_hazard
+	  -f $(SIM_RTL_F) -f $(HAZARD_TB_F) $(COV_COVER) --Mdir $(@D) -o tb_hazard

@@ -312,6 +312,13 @@ def report(args):
                     previous = number
         pathlib.Path(args.uncovered).write_text("\n".join(rows) + "\n")
 
+    # cover points, summed over instances and tests
+    if covers:
+        print()
+        print(f"{'cover point':<{width}}  {'hits':>13}")
+        for key, count in sorted(covers.items()):
+            print(f"{key[4]:<{width}}  {count:>13}")
+
     # verdict
     if line_pct < LIMIT:
         failures.append(f"lines {line_pct:.1f}% below {LIMIT:.0f}%")
@@ -321,7 +328,8 @@ def report(args):
     if not covers:
         failures.append("no cover points in the RTL or testbench")
     elif missed_covers:
-        failures.append(f"{missed_covers} of {len(covers)} cover points never hit")
+        failures.append(f"{missed_covers} of {len(covers)} cover points never hit: " +
+                        ", ".join(key[4] for key, count in sorted(covers.items()) if not count))
     for failure in failures:
         print(f"coverage: {failure}")
     verdict = "FAIL" if failures else "PASS"

@@ -2,7 +2,7 @@
 #   make hazard-verilator TEST=slot_pressure
 #   make hazard-icarus TEST=read_during_write
 # TEST is one of read_during_write, partial_merge_busy, slot_pressure, mixed_id_bursts, frame_mid_traffic and
-# random_traffic. SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for random_traffic).
+# random_traffic and mshr_waiter. SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for random_traffic).
 # A run passes when its log ends in "PASS <test>" and holds no FAIL line.
 
 SIM_BUILD ?= build/tb

@@ -1542,6 +1542,41 @@ module tb_hazard;
     reg_write(RegIrqStatus, IrqFrameDone);
   endtask
 
+  // TEST: SECOND WAITER ON A HEADER MISS
+  // Reads of eight other SBs hold every slot while RREADY is low. Two reads of X pass their hazard
+  // check behind them, and a write of X then takes a buffer. The first read of X gets a stale slot
+  // and opens an MSHR behind a slow header read, so the second read misses that slot and joins the
+  // MSHR with a slot of its own.
+  task automatic test_mshr_waiter();
+    int u;
+    int wnum;
+    int rnum;
+    prefill();
+    for (int round = 0; round < 8; round++) begin
+      current_op = $sformatf("mshr waiter round %0d", round);
+      u = s0_bank * Surf0Sbs + round;
+
+      // no cached header or slot for surface 0
+      reg_write(RegInvalMask, 32'h1);
+      reg_write(RegCtrl, 32'h2);
+      wait_frame_done();
+
+      u_dram.latency = 300;
+      u_client.rready_low = 100;
+      for (int k = 0; k < 8; k++) read_unit(UnitS1 + 8 * (round % 4) + k, SLV_ID_W'(3 + k), rnum);
+      repeat (20) @(posedge clk);
+      read_unit(u, 4'd0, rnum);
+      read_unit(u, 4'd1, rnum);
+      repeat (20) @(posedge clk);
+      make_image(u, $urandom_range(3, 0));
+      write_image(u, 4'd2, 0, wnum);
+      repeat (60) @(posedge clk);
+      u_client.rready_low = rready_base;
+      wait_all();
+      u_dram.latency = 60;
+    end
+  endtask
+
   // MAIN
   initial begin
     string value;
@@ -1574,6 +1609,7 @@ module tb_hazard;
     else if (test_name == "mixed_id_bursts") test_mixed_id_bursts();
     else if (test_name == "frame_mid_traffic") test_frame_mid_traffic();
     else if (test_name == "random_traffic") test_random_traffic();
+    else if (test_name == "mshr_waiter") test_mshr_waiter();
     else fail({"unknown test ", test_name});
 
     final_check();

@@ -1,0 +1,375 @@
+// ASSEMBLY BUFFERS
+module skf_cover_ab_ctrl #(
+    parameter int unsigned NumAb = 4
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             fill_valid_i,
+    input logic             front_busy_i,
+    input logic             close_go,
+    input logic             close_full,
+    input logic [NumAb-1:0] full_pick,
+    input logic [NumAb-1:0] pend_pick,
+    input logic [NumAb-1:0] is_free
+);
+
+  c_full_close_mid_burst :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  close_go && close_full && front_busy_i && fill_valid_i);
+
+  // A partial buffer given up for a beat that found no free buffer.
+  c_close_for_space :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  close_go && !close_full && (full_pick == '0) && (pend_pick == '0));
+
+  c_all_buffers_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) is_free == '0);
+
+endmodule
+
+bind skf_ab_ctrl skf_cover_ab_ctrl #(
+    .NumAb(NumAb)
+) u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .fill_valid_i(fill_valid_i),
+    .front_busy_i(front_busy_i),
+    .close_go    (close_go),
+    .close_full  (close_full),
+    .full_pick   (full_pick),
+    .pend_pick   (pend_pick),
+    .is_free     (is_free)
+);
+
+// PASS-THROUGH WRITES
+module skf_cover_wr_front_pt (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic beat_go,
+    input logic part_last,
+    input logic beat_last_i
+);
+
+  c_pt_part_split :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) beat_go && part_last && !beat_last_i);
+
+endmodule
+
+bind skf_wr_front_pt skf_cover_wr_front_pt u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .beat_go    (beat_go),
+    .part_last  (part_last),
+    .beat_last_i(beat_last_i)
+);
+
+// ENCODER
+module skf_cover_enc_pack
+  import skf_pkg::*;
+(
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic          s1_valid_q,
+    input skf_enc_tile_t s1_tile_q,
+    input skf_fmt_e      s1_format,
+    input logic          s1_pair,
+    input logic          raw0,
+    input logic          raw1,
+    input logic          solid_d
+);
+
+  logic raw_group;
+  logic solid_sb;
+
+  // In R8 a group is a pair of tiles, either of which can take the escape.
+  assign raw_group = s1_valid_q && (raw0 || (s1_pair && raw1));
+  assign solid_sb  = s1_valid_q && s1_tile_q.sb_last && solid_d;
+
+  // raw tiles
+  c_raw_tile_r8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_R8);
+  c_raw_tile_rg8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_RG8);
+  c_raw_tile_rgb565 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_RGB565);
+  c_raw_tile_rgba8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_RGBA8);
+  c_raw_tile_rgb10a2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_RGB10A2);
+  c_raw_tile_rgba16f :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_RGBA16F);
+
+  // solid SBs
+  c_solid_sb_r8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_R8);
+  c_solid_sb_rg8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_RG8);
+  c_solid_sb_rgb565 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_RGB565);
+  c_solid_sb_rgba8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_RGBA8);
+  c_solid_sb_rgb10a2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_RGB10A2);
+  c_solid_sb_rgba16f :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_RGBA16F);
+
+endmodule
+
+bind skf_enc_pack skf_cover_enc_pack u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .s1_valid_q(s1_valid_q),
+    .s1_tile_q (s1_tile_q),
+    .s1_format (s1_format),
+    .s1_pair   (s1_pair),
+    .raw0      (raw0),
+    .raw1      (raw1),
+    .solid_d   (solid_d)
+);
+
+// ELIMINATION AND MERGE
+module skf_cover_sig_cache
+  import skf_pkg::*;
+#(
+    parameter int unsigned NumAb = 4
+) (
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          commit_done,
+    input logic                          p2_eliminate_q,
+    input skf_merge_req_t                merge_req_o,
+    input logic                          merge_req_valid_o,
+    input logic                          merge_req_ready_i,
+    input logic           [   NumAb-1:0] hdr_corrupt_q,
+    input logic           [AB_IDX_W-1:0] merge_ab_q
+);
+
+  logic merge_issue;
+  logic old_corrupt;
+
+  assign merge_issue = merge_req_valid_o && merge_req_ready_i;
+  assign old_corrupt = !merge_req_o.hdr_err && hdr_corrupt_q[merge_ab_q];
+
+  c_eliminated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_done && p2_eliminate_q);
+
+  c_merge_solid_old :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  merge_issue && !merge_req_o.hdr_err && !old_corrupt &&
+                  merge_req_o.hdr.mode == MODE_SOLID);
+
+  c_merge_corrupt_old :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) merge_issue && old_corrupt);
+
+endmodule
+
+bind skf_sig_cache skf_cover_sig_cache #(
+    .NumAb(NumAb)
+) u_cover (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .commit_done      (commit_done),
+    .p2_eliminate_q   (p2_eliminate_q),
+    .merge_req_o      (merge_req_o),
+    .merge_req_valid_o(merge_req_valid_o),
+    .merge_req_ready_i(merge_req_ready_i),
+    .hdr_corrupt_q    (hdr_corrupt_q),
+    .merge_ab_q       (merge_ab_q)
+);
+
+// COMMIT
+module skf_cover_wr_engine #(
+    parameter  int unsigned NumCommit = 8,
+    localparam int unsigned EntryW    = (NumCommit > 1) ? $clog2(NumCommit) : 1
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [NumCommit-1:0] valid_q,
+    input logic [NumCommit-1:0] has_body_q,
+    input logic                 war_key_valid_o,
+    input logic                 war_busy_i,
+    input logic                 aw_load_hdr,
+    input logic [   EntryW-1:0] hdr_entry,
+    input logic                 b_valid_i,
+    input logic                 b_err
+);
+
+  c_all_entries_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) valid_q == '1);
+
+  c_war_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) war_key_valid_o && war_busy_i);
+
+  // The header request of an entry with a body needs both the body and the signature B.
+  c_hdr_after_both_b :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) aw_load_hdr && has_body_q[hdr_entry]);
+
+  c_write_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i && b_err);
+
+endmodule
+
+bind skf_wr_engine skf_cover_wr_engine #(
+    .NumCommit(NumCommit)
+) u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .valid_q        (valid_q),
+    .has_body_q     (has_body_q),
+    .war_key_valid_o(war_key_valid_o),
+    .war_busy_i     (war_busy_i),
+    .aw_load_hdr    (aw_load_hdr),
+    .hdr_entry      (hdr_entry),
+    .b_valid_i      (b_valid_i),
+    .b_err          (b_err)
+);
+
+// HAZARD CHECK
+module skf_cover_rd_front (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic hz_valid_q,
+    input logic hz_surface,
+    input logic hz_clear
+);
+
+  c_read_waits_for_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hz_valid_q && hz_surface && !hz_clear);
+
+endmodule
+
+bind skf_rd_front skf_cover_rd_front u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .hz_valid_q(hz_valid_q),
+    .hz_surface(hz_surface),
+    .hz_clear  (hz_clear)
+);
+
+// READ SLOTS AND RETURN ORDER
+module skf_cover_rd_buf
+  import skf_pkg::*;
+#(
+    parameter int unsigned NumSlot = 8,
+    parameter int unsigned NumId   = 16,
+    parameter int unsigned CountW  = 4
+) (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            take_alloc,
+    input logic                            write_in_flight,
+    input logic [ NumSlot-1:0]             slot_free,
+    input logic                            open_valid_q,
+    input logic [SLV_ID_W-1:0]             open_id_q,
+    input logic [   NumId-1:0]             nonempty_q,
+    input logic [   NumId-1:0][CountW-1:0] id_bursts_q,
+    input logic [  CountW-1:0]             total_bursts_q,
+    input logic                            cur_valid_q,
+    input logic [SLV_ID_W-1:0]             cur_id_q
+);
+
+  // The open burst of an ID is its head burst, still missing pieces, behind an older burst.
+  logic start_held;
+
+  assign start_held = open_valid_q && nonempty_q[open_id_q] &&
+      (id_bursts_q[open_id_q] == CountW'(1)) && (total_bursts_q != CountW'(1)) &&
+      !(cur_valid_q && (cur_id_q == open_id_q));
+
+  c_slot_starts_stale :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_alloc && write_in_flight);
+
+  c_burst_start_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_held);
+
+  c_all_slots_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) slot_free == '0);
+
+endmodule
+
+bind skf_rd_buf skf_cover_rd_buf #(
+    .NumSlot(NumSlot),
+    .NumId  (NumId),
+    .CountW (CountW)
+) u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .take_alloc     (take_alloc),
+    .write_in_flight(write_in_flight),
+    .slot_free      (slot_free),
+    .open_valid_q   (open_valid_q),
+    .open_id_q      (open_id_q),
+    .nonempty_q     (nonempty_q),
+    .id_bursts_q    (id_bursts_q),
+    .total_bursts_q (total_bursts_q),
+    .cur_valid_q    (cur_valid_q),
+    .cur_id_q       (cur_id_q)
+);
+
+// HEADER CACHE AND BODY FETCH
+module skf_cover_hdr_cache (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic look_merge,
+    input logic head_valid,
+    input logic job_push_ready,
+    input logic head_needs_body,
+    input logic room_ok,
+    input logic lead_ok
+);
+
+  logic body_wait;
+
+  assign body_wait = head_valid && job_push_ready && head_needs_body;
+
+  c_mshr_secondary :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) look_merge);
+
+  c_body_held_by_lead :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && room_ok && !lead_ok);
+
+  c_body_held_by_room :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && !room_ok);
+
+endmodule
+
+bind skf_hdr_cache skf_cover_hdr_cache u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .look_merge     (look_merge),
+    .head_valid     (head_valid),
+    .job_push_ready (job_push_ready),
+    .head_needs_body(head_needs_body),
+    .room_ok        (room_ok),
+    .lead_ok        (lead_ok)
+);
+
+// FRAME AND INVALIDATE
+module skf_cover_regs
+  import skf_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                hold_o,
+    input logic                op_frame_q,
+    input logic                idle_i,
+    input logic                apply,
+    input logic [NUM_SURF-1:0] op_mask_q
+);
+
+  c_frame_in_flight :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_o && op_frame_q && !idle_i);
+
+  c_invalidate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apply && (op_mask_q != '0));
+
+endmodule
+
+bind skf_regs skf_cover_regs u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .hold_o    (hold_o),
+    .op_frame_q(op_frame_q),
+    .idle_i    (idle_i),
+    .apply     (apply),
+    .op_mask_q (op_mask_q)
+);
