@@ -1,7 +1,7 @@
 # Hazard testbench in Verilator and Icarus Verilog. Run from the repository root:
 #   make hazard-verilator TEST=slot_pressure
 #   make hazard-icarus TEST=read_during_write
-# TEST is one of read_during_write, partial_merge_busy, slot_pressure, mixed_id_bursts, frame_mid_traffic and
+# TEST is one of read_during_write, partial_merge_busy, slot_pressure, mixed_id_bursts, frame_mid_traffic,
 # random_traffic and mshr_waiter. SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for random_traffic).
 # A run passes when its log ends in "PASS <test>" and holds no FAIL line.
 
