@@ -59,7 +59,7 @@ It runs, in order:
 | `make elab` | the synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net, in both builds |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the 30 planted RTL faults of `dv/mutants/table.csv`, each in a copy of the tree against its test |
-| `make coverage` | line and branch coverage of the RTL over the Verilator runs |
+| `make coverage` | line and branch coverage of the RTL over the Verilator runs, and the cover points of `doc/test_plan.rst`; exclusions with their reasons are in `dv/coverage_exclusions.txt` |
 
 `.ci/run` installs what CI needs (ffmpeg and pytest) and runs `make ci`. Outside CI, `make model` runs the two
 Murphi protocol models (Debian package rumur), `make synth` synthesizes and times the full design at the slow
@@ -83,7 +83,8 @@ DRAM model with 60-cycle latency.
 | DRAM bytes written, testsrc2 256x256 RGBA8 | at most 60% | 24.04% | `make sim-verilator CASE=frame_rgba8_testsrc2` |
 | DRAM bytes written, smptebars 256x256 RGBA8 | at most 60% | 17.55% | `make sim-verilator CASE=frame_rgba8_smptebars` |
 | identical second frame | no header or body bytes | 0 header, 0 body, 0 signature beats | `make sim-verilator CASE=elim_second_frame` |
-| worst setup slack at 3.0 ns, slow corner, before placement | at least 0 | +37.7 ps | `make synth` |
+| line and branch coverage of the RTL | at least 90% | 98.4% lines, 95.7% branches, 32 of 32 cover points hit | `make coverage` |
+| worst setup slack at 3.0 ns, slow corner, before placement (381,845 cells, 79,027 flops, 64 register-file macros) | at least 0 | +18.6 ps | `make synth` |
 
 ## Known issues
 
@@ -93,8 +94,6 @@ Open points, missed targets and parts not built:
 - `make pnr` (place and route of every block, equivalence of the routed netlists, gate-level simulation from X)
   is not written yet, so no figure after placement exists. The synthesis figure above uses ideal clocks and
   fan-out wire estimates.
-- Line and branch coverage is below the 90% target; `make coverage` prints the figure and fails on it, and is
-  therefore listed as a known issue in CI's list of steps.
 - A master error on the old header read of the write side makes the new body go to half 0, which may be the live
   half. A reset or a write error before the new header lands can then leave that SB neither wholly old nor wholly
   new.
