@@ -526,7 +526,9 @@ module tb_wr_front;
   int close_partial_count;
   int pf_count;
   int illegal_count;
-  skf_key_t closed_keys[$];
+  // Icarus has no queues of structs, so closed keys are kept as plain vectors.
+  logic [$bits(skf_key_t)-1:0] closed_keys[$];
+  skf_key_t pressure_key;  // key closed under buffer pressure
 
   int merge_queue[64];
   int merge_head;
@@ -1096,10 +1098,12 @@ module tb_wr_front;
     wait_b(first, burst_count);
     if (closed_keys.size() == mark) begin
       fail("no buffer closed for a write to a fifth SB");
-    end else if (closed_keys[mark].surf != SURF_W'(1) ||
-                 closed_keys[mark].sb != SB_IDX_W'(56)) begin
-      fail($sformatf("buffer pressure closed surface %0d SB %0d, expected surface 1 SB 56",
-                     closed_keys[mark].surf, closed_keys[mark].sb));
+    end else begin
+      pressure_key = skf_key_t'(closed_keys[mark]);
+      if (pressure_key.surf != SURF_W'(1) || pressure_key.sb != SB_IDX_W'(56)) begin
+        fail($sformatf("buffer pressure closed surface %0d SB %0d, expected surface 1 SB 56",
+                       pressure_key.surf, pressure_key.sb));
+      end
     end
     drain();
 
