@@ -11,7 +11,7 @@ SEED ?= 1
 SIM_ARGS ?=
 
 HAZARD_TB_F := dv/tb/hazard.f
-HAZARD_SOURCES = $(shell cat $(SIM_RTL_F) $(HAZARD_TB_F)) $(SIM_RTL_F) $(HAZARD_TB_F)
+HAZARD_SOURCES = $(shell cat $(SIM_RTL_F) $(HAZARD_TB_F)) $(SIM_RTL_F) $(HAZARD_TB_F) dv/tb/skf_tb_regs.svh
 HAZARD_VERILATOR := $(SIM_BUILD)/hazard_verilator/tb_hazard
 HAZARD_ICARUS := $(SIM_BUILD)/hazard_icarus/tb_hazard.vvp
 HAZARD_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(SIM_ARGS)

@@ -1,5 +1,6 @@
 module skf_tb_dram
   import skf_pkg::*;
+  import skf_tb_pkg::*;
 #(
   parameter type req_t = skf_pkg::skf_axi_mst_req_t,
   parameter type rsp_t = skf_pkg::skf_axi_mst_rsp_t,
@@ -164,38 +165,6 @@ module skf_tb_dram
       fail_msg = msg;
     end
     $display("%m: cycle %0d: %s", cycle_i, msg);
-  endfunction
-
-  function automatic bit chance(input int unsigned percent);
-    return percent != 0 && $urandom_range(99, 0) < percent;
-  endfunction
-
-  // ADDRESS HELPERS
-  function automatic logic [ADDR_W-1:0] beat_addr(input logic [ADDR_W-1:0] addr, input logic [7:0] len,
-                                                  input logic [2:0] size, input logic [1:0] burst,
-                                                  input int beat);
-    logic [ADDR_W-1:0] bytes;
-    logic [ADDR_W-1:0] total;
-    logic [ADDR_W-1:0] low;
-    bytes = ADDR_W'(1) << size;
-    if (burst == BURST_FIXED || beat == 0) return addr;
-    if (burst == BURST_WRAP) begin
-      total = bytes * (ADDR_W'(len) + 1);
-      low   = addr & ~(total - 1);
-      return low + ((addr - low + ADDR_W'(beat) * bytes) & (total - 1));
-    end
-    return (addr & ~(bytes - 1)) + ADDR_W'(beat) * bytes;
-  endfunction
-
-  function automatic logic [STRB_W-1:0] lane_mask(input logic [ADDR_W-1:0] addr, input logic [2:0] size);
-    logic [STRB_W-1:0] mask;
-    int unsigned first;
-    int unsigned last;
-    first = addr[BEAT_SHIFT-1:0];
-    last  = (first & ~((1 << size) - 1)) + (1 << size) - 1;
-    mask  = '0;
-    for (int unsigned b = first; b <= last; b++) mask[b] = 1'b1;
-    return mask;
   endfunction
 
   // PAGE TABLE

@@ -1,5 +1,6 @@
 module tb_hazard;
   import skf_pkg::*;
+  import skf_tb_pkg::*;
 
   localparam longint unsigned WatchdogCycles = 20000;
   localparam int Slots = 128;  // monitor entries, more than the open bursts of any test
@@ -9,15 +10,6 @@ module tb_hazard;
   localparam int LogDepth = 256;
   localparam int MaxOps = 65536;
   localparam int PendDepth = 4096;
-
-  // REGISTER OFFSETS
-  localparam logic [11:0] RegCtrl = 12'h004;
-  localparam logic [11:0] RegInvalMask = 12'h008;
-  localparam logic [11:0] RegStatus = 12'h00C;
-  localparam logic [11:0] RegIrqStatus = 12'h010;
-  localparam logic [11:0] RegSurf = 12'h100;
-  localparam logic [31:0] IrqFrameDone = 32'h20;
-  localparam logic [31:0] IrqErrors = 32'h1F;
 
   // ADDRESS MAP
   // Surface 0 is RGBA8 with two buffer sets (banks), surface 1 is R8, and a pass-through window follows.
@@ -133,46 +125,6 @@ module tb_hazard;
     if (u_dram.failed) fail({"memory: ", u_dram.fail_msg});
     if (u_client.failed) fail({"client: ", u_client.fail_msg});
   end
-
-  // AXI HELPERS
-  function automatic logic [ADDR_W-1:0] beat_addr(input logic [ADDR_W-1:0] addr, input logic [7:0] len,
-                                                  input logic [2:0] size, input logic [1:0] burst,
-                                                  input int beat);
-    logic [ADDR_W-1:0] bytes;
-    logic [ADDR_W-1:0] total;
-    logic [ADDR_W-1:0] low;
-    bytes = ADDR_W'(1) << size;
-    if (burst == BURST_FIXED || beat == 0) return addr;
-    if (burst == BURST_WRAP) begin
-      total = bytes * (ADDR_W'(len) + 1);
-      low   = addr & ~(total - 1);
-      return low + ((addr - low + ADDR_W'(beat) * bytes) & (total - 1));
-    end
-    return (addr & ~(bytes - 1)) + ADDR_W'(beat) * bytes;
-  endfunction
-
-  function automatic logic [STRB_W-1:0] lane_mask(input logic [ADDR_W-1:0] addr, input logic [2:0] size);
-    logic [STRB_W-1:0] mask;
-    int unsigned first;
-    int unsigned last;
-    first = addr[BEAT_SHIFT-1:0];
-    last  = (first & ~((1 << size) - 1)) + (1 << size) - 1;
-    mask  = '0;
-    for (int unsigned b = first; b <= last; b++) mask[b] = 1'b1;
-    return mask;
-  endfunction
-
-  function automatic bit [DATA_W-1:0] strobe_bits(input bit [STRB_W-1:0] strb);
-    bit [DATA_W-1:0] bits;
-    for (int b = 0; b < STRB_W; b++) bits[8*b+:8] = {8{strb[b]}};
-    return bits;
-  endfunction
-
-  function automatic bit [DATA_W-1:0] noise();
-    bit [DATA_W-1:0] value;
-    for (int w = 0; w < DATA_W / 32; w++) value[32*w+:32] = $urandom();
-    return value;
-  endfunction
 
   // UNITS
   // A unit is one SB of a surface bank, or one beat of the pass-through window. Surface 0 uses units 0 to 15
@@ -844,24 +796,7 @@ module tb_hazard;
   end
 
   // REGISTER ACCESS
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
-    bit slverr;
-    u_apb.write(addr, data, 4'hF, slverr);
-    if (slverr) fail($sformatf("PSLVERR on write of %h to %h", data, addr));
-  endtask
-
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
-    bit slverr;
-    u_apb.read(addr, data, slverr);
-    if (slverr) fail($sformatf("PSLVERR on read of %h", addr));
-  endtask
-
-  task automatic wait_frame_done();
-    logic [31:0] status;
-    status = '0;
-    while ((status & IrqFrameDone) == 0) reg_read(RegIrqStatus, status);
-    reg_write(RegIrqStatus, IrqFrameDone);
-  endtask
+  `include "dv/tb/skf_tb_regs.svh"
 
   task automatic wait_idle();
     logic [31:0] status;
@@ -931,46 +866,7 @@ module tb_hazard;
   endtask
 
   // RANDOM BURSTS
-  logic [ADDR_W-1:0] rb_addr;
-  logic [7:0] rb_len;
-  logic [2:0] rb_size;
-  logic [1:0] rb_burst;
-
-  // A legal burst inside [lo, hi) that crosses no 4 KB boundary.
-  // kind 0: INCR full width, 1: INCR narrow, 2: INCR unaligned, 3: WRAP
-  function automatic void pick_burst(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi, input int kind,
-                                     input int max_beats);
-    logic [ADDR_W-1:0] span;
-    logic [ADDR_W-1:0] bytes;
-    logic [ADDR_W-1:0] total;
-    logic [ADDR_W-1:0] base;
-    logic [ADDR_W-1:0] aligned;
-    logic [ADDR_W-1:0] room;
-    int wraps;
-    span = hi - lo;
-    rb_size = kind == 0 ? 3'd5 : 3'($urandom_range(kind == 1 ? 4 : 5, 0));
-    bytes = ADDR_W'(1) << rb_size;
-    if (kind == 3) begin
-      rb_burst = BURST_WRAP;
-      wraps = $urandom_range(3, 0);
-      rb_len = 8'((2 << wraps) - 1);
-      while (bytes * (ADDR_W'(rb_len) + 1) > span && rb_len > 1) rb_len = 8'((int'(rb_len) + 1) / 2 - 1);
-      total = bytes * (ADDR_W'(rb_len) + 1);
-      base = (lo + total - 1) & ~(total - 1);
-      base = base + total * ADDR_W'($urandom_range(int'((hi - base) / total) - 1, 0));
-      rb_addr = base + bytes * ADDR_W'($urandom_range(int'(rb_len), 0));
-      return;
-    end
-    rb_burst = BURST_INCR;
-    if (kind == 2) rb_addr = lo + ADDR_W'($urandom_range(int'(span) - 1, 0));
-    else rb_addr = lo + bytes * ADDR_W'($urandom_range(int'(span / bytes) - 1, 0));
-    aligned = rb_addr & ~(bytes - 1);
-    room = hi - aligned;
-    if (room > ADDR_W'(4096) - ADDR_W'(aligned[11:0])) room = ADDR_W'(4096) - ADDR_W'(aligned[11:0]);
-    room = room / bytes;
-    if (room > ADDR_W'(max_beats)) room = ADDR_W'(max_beats);
-    rb_len = 8'($urandom_range(int'(room) - 1, 0));
-  endfunction
+  skf_tb_burst_t rb;
 
   // IMAGES
   bit [DATA_W-1:0] sb_img[0:UnitBeatsMax-1];
@@ -1022,12 +918,12 @@ module tb_hazard;
   // Random partial write inside [lo, hi): random burst, random strobes (also outside the transfer).
   task automatic partial_write(input logic [SLV_ID_W-1:0] id, input logic [ADDR_W-1:0] lo,
                                input logic [ADDR_W-1:0] hi, input int max_beats, output int wnum);
-    pick_burst(lo, hi, $urandom_range(3, 0), max_beats);
-    for (int b = 0; b <= int'(rb_len); b++) begin
+    rb = pick_burst(lo, hi, $urandom_range(3, 0), max_beats);
+    for (int b = 0; b <= int'(rb.len); b++) begin
       wbuf_data[b] = noise();
       wbuf_strb[b] = $urandom_range(9, 0) == 0 ? '0 : STRB_W'($urandom()) | STRB_W'($urandom());
     end
-    issue_write(id, rb_addr, rb_len, rb_size, rb_burst, 0, wnum);
+    issue_write(id, rb.addr, rb.len, rb.size, rb.burst, 0, wnum);
   endtask
 
   // Every surface SB written once with a random kind of image.
@@ -1316,14 +1212,14 @@ module tb_hazard;
         lo = Surf1Base;
         hi = Surf1Base + ADDR_W'(Surf1Sbs * 256);
       end
-      pick_burst(lo, hi, kind == 3 ? 3 : 0, 128);
-      if (rb_burst == BURST_INCR && rb_len < 32) rb_len = 8'(int'(rb_len) + 32);
-      if (rb_burst == BURST_INCR && (int'(rb_addr[11:0]) + 32 * (int'(rb_len) + 1) > 4096 ||
-                                     rb_addr + 32 * (ADDR_W'(rb_len) + 1) > hi)) begin
-        rb_len = 8'((4096 - int'(rb_addr[11:0])) / 32 - 1);
-        if (rb_addr + 32 * (ADDR_W'(rb_len) + 1) > hi) rb_len = 8'((hi - rb_addr) / 32 - 1);
+      rb = pick_burst(lo, hi, kind == 3 ? 3 : 0, 128);
+      if (rb.burst == BURST_INCR && rb.len < 32) rb.len = 8'(int'(rb.len) + 32);
+      if (rb.burst == BURST_INCR && (int'(rb.addr[11:0]) + 32 * (int'(rb.len) + 1) > 4096 ||
+                                     rb.addr + 32 * (ADDR_W'(rb.len) + 1) > hi)) begin
+        rb.len = 8'((4096 - int'(rb.addr[11:0])) / 32 - 1);
+        if (rb.addr + 32 * (ADDR_W'(rb.len) + 1) > hi) rb.len = 8'((hi - rb.addr) / 32 - 1);
       end
-      issue_read(SLV_ID_W'($urandom_range(5, 0)), rb_addr, rb_len, rb_size, rb_burst, rnum);
+      issue_read(SLV_ID_W'($urandom_range(5, 0)), rb.addr, rb.len, rb.size, rb.burst, rnum);
       if (i % 6 == 5) begin
         u = $urandom_range(UnitPt - 1, 0);
         if (u < UnitS1) u = s0_bank * Surf0Sbs + u % Surf0Sbs;
@@ -1505,30 +1401,30 @@ module tb_hazard;
         write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
       end else if (choice < 30) begin
         // full-strobe bursts across SBs
-        pick_burst(lo, hi, 0, 128);
-        for (int b = 0; b <= int'(rb_len); b++) begin
+        rb = pick_burst(lo, hi, 0, 128);
+        for (int b = 0; b <= int'(rb.len); b++) begin
           wbuf_data[b] = $urandom_range(1, 0) == 0 ? noise() : {8{32'($urandom_range(3, 0)) * 32'h0101_0101}};
           wbuf_strb[b] = '1;
         end
-        issue_write(SLV_ID_W'($urandom_range(15, 0)), rb_addr, rb_len, rb_size, rb_burst, 0, wnum);
+        issue_write(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, 0, wnum);
       end else if (choice < 48) begin
         partial_write(SLV_ID_W'($urandom_range(15, 0)), lo, hi, 40, wnum);
       end else if (choice < 54) begin
         // pass-through chunk c of 128 bytes is written only by ID c, because writes of different IDs to one
         // address have no order on the master
         chunk = $urandom_range(15, 0);
-        pick_burst(PtBase + ADDR_W'(128 * chunk), PtBase + ADDR_W'(128 * chunk + 128), $urandom_range(3, 0), 4);
-        for (int b = 0; b <= int'(rb_len); b++) begin
+        rb = pick_burst(PtBase + ADDR_W'(128 * chunk), PtBase + ADDR_W'(128 * chunk + 128), $urandom_range(3, 0), 4);
+        for (int b = 0; b <= int'(rb.len); b++) begin
           wbuf_data[b] = noise();
-          wbuf_strb[b] = lane_mask(beat_addr(rb_addr, rb_len, rb_size, rb_burst, b), rb_size) & STRB_W'($urandom());
+          wbuf_strb[b] = lane_mask(beat_addr(rb.addr, rb.len, rb.size, rb.burst, b), rb.size) & STRB_W'($urandom());
         end
-        issue_write(SLV_ID_W'(chunk), rb_addr, rb_len, rb_size, rb_burst, 0, wnum);
+        issue_write(SLV_ID_W'(chunk), rb.addr, rb.len, rb.size, rb.burst, 0, wnum);
       end else if (choice < 60) begin
-        pick_burst(PtBase, PtBase + ADDR_W'(PtUnits * 32), $urandom_range(3, 0), 40);
-        issue_read(SLV_ID_W'($urandom_range(15, 0)), rb_addr, rb_len, rb_size, rb_burst, rnum);
+        rb = pick_burst(PtBase, PtBase + ADDR_W'(PtUnits * 32), $urandom_range(3, 0), 40);
+        issue_read(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, rnum);
       end else if (choice < 99) begin
-        pick_burst(lo, hi, $urandom_range(3, 0), 48);
-        issue_read(SLV_ID_W'($urandom_range(15, 0)), rb_addr, rb_len, rb_size, rb_burst, rnum);
+        rb = pick_burst(lo, hi, $urandom_range(3, 0), 48);
+        issue_read(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, rnum);
       end else if ($urandom_range(1, 0) == 0) begin
         reg_write(RegCtrl, 32'h1);
       end else begin

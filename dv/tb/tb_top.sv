@@ -1,23 +1,9 @@
 module tb_top;
   import skf_pkg::*;
+  import skf_tb_pkg::*;
 
   localparam int unsigned BufBeats = 65536;
   localparam longint unsigned WatchdogCycles = 100000;
-
-  // REGISTER OFFSETS
-  localparam logic [11:0] RegId = 12'h000;
-  localparam logic [11:0] RegCtrl = 12'h004;
-  localparam logic [11:0] RegInvalMask = 12'h008;
-  localparam logic [11:0] RegStatus = 12'h00C;
-  localparam logic [11:0] RegIrqStatus = 12'h010;
-  localparam logic [11:0] RegIrqEnable = 12'h014;
-  localparam logic [11:0] RegErrLog = 12'h018;
-  localparam logic [11:0] RegQos = 12'h01C;
-  localparam logic [11:0] RegWfloor = 12'h020;
-  localparam logic [11:0] RegFetchLead = 12'h024;
-  localparam logic [11:0] RegSurf = 12'h100;
-  localparam logic [11:0] RegCount = 12'h400;
-  localparam logic [31:0] IrqFrameDone = 32'h20;
 
   // Pass-through addresses used by the reset test, outside every surface and region
   localparam logic [ADDR_W-1:0] PtWriteAddr = 40'h30_0000_0000;
@@ -236,24 +222,7 @@ module tb_top;
   end
 
   // REGISTER ACCESS
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
-    bit slverr;
-    u_apb.write(addr, data, 4'hF, slverr);
-    if (slverr) fail($sformatf("PSLVERR on write of %h to %h", data, addr));
-  endtask
-
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
-    bit slverr;
-    u_apb.read(addr, data, slverr);
-    if (slverr) fail($sformatf("PSLVERR on read of %h", addr));
-  endtask
-
-  task automatic wait_frame_done();
-    logic [31:0] status;
-    status = '0;
-    while ((status & IrqFrameDone) == 0) reg_read(RegIrqStatus, status);
-    reg_write(RegIrqStatus, IrqFrameDone);
-  endtask
+  `include "dv/tb/skf_tb_regs.svh"
 
   task automatic wait_idle();
     logic [31:0] status;
@@ -387,18 +356,6 @@ module tb_top;
     while (wp_count > 0) retire_write();
   endtask
 
-  function automatic logic [DATA_W-1:0] strobe_bits(input logic [STRB_W-1:0] strb);
-    logic [DATA_W-1:0] bits;
-    for (int b = 0; b < STRB_W; b++) bits[8*b+:8] = {8{strb[b]}};
-    return bits;
-  endfunction
-
-  function automatic logic [DATA_W-1:0] noise();
-    logic [DATA_W-1:0] value;
-    for (int w = 0; w < DATA_W / 32; w++) value[32*w+:32] = $urandom();
-    return value;
-  endfunction
-
   function automatic logic [DATA_W-1:0] strobed(input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] strb);
     if (strb == '1) return data;
     return (data & strobe_bits(strb)) | (noise() & ~strobe_bits(strb));
@@ -460,8 +417,8 @@ module tb_top;
     if (!rp_compare) return;
     for (int i = 0; i <= int'(rp_len[slot]); i++) begin
       index = rp_buf[slot] + i;
-      beat  = u_client.beat_addr(rp_addr[slot], rp_len[slot], rp_size[slot], rp_burst[slot], i);
-      lanes = u_client.lane_mask(beat, rp_size[slot]);
+      beat  = beat_addr(rp_addr[slot], rp_len[slot], rp_size[slot], rp_burst[slot], i);
+      lanes = lane_mask(beat, rp_size[slot]);
       seen  = u_client.rdata[index];
       bad   = 1'b0;
       expected = '0;
@@ -550,57 +507,9 @@ module tb_top;
     drain_reads();
   endtask
 
-  // A legal burst inside [lo, hi) that crosses no 4 KB boundary.
-  // kind 0: INCR full width, 1: INCR narrow, 2: INCR unaligned, 3: WRAP
-  logic [ADDR_W-1:0] rb_addr;
-  logic [7:0] rb_len;
-  logic [2:0] rb_size;
-  logic [1:0] rb_burst;
-
-  function automatic void random_burst(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi, input int kind);
-    logic [ADDR_W-1:0] addr;
-    logic [7:0] len;
-    logic [2:0] size;
-    logic [1:0] burst;
-    logic [ADDR_W-1:0] span;
-    logic [ADDR_W-1:0] bytes;
-    logic [ADDR_W-1:0] total;
-    logic [ADDR_W-1:0] base;
-    logic [ADDR_W-1:0] aligned;
-    logic [ADDR_W-1:0] room;
-    int wraps;
-    span  = hi - lo;
-    size  = kind == 0 ? 3'd5 : 3'($urandom_range(kind == 1 ? 4 : 5, 0));
-    bytes = ADDR_W'(1) << size;
-    burst = BURST_INCR;
-    if (kind == 3) begin
-      burst = BURST_WRAP;
-      wraps = $urandom_range(3, 0);
-      len   = 8'((2 << wraps) - 1);
-      while ((bytes * (ADDR_W'(len) + 1)) > span && len > 1) len = 8'((len + 1) / 2 - 1);
-      total = bytes * (ADDR_W'(len) + 1);
-      base  = (lo + total - 1) & ~(total - 1);
-      base = base + total * ADDR_W'($urandom_range(int'((hi - base) / total) - 1, 0));
-      addr = base + bytes * ADDR_W'($urandom_range(int'(len), 0));
-      rb_addr = addr;
-      rb_len = len;
-      rb_size = size;
-      rb_burst = burst;
-      return;
-    end
-    if (kind == 2) addr = lo + ADDR_W'($urandom_range(int'(span) - 1, 0));
-    else addr = lo + bytes * ADDR_W'($urandom_range(int'(span / bytes) - 1, 0));
-    aligned = addr & ~(bytes - 1);
-    room = hi - aligned;
-    if (room > ADDR_W'(4096) - ADDR_W'(aligned[11:0])) room = ADDR_W'(4096) - ADDR_W'(aligned[11:0]);
-    room = room / bytes;
-    if (room > 64) room = 64;
-    len = 8'($urandom_range(int'(room) - 1, 0));
-    rb_addr = addr;
-    rb_len = len;
-    rb_size = size;
-    rb_burst = burst;
-  endfunction
+  // RANDOM BURSTS
+  localparam int RandomBeatsMax = 64;
+  skf_tb_burst_t rb;
 
   // Sweep of the whole range with random lengths, then narrow, unaligned and WRAP bursts, on all IDs.
   task automatic random_read(input logic [ADDR_W-1:0] addr, input int nbytes);
@@ -621,8 +530,8 @@ module tb_top;
       offset += beats * BEAT_BYTES;
     end
     for (int i = 0; i < 96; i++) begin
-      random_burst(addr, addr + ADDR_W'(nbytes), $urandom_range(3, 1));
-      push_read_slot(SLV_ID_W'($urandom_range(15, 0)), rb_addr, rb_len, rb_size, rb_burst);
+      rb = pick_burst(addr, addr + ADDR_W'(nbytes), $urandom_range(3, 1), RandomBeatsMax);
+      push_read_slot(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst);
     end
     drain_reads();
   endtask
@@ -1312,15 +1221,15 @@ module tb_top;
     logic [STRB_W-1:0] strb;
     logic [DATA_W-1:0] data;
     int offset;
-    random_burst(ref_base, ref_base + RefBytes, kind);
-    addr = rb_addr;
-    len = rb_len;
-    size = rb_size;
-    burst = rb_burst;
+    rb = pick_burst(ref_base, ref_base + RefBytes, kind, RandomBeatsMax);
+    addr = rb.addr;
+    len = rb.len;
+    size = rb.size;
+    burst = rb.burst;
     push_write(SLV_ID_W'($urandom_range(15, 0)), addr, len, size, burst);
     for (int i = 0; i <= int'(len); i++) begin
-      beat  = u_client.beat_addr(addr, len, size, burst, i);
-      lanes = u_client.lane_mask(beat, size);
+      beat  = beat_addr(addr, len, size, burst, i);
+      lanes = lane_mask(beat, size);
       strb  = random_strobes ? lanes & STRB_W'($urandom()) : lanes;
       data  = noise();
       for (int l = 0; l < STRB_W; l++) begin
@@ -1381,11 +1290,11 @@ module tb_top;
     // split strobes: the same beats twice with complementary strobes
     current_op = "self-test split strobes";
     for (int i = 0; i < 20; i++) begin
-      random_burst(ref_base, ref_base + RefBytes, 0);
-      addr = rb_addr;
-      len = rb_len;
-      size = rb_size;
-      burst = rb_burst;
+      rb = pick_burst(ref_base, ref_base + RefBytes, 0, RandomBeatsMax);
+      addr = rb.addr;
+      len = rb.len;
+      size = rb.size;
+      burst = rb.burst;
       for (int pass = 0; pass < 2; pass++) begin
         push_write(4'(i), addr, len, size, burst);
         for (int b = 0; b <= int'(len); b++) begin
@@ -1408,11 +1317,11 @@ module tb_top;
     rp_allow_slverr = 1'b0;
     max_reads_open = 12;
     for (int i = 0; i < 400; i++) begin
-      random_burst(ref_base, ref_base + RefBytes, $urandom_range(3, 0));
-      addr = rb_addr;
-      len = rb_len;
-      size = rb_size;
-      burst = rb_burst;
+      rb = pick_burst(ref_base, ref_base + RefBytes, $urandom_range(3, 0), RandomBeatsMax);
+      addr = rb.addr;
+      len = rb.len;
+      size = rb.size;
+      burst = rb.burst;
       push_read_slot(SLV_ID_W'($urandom_range(15, 0)), addr, len, size, burst);
     end
     drain_reads();
@@ -1522,11 +1431,11 @@ module tb_top;
     current_op = "self-test reset";
     abort_traffic = 1'b1;
     for (int i = 0; i < 8; i++) begin
-      random_burst(ref_base, ref_base + 40'h1000, 0);
-      addr = rb_addr;
-      len = rb_len;
-      size = rb_size;
-      burst = rb_burst;
+      rb = pick_burst(ref_base, ref_base + 40'h1000, 0, RandomBeatsMax);
+      addr = rb.addr;
+      len = rb.len;
+      size = rb.size;
+      burst = rb.burst;
       push_read_slot(SLV_ID_W'(i), addr, len, size, burst);
     end
     for (int i = 0; i < 4; i++) begin
@@ -1560,11 +1469,11 @@ module tb_top;
     rp_mismatches = 0;
     for (int i = 0; i < 100; i++) begin
       kind = $urandom_range(3, 0);
-      random_burst(ref_base, ref_base + RefBytes, kind);
-      addr = rb_addr;
-      len = rb_len;
-      size = rb_size;
-      burst = rb_burst;
+      rb = pick_burst(ref_base, ref_base + RefBytes, kind, RandomBeatsMax);
+      addr = rb.addr;
+      len = rb.len;
+      size = rb.size;
+      burst = rb.burst;
       push_read_slot(SLV_ID_W'($urandom_range(15, 0)), addr, len, size, burst);
     end
     drain_reads();
