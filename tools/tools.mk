@@ -4,16 +4,16 @@ GATESYN ?= gatesyn
 POPPY ?= poppy
 ELAB_FLAGS := --top $(TOP) --rules chip --no-latches --clock clk_i --reset rst_ni
 
-.PHONY: elab sim-poppy
+.PHONY: elab sim-four-state
 
 # No latch, loop, undriven or multiply driven net, in both shipped builds.
 elab:
 	$(GATESYN) lint $(ELAB_FLAGS) -f $(RTL_F)
 	$(GATESYN) lint $(ELAB_FLAGS) --ours syn/fakeregfile_64x64.sv -D SKF_RAM_MACRO -f $(RTL_F)
 
-# One top-level case in the simulator, four-state, assertions on: make sim-poppy CASE=name [TEST=name] [SEED=n]
+# One top-level case in the simulator, four-state, assertions on: make sim-four-state CASE=name [TEST=name] [SEED=n]
 POPPY_SEED ?= 1
-sim-poppy: build/tb/cases/$(CASE)/ops.txt
+sim-four-state: build/tb/cases/$(CASE)/ops.txt
 	rm -rf $(BUILD)/poppy/$(CASE) && mkdir -p $(BUILD)/poppy/$(CASE)
 	$(POPPY) sim -f $(RTL_F) -f dv/tb/tb.f \
 	  --top tb_top --seed $(POPPY_SEED) +case=$(CURDIR)/build/tb/cases/$(CASE) \
@@ -37,4 +37,11 @@ formal-sva:
 	  for depth in 2 3; do \
 	    $(POPPY) sim rtl/skf_fifo.sv dv/formal/fv_fifo.sv --top fv_fifo -G Depth=$$depth --seed $$seed; \
 	  done; \
+	done
+
+# Every tool that the CI steps call, the team's and the open ones.
+.PHONY: check-tools
+check-tools:
+	@for tool in verilator iverilog slang $(GATESYN) $(POPPY) sby yosys ffmpeg; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
