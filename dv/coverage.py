@@ -10,7 +10,7 @@ import sys
 
 LIMIT = 90.0
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-SKIPPED_TARGETS = re.compile(r"^(sim-icarus|sim-poppy|unit-\w+-icarus)$")
+SKIPPED_TARGETS = re.compile(r"^(sim-icarus|sim-four-state|unit-\w+-icarus)$")
 UNIT_TARGET = re.compile(r"^unit-(\w+)-verilator$")
 
 # Top-level targets: folder that the target runs from SIM_BUILD, coverage build it is linked to.
