@@ -205,19 +205,6 @@ module skf_regs #(
   logic [NUM_SURF-1:0] changed;
   logic apply;
 
-  // Epochs are not part of the comparison.
-  always_comb begin
-    skf_desc_t shadow;
-    skf_desc_t active;
-    for (int surf = 0; surf < NUM_SURF; surf++) begin
-      shadow = shadow_q[surf];
-      active = active_q[surf];
-      shadow.epoch = '0;
-      active.epoch = '0;
-      changed[surf] = (shadow != active);
-    end
-  end
-
   assign apply = (drain_state_q == DrainApply);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,8 +264,7 @@ module skf_regs #(
   skf_desc_t [NUM_SURF-1:0] applied;
   logic [NUM_SURF-1:0][EPOCH_W-1:0] active_epoch;
 
-  // Only the epoch of the active copy is taken here.
-  // verilator lint_off UNUSEDSIGNAL
+  // A surface has changed when its shadow differs from the active copy in any field but the epoch.
   always_comb begin
     skf_desc_t shadow;
     skf_desc_t active;
@@ -286,11 +272,12 @@ module skf_regs #(
       shadow = shadow_q[surf];
       active = active_q[surf];
       active_epoch[surf] = active.epoch;
+      shadow.epoch = active.epoch;
+      changed[surf] = (shadow != active);
       shadow.epoch = active.epoch + 1'b1;
       applied[surf] = shadow;
     end
   end
-  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
