@@ -68,8 +68,6 @@ package skf_pkg;
   localparam logic PREFETCH_HDR = 1'b1;
 
   // CONFIGURATION
-  // Fields are read through cfg_field because Icarus Verilog does not take member selects of a
-  // parameter struct in constant expressions.
   typedef struct packed {
     int unsigned num_surf;
     int unsigned num_ab;
@@ -128,6 +126,7 @@ package skf_pkg;
       32'd16  // pt_part_beats
   };
 
+  // Icarus Verilog 13 refuses Cfg.num_ab and the like in constant expressions, so fields are read by index.
   function automatic int unsigned cfg_field(skf_cfg_t cfg, skf_cfg_field_e field);
     logic [$bits(skf_cfg_t)-1:0] flat;
     flat = cfg;
