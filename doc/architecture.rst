@@ -119,7 +119,9 @@ Write path
    AW and B.
 #. At allocation ``skf_sig_cache`` reads the old signatures (2 beats) and the old header (1 beat) of X straight from
    memory. Both land in the buffer's own slot, so their R beats are always accepted. The header cache is not used
-   for this, because memory holds the newest header of X at that point (see the same-SB rule below).
+   for this, because memory holds the newest header of X at that point (see the same-SB rule below). A header read
+   that gets SLVERR or DECERR is issued once more from the same slot, and only the second error counts as a
+   failed header read.
 #. A full buffer closes two cycles after the beat that completes it reaches the fill stage. It also closes when a
    read of X hits it, when FRAME or INVALIDATE is written, or when another SB needs a buffer and none is free (the
    least recently written FILL buffer closes). Only a partial buffer that the burst in progress will still write
@@ -143,11 +145,15 @@ Write path
 
    An eliminated SB frees its buffer with no memory write. A merged SB is always written.
 #. Otherwise ``skf_sig_cache`` completes the header (digest, live half, epoch, body page, check code) from the mode
-   and lengths that ``skf_enc_pack`` produced, and the SB takes a commit entry in ``skf_wr_engine``.
-#. The first memory write of the commit (the body, or the signatures of a solid SB) waits until no reader of X is
-   registered. ``skf_wr_engine`` checks its entries in allocation order and lets the first write go after the
+   and lengths that ``skf_enc_pack`` produced, and the SB takes a commit entry in ``skf_wr_engine``. The request
+   carries a poison flag when the old header read failed twice.
+#. The first memory write of the commit (the poisoned header, the body, or the signatures of a solid SB) waits
+   until no reader of X is registered. ``skf_wr_engine`` checks its entries in allocation order and lets the first write go after the
    reader flag for X has stayed low for three cycles, because the flag lags the read path by up to two cycles. A reader
    registers only at the end of its hazard wait, so a read that waits for this write is never waited for.
+#. A poisoned entry writes the poisoned header first and holds the head of the data queue until its B returns.
+   Later entries wait behind it for that round trip, which only happens after a double read error. An OKAY lets
+   the body go, and an error retires the entry at once with the cached header of X dropped.
 #. The body leaves the buffer as one burst with its exact AWLEN, and the buffer is freed after its last beat. The
    signature write follows. The header is issued only after both B responses have returned OKAY, and the entry
    retires when the header B returns. At retirement the cached header of X is updated in place if present, the
@@ -158,8 +164,11 @@ code and mode are good. Only a corrupt header (bad check code or reserved mode) 
 half 0. A compressed header of another format is faulty for reads and merges but its half field is still used,
 because its body is the live image of the SB and a reset before the new header would otherwise expose an
 overwritten body. With the header as the last write, a reset or a write error at any point leaves every SB wholly
-old or wholly new. A failed old header read is a known limitation, because half 0 can then be the live half, and a
-reset or a body write error before the new header lands can leave the old header over a partly rewritten body.
+old or wholly new. After a failed header read half 0 can be the live half, so the commit first replaces the old
+header with the poisoned header and waits for its B. From then until the new header lands the SB reads as a header
+fault (SLVERR with RD_HDR_ERR) instead of as the old header over a partly rewritten body. No cached copy of the old
+header survives this: reads of X wait for the commit entry in their hazard check, and retirement updates or drops
+the cached header.
 
 Same-SB ordering. A younger buffer for X may fill while an older write of X is in flight. It starts its prefetch,
 merges and decides only after the older write has retired or been eliminated. Otherwise it could read signatures
@@ -167,9 +176,10 @@ that the older write is about to replace and eliminate wrongly.
 
 Write errors. A SLVERR or DECERR on a body or signature write skips the header write of that SB, drops its cache
 entry and raises MST_WR_ERR. The signature write is issued even after a body error. The posted data is lost, memory
-keeps the old image, and the new signatures that may have landed no longer match the old header's digest, so the
+keeps the old image (or the poisoned header, which reads as an error), and the new signatures that may have landed no longer match the old header's digest, so the
 next identical write of X is not eliminated. An error on the header write retires the entry, drops the cached
-header and raises MST_WR_ERR. Neither case updates the counters.
+header and raises MST_WR_ERR. An error on the poisoned header write is handled like a body error with nothing
+written after it. None of these cases updates the counters.
 
 Counters. An eliminated SB adds S to the surface's body bytes saved and 1 to its eliminated count. A written SB
 adds ``S - 32 * body_beats``.
@@ -277,7 +287,8 @@ Reset clears all control state. The contents of the assembly buffers and slots a
 and no port accepts a transfer while ``rst_ni`` is low. An access in the first cycle after ``rst_ni`` rises is
 handled normally. The reset of the block is also a reset of its AXI and APB links, so the clients and the
 interconnect abandon the transactions they have in flight with it and memory keeps what it has already written.
-Every SB keeps either its old or its new image, whichever header memory holds. After a reset the epochs restart,
+Every SB keeps either its old or its new image, whichever header memory holds, or reads as a header fault when its
+commit had written the poisoned header. After a reset the epochs restart,
 which is why elimination also compares the body page.
 
 RAMs

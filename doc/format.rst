@@ -232,6 +232,16 @@ bytes in every format, so a zero-filled header buffer is a cleared surface.
 A solid SB is one whose 256 pixels have identical bytes. Its header has mode solid and the pixel in colour, and no
 body is written. The half field of a solid header is the half that the commit would have written.
 
+Poisoned header
+~~~~~~~~~~~~~~~
+
+The poisoned header is 30 zero bytes followed by 0xFF in bytes 30 and 31, that is the all-zero header with its
+check code inverted (0xFFFF instead of 0x0000). The block writes it in place of the old header before it overwrites
+a body half that may be live, when it could not read the old header (see "Interface specification", section
+"Errors"). It fails its check code, so it is fault 1 of the list below, and it names no live half. An SB whose
+header is poisoned reads as an error until a later commit of the SB writes a good header, and that commit puts its
+body into half 0 and is never eliminated.
+
 Header faults
 -------------
 
@@ -241,6 +251,8 @@ A header read for a display read or for a merge is faulty when any of the follow
 #. mode is 2 or 3;
 #. mode is compressed and format differs from the format of the surface's active descriptor;
 #. mode is compressed and a tile length is 0 or greater than T.
+
+The poisoned header is faulty by rule 1 only.
 
 Reserved bits, sig_valid, epoch and body_page never make a header faulty. A body that disagrees with a good header
 (a width code above n, or records that do not fill their lengths) decodes to unspecified bytes with an OKAY

@@ -264,8 +264,8 @@ bufferable) and AxPROT 0, except for pass-through, which keeps the client's attr
      - display ARQOS
    * - 1
      - 0x10 to 0x17 (commit entry)
-     - commit writes of body, signatures and header
-     - body beats, 2, 1
+     - commit writes of poisoned header, body, signatures and header
+     - 1, body beats, 2, 1
      - commit AWQOS, or urgent AWQOS under the write floor
    * - 2
      - 0x20 to 0x23 (assembly buffer)
@@ -274,7 +274,7 @@ bufferable) and AxPROT 0, except for pass-through, which keeps the client's attr
      - write-side ARQOS
    * - 2
      - 0x24 to 0x27 (assembly buffer)
-     - old header read when a buffer is allocated
+     - old header read when a buffer is allocated, and its one retry
      - 1
      - write-side ARQOS
    * - 3
@@ -291,8 +291,10 @@ Commit order
 
 A written SB is committed as follows:
 
+#. only when both attempts of the old header read failed, the poisoned header, one beat at ``hdr_base + 32*k``,
+   and the next step waits until its B has returned OKAY;
 #. the body burst to the half that the old header does not name, or to half 0 when the old header is corrupt (bad
-   check code or reserved mode) or its read failed (a solid SB has no body);
+   check code or reserved mode) or both attempts of its read failed (a solid SB has no body);
 #. the signature burst, two beats at ``sig_base + 64*k``, issued after the body AW;
 #. the header, one beat at ``hdr_base + 32*k``, issued only after the body and signature B have both returned
    OKAY.
@@ -301,8 +303,8 @@ The half field of the new header names the half chosen in step 1, also for a sol
 corrupt names the live half even when it is faulty for reads because of its format or lengths, so its half field is
 used.
 
-The first of these writes (the body, or the signatures of a solid SB) also waits until no read of the SB is
-registered. A read is registered for an SB once it has stopped waiting for the earlier writes of that SB (see
+The first of these writes (the poisoned header, the body, or the signatures of a solid SB) also waits until no read
+of the SB is registered. A read is registered for an SB once it has stopped waiting for the earlier writes of that SB (see
 "Requests that meet"), and stays registered until the SB has been decoded for it.
 
 Two commits of one SB are not in flight together. The old header and signature reads of a younger write of SB X
@@ -473,7 +475,7 @@ cycle later.
      - the old header read for a merge is faulty
    * - 2
      - MST_WR_ERR
-     - a commit write (body, signatures or header) gets SLVERR or DECERR
+     - a commit write (poisoned header, body, signatures or header) gets SLVERR or DECERR
    * - 3
      - MST_RD_ERR
      - a header, body, old header or old signature read gets SLVERR or DECERR
@@ -590,15 +592,52 @@ Errors
   that reads the failed beat. Every beat of the SB returned after that point gets SLVERR with zero data, while the
   beats already returned stay OKAY.
 * A master error on the old signature read prevents elimination and raises MST_RD_ERR.
-* A master error on the old header read prevents elimination, sends the new body to half 0 and raises MST_RD_ERR.
-  For a partial SB it also fills the holes with zeros, as in the table above.
+* A master error on the old header read raises MST_RD_ERR, and the read is issued once more. When the retry
+  returns OKAY, the write goes on as if the first attempt had succeeded and can still be eliminated. A failed retry
+  raises MST_RD_ERR again and is handled as described in "Old header read failed twice" below.
 * A master error on a body or signature write skips the header write, drops the cached header of the SB and raises
-  MST_WR_ERR. The signature write is issued even after a body write error. The SB keeps its old image (but see the
-  limitation in "Idle and reset"), so that write is lost although its client got OKAY.
+  MST_WR_ERR. The signature write is issued even after a body write error. The SB keeps its old image (or reads as
+  an error after a poisoned header, see below), so that write is lost although its client got OKAY.
 * A master error on the header write retires the commit, drops the cached header and raises MST_WR_ERR. The SB then
   holds whichever header memory has.
 * A good header over a body that does not match it decodes to unspecified bytes with OKAY, as "Compressed surface
   format" states. No header or body content can hang the block.
+
+Old header read failed twice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When both attempts of the old header read of SB X get SLVERR or DECERR, the write is never eliminated, a partial SB
+fills its holes with zeros as in the table above, and the new body goes to half 0. Half 0 can be the live half, so
+the commit first writes the poisoned header of "Compressed surface format" over the old header, and it issues the
+body (or, for a solid SB, the signatures) only after that header's B has returned OKAY. The rest of the commit
+follows "Commit order". If the B of the poisoned header is SLVERR or DECERR, the commit ends there as a master write
+error: nothing more is written, the cached header of X is dropped, MST_WR_ERR is raised and the write is lost.
+
+A read of X accepted after the commit has ended, or after a reset that cut it, returns either OKAY with the data of
+one image or SLVERR with zero data on every beat of X, never OKAY with other bytes. SLVERR here is the faulty header
+response: it raises RD_HDR_ERR and is logged in ERR_LOG if it is the first. The possible results are:
+
+.. list-table:: Reads of X after the old header read failed twice
+   :header-rows: 1
+
+   * - how the commit ended
+     - a later read of X returns
+   * - header B returned OKAY
+     - the new image
+   * - reset before the poisoned header's B returned
+     - the old image, or SLVERR when memory had already stored the poisoned header
+   * - SLVERR or DECERR on the poisoned header write
+     - the old image, or SLVERR when memory stored the poisoned header in spite of the error
+   * - reset after the poisoned header's B returned OKAY and before the header's B returned
+     - SLVERR, or the new image when memory had already stored the header
+   * - SLVERR or DECERR on the body or signature write
+     - SLVERR
+   * - SLVERR or DECERR on the header write
+     - SLVERR, or the new image when memory stored the header in spite of the error
+
+SLVERR lasts until a later write of X commits a good header. Such a write reads the poisoned header as corrupt, so
+it writes its body into half 0, is never eliminated, and a partial one fills its holes with zeros and raises
+MERGE_HDR_ERR.
 
 Idle and reset
 --------------
@@ -617,9 +656,9 @@ Reset returns the registers to their reset values, which disables all surfaces, 
 caches. The block's reset is also a reset of its AXI and APB links. The clients and the interconnect abandon what
 they had in flight with the block, and memory keeps every write it has completed. Because the header is the last
 write of a commit, is a single beat, and the new body goes to the other half, each SB keeps either its old or its
-new image, whichever header memory holds. As a known limitation, a commit whose old header read failed sends its
-body to half 0, which can be the live half, so a reset or a body write error before its header lands can leave the
-old header over a partly rewritten body. Writes whose B was given but that were still in an assembly buffer or
+new image, whichever header memory holds. A commit whose old header read failed twice writes the poisoned header
+before it overwrites half 0, so a reset in the middle of it leaves the SB old, new or reading as SLVERR, as listed
+in "Old header read failed twice". Writes whose B was given but that were still in an assembly buffer or
 commit entry are lost. Software that must lose no write therefore writes FRAME and waits for IDLE before a controlled
 reset.
 

@@ -45,6 +45,7 @@ MODE_COMPRESSED = 1
 IRQ_RD_HDR_ERR = 0x01
 IRQ_MERGE_HDR_ERR = 0x02
 IRQ_MST_WR_ERR = 0x04
+IRQ_MST_RD_ERR = 0x08
 
 BEAT = 32
 HEADER_BYTES = 32
@@ -389,6 +390,10 @@ def parse_header(raw):
     return header
 
 
+# All-zero header with the check code inverted: fault 1, no live half
+POISONED_HEADER = bytes(30) + b"\xff\xff"
+
+
 def header_faults(raw, fmt):
     """Fault numbers of a header read for a display read or a merge, [] when valid."""
     fmt = fmt_of(fmt)
@@ -478,7 +483,9 @@ class Fbc:
         self.eliminated = [0] * 16
         self.saved = [0] * 16
         self.write_errors = []  # [lo, hi, bursts left] of master writes answered with SLVERR
+        self.read_errors = []  # [lo, hi, bursts left] of old header and signature reads answered with SLVERR
         self.cut_before_header = False  # a reset ends the next commit before its header
+        self.cut_after_poison = False  # a reset ends the next poisoned commit after the poisoned header's B
 
     # CONTROL
 
@@ -523,6 +530,16 @@ class Fbc:
         self.dram.write(addr, data)
         return True
 
+    def master_read(self, addr, size):
+        """One old header or signature read of a commit, None when an injected error fails it."""
+        for fault in self.read_errors:
+            lo, hi, left = fault
+            if left and addr < hi and addr + size > lo:
+                fault[2] -= 1
+                self.irq |= IRQ_MST_RD_ERR
+                return None
+        return self.dram.read(addr, size)
+
     def header_addr(self, s, k):
         return self.active[s].hdr + HEADER_BYTES * k
 
@@ -551,15 +568,22 @@ class Fbc:
         d = self.active[s]
         fmt = d.format
         data = np.frombuffer(bytes(data), np.uint8).copy()
-        raw = self.dram.read(self.header_addr(s, k), HEADER_BYTES)
+        full = mask is None or bool(np.all(mask))
+
+        # prefetch, the old header read retried once
+        old_sig = self.master_read(self.sig_addr(s, k), SIG_BYTES)
+        raw = self.master_read(self.header_addr(s, k), HEADER_BYTES)
+        if raw is None:
+            raw = self.master_read(self.header_addr(s, k), HEADER_BYTES)
+        poison = raw is None
+        if poison:
+            raw = POISONED_HEADER
         faulty = bool(header_faults(raw, fmt))
         old = parse_header(raw)
-        full = mask is None or bool(np.all(mask))
 
         # elimination
         crcs = tile_crcs(fmt, data)
-        if full and d.elim and not faulty and old.sig_valid:
-            old_sig = self.dram.read(self.sig_addr(s, k), SIG_BYTES)
+        if full and d.elim and not faulty and old.sig_valid and old_sig is not None:
             if (
                 crcs == [int.from_bytes(old_sig[4 * t:4 * t + 4], "little") for t in range(16)]
                 and digest(old_sig) == old.digest
@@ -575,9 +599,10 @@ class Fbc:
         outcome = "written"
         if not full:
             outcome = "merged"
-            old_data = self.load_sb(s, k)
+            old_data = None if poison else self.load_sb(s, k)
             if old_data is None:
-                self.irq |= IRQ_MERGE_HDR_ERR
+                if not poison:
+                    self.irq |= IRQ_MERGE_HDR_ERR
                 old_data = bytes(fmt.sb_bytes)
             mask = np.asarray(mask, bool)
             data = np.where(mask, data, np.frombuffer(old_data, np.uint8)).astype(np.uint8)
@@ -586,9 +611,16 @@ class Fbc:
         # body, signatures, header
         code = encode_sb(fmt, data)
         # Only a corrupt header (faults 1 and 2) loses its live half; a format or length fault
-        # still names the half that may hold the only good body.
+        # still names the half that may hold the only good body. A failed read counts as corrupt.
         corrupt = bool({1, 2} & set(header_faults(raw, fmt)))
         half = 0 if corrupt else 1 - old.half
+        # Half 0 may be live after a failed read, so the poisoned header replaces the old one first.
+        if poison:
+            if not self.master_write(self.header_addr(s, k), POISONED_HEADER):
+                return "error"
+            if self.cut_after_poison:
+                self.cut_after_poison = False
+                return "cut"
         body_ok = True
         if code.mode == MODE_COMPRESSED:
             body_ok = self.master_write(self.body_addr(s, k, half), code.body)
