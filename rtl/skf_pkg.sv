@@ -212,6 +212,9 @@ package skf_pkg;
     logic [1:0] mode;
   } skf_hdr_t;
 
+  // All zero with the check code inverted, so it fails its check and names no live half
+  localparam skf_hdr_t HDR_POISON = skf_hdr_t'({16'hFFFF, 240'h0});
+
   function automatic logic [CRC_W-1:0] hdr_digest(skf_hdr_t hdr);
     if (hdr.mode == MODE_SOLID) return hdr.len[3:0];
     return hdr.colour[CRC_W-1:0];
@@ -450,6 +453,7 @@ package skf_pkg;
     skf_key_t key;
     logic eliminate;
     logic merged;
+    logic poison;  // old header read failed twice: poisoned header before the body
     logic [ADDR_W-1:0] hdr_addr;
     logic [ADDR_W-1:0] body_addr;
     logic [ADDR_W-1:0] sig_addr;
@@ -458,6 +462,29 @@ package skf_pkg;
     skf_hdr_t hdr;
     logic [SIG_BEATS-1:0][DATA_W-1:0] sig;
   } skf_commit_req_t;
+
+  // Commit write kinds, in the order an entry issues them
+  typedef enum logic [1:0] {
+    WR_POISON = 2'd0,
+    WR_BODY   = 2'd1,
+    WR_SIG    = 2'd2,
+    WR_HDR    = 2'd3
+  } skf_wr_kind_e;
+
+  // Commit burst whose AW was accepted and whose W beats are still to be sent
+  typedef struct packed {
+    logic [CE_IDX_W-1:0] entry;
+    logic [AB_IDX_W-1:0] ab;
+    skf_wr_kind_e kind;
+    logic [BEATS_W-1:0] beats;
+  } skf_wr_burst_t;
+
+  // W beat being generated, for the entry's signature or header data
+  typedef struct packed {
+    logic [CE_IDX_W-1:0] entry;
+    skf_wr_kind_e kind;
+    logic [BEAT_W-1:0] beat;
+  } skf_wr_beat_t;
 
   // Body beat read from an assembly buffer, data one cycle after the request
   typedef struct packed {

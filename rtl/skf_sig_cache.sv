@@ -68,6 +68,7 @@ module skf_sig_cache #(
   logic [NumAb-1:0] sig_beat_q;  // next old signature beat
   logic [NumAb-1:0] sig_done_q;
   logic [NumAb-1:0] hdr_done_q;
+  logic [NumAb-1:0] hdr_retry_q;  // first header read failed, retry issued or pending
   logic [NumAb-1:0] pf_err_q;
   logic [NumAb-1:0] hdr_err_q;
   logic [NumAb-1:0] closed_q;
@@ -93,6 +94,9 @@ module skf_sig_cache #(
   logic [NumAb-1:0] close_hit;
   logic [NumAb-1:0] r_sig_hit;
   logic [NumAb-1:0] r_hdr_hit;
+  logic [NumAb-1:0] r_hdr_retry;
+  logic [NumAb-1:0] r_hdr_final;
+  logic [NumAb-1:0] r_hdr_fail;
   logic [NumAb-1:0] sig_res_hit;
   logic [NumAb-1:0] enc_res_hit;
   logic [NumAb-1:0] ar_sig_clear;
@@ -182,6 +186,9 @@ module skf_sig_cache #(
   assign close_hit = ab_close_valid_i ? ab_onehot(ab_close_i.ab) : '0;
   assign r_sig_hit = (r_valid_i && !r_kind_hdr) ? ab_onehot(r_ab) : '0;
   assign r_hdr_hit = (r_valid_i && r_kind_hdr) ? ab_onehot(r_ab) : '0;
+  assign r_hdr_retry = r_err ? (r_hdr_hit & ~hdr_retry_q) : '0;
+  assign r_hdr_final = r_hdr_hit & ~r_hdr_retry;
+  assign r_hdr_fail = r_err ? r_hdr_final : '0;
   assign sig_res_hit = sig_result_valid_i ? ab_onehot(sig_result_i.ab) : '0;
   assign enc_res_hit = enc_result_valid_i ? ab_onehot(enc_result_i.ab) : '0;
   assign ar_sig_clear = (ar_load && !ar_pick_hdr) ? ab_onehot(ar_pick_ab) : '0;
@@ -198,6 +205,7 @@ module skf_sig_cache #(
       sig_beat_q    <= '0;
       sig_done_q    <= '0;
       hdr_done_q    <= '0;
+      hdr_retry_q   <= '0;
       pf_err_q      <= '0;
       hdr_err_q     <= '0;
       closed_q      <= '0;
@@ -208,12 +216,13 @@ module skf_sig_cache #(
     end else begin
       active_q <= (active_q | pf_hit) & ~commit_hit;
       sig_ar_pend_q <= (sig_ar_pend_q | pf_fill) & ~ar_sig_clear;
-      hdr_ar_pend_q <= (hdr_ar_pend_q | pf_fill) & ~ar_hdr_clear;
+      hdr_ar_pend_q <= (hdr_ar_pend_q | pf_fill | r_hdr_retry) & ~ar_hdr_clear;
       sig_beat_q <= (sig_beat_q & ~pf_hit) ^ r_sig_hit;
       sig_done_q <= (sig_done_q & ~pf_hit) | (r_i.last ? r_sig_hit : '0);
-      hdr_done_q <= (hdr_done_q & ~pf_hit) | r_hdr_hit;
-      pf_err_q <= (pf_err_q & ~pf_hit) | (r_err ? (r_sig_hit | r_hdr_hit) : '0);
-      hdr_err_q <= (hdr_err_q & ~pf_hit) | (r_err ? r_hdr_hit : '0);
+      hdr_done_q <= (hdr_done_q & ~pf_hit) | r_hdr_final;
+      hdr_retry_q <= (hdr_retry_q & ~pf_hit) | r_hdr_retry;
+      pf_err_q <= (pf_err_q & ~pf_hit) | (r_err ? r_sig_hit : '0) | r_hdr_fail;
+      hdr_err_q <= (hdr_err_q & ~pf_hit) | r_hdr_fail;
       closed_q <= (closed_q & ~pf_hit) | close_hit;
       partial_q <= (partial_q & ~pf_hit) | (ab_close_i.partial ? close_hit : '0);
       merge_pend_q  <= ((merge_pend_q & ~pf_hit) | (ab_close_i.partial ? close_hit : '0)) &
@@ -266,6 +275,8 @@ module skf_sig_cache #(
   end
 
   // PREFETCH ISSUE
+  // A failed header read asks once more through the same request bit, so its retry goes out
+  // with the same ID and address and takes no other slot state.
   assign ar_req  = {hdr_ar_pend_q, sig_ar_pend_q};
   assign ar_load = ar_grant_valid && (!ar_valid_q || ar_ready_i);
 
@@ -534,6 +545,7 @@ module skf_sig_cache #(
     commit_req_o.key = info_q[p2_ab_q].key;
     commit_req_o.eliminate = p2_eliminate_q;
     commit_req_o.merged = partial_q[p2_ab_q];
+    commit_req_o.poison = hdr_err_q[p2_ab_q];
     commit_req_o.hdr_addr = info_q[p2_ab_q].hdr_address;
     commit_req_o.sig_addr = info_q[p2_ab_q].sig_address;
     commit_req_o.body_addr  = p2_hdr_q.half ? info_q[p2_ab_q].body_address[1] :
@@ -585,6 +597,13 @@ module skf_sig_cache #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    r_valid_i && r_kind_hdr |-> active_q[r_ab] && !hdr_ar_pend_q[r_ab] &&
                    !hdr_done_q[r_ab] && r_i.last);
+  a_hdr_retry_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (hdr_err_q & ~(hdr_retry_q & hdr_done_q)) == '0);
+  a_poison_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && commit_req_o.poison |->
+                   !commit_req_o.eliminate && !commit_req_o.hdr.half);
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
