@@ -13,6 +13,7 @@ rtl/skf_sig.sv
 rtl/skf_sig_cache.sv
 rtl/skf_enc_xform.sv
 rtl/skf_enc_pack.sv
+rtl/skf_wr_engine_bus.sv
 rtl/skf_wr_engine.sv
 rtl/skf_rd_front.sv
 rtl/skf_hdr_cache.sv

@@ -48,31 +48,10 @@ module skf_wr_engine #(
   localparam int unsigned NumAb = cfg_field(Cfg, CfgNumAb);
   localparam int unsigned EntryW = (NumCommit > 1) ? $clog2(NumCommit) : 1;
   localparam int unsigned CountW = $clog2(NumCommit + 1);
-  localparam int unsigned WriteQueueDepth = 4;
-  localparam int unsigned WriteQueueCountW = $clog2(WriteQueueDepth + 1);
-  localparam int unsigned SkidDepth = 4;
-  localparam int unsigned SkidCountW = $clog2(SkidDepth + 1);
-  localparam logic [WriteQueueCountW:0] WriteQueueLimit = (WriteQueueCountW + 1)'(WriteQueueDepth);
-  localparam logic [SkidCountW:0] SkidLimit = (SkidCountW + 1)'(SkidDepth);
   localparam int unsigned WarSettle = 2;  // busy low for WarSettle + 1 cycles with one key
-  localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
-  localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
 
   typedef logic [EntryW-1:0] entry_t;
   typedef logic [AB_IDX_W-1:0] ab_index_t;
-
-  typedef enum logic [1:0] {
-    WrBody = 2'd0,
-    WrSig  = 2'd1,
-    WrHdr  = 2'd2
-  } write_kind_e;
-
-  // One burst whose AW was accepted and whose W beats are still to be sent
-  typedef struct packed {
-    entry_t entry;
-    write_kind_e kind;
-    logic [BEATS_W-1:0] beats;
-  } write_item_t;
 
   function automatic entry_t next_entry(entry_t ptr);
     return (ptr == entry_t'(NumCommit - 1)) ? '0 : ptr + 1'b1;
@@ -89,10 +68,13 @@ module skf_wr_engine #(
   // ENTRY CONTROL
   logic [NumCommit-1:0] valid_q;
   logic [NumCommit-1:0] has_body_q;
+  logic [NumCommit-1:0] poison_q;
   logic [NumCommit-1:0] war_ok_q;
+  logic [NumCommit-1:0] poison_aw_q;
   logic [NumCommit-1:0] body_aw_q;
   logic [NumCommit-1:0] sig_aw_q;
   logic [NumCommit-1:0] hdr_aw_q;
+  logic [NumCommit-1:0] poison_b_q;
   logic [NumCommit-1:0] body_b_q;
   logic [NumCommit-1:0] sig_b_q;
   logic [NumCommit-1:0] err_q;
@@ -138,61 +120,44 @@ module skf_wr_engine #(
 
   // AW ISSUE
   logic data_req;
-  write_kind_e data_kind;
+  logic poison_wait;
+  skf_wr_kind_e data_kind;
   logic [NumCommit-1:0] hdr_req;
   logic hdr_grant_valid;
   entry_t hdr_entry;
-  logic aw_free;
-  logic aw_room;
+  logic aw_ready;
   logic aw_load_hdr;
   logic aw_load_data;
   logic aw_load;
   entry_t aw_entry;
-  write_kind_e aw_kind;
+  skf_wr_kind_e aw_kind;
   logic [BEATS_W-1:0] aw_beats;
-  logic aw_valid_q;
-  skf_axi_mst_ax_t aw_q;
-  write_item_t aw_item_q;
-  logic aw_done;
+  skf_wr_burst_t aw_burst;
+  logic [ADDR_W-1:0] aw_addr;
+  logic [NumCommit-1:0] poison_aw_hit;
   logic [NumCommit-1:0] body_aw_hit;
   logic [NumCommit-1:0] sig_aw_hit;
   logic [NumCommit-1:0] hdr_aw_hit;
 
-  // W GENERATION
-  write_item_t wq_item;
-  logic wq_valid;
-  logic wq_push_ready;
-  logic [WriteQueueCountW-1:0] wq_count;
-  logic gen;
-  logic gen_last;
-  logic gen_room;
-  logic [BEAT_W-1:0] gen_beat_q;
-  logic g1_valid_q;
-  logic g1_body_q;
-  logic g1_last_q;
-  logic g1_release_q;
-  ab_index_t g1_ab_q;
-  logic [DATA_W-1:0] g1_data_q;
-  skf_axi_w_t skid_in;
-  logic skid_push_ready;
-  logic [SkidCountW-1:0] skid_count;
-
-  // RELEASE
-  logic [NumAb-1:0] release_pend_q;
-  logic [NumAb-1:0] release_set;
-  logic [NumAb-1:0] release_pick;
-  ab_index_t release_index;
-  logic ab_release_valid_q;
-  ab_index_t ab_release_q;
+  // W DATA
+  skf_wr_beat_t w_beat;
+  entry_t w_entry;
+  logic [DATA_W-1:0] w_beat_data;
+  logic release_accept;
+  logic release_poison;
+  logic [NumAb-1:0] release_unread;
+  logic wdata_idle;
 
   // RESPONSES
   entry_t b_entry;
   logic b_err;
+  logic b_is_poison;
   logic b_is_body;
   logic b_is_sig;
   logic b_is_hdr;
   logic b_err_after;
   logic b_data_done_after;
+  logic poison_fail;
   logic retire_now;
   logic [NumCommit-1:0] b_hit;
   logic [NumCommit-1:0] retire_hit;
@@ -314,14 +279,18 @@ module skf_wr_engine #(
   end
 
   // AW ISSUE
-  // Headers go first because each one retires an entry. Data writes follow in entry order.
-  assign data_req = (queued_q != '0) && war_ok_q[head_entry];
+  // Headers go first because each one retires an entry. Data writes follow in entry order, and a
+  // poisoned entry holds the head from its poisoned header AW until that B returns.
+  assign poison_wait = poison_aw_q[head_entry] && !poison_b_q[head_entry];
+  assign data_req = (queued_q != '0) && war_ok_q[head_entry] && !poison_wait;
 
   always_comb begin
+    data_kind = WR_SIG;
     if (has_body_q[head_entry] && !body_aw_q[head_entry]) begin
-      data_kind = WrBody;
-    end else begin
-      data_kind = WrSig;
+      data_kind = WR_BODY;
+    end
+    if (poison_q[head_entry] && !poison_aw_q[head_entry]) begin
+      data_kind = WR_POISON;
     end
   end
 
@@ -340,217 +309,142 @@ module skf_wr_engine #(
   );
 
 
-  assign aw_free = !aw_valid_q || aw_ready_i;
-  assign aw_room = ({1'b0, wq_count} + {{WriteQueueCountW{1'b0}}, aw_valid_q}) < WriteQueueLimit;
-  assign aw_load_hdr = aw_free && aw_room && hdr_grant_valid;
-  assign aw_load_data = aw_free && aw_room && !hdr_grant_valid && data_req;
+  assign aw_load_hdr = aw_ready && hdr_grant_valid;
+  assign aw_load_data = aw_ready && !hdr_grant_valid && data_req;
   assign aw_load = aw_load_hdr || aw_load_data;
   assign aw_entry = aw_load_hdr ? hdr_entry : head_entry;
 
   always_comb begin
     if (aw_load_hdr) begin
-      aw_kind = WrHdr;
+      aw_kind = WR_HDR;
     end else begin
       aw_kind = data_kind;
     end
   end
 
-  assign order_pop = aw_load_data && (data_kind == WrSig);
+  // A failed poisoned header retires the head entry, which leaves the queue with it.
+  assign order_pop = (aw_load_data && (data_kind == WR_SIG)) || poison_fail;
 
   always_comb begin
     unique case (aw_kind)
-      WrBody:  aw_beats = body_beats_q[aw_entry];
-      WrSig:   aw_beats = BEATS_W'(SIG_BEATS);
+      WR_BODY: aw_beats = body_beats_q[aw_entry];
+      WR_SIG:  aw_beats = BEATS_W'(SIG_BEATS);
       default: aw_beats = BEATS_W'(1);
     endcase
   end
 
-  assign body_aw_hit = (aw_load && aw_kind == WrBody) ? entry_onehot(aw_entry) : '0;
-  assign sig_aw_hit  = (aw_load && aw_kind == WrSig) ? entry_onehot(aw_entry) : '0;
-  assign hdr_aw_hit  = (aw_load && aw_kind == WrHdr) ? entry_onehot(aw_entry) : '0;
+  assign poison_aw_hit = (aw_load && aw_kind == WR_POISON) ? entry_onehot(aw_entry) : '0;
+  assign body_aw_hit = (aw_load && aw_kind == WR_BODY) ? entry_onehot(aw_entry) : '0;
+  assign sig_aw_hit = (aw_load && aw_kind == WR_SIG) ? entry_onehot(aw_entry) : '0;
+  assign hdr_aw_hit = (aw_load && aw_kind == WR_HDR) ? entry_onehot(aw_entry) : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_item_q  <= '0;
-    end else if (aw_load) begin
-      aw_valid_q <= 1'b1;
-      aw_item_q.entry <= aw_entry;
-      aw_item_q.kind <= aw_kind;
-      aw_item_q.beats <= aw_beats;
-    end else if (aw_ready_i) begin
-      aw_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_load) begin
-      aw_q.id <= mst_id(ID_BODY, ID_INDEX_W'(aw_entry));
-      unique case (aw_kind)
-        WrBody:  aw_q.addr <= body_address_q[aw_entry];
-        WrSig:   aw_q.addr <= sig_address_q[aw_entry];
-        default: aw_q.addr <= hdr_address_q[aw_entry];
-      endcase
-      aw_q.len   <= 8'(aw_beats - 1'b1);
-      aw_q.size  <= AxSizeBeat;
-      aw_q.burst <= BURST_INCR;
-      aw_q.lock  <= 1'b0;
-      aw_q.cache <= AxCache;
-      aw_q.prot  <= 3'b000;
-      aw_q.qos   <= 4'd0;
-    end
-  end
-
-  assign aw_o = aw_q;
-  assign aw_valid_o = aw_valid_q;
-  assign aw_done = aw_valid_q && aw_ready_i;
-
-  // W GENERATION
-  // Every beat takes one cycle from request to the skid FIFO, so buffer reads, whose data comes
-  // a cycle late, and signature or header beats from the entry stay in AW order.
-  skf_fifo #(
-      .data_t(write_item_t),
-      .Depth (WriteQueueDepth)
-  ) u_write_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (aw_item_q),
-      .in_valid_i (aw_done),
-      .in_ready_o (wq_push_ready),
-      .out_data_o (wq_item),
-      .out_valid_o(wq_valid),
-      .out_ready_i(gen && gen_last),
-      .count_o    (wq_count)
-  );
-
-  assign gen_room = ({1'b0, skid_count} + {{SkidCountW{1'b0}}, g1_valid_q}) < SkidLimit;
-  assign gen = wq_valid && gen_room;
-  assign gen_last = ({1'b0, gen_beat_q} == (wq_item.beats - 1'b1));
-
-  assign ab_read_valid_o = gen && (wq_item.kind == WrBody);
-  assign ab_read_o.ab = ab_q[wq_item.entry];
-  assign ab_read_o.beat = gen_beat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_beat_q   <= '0;
-      g1_valid_q   <= 1'b0;
-      g1_body_q    <= 1'b0;
-      g1_last_q    <= 1'b0;
-      g1_release_q <= 1'b0;
-      g1_ab_q      <= '0;
-    end else begin
-      if (gen) begin
-        gen_beat_q <= gen_last ? '0 : gen_beat_q + 1'b1;
-      end
-      g1_valid_q   <= gen;
-      g1_body_q    <= (wq_item.kind == WrBody);
-      g1_last_q    <= gen_last;
-      g1_release_q <= gen && gen_last && (wq_item.kind == WrBody);
-      g1_ab_q      <= ab_q[wq_item.entry];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (gen) begin
-      g1_data_q <= (wq_item.kind == WrSig) ? sig_q[wq_item.entry][gen_beat_q[0]] :
-          hdr_q[wq_item.entry];
-    end
-  end
-
-  assign skid_in.data = g1_body_q ? ab_read_data_i : g1_data_q;
-  assign skid_in.strb = '1;
-  assign skid_in.last = g1_last_q;
-
-  skf_fifo #(
-      .data_t(skf_axi_w_t),
-      .Depth (SkidDepth)
-  ) u_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (skid_in),
-      .in_valid_i (g1_valid_q),
-      .in_ready_o (skid_push_ready),
-      .out_data_o (w_o),
-      .out_valid_o(w_valid_o),
-      .out_ready_i(w_ready_i),
-      .count_o    (skid_count)
-  );
-
-  // RELEASE
-  // A buffer is handed back once its last body beat has been read, or at acceptance when
-  // nothing is read from it. Requests from both sources queue in a mask, one release a cycle.
-  assign release_set = ((accept && (commit_req_i.eliminate || commit_req_i.body_beats == '0)) ?
-                        ab_onehot(
-      commit_req_i.ab
-  ) : '0) | (g1_release_q ? ab_onehot(
-      g1_ab_q
-  ) : '0);
-  assign release_pick = release_pend_q & (~release_pend_q + 1'b1);
+  assign aw_burst.entry = CE_IDX_W'(aw_entry);
+  assign aw_burst.ab = ab_q[aw_entry];
+  assign aw_burst.kind = aw_kind;
+  assign aw_burst.beats = aw_beats;
 
   always_comb begin
-    release_index = '0;
-    for (int ab = 0; ab < NumAb; ab++) begin
-      if (release_pick[ab]) begin
-        release_index = ab_index_t'(ab);
-      end
-    end
+    unique case (aw_kind)
+      WR_BODY: aw_addr = body_address_q[aw_entry];
+      WR_SIG:  aw_addr = sig_address_q[aw_entry];
+      default: aw_addr = hdr_address_q[aw_entry];
+    endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_pend_q     <= '0;
-      ab_release_valid_q <= 1'b0;
-      ab_release_q       <= '0;
-    end else begin
-      release_pend_q     <= (release_pend_q & ~release_pick) | release_set;
-      ab_release_valid_q <= (release_pend_q != '0);
-      ab_release_q       <= release_index;
-    end
+  // W DATA
+  // The signature or header beat of the entry is looked up here and registered in the W path.
+  assign w_entry = entry_t'(w_beat.entry);
+
+  always_comb begin
+    unique case (w_beat.kind)
+      WR_SIG:    w_beat_data = sig_q[w_entry][w_beat.beat[0]];
+      WR_POISON: w_beat_data = HDR_POISON;
+      default:   w_beat_data = hdr_q[w_entry];
+    endcase
   end
 
-  assign ab_release_o = ab_release_q;
-  assign ab_release_valid_o = ab_release_valid_q;
+  // A buffer with nothing to read goes back at acceptance. A failed poisoned header leaves its
+  // body unread, so that buffer goes back with the retirement.
+  assign release_accept = accept && (commit_req_i.eliminate || commit_req_i.body_beats == '0);
+  assign release_poison = poison_fail && has_body_q[b_entry];
+  assign release_unread = (release_accept ? ab_onehot(
+      commit_req_i.ab
+  ) : '0) | (release_poison ? ab_onehot(
+      ab_q[b_entry]
+  ) : '0);
+
+  skf_wr_engine_bus #(
+      .Cfg(Cfg)
+  ) u_wdata (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .burst_i           (aw_burst),
+      .burst_addr_i      (aw_addr),
+      .burst_valid_i     (aw_load),
+      .burst_ready_o     (aw_ready),
+      .beat_o            (w_beat),
+      .beat_data_i       (w_beat_data),
+      .ab_read_o         (ab_read_o),
+      .ab_read_valid_o   (ab_read_valid_o),
+      .ab_read_data_i    (ab_read_data_i),
+      .release_i         (release_unread),
+      .ab_release_o      (ab_release_o),
+      .ab_release_valid_o(ab_release_valid_o),
+      .idle_o            (wdata_idle),
+      .aw_o              (aw_o),
+      .aw_valid_o        (aw_valid_o),
+      .aw_ready_i        (aw_ready_i),
+      .w_o               (w_o),
+      .w_valid_o         (w_valid_o),
+      .w_ready_i         (w_ready_i)
+  );
 
   // RESPONSES
-  // Per entry the B responses return in AW order: body, signatures, then the header. An entry
-  // whose body or signature write failed retires at its last data response, with no header.
+  // Per entry the B responses return in AW order: poisoned header, body, signatures, then the
+  // header. An entry whose body or signature write failed retires at its last data response, with
+  // no header, and one whose poisoned header failed retires at that response.
   assign b_entry = b_i.id[EntryW-1:0];
   assign b_err = b_i.resp[1];
-  assign b_is_body = has_body_q[b_entry] && !body_b_q[b_entry];
-  assign b_is_sig = !b_is_body && !sig_b_q[b_entry];
-  assign b_is_hdr = !b_is_body && !b_is_sig;
+  assign b_is_poison = poison_q[b_entry] && !poison_b_q[b_entry];
+  assign b_is_body = !b_is_poison && has_body_q[b_entry] && !body_b_q[b_entry];
+  assign b_is_sig = !b_is_poison && !b_is_body && !sig_b_q[b_entry];
+  assign b_is_hdr = !b_is_poison && !b_is_body && !b_is_sig;
   assign b_err_after = err_q[b_entry] || (!b_is_hdr && b_err);
   assign b_data_done_after = (!has_body_q[b_entry] || body_b_q[b_entry] || b_is_body) &&
       (sig_b_q[b_entry] || b_is_sig);
-  assign retire_now = b_valid_i && (b_is_hdr || (b_err_after && b_data_done_after));
+  assign poison_fail = b_valid_i && b_is_poison && b_err;
+  assign retire_now = (b_valid_i && (b_is_hdr || (b_err_after && b_data_done_after))) || poison_fail;
   assign b_hit = b_valid_i ? entry_onehot(b_entry) : '0;
   assign retire_hit = retire_now ? entry_onehot(b_entry) : '0;
 
   // ENTRY CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q    <= '0;
-      has_body_q <= '0;
-      war_ok_q   <= '0;
-      body_aw_q  <= '0;
-      sig_aw_q   <= '0;
-      hdr_aw_q   <= '0;
-      body_b_q   <= '0;
-      sig_b_q    <= '0;
-      err_q      <= '0;
+      valid_q     <= '0;
+      has_body_q  <= '0;
+      poison_q    <= '0;
+      war_ok_q    <= '0;
+      poison_aw_q <= '0;
+      body_aw_q   <= '0;
+      sig_aw_q    <= '0;
+      hdr_aw_q    <= '0;
+      poison_b_q  <= '0;
+      body_b_q    <= '0;
+      sig_b_q     <= '0;
+      err_q       <= '0;
     end else begin
-      valid_q    <= (valid_q | alloc_hit) & ~retire_hit;
-      has_body_q <= (has_body_q & ~alloc_hit) | ((commit_req_i.body_beats != '0) ? alloc_hit : '0);
-      war_ok_q   <= (war_ok_q & ~alloc_hit) | war_pass_hit;
-      body_aw_q  <= (body_aw_q & ~alloc_hit) | body_aw_hit;
-      sig_aw_q   <= (sig_aw_q & ~alloc_hit) | sig_aw_hit;
-      hdr_aw_q   <= (hdr_aw_q & ~alloc_hit) | hdr_aw_hit;
-      body_b_q   <= (body_b_q & ~alloc_hit) | (b_is_body ? b_hit : '0);
-      sig_b_q    <= (sig_b_q & ~alloc_hit) | (b_is_sig ? b_hit : '0);
-      err_q      <= (err_q & ~alloc_hit) | ((b_err && !b_is_hdr) ? b_hit : '0);
+      valid_q     <= (valid_q | alloc_hit) & ~retire_hit;
+      has_body_q  <= (has_body_q & ~alloc_hit) | ((commit_req_i.body_beats != '0) ? alloc_hit : '0);
+      poison_q    <= (poison_q & ~alloc_hit) | (commit_req_i.poison ? alloc_hit : '0);
+      war_ok_q    <= (war_ok_q & ~alloc_hit) | war_pass_hit;
+      poison_aw_q <= (poison_aw_q & ~alloc_hit) | poison_aw_hit;
+      body_aw_q   <= (body_aw_q & ~alloc_hit) | body_aw_hit;
+      sig_aw_q    <= (sig_aw_q & ~alloc_hit) | sig_aw_hit;
+      hdr_aw_q    <= (hdr_aw_q & ~alloc_hit) | hdr_aw_hit;
+      poison_b_q  <= (poison_b_q & ~alloc_hit) | (b_is_poison ? b_hit : '0);
+      body_b_q    <= (body_b_q & ~alloc_hit) | (b_is_body ? b_hit : '0);
+      sig_b_q     <= (sig_b_q & ~alloc_hit) | (b_is_sig ? b_hit : '0);
+      err_q       <= (err_q & ~alloc_hit) | ((b_err && !b_is_hdr) ? b_hit : '0);
     end
   end
 
@@ -608,24 +502,18 @@ module skf_wr_engine #(
   assign wr_err_o = wr_err_q;
 
   // STATUS
-  assign idle_o = (valid_q == '0) && !elim_hold_q && (release_pend_q == '0) && !ab_release_valid_q;
+  assign idle_o = (valid_q == '0) && !elim_hold_q && wdata_idle;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
   logic [NumAb-1:0] owned_q;  // buffers handed over and not yet released
-  logic [7:0] w_bursts_q;  // AW accepted, last W beat not yet sent
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owned_q    <= '0;
-      w_bursts_q <= '0;
+      owned_q <= '0;
     end else begin
-      owned_q <= (owned_q | (accept ? ab_onehot(
-          commit_req_i.ab
-      ) : '0)) & ~(ab_release_valid_q ? ab_onehot(
-          ab_release_q
-      ) : '0);
-      w_bursts_q <= w_bursts_q + 8'(aw_done) - 8'(w_valid_o && w_ready_i && w_o.last);
+      owned_q <= (owned_q | (accept ? ab_onehot(commit_req_i.ab) : '0)) & ~(
+          ab_release_valid_o ? ab_onehot(ab_release_o) : '0);
     end
   end
 
@@ -640,8 +528,6 @@ module skf_wr_engine #(
   a_release_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ab_release_valid_o |-> owned_q[ab_release_o]);
-  a_release_set_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (release_pend_q & release_set) == '0);
   a_retire_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (retire_hit & ~valid_q) == '0);
   a_retire_single :
@@ -650,36 +536,31 @@ module skf_wr_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_hit & valid_q) == '0);
   a_hdr_after_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_done && aw_item_q.kind == WrHdr |->
-                   sig_b_q[aw_item_q.entry] && !err_q[aw_item_q.entry] &&
-                   (body_b_q[aw_item_q.entry] || !has_body_q[aw_item_q.entry]));
+                   aw_load_hdr |-> sig_b_q[hdr_entry] && !err_q[hdr_entry] &&
+                   (body_b_q[hdr_entry] || !has_body_q[hdr_entry]));
   a_first_write_after_war :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    aw_load_data |-> war_ok_q[head_entry] && valid_q[head_entry]);
-  a_w_after_aw :
+  a_poison_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   w_valid_o && w_ready_i |-> w_bursts_q != '0);
-  a_aw_stable :
+                   aw_load_data && poison_q[head_entry] |->
+                   (data_kind == WR_POISON) == !poison_aw_q[head_entry]);
+  a_data_after_poison :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
-      aw_o
-  ));
-  a_w_stable :
+                   aw_load_data && data_kind != WR_POISON && poison_q[head_entry] |->
+                   poison_b_q[head_entry] && !err_q[head_entry]);
+  a_poison_fail_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   w_valid_o && !w_ready_i |=> w_valid_o && $stable(
-      w_o
-  ));
-  a_write_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_done |-> wq_push_ready);
-  a_skid_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) g1_valid_q |-> skid_push_ready);
+                   poison_fail |-> queued_q != '0 && b_entry == head_entry &&
+                   !body_aw_q[b_entry] && !sig_aw_q[b_entry]);
   a_b_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    b_valid_i |-> b_i.id[MST_ID_W-1-:ID_CLASS_W] == ID_BODY);
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    b_valid_i |-> valid_q[b_entry] &&
-                   (b_is_body ? body_aw_q[b_entry] :
+                   (b_is_poison ? poison_aw_q[b_entry] :
+                    b_is_body ? body_aw_q[b_entry] :
                     b_is_sig ? sig_aw_q[b_entry] : hdr_aw_q[b_entry]));
   a_queue_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

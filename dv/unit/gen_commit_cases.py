@@ -13,7 +13,7 @@ MAX_BODY_BEATS = 64
 # surface -> (format code, elimination enabled)
 SURFACES = [(0, 1), (1, 1), (2, 1), (3, 1), (4, 1), (5, 1), (3, 0)]
 
-WR_NONE, WR_BODY, WR_SIG, WR_HDR = 0, 1, 2, 3
+WR_NONE, WR_BODY, WR_SIG, WR_HDR, WR_POISON = 0, 1, 2, 3, 4
 
 
 class Desc:
@@ -106,6 +106,7 @@ class Generator:
 
     def commit(self, surf, sb, crcs=None, solid=False, partial=False, hdr_rd_err=0, sig_rd_err=0,
                wr_err=WR_NONE, war=0):
+        """hdr_rd_err: failed old header reads, 1 retried with success, 2 both failed."""
         d = self.desc[surf]
         fmt = d.fmt
         if crcs is None:
@@ -124,12 +125,13 @@ class Generator:
         old_sig = self.mem.read(d.sig_addr(sb), 64)
         old = model.parse_header(old_raw)
         faulty = bool(model.header_faults(old_raw, fmt))
+        poison = hdr_rd_err >= 2
 
-        eliminate = (not partial and d.elim and not hdr_rd_err and not sig_rd_err and not faulty
+        eliminate = (not partial and d.elim and not poison and not sig_rd_err and not faulty
                      and old.sig_valid and old.format == fmt.code and old.epoch == d.epoch
                      and old.body_page == d.body_page and crc_words(old_sig) == crcs
                      and model.digest(old_sig) == old.digest)
-        half = 0 if (faulty or hdr_rd_err) else 1 - old.half
+        half = 0 if (faulty or poison) else 1 - old.half
         sigs = model.sig_block(crcs)
         new = model.Header(mode=model.MODE_SOLID if solid else model.MODE_COMPRESSED, format=fmt.code,
                            sig_valid=1, half=half, epoch=d.epoch, lens=lens, colour=colour,
@@ -138,9 +140,11 @@ class Generator:
         if new_raw[30:32] != model.check_code(new_raw).to_bytes(2, "little"):
             raise AssertionError("header check code")
 
-        if eliminate:
+        if eliminate or (wr_err == WR_POISON and not poison):
             wr_err = WR_NONE
-        if not eliminate:
+        if not eliminate and poison and wr_err != WR_POISON:
+            self.mem.write(d.hdr_addr(sb), model.POISONED_HEADER)
+        if not eliminate and wr_err != WR_POISON:
             if body_beats and wr_err != WR_BODY:
                 data = b"".join(beat.to_bytes(32, "little") for beat in body)
                 self.mem.write(d.body_addr(sb, half), data)
@@ -201,17 +205,27 @@ class Generator:
         self.old_image(6, 0, crcs)
         self.commit(6, 0, crcs)
 
-        # prefetch read errors
-        for sb, flags in ((8, dict(sig_rd_err=1)), (9, dict(hdr_rd_err=1))):
+        # prefetch read errors; a header read that fails once is retried and can still eliminate
+        for sb, flags, expect in ((8, dict(sig_rd_err=1), False), (9, dict(hdr_rd_err=2), False),
+                                  (19, dict(hdr_rd_err=1), True)):
             crcs = [self.rng.getrandbits(32) for _ in range(16)]
             self.old_image(rgba8, sb, crcs)
-            self.commit(rgba8, sb, crcs, **flags)
+            if self.commit(rgba8, sb, crcs, **flags) != expect:
+                raise AssertionError(f"prefetch error case on SB {sb}")
 
         # partial buffers merge and are never eliminated
-        for sb, flags in ((10, {}), (11, dict(hdr_rd_err=1))):
+        for sb, flags in ((10, {}), (11, dict(hdr_rd_err=2)), (20, dict(hdr_rd_err=1))):
             crcs = [self.rng.getrandbits(32) for _ in range(16)]
             self.old_image(rgba8, sb, crcs)
             self.commit(rgba8, sb, crcs, partial=True, **flags)
+
+        # poisoned header after two failed reads, then each write failing in turn
+        for sb, flags in ((21, dict(wr_err=WR_BODY)), (22, dict(wr_err=WR_POISON)), (23, dict(wr_err=WR_SIG)),
+                          (24, dict(wr_err=WR_HDR)), (25, dict(solid=True)), (26, dict(war=30)),
+                          (27, dict(solid=True, wr_err=WR_POISON))):
+            crcs = [self.rng.getrandbits(32) for _ in range(16)]
+            self.old_image(rgba8, sb, crcs)
+            self.commit(rgba8, sb, [c ^ 1 for c in crcs], hdr_rd_err=2, **flags)
 
         # signatures written without their header must not eliminate a rewrite
         first = [self.rng.getrandbits(32) for _ in range(16)]
@@ -243,7 +257,7 @@ class Generator:
             key = (surf, sb)
             crcs = self.last_crcs[key] if key in self.last_crcs and self.rng.random() < 0.5 else None
             self.commit(surf, sb, crcs, solid=self.rng.random() < 0.2, partial=self.rng.random() < 0.15,
-                        war=self.rng.choice([0] * 8 + [5, 17]))
+                        war=self.rng.choice([0] * 8 + [5, 17]), hdr_rd_err=self.rng.choice([0] * 16 + [1, 2]))
 
     # FILES
 
@@ -260,9 +274,12 @@ class Generator:
         addr = []
         body = []
         for c in self.cases:
+            poison_err = int(c["wr_err"] == WR_POISON)
+            wr_err = WR_NONE if poison_err else c["wr_err"]
             word = (c["surf"] | c["sb"] << 4 | c["partial"] << 24 | c["solid"] << 25 | c["body_beats"] << 26
-                    | c["hdr_rd_err"] << 33 | c["sig_rd_err"] << 34 | c["wr_err"] << 35 | c["eliminate"] << 37
-                    | c["drop"] << 38 | c["war"] << 40 | c["saved"] << 48 | c["counted"] << 60)
+                    | int(c["hdr_rd_err"] >= 1) << 33 | c["sig_rd_err"] << 34 | wr_err << 35 | c["eliminate"] << 37
+                    | c["drop"] << 38 | int(c["hdr_rd_err"] >= 2) << 39 | c["war"] << 40 | c["saved"] << 48
+                    | c["counted"] << 60 | poison_err << 61)
             word |= le(c["lens"]) << 64 | c["colour"] << 192
             ctrl.append(word)
             addr.append(c["hdr_addr"] | c["sig_addr"] << 40 | c["body_addr"] << 80 | c["merge_body_addr"] << 120)

@@ -193,6 +193,18 @@ module tb_commit;
     return ctrl_mem[index][33];
   endfunction
 
+  function automatic logic case_hdr_rd_twice(int index);
+    return ctrl_mem[index][39];
+  endfunction
+
+  function automatic int case_hdr_rd_fails(int index);
+    return int'(case_hdr_rd_err(index)) + int'(case_hdr_rd_twice(index));
+  endfunction
+
+  function automatic logic case_poison_err(int index);
+    return ctrl_mem[index][61];
+  endfunction
+
   function automatic logic case_sig_rd_err(int index);
     return ctrl_mem[index][34];
   endfunction
@@ -261,6 +273,10 @@ module tb_commit;
   logic body_ok_seen[MaxCases];
   logic sig_ok_seen[MaxCases];
   logic hdr_ok_seen[MaxCases];
+  logic poison_aw_seen[MaxCases];
+  logic poison_ok_seen[MaxCases];
+  int hdr_reads[MaxCases];
+  logic retired_early[MaxCases];
   logic committed_elim[MaxCases];
   int reads_seen[MaxCases];
   int war_end[MaxCases];
@@ -328,6 +344,7 @@ module tb_commit;
   logic [ADDR_W-1:0] wq_addr[QueueDepth];
   int wq_len[QueueDepth];
   logic wq_err[QueueDepth];
+  logic wq_poison[QueueDepth];
   int wq_head = 0;
   int wq_tail = 0;
   int w_beat = 0;
@@ -336,14 +353,19 @@ module tb_commit;
   logic [MST_ID_W-1:0] bq_id[QueueDepth];
   logic [ADDR_W-1:0] bq_addr[QueueDepth];
   logic bq_err[QueueDepth];
+  logic bq_poison[QueueDepth];
   int bq_time[QueueDepth];
   int bq_head = 0;
   int bq_tail = 0;
 
+  // The first header reads of a case fail as many times as the case asks.
   function automatic logic read_fails(logic [ADDR_W-1:0] addr);
     int index;
     index = case_at(addr, WrHdr);
-    if (index >= 0 && case_hdr_rd_err(index) && state[index] < CaseCommitted) return 1'b1;
+    if (index >= 0 && state[index] < CaseCommitted) begin
+      hdr_reads[index]++;
+      if (hdr_reads[index] <= case_hdr_rd_fails(index)) return 1'b1;
+    end
     index = case_at(addr, WrSig);
     if (index >= 0 && case_sig_rd_err(index) && state[index] < CaseCommitted) return 1'b1;
     return 1'b0;
@@ -412,6 +434,7 @@ module tb_commit;
       if (aw_valid) begin
         index = case_at(aw.addr, WrBody);
         if (index < 0) index = case_at(aw.addr, WrSig);
+        if (index < 0) index = case_at(aw.addr, WrHdr);
         if (index >= 0 && !first_write_seen[index] && state[index] == CaseCommitted) begin
           first_write_seen[index] = 1'b1;
           if (held[index] && (war_end[index] < 0 || cycle < war_end[index] + 3))
@@ -422,16 +445,30 @@ module tb_commit;
       if (aw_valid && aw_ready) begin
         if (id_class(aw.id) != ID_BODY) fail("commit AW with a wrong ID class");
         if (aw.size != 3'd5 || aw.burst != BURST_INCR) fail("commit AW size or burst");
+        wq_poison[wq_tail%QueueDepth] = 1'b0;
+        wq_err[wq_tail%QueueDepth] = write_fails(aw.addr);
         index = case_at(aw.addr, WrHdr);
         if (index >= 0 && state[index] == CaseCommitted) begin
-          if (!sig_ok_seen[index] || (!case_solid(index) && !body_ok_seen[index]))
-            fail($sformatf("case %0d header AW before its body and signature B", index));
           if (aw.len != 8'd0) fail("header AW length");
+          if (case_hdr_rd_twice(index) && !poison_aw_seen[index]) begin
+            if (sig_ok_seen[index] || body_ok_seen[index])
+              fail($sformatf("case %0d poisoned header after its data", index));
+            poison_aw_seen[index] = 1'b1;
+            wq_poison[wq_tail%QueueDepth] = 1'b1;
+            wq_err[wq_tail%QueueDepth] = case_poison_err(index);
+          end else if (!sig_ok_seen[index] || (!case_solid(index) && !body_ok_seen[index])) begin
+            fail($sformatf("case %0d header AW before its body and signature B", index));
+          end
         end
+        // a poisoned case writes body and signatures only after the poisoned header's OKAY
+        index = case_at(aw.addr, WrBody);
+        if (index < 0) index = case_at(aw.addr, WrSig);
+        if (index >= 0 && state[index] == CaseCommitted && case_hdr_rd_twice(index) &&
+            !poison_ok_seen[index])
+          fail($sformatf("case %0d data AW before the poisoned header B", index));
         wq_id[wq_tail%QueueDepth]   = aw.id;
         wq_addr[wq_tail%QueueDepth] = aw.addr;
         wq_len[wq_tail%QueueDepth]  = int'(aw.len);
-        wq_err[wq_tail%QueueDepth]  = write_fails(aw.addr);
         wq_tail++;
       end
 
@@ -439,6 +476,7 @@ module tb_commit;
         if (wq_head == wq_tail) fail("W beat without an AW");
         if (w.strb != '1) fail("W strobe not all ones");
         if (w.last != (w_beat == wq_len[wq_head%QueueDepth])) fail("W last misplaced");
+        if (wq_poison[wq_head%QueueDepth] && w.data != HDR_POISON) fail("poisoned header data");
         if (!wq_err[wq_head%QueueDepth]) begin
           mem[16'((wq_addr[wq_head%QueueDepth]>>5)+ADDR_W'(w_beat))] = w.data;
         end
@@ -446,6 +484,7 @@ module tb_commit;
           bq_id[bq_tail%QueueDepth]   = wq_id[wq_head%QueueDepth];
           bq_addr[bq_tail%QueueDepth] = wq_addr[wq_head%QueueDepth];
           bq_err[bq_tail%QueueDepth]  = wq_err[wq_head%QueueDepth];
+          bq_poison[bq_tail%QueueDepth] = wq_poison[wq_head%QueueDepth];
           bq_time[bq_tail%QueueDepth] = cycle + Latency + $urandom_range(0, 3);
           bq_tail++;
           wq_head++;
@@ -468,7 +507,8 @@ module tb_commit;
           index = case_at(bq_addr[bq_head%QueueDepth], WrSig);
           if (index >= 0) sig_ok_seen[index] = 1'b1;
           index = case_at(bq_addr[bq_head%QueueDepth], WrHdr);
-          if (index >= 0) hdr_ok_seen[index] = 1'b1;
+          if (index >= 0 && bq_poison[bq_head%QueueDepth]) poison_ok_seen[index] = 1'b1;
+          else if (index >= 0) hdr_ok_seen[index] = 1'b1;
         end
         bq_head++;
       end
@@ -618,8 +658,8 @@ module tb_commit;
           fail("merge request for a buffer that needs none");
         if (merge_req.key != case_key(index)) fail("merge key");
         if (merge_req.format != case_format(index)) fail("merge format");
-        if (merge_req.hdr_err != case_hdr_rd_err(index)) fail("merge header error flag");
-        if (!case_hdr_rd_err(index)) begin
+        if (merge_req.hdr_err != case_hdr_rd_twice(index)) fail("merge header error flag");
+        if (!case_hdr_rd_twice(index)) begin
           if (merge_req.hdr != old_hdr_mem[index]) fail("merge old header");
           if (merge_req.body_addr != case_merge_addr(index)) fail("merge body address");
         end
@@ -645,11 +685,17 @@ module tb_commit;
       index = ab_owner[ab_release];
       if (index < 0) fail("release of a free buffer");
       if (state[index] != CaseCommitted) fail("release before the commit");
-      if (reads_seen[index] != (committed_elim[index] ? 0 : case_body_beats(index)))
+      if (reads_seen[index] != ((committed_elim[index] || case_poison_err(
+              index
+          )) ? 0 : case_body_beats(
+              index
+          )))
         fail("release before the last body beat");
       if (!committed_elim[index] && case_entry[index] < 0) fail("release before the entry");
+      if (case_poison_err(index) && case_body_beats(index) != 0 && !retired_early[index])
+        fail("unread buffer released before the failed poisoned header retired");
       ab_owner[ab_release] = -1;
-      if (committed_elim[index]) begin
+      if (committed_elim[index] || retired_early[index]) begin
         state[index] = CaseDone;
         done_count++;
       end
@@ -682,6 +728,7 @@ module tb_commit;
         if (commit_req.body_addr != case_body_addr(index)) fail("commit body address");
         if (int'(commit_req.body_beats) != case_body_beats(index)) fail("commit body beats");
         if (commit_req.sig != crc_mem[index]) fail("commit signatures");
+        if (commit_req.poison != case_hdr_rd_twice(index)) fail("commit poison flag");
       end
       if (commit_req.sb_bytes != ((SB_OFS_W + 1)'(1) << fmt_sb_shift(case_format(index))))
         fail("commit SB size");
@@ -722,11 +769,19 @@ module tb_commit;
             if (hdr_update.hdr != exp_hdr_mem[index]) fail("header update contents");
             if (!hdr_ok_seen[index]) fail("retirement before the header B");
           end
-          if (case_wr_err(index) == WrNone && !hdr_ok_seen[index]) fail("header never written");
-          if (ab_owner[case_ab[index]] == index) fail("retirement before the buffer release");
+          if (case_wr_err(index) == WrNone && !case_poison_err(index) && !hdr_ok_seen[index])
+            fail("header never written");
+          if (case_hdr_rd_twice(index) && !poison_aw_seen[index]) fail("poisoned header never written");
+          // a failed poisoned header hands back its unread buffer just after the retirement
           entry_case[entry] = -1;
-          state[index] = CaseDone;
-          done_count++;
+          if (ab_owner[case_ab[index]] != index) begin
+            state[index] = CaseDone;
+            done_count++;
+          end else if (case_poison_err(index)) begin
+            retired_early[index] = 1'b1;
+          end else begin
+            fail("retirement before the buffer release");
+          end
         end
       end
     end else if (hdr_update_valid) begin
@@ -794,6 +849,10 @@ module tb_commit;
       body_ok_seen[index] = 1'b0;
       sig_ok_seen[index] = 1'b0;
       hdr_ok_seen[index] = 1'b0;
+      poison_aw_seen[index] = 1'b0;
+      poison_ok_seen[index] = 1'b0;
+      hdr_reads[index] = 0;
+      retired_early[index] = 1'b0;
       committed_elim[index] = 1'b0;
       reads_seen[index] = 0;
       war_end[index] = 0;
@@ -837,8 +896,8 @@ module tb_commit;
     for (int index = 0; index < num_cases; index++) begin
       if (case_counted(index)) exp_saved[ctrl_mem[index][3:0]] += case_saved(index);
       if (case_eliminate(index)) exp_elim[ctrl_mem[index][3:0]]++;
-      if (case_wr_err(index) != WrNone) exp_wr_err++;
-      if (case_hdr_rd_err(index)) exp_rd_err++;
+      if (case_wr_err(index) != WrNone || case_poison_err(index)) exp_wr_err++;
+      exp_rd_err += case_hdr_rd_fails(index);
       if (case_sig_rd_err(index)) exp_rd_err += SIG_BEATS;
     end
     for (int surf = 0; surf < NUM_SURF; surf++) begin
