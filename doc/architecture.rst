@@ -153,7 +153,8 @@ Write path
    registers only at the end of its hazard wait, so a read that waits for this write is never waited for.
 #. A poisoned entry writes the poisoned header first and holds the head of the data queue until its B returns.
    Later entries wait behind it for that round trip, which only happens after a double read error. An OKAY lets
-   the body go, and an error retires the entry at once with the cached header of X dropped.
+   the body go. An error retires the entry at once with the cached header of X dropped, and the buffer, whose
+   body is never read, is freed in the cycles after the retirement.
 #. The body leaves the buffer as one burst with its exact AWLEN, and the buffer is freed after its last beat. The
    signature write follows. The header is issued only after both B responses have returned OKAY, and the entry
    retires when the header B returns. At retirement the cached header of X is updated in place if present, the
