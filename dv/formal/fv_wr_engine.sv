@@ -1,7 +1,7 @@
 module fv_wr_engine (
 `ifdef FORMAL
     input logic        clk_i,
-    input logic [13:0] choice_bits
+    input logic [14:0] choice_bits
 `endif
 );
 
@@ -23,18 +23,20 @@ module fv_wr_engine (
   localparam skf_cfg_t Cfg = small_cfg();
   localparam int unsigned NumCommit = 2;
   localparam int unsigned NumAb = 2;
-  localparam int unsigned Kinds = 3;
+  localparam int unsigned Kinds = 4;
   localparam int unsigned TagW = 4;  // write kind and buffer, carried in addresses and data
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned QueuePtrW = 3;
   localparam logic [1:0] KindBody = 2'd0;
   localparam logic [1:0] KindSig = 2'd1;
   localparam logic [1:0] KindHdr = 2'd2;
+  localparam logic [1:0] KindPoison = 2'd3;  // written to the header address, told apart by order
 
   typedef struct packed {
     logic req_valid;
     logic req_ab;
     logic req_elim;
+    logic req_poison;
     logic [1:0] req_beats;
     logic aw_ready;
     logic w_ready;
@@ -46,6 +48,7 @@ module fv_wr_engine (
 
   typedef struct packed {
     logic entry;
+    logic [1:0] kind;
     logic [TagW-1:0] tag;
     logic [1:0] beats;
   } burst_t;
@@ -161,15 +164,18 @@ module fv_wr_engine (
   logic hold_q;
   logic held_ab_q;
   logic held_elim_q;
+  logic held_poison_q;
   logic [1:0] held_beats_q;
   logic [NumAb-1:0] owned_q;
   logic req_ab;
   logic req_elim;
+  logic req_poison;
   logic [1:0] req_beats;
   logic accept;
 
   assign req_ab = hold_q ? held_ab_q : choice.req_ab;
   assign req_elim = hold_q ? held_elim_q : choice.req_elim;
+  assign req_poison = hold_q ? held_poison_q : choice.req_poison;
   assign req_beats = hold_q ? held_beats_q : choice.req_beats;
   assign commit_req_valid = hold_q || (choice.req_valid && !owned_q[choice.req_ab]);
   assign accept = commit_req_valid && commit_req_ready;
@@ -178,6 +184,7 @@ module fv_wr_engine (
     commit_req = '0;
     commit_req.ab = AB_IDX_W'(req_ab);
     commit_req.eliminate = req_elim;
+    commit_req.poison = req_poison;
     commit_req.body_beats = BEATS_W'(req_beats);
     commit_req.sb_bytes = (SB_OFS_W + 1)'(256);
     commit_req.body_addr = ADDR_W'(tag(KindBody, req_ab));
@@ -189,16 +196,18 @@ module fv_wr_engine (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q       <= 1'b0;
-      held_ab_q    <= 1'b0;
-      held_elim_q  <= 1'b0;
-      held_beats_q <= '0;
-      owned_q      <= '0;
+      hold_q        <= 1'b0;
+      held_ab_q     <= 1'b0;
+      held_elim_q   <= 1'b0;
+      held_poison_q <= 1'b0;
+      held_beats_q  <= '0;
+      owned_q       <= '0;
     end else begin
-      hold_q       <= commit_req_valid && !commit_req_ready;
-      held_ab_q    <= req_ab;
-      held_elim_q  <= req_elim;
-      held_beats_q <= req_beats;
+      hold_q        <= commit_req_valid && !commit_req_ready;
+      held_ab_q     <= req_ab;
+      held_elim_q   <= req_elim;
+      held_poison_q <= req_poison;
+      held_beats_q  <= req_beats;
       for (int ab = 0; ab < NumAb; ab++) begin
         if (accept && req_ab == ab[0]) owned_q[ab] <= 1'b1;
         else if (ab_release_valid && ab_release == AB_IDX_W'(ab)) owned_q[ab] <= 1'b0;
@@ -220,10 +229,12 @@ module fv_wr_engine (
   logic alloc_pend_q;
   logic alloc_ab_q;
   logic alloc_body_q;
+  logic alloc_poison_q;
   logic [1:0] alloc_beats_q;
   logic alloc_entry;
   logic [NumCommit-1:0] live_q;
   logic [NumCommit-1:0] has_body_q;
+  logic [NumCommit-1:0] poison_q;
   logic [NumCommit-1:0] entry_ab_q;
   logic [NumCommit-1:0][1:0] entry_beats_q;
   logic [NumCommit-1:0][Kinds-1:0] issued_q;
@@ -242,7 +253,8 @@ module fv_wr_engine (
 
   assign aw_take = aw_valid && choice.aw_ready;
   assign aw_entry = aw.id[0];
-  assign aw_kind = aw.addr[3:2];
+  assign aw_kind = (aw.addr[3:2] == KindHdr && poison_q[aw_entry] &&
+                    !issued_q[aw_entry][KindPoison]) ? KindPoison : aw.addr[3:2];
   assign aw_ab = aw.addr[0];
   assign aw_beats = 2'(aw.len + 8'd1);
 
@@ -278,6 +290,7 @@ module fv_wr_engine (
   always_ff @(posedge clk_i) begin
     if (aw_take) begin
       burst_q[burst_tail_q].entry <= aw_entry;
+      burst_q[burst_tail_q].kind  <= aw_kind;
       burst_q[burst_tail_q].tag   <= aw.addr[TagW-1:0];
       burst_q[burst_tail_q].beats <= aw_beats;
     end
@@ -292,7 +305,8 @@ module fv_wr_engine (
 
   always_comb begin
     for (int entry = 0; entry < NumCommit; entry++) begin
-      if (issued_q[entry][KindBody] && !returned_q[entry][KindBody]) b_kind[entry] = KindBody;
+      if (issued_q[entry][KindPoison] && !returned_q[entry][KindPoison]) b_kind[entry] = KindPoison;
+      else if (issued_q[entry][KindBody] && !returned_q[entry][KindBody]) b_kind[entry] = KindBody;
       else if (issued_q[entry][KindSig] && !returned_q[entry][KindSig]) b_kind[entry] = KindSig;
       else b_kind[entry] = KindHdr;
       b_allowed[entry] = issued_q[entry][b_kind[entry]] && !returned_q[entry][b_kind[entry]] &&
@@ -308,27 +322,31 @@ module fv_wr_engine (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_pend_q  <= 1'b0;
-      alloc_ab_q    <= 1'b0;
-      alloc_body_q  <= 1'b0;
-      alloc_beats_q <= '0;
-      live_q        <= '0;
-      has_body_q    <= '0;
-      entry_ab_q    <= '0;
-      entry_beats_q <= '0;
-      issued_q      <= '0;
-      w_done_q      <= '0;
-      returned_q    <= '0;
-      okay_q        <= '0;
+      alloc_pend_q   <= 1'b0;
+      alloc_ab_q     <= 1'b0;
+      alloc_body_q   <= 1'b0;
+      alloc_poison_q <= 1'b0;
+      alloc_beats_q  <= '0;
+      live_q         <= '0;
+      has_body_q     <= '0;
+      poison_q       <= '0;
+      entry_ab_q     <= '0;
+      entry_beats_q  <= '0;
+      issued_q       <= '0;
+      w_done_q       <= '0;
+      returned_q     <= '0;
+      okay_q         <= '0;
     end else begin
       alloc_pend_q  <= accept && !req_elim;
       alloc_ab_q    <= req_ab;
       alloc_body_q  <= (req_beats != '0);
+      alloc_poison_q <= req_poison;
       alloc_beats_q <= req_beats;
       for (int entry = 0; entry < NumCommit; entry++) begin
         if (ce_alloc_valid && alloc_entry == entry[0]) begin
           live_q[entry]        <= 1'b1;
           has_body_q[entry]    <= alloc_body_q;
+          poison_q[entry]      <= alloc_poison_q;
           entry_ab_q[entry]    <= alloc_ab_q;
           entry_beats_q[entry] <= alloc_beats_q;
           issued_q[entry]      <= '0;
@@ -339,7 +357,7 @@ module fv_wr_engine (
           if (ce_retire[entry]) live_q[entry] <= 1'b0;
           if (aw_take && aw_entry == entry[0]) issued_q[entry][aw_kind] <= 1'b1;
           if (w_burst_end && burst_head.entry == entry[0]) begin
-            w_done_q[entry][burst_head.tag[3:2]] <= 1'b1;
+            w_done_q[entry][burst_head.kind] <= 1'b1;
           end
           if (b_valid && b_entry == entry[0]) begin
             returned_q[entry][b_kind[entry]] <= 1'b1;
@@ -356,7 +374,9 @@ module fv_wr_engine (
   logic aw_fresh;
   logic aw_in_order;
   logic aw_matches_entry;
+  logic data_allowed;
   logic retire_entry;
+  logic retire_failed;
   logic retire_clean;
   logic w_in_order;
 
@@ -364,9 +384,13 @@ module fv_wr_engine (
   assign hdr_ready_to_go = okay_q[aw_entry][KindSig] &&
       (okay_q[aw_entry][KindBody] || !has_body_q[aw_entry]);
 
-  assign aw_fresh = live_q[aw_entry] && aw_kind != 2'd3 && !issued_q[aw_entry][aw_kind];
-  assign aw_in_order = (aw_kind == KindBody) ? has_body_q[aw_entry] :
-      (aw_kind == KindSig) ? (issued_q[aw_entry][KindBody] || !has_body_q[aw_entry]) : 1'b1;
+  // Body and signatures of a poisoned entry go out only after its poisoned header's OKAY.
+  assign data_allowed = !poison_q[aw_entry] || okay_q[aw_entry][KindPoison];
+  assign aw_fresh = live_q[aw_entry] && !issued_q[aw_entry][aw_kind];
+  assign aw_in_order = (aw_kind == KindPoison) ? (issued_q[aw_entry] == '0) :
+      (aw_kind == KindBody) ? (has_body_q[aw_entry] && data_allowed) :
+      (aw_kind == KindSig) ? ((issued_q[aw_entry][KindBody] || !has_body_q[aw_entry]) &&
+                              data_allowed) : 1'b1;
   assign aw_matches_entry = aw.id == mst_id(
       ID_BODY, ID_INDEX_W'(aw_entry)
   ) && aw_ab == entry_ab_q[aw_entry] && aw.addr[1] == 1'b0 && aw_beats ==
@@ -374,14 +398,19 @@ module fv_wr_engine (
       aw.len[7:2] == '0;
 
   assign retire_entry = ce_retire[0] ? 1'b0 : 1'b1;
+  // An entry retires at its header B, at a failed poisoned header, or after an error once its
+  // signature B is back.
+  assign retire_failed = (returned_q[retire_entry] & ~okay_q[retire_entry]) != '0;
   assign retire_clean = live_q[retire_entry] &&
       returned_q[retire_entry] == issued_q[retire_entry] &&
       (returned_q[retire_entry][KindHdr] ||
-       !(okay_q[retire_entry][KindSig] &&
-         (okay_q[retire_entry][KindBody] || !has_body_q[retire_entry])));
+       (retire_failed && (returned_q[retire_entry][KindSig] ||
+                          (returned_q[retire_entry][KindPoison] &&
+                           !okay_q[retire_entry][KindPoison]))));
 
-  assign w_in_order = burst_count_q != '0 && w.data[TagW-1:0] == burst_head.tag &&
-      w.last == (beat_q == burst_head.beats - 2'd1);
+  assign w_in_order = burst_count_q != '0 &&
+      ((burst_head.kind == KindPoison) ? (w.data == DATA_W'(HDR_POISON)) :
+       (w.data[TagW-1:0] == burst_head.tag)) && w.last == (beat_q == burst_head.beats - 2'd1);
 
   // PROOF PROPERTIES
   // Written as single expressions, which is what the proof front end takes.
@@ -448,6 +477,8 @@ module fv_wr_engine (
   cover property (@(posedge clk_i) disable iff (!rst_ni) hdr_issue && choice.aw_ready);
   c_error_retire :
   cover property (@(posedge clk_i) disable iff (!rst_ni) hdr_update_valid && hdr_update.drop);
+  c_poison_issued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) aw_take && aw_kind == KindPoison);
 `endif
 
 `ifndef FORMAL

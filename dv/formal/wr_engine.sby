@@ -12,7 +12,7 @@ order: abc pdr
 stream: smtbmc boolector
 
 [script]
-read_slang -DFORMAL -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
+read_slang -DFORMAL -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
 prep -top fv_wr_engine
 flatten
 memory_map
@@ -26,5 +26,6 @@ stream: chformal -remove fv_wr_engine/f_hdr_after_okay fv_wr_engine/f_aw_once fv
 ../../rtl/skf_pkg.sv
 ../../rtl/skf_fifo.sv
 ../../rtl/skf_rr_arb.sv
+../../rtl/skf_wr_engine_bus.sv
 ../../rtl/skf_wr_engine.sv
 fv_wr_engine.sv
