@@ -550,9 +550,10 @@ the AW or AR handshake, and the W order is the order in which the slave took the
    * - partial write of SB X
      - Merged with the old image in memory. The bytes written take the new values, and the other bytes keep the
        values decoded from the old header and body. A solid old SB fills them with its colour. A faulty old header
-       fills them with zeros and raises MERGE_HDR_ERR. A master error on the old header read fills them with zeros,
-       and one on the old body read fills the holes from the first tile that reads a failed beat onwards with zeros
-       (from the first tile pair in R8). Both raise MST_RD_ERR. A merged SB is always written.
+       fills them with zeros and raises MERGE_HDR_ERR. An old header read that fails on its retry as well fills
+       them with zeros, and a master error on the old body read fills the holes from the first tile that reads a
+       failed beat onwards with zeros (from the first tile pair in R8). Both raise MST_RD_ERR. A merged SB is
+       always written.
    * - full write of SB X equal to what memory holds
      - Eliminated when all conditions in "Elimination" hold, otherwise written.
    * - reads of SB X by several IDs
