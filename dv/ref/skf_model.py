@@ -45,9 +45,11 @@ MODE_COMPRESSED = 1
 IRQ_RD_HDR_ERR = 0x01
 IRQ_MERGE_HDR_ERR = 0x02
 IRQ_MST_WR_ERR = 0x04
+IRQ_MST_RD_ERR = 0x08
 
 BEAT = 32
 HEADER_BYTES = 32
+POISONED_HEADER = bytes(30) + b"\xff\xff"  # the all-zero header with its check code inverted
 SIG_BYTES = 64
 
 
@@ -478,6 +480,7 @@ class Fbc:
         self.eliminated = [0] * 16
         self.saved = [0] * 16
         self.write_errors = []  # [lo, hi, bursts left] of master writes answered with SLVERR
+        self.read_errors = []  # [lo, hi, bursts left] of master reads answered with SLVERR
         self.cut_before_header = False  # a reset ends the next commit before its header
 
     # CONTROL
@@ -523,6 +526,24 @@ class Fbc:
         self.dram.write(addr, data)
         return True
 
+    def master_read(self, addr, size):
+        """One master read burst, None when an injected error answers it."""
+        for fault in self.read_errors:
+            lo, hi, left = fault
+            if left and addr < hi and addr + size > lo:
+                fault[2] -= 1
+                self.irq |= IRQ_MST_RD_ERR
+                return None
+        return self.dram.read(addr, size)
+
+    def old_header(self, s, k):
+        """The old header of a commit, read once more after an error. None when both reads fail."""
+        for _ in range(2):
+            raw = self.master_read(self.header_addr(s, k), HEADER_BYTES)
+            if raw is not None:
+                return raw
+        return None
+
     def header_addr(self, s, k):
         return self.active[s].hdr + HEADER_BYTES * k
 
@@ -551,8 +572,15 @@ class Fbc:
         d = self.active[s]
         fmt = d.format
         data = np.frombuffer(bytes(data), np.uint8).copy()
-        raw = self.dram.read(self.header_addr(s, k), HEADER_BYTES)
-        faulty = bool(header_faults(raw, fmt))
+        raw = self.old_header(s, k)
+        lost = raw is None
+        if lost:
+            # Both reads failed, so the live half is unknown. The poisoned header goes out first and leaves the
+            # SB faulty until the new header lands. An error on it ends the commit.
+            raw = bytes(HEADER_BYTES)
+            if not self.master_write(self.header_addr(s, k), POISONED_HEADER):
+                return "error"
+        faulty = lost or bool(header_faults(raw, fmt))
         old = parse_header(raw)
         full = mask is None or bool(np.all(mask))
 
@@ -575,9 +603,9 @@ class Fbc:
         outcome = "written"
         if not full:
             outcome = "merged"
-            old_data = self.load_sb(s, k)
+            old_data = None if lost else self.load_sb(s, k)
             if old_data is None:
-                self.irq |= IRQ_MERGE_HDR_ERR
+                self.irq |= 0 if lost else IRQ_MERGE_HDR_ERR
                 old_data = bytes(fmt.sb_bytes)
             mask = np.asarray(mask, bool)
             data = np.where(mask, data, np.frombuffer(old_data, np.uint8)).astype(np.uint8)
@@ -587,7 +615,7 @@ class Fbc:
         code = encode_sb(fmt, data)
         # Only a corrupt header (faults 1 and 2) loses its live half; a format or length fault
         # still names the half that may hold the only good body.
-        corrupt = bool({1, 2} & set(header_faults(raw, fmt)))
+        corrupt = lost or bool({1, 2} & set(header_faults(raw, fmt)))
         half = 0 if corrupt else 1 - old.half
         body_ok = True
         if code.mode == MODE_COMPRESSED:

@@ -394,6 +394,51 @@ def test_merges():
     assert fbc.read(SURFACE + 2048, 1024)[0] == fill + bytes(768)
 
 
+def test_old_header_read_errors():
+    fbc = make_fbc()
+    fbc.write(SURFACE, sb_data(40))
+    fbc.write(SURFACE, sb_data(41))
+    assert header_of(fbc).half == 0
+
+    # one error: the retry reads the header, and the commit goes on as usual
+    fbc.read_errors.append([fbc.header_addr(0, 0), fbc.header_addr(0, 0) + 32, 1])
+    assert fbc.write(SURFACE, sb_data(42)) == ["written"]
+    assert fbc.irq == model.IRQ_MST_RD_ERR and header_of(fbc).half == 1
+    assert fbc.read(SURFACE, 1024) == (sb_data(42), 0)
+
+    # two errors: a failing header goes out first, the body takes half 0 and elimination is off
+    fbc.irq = 0
+    fbc.read_errors.append([fbc.header_addr(0, 0), fbc.header_addr(0, 0) + 32, 2])
+    mark = len(fbc.dram.log)
+    assert fbc.write(SURFACE, sb_data(42)) == ["written"]
+    assert fbc.dram.count(fbc.header_addr(0, 0), fbc.header_addr(0, 0) + 32, mark) == 2
+    assert header_of(fbc).half == 0 and fbc.read(SURFACE, 1024) == (sb_data(42), 0)
+
+    # two errors and a failed body write leave the failing header
+    fbc.read_errors.append([fbc.header_addr(0, 0), fbc.header_addr(0, 0) + 32, 2])
+    fbc.write_errors.append([0x9000_0000, 0x9000_0800, 1])
+    assert fbc.write(SURFACE, sb_data(43)) == ["error"]
+    assert fbc.irq == model.IRQ_MST_RD_ERR | model.IRQ_MST_WR_ERR
+    assert fbc.read(SURFACE, 1024) == (bytes(1024), 2)
+
+    # two errors and a failed poisoned header end the commit there
+    fbc.irq = 0
+    fbc.read_errors.append([fbc.header_addr(0, 0), fbc.header_addr(0, 0) + 32, 2])
+    fbc.write_errors.append([fbc.header_addr(0, 0), fbc.header_addr(0, 0) + 32, 1])
+    mark = len(fbc.dram.log)
+    assert fbc.write(SURFACE, sb_data(44)) == ["error"] and len(fbc.dram.log) == mark
+    assert fbc.irq == model.IRQ_MST_RD_ERR | model.IRQ_MST_WR_ERR
+
+    # two errors on a partial write fill the holes with zeros
+    fbc = make_fbc()
+    fbc.write(SURFACE, sb_data(44))
+    fbc.read_errors.append([fbc.header_addr(0, 0), fbc.header_addr(0, 0) + 32, 2])
+    fill = np.arange(256, dtype=np.uint8).tobytes()
+    assert fbc.write(SURFACE + 256, fill) == ["merged"]
+    assert fbc.irq == model.IRQ_MST_RD_ERR
+    assert fbc.read(SURFACE, 1024) == (bytes(256) + fill + bytes(512), 0)
+
+
 # VECTOR FILES
 
 
