@@ -39,6 +39,7 @@ module skf_tb_dram
   int unsigned bp_r = 0;
   int unsigned bp_b = 0;
   bit hl_fatal = 1'b1;  // header-last violation fails the run
+  bit hl_allow_poison = 1'b0;  // a header that fails its check code may precede the body
 
   // ERROR INJECTION
   bit err_on = 1'b0;
@@ -50,6 +51,23 @@ module skf_tb_dram
   int unsigned inject_left = 0;  // bursts still to answer with SLVERR
   logic [ADDR_W-1:0] inject_lo;
   logic [ADDR_W-1:0] inject_hi;
+  bit inject_store = 1'b0;  // injected write errors still store their beats
+
+  // INJECTED READ ERRORS
+  int unsigned inject_rd_left = 0;  // bursts still to answer with SLVERR on every beat
+  logic [ADDR_W-1:0] inject_rd_lo;
+  logic [ADDR_W-1:0] inject_rd_hi;
+
+  // RESET CUT AT A COMMIT
+  // Writes into the cut ranges are counted; the cut fires at the B that reaches cut_writes, or holds the
+  // first AW in the ranges when cut_writes is 0. Like the reset trigger, AW then stays low until reset.
+  localparam int unsigned MaxCutRanges = 4;
+  bit cut_on = 1'b0;
+  int unsigned cut_writes = 0;
+  int unsigned cut_seen = 0;
+  logic [ADDR_W-1:0] cut_lo[0:MaxCutRanges-1];
+  logic [ADDR_W-1:0] cut_hi[0:MaxCutRanges-1];
+  int cut_ranges = 0;
 
   // RESET TRIGGER
   // Once a write B in the range has been given, AW stays low until the block is reset.
@@ -93,6 +111,8 @@ module skf_tb_dram
   bit [SB_BEATS_MAX-1:0] hl_body_done1[0:NUM_SURF*MaxSb-1];
   longint signed body_last_cycle[0:NUM_SURF*MaxSb-1];
   bit hdr_aw_checked;
+  int hl_aw_late;  // 1 beats unanswered, 2 signatures incomplete, at the header AW not yet accepted
+  int unsigned poisoned_headers = 0;
 
   // READ TABLE
   bit rd_busy[0:MaxReads-1];
@@ -104,6 +124,7 @@ module skf_tb_dram
   longint unsigned rd_time[0:MaxReads-1];
   longint unsigned rd_seq[0:MaxReads-1];
   int rd_beat[0:MaxReads-1];
+  bit rd_inject[0:MaxReads-1];
   int rd_fifo[0:NumIds*MaxReads-1];
   int rd_fifo_head[0:NumIds-1];
   int rd_fifo_count[0:NumIds-1];
@@ -122,6 +143,7 @@ module skf_tb_dram
   bit wr_error[0:MaxWrites-1];
   bit wr_inject[0:MaxWrites-1];
   int wr_beat[0:MaxWrites-1];
+  int wr_hl_late[0:MaxWrites-1];
   int wr_fifo[0:NumIds*MaxWrites-1];
   int wr_fifo_head[0:NumIds-1];
   int wr_fifo_count[0:NumIds-1];
@@ -429,14 +451,47 @@ module skf_tb_dram
       s = cls_surf;
       sb = cls_sb;
       slot = s * MaxSb + sb;
-      if (hl_outstanding[slot] != 0) begin
+      if (hl_outstanding[slot] != 0 && hl_allow_poison) begin
+        hl_aw_late = 1;
+      end else if (hl_outstanding[slot] != 0) begin
         hl_violation($sformatf("header AW of surface %0d SB %0d with %0d body or signature beats unanswered", s,
                                sb, hl_outstanding[slot]));
       end
-      if (hl_sig_done[slot] != '1) begin
+      if (hl_sig_done[slot] != '1 && hl_allow_poison) begin
+        if (hl_aw_late == 0) hl_aw_late = 2;
+      end else if (hl_sig_done[slot] != '1) begin
         hl_violation($sformatf("header AW of surface %0d SB %0d before its signature writes completed", s, sb));
       end
     end
+  endfunction
+
+  // With poison allowed, the header AW checks wait for the data: a header that fails its check code only
+  // marks the SB faulty, so it may go out before the body.
+  function automatic bit hdr_check_ok(input logic [DATA_W-1:0] data);
+    logic [15:0] crc;
+    logic [7:0] value;
+    crc = '0;
+    for (int i = 0; i < 30; i++) begin
+      value = data[8*i+:8];
+      crc = crc ^ {value, 8'h00};
+      for (int b = 0; b < 8; b++) crc = crc[15] ? (crc << 1) ^ 16'h1021 : crc << 1;
+    end
+    return crc == data[240+:16];
+  endfunction
+
+  function automatic void hl_late_header(input int entry, input int s, input int sb,
+                                         input logic [DATA_W-1:0] data);
+    if (!hdr_check_ok(data)) begin
+      poisoned_headers++;
+      return;
+    end
+    if (wr_hl_late[entry] == 1) begin
+      hl_violation($sformatf("header AW of surface %0d SB %0d with body or signature beats unanswered", s, sb));
+    end
+    if (wr_hl_late[entry] == 2) begin
+      hl_violation($sformatf("header AW of surface %0d SB %0d before its signature writes completed", s, sb));
+    end
+    hl_check_header(s, sb, data);
   endfunction
 
   // Header data: every body beat it names must have been answered.
@@ -597,6 +652,49 @@ module skf_tb_dram
     inject_lo   = lo;
     inject_hi   = hi;
     inject_left = count;
+    inject_store = 1'b0;
+  endfunction
+
+  // The same errors, but memory keeps the beats, as after a write that failed in part.
+  function automatic void inject_stored_write_error(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi,
+                                                    input int unsigned count);
+    inject_write_error(lo, hi, count);
+    inject_store = 1'b1;
+  endfunction
+
+  function automatic void inject_read_error(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi,
+                                            input int unsigned count);
+    inject_rd_lo   = lo;
+    inject_rd_hi   = hi;
+    inject_rd_left = count;
+    hl_allow_poison = 1'b1;
+  endfunction
+
+  function automatic void add_cut_range(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi);
+    if (cut_ranges == MaxCutRanges) begin
+      fail("too many cut ranges");
+      return;
+    end
+    cut_lo[cut_ranges] = lo;
+    cut_hi[cut_ranges] = hi;
+    cut_ranges++;
+  endfunction
+
+  function automatic void arm_cut(input int unsigned writes);
+    cut_writes = writes;
+    cut_seen = 0;
+    cut_on = 1'b1;
+    trigger_fired = 1'b0;
+  endfunction
+
+  function automatic bit in_cut(input logic [ADDR_W-1:0] addr, input logic [7:0] len, input logic [2:0] size,
+                                input logic [1:0] burst);
+    logic [ADDR_W-1:0] last;
+    last = beat_addr(addr, len, size, burst, int'(len));
+    for (int r = 0; r < cut_ranges; r++) begin
+      if (addr < cut_hi[r] && last >= cut_lo[r]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic void arm_trigger(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi);
@@ -641,6 +739,7 @@ module skf_tb_dram
 
       // header AW before this edge's responses
       if (req_i.aw_valid && !hdr_aw_checked) begin
+        hl_aw_late = 0;
         hl_check_aw(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst);
         hdr_aw_checked = 1'b1;
       end
@@ -654,6 +753,15 @@ module skf_tb_dram
         if (trigger_armed && wr_addr[entry] >= trigger_lo && wr_addr[entry] < trigger_hi) begin
           trigger_armed = 1'b0;
           trigger_fired = 1'b1;
+        end
+        if (cut_on && cut_writes != 0 &&
+            in_cut(wr_addr[entry], wr_len[entry], wr_size[entry], wr_burst[entry])) begin
+          cut_seen++;
+          if (cut_seen == cut_writes) begin
+            cut_on = 1'b0;
+            cut_ranges = 0;
+            trigger_fired = 1'b1;
+          end
         end
         wr_fifo_head[id] = (wr_fifo_head[id] + 1) % MaxWrites;
         wr_fifo_count[id]--;
@@ -696,9 +804,9 @@ module skf_tb_dram
           rsp_n.r_valid = 1'b1;
           rsp_n.r.id = rd_id[entry];
           rsp_n.r.last = rd_beat[entry] == int'(rd_len[entry]);
-          if (error_addr(addr)) begin
+          if (error_addr(addr) || rd_inject[entry]) begin
             // Error beats carry noise, so a design that forwards them is caught.
-            rsp_n.r.resp = err_resp;
+            rsp_n.r.resp = rd_inject[entry] ? RESP_SLVERR : err_resp;
             for (int w = 0; w < DATA_W / 32; w++) noise[32*w+:32] = $urandom();
             rsp_n.r.data = noise;
           end else begin
@@ -716,9 +824,12 @@ module skf_tb_dram
           fail($sformatf("WSTRB %h outside the lanes of beat %h", req_i.w.strb, addr));
         end
         if (error_addr(addr) || wr_inject[entry]) wr_error[entry] = 1'b1;
-        else store({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, req_i.w.data, req_i.w.strb);
+        if (!error_addr(addr) && (!wr_inject[entry] || inject_store)) begin
+          store({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, req_i.w.data, req_i.w.strb);
+        end
         kind = classify(addr);
-        if (kind == KindHdr) hl_check_header(cls_surf, cls_sb, req_i.w.data);
+        if (kind == KindHdr && hl_allow_poison) hl_late_header(entry, cls_surf, cls_sb, req_i.w.data);
+        else if (kind == KindHdr) hl_check_header(cls_surf, cls_sb, req_i.w.data);
         if (req_i.w.last != (wr_beat[entry] == int'(wr_len[entry]))) begin
           fail($sformatf("WLAST %0d on beat %0d of a %0d-beat burst at %h", req_i.w.last, wr_beat[entry],
                          wr_len[entry] + 1, wr_addr[entry]));
@@ -753,6 +864,7 @@ module skf_tb_dram
           inject_left--;
         end
         wr_beat[entry] = 0;
+        wr_hl_late[entry] = hl_aw_late;
         wr_fifo[id*MaxWrites+(wr_fifo_head[id]+wr_fifo_count[id])%MaxWrites] = entry;
         wr_fifo_count[id]++;
         w_order[(w_order_head+w_order_count)%MaxWrites] = entry;
@@ -775,12 +887,28 @@ module skf_tb_dram
         rd_time[entry] = cycle_i + latency + (jitter == 0 ? 0 : $urandom_range(jitter, 0));
         rd_seq[entry] = seq_next++;
         rd_beat[entry] = 0;
+        rd_inject[entry] = 1'b0;
+        if (inject_rd_left != 0 && req_i.ar.addr < inject_rd_hi &&
+            beat_addr(req_i.ar.addr, req_i.ar.len, req_i.ar.size, req_i.ar.burst, int'(req_i.ar.len)) >= inject_rd_lo) begin
+          rd_inject[entry] = 1'b1;
+          inject_rd_left--;
+        end
         rd_fifo[id*MaxReads+(rd_fifo_head[id]+rd_fifo_count[id])%MaxReads] = entry;
         rd_fifo_count[id]++;
         rd_used++;
       end
 
       rsp_n.aw_ready = wr_used < MaxWrites && !trigger_fired && !chance(bp_aw);
+      if (cut_on && cut_writes == 0) begin
+        // AWREADY rises only for an AW already seen outside the ranges, one handshake at a time.
+        rsp_n.aw_ready = rsp_n.aw_ready && req_i.aw_valid && !(rsp_q.aw_ready) &&
+            !in_cut(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst);
+        if (req_i.aw_valid && in_cut(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst)) begin
+          cut_on = 1'b0;
+          cut_ranges = 0;
+          trigger_fired = 1'b1;
+        end
+      end
       rsp_n.w_ready = w_order_count > 0 && !chance(bp_w);
       rsp_n.ar_ready = rd_used < MaxReads && !chance(bp_ar);
       rsp_q <= rsp_n;
