@@ -18,6 +18,15 @@
 #   wait CYCLES                idle the player
 #   backpressure CLIENT DRAM   percent of cycles the client and memory models stall each channel
 #   inject_write_error LO HI N SLVERR for the next N master write bursts that touch [LO, HI)
+#   inject_write_error_stored LO HI N   the same, but memory keeps the beats
+#   inject_read_error LO HI N  SLVERR on every beat of the next N master reads that touch [LO, HI)
+#   cut_range LO HI            add a range to the writes that reset_at_write counts (up to four)
+#   reset_at_write N           arm a reset at the master B of the Nth write into the cut ranges, or at
+#                              the first AW into them, held unaccepted, when N is 0
+#   read_either_err ADDR BYTES BURST SB OLD NEW   as read_either, or an SB reads SLVERR with zero data
+#                              on all its beats and RD_HDR_ERR is set (then cleared)
+#   pt_read_rates ADDR BYTES FILE   pass-through reads of 16-beat bursts on one ID, then on four IDs in
+#                              turn, against FILE; the four-ID rate must be within 3 points of the other
 #   read_either ADDR BYTES BURST SB OLD NEW   every SB of SB bytes reads wholly as OLD or as NEW
 #   aw ID ADDR LEN SIZE BURST FILE FIRST   open a write burst, FILE lines "STRB DATA", the first
 #                              FIRST beats go out now and the rest at w_rest
@@ -229,6 +238,29 @@ class Case:
         old_file = self.file("hex", beat_lines(old))
         new_file = self.file("hex", beat_lines(new))
         self.ops.append(f"read_either {addr:x} {len(new):x} {burst:x} {sb_bytes:x} {old_file} {new_file}")
+
+    def read_either_err(self, addr, old, new, sb_bytes, burst=1024):
+        assert len(old) == len(new)
+        old_file = self.file("hex", beat_lines(old))
+        new_file = self.file("hex", beat_lines(new))
+        self.ops.append(f"read_either_err {addr:x} {len(new):x} {burst:x} {sb_bytes:x} {old_file} {new_file}")
+
+    def inject_read_error(self, lo, hi, count):
+        self.fbc.read_errors.append([lo, hi, count])
+        self.ops.append(f"inject_read_error {lo:x} {hi:x} {count:x}")
+
+    def inject_write_error_stored(self, lo, hi, count):
+        self.fbc.write_errors.append([lo, hi, count])
+        self.ops.append(f"inject_write_error_stored {lo:x} {hi:x} {count:x}")
+
+    def reset_at_write(self, ranges, writes):
+        for lo, hi in ranges:
+            self.ops.append(f"cut_range {lo:x} {hi:x}")
+        self.ops.append(f"reset_at_write {writes:x}")
+
+    def pt_read_rates(self, addr, size):
+        name = self.file("hex", beat_lines(self.fbc.dram.read(addr, size)))
+        self.ops.append(f"pt_read_rates {addr:x} {size:x} {name}")
 
     def client_view(self, row):
         """The 32 bytes a read beat of this row returns: decoded surface bytes or plain memory."""
@@ -852,6 +884,142 @@ def format_change_reset(case, rng):
     case.read(d.base, len(data), 1024)
 
 
+# OLD HEADER READ ERRORS
+# The SBs below hold compressed data in all three images, so every commit writes a body. Two frames leave each
+# SB with half 0 live, the half that a commit takes when its old header is unknown.
+
+
+def live_half_zero(case, rng):
+    first = frame_in(RGBA8)[:64 * 1024]
+    second = first[1024:] + first[:1024]
+    d = case.surface(0, RGBA8, 16)
+    case.frame()
+    write_frame(case, d, first)
+    case.write(d.base, second, 1024)
+    case.idle()
+    headers = [model.parse_header(case.fbc.dram.read(d.hdr + 32 * k, 32)) for k in range(d.sb_count)]
+    sbs = [k for k, header in enumerate(headers) if header.mode == model.MODE_COMPRESSED and header.half == 0]
+    return d, second, sbs
+
+
+def fresh_sb(rng):
+    data = smooth_sb(RGBA8, rng).tobytes()
+    assert model.encode_sb(RGBA8, data).mode == model.MODE_COMPRESSED
+    return data
+
+
+def commit_ranges(d, k):
+    return [(d.hdr + 32 * k, d.hdr + 32 * (k + 1)), (d.body + 2048 * k, d.body + 2048 * (k + 1)),
+            (d.sig + 64 * k, d.sig + 64 * (k + 1))]
+
+
+def rewrite_sb(case, d, k, rng):
+    """Full write of SB k and its read-back, which brings memory and the model to the same data."""
+    case.comment(f"rewrite of SB {k}")
+    case.write(d.base + 1024 * k, fresh_sb(rng), 1024)
+    case.read(d.base + 1024 * k, 1024, 1024)
+
+
+def hdr_read_error_reset(case, rng):
+    d, image, sbs = live_half_zero(case, rng)
+    # (writes of the commit before the reset, partial write)
+    sweep = [(0, False), (1, False), (2, False), (3, False), (2, True)]
+    for (writes, partial), k in zip(sweep, sbs[4::3]):
+        hdr = d.hdr + 32 * k
+        case.comment(f"old header read of SB {k} fails twice, reset after {writes} writes of its commit")
+        old, _ = case.fbc.read(d.base, len(image))
+        case.inject_read_error(hdr, hdr + 32, 2)
+        case.reset_at_write(commit_ranges(d, k), writes)
+        if partial:
+            assert case.write(d.base + 1024 * k + 256, fresh_sb(rng)[:256], 256) == ["merged"]
+            case.read(d.base + 1024 * k, 1024, 1024)
+        else:
+            assert case.write(d.base + 1024 * k, fresh_sb(rng), 1024) == ["written"]
+        new, _ = case.fbc.read(d.base, len(image))
+        case.wait_reset()
+        case.inject_read_error(hdr, hdr + 32, 0)
+        case.program(0, d)
+        case.frame()
+        case.read_either_err(d.base, old, new, 1024)
+        rewrite_sb(case, d, k, rng)
+    case.read(d.base, len(image), 2048)
+
+
+def hdr_read_error_write_error(case, rng):
+    d, image, sbs = live_half_zero(case, rng)
+    for k, target in zip(sbs[4::5], ("body", "signature", "poisoned header")):
+        hdr = d.hdr + 32 * k
+        lo, hi = commit_ranges(d, k)[("poisoned header", "body", "signature").index(target)]
+        case.comment(f"old header read of SB {k} fails twice, its {target} write fails but lands")
+        old, _ = case.fbc.read(d.base, len(image))
+        fresh = fresh_sb(rng)
+        new = old[:1024 * k] + fresh + old[1024 * (k + 1):]
+        case.inject_read_error(hdr, hdr + 32, 2)
+        case.inject_write_error_stored(lo, hi, 1)
+        assert case.write(d.base + 1024 * k, fresh, 1024) == ["error"]
+        case.idle()
+        case.expect_irq(model.IRQ_MST_RD_ERR | model.IRQ_MST_WR_ERR)
+        case.inject_read_error(hdr, hdr + 32, 0)
+        case.read_either_err(d.base, old, new, 1024)
+        rewrite_sb(case, d, k, rng)
+    case.read(d.base, len(image), 2048)
+
+
+def hdr_read_retry(case, rng):
+    d, image, sbs = live_half_zero(case, rng)
+    for k, partial in zip(sbs[4::5], (False, True)):
+        hdr = d.hdr + 32 * k
+        case.comment(f"old header read of SB {k} fails once, the retry reads it")
+        case.inject_read_error(hdr, hdr + 32, 1)
+        case.count_reset()
+        if partial:
+            assert case.write(d.base + 1024 * k + 512, fresh_sb(rng)[:512], 512) == ["merged"]
+            case.frame()
+        else:
+            assert case.write(d.base + 1024 * k, fresh_sb(rng), 1024) == ["written"]
+        case.idle()
+        case.expect_irq(model.IRQ_MST_RD_ERR)
+        case.count_writes(hdr, hdr + 32, 1)
+        assert model.parse_header(case.fbc.dram.read(hdr, 32)).half == 1
+        case.check()
+        case.read(d.base + 1024 * k, 1024, 1024)
+    case.read(d.base, len(image), 2048)
+
+
+# PASS-THROUGH READS
+
+
+def pt_read_rates(case, rng):
+    case.backpressure(0, 0)
+    size = 64 * 1024
+    data = rng.integers(0, 256, size, dtype=np.uint8).tobytes()
+    for offset in range(0, size, model.BEAT):
+        case.poke(PT_BASE + offset, data[offset:offset + model.BEAT])
+    case.pt_read_rates(PT_BASE, size)
+
+
+def pt_mixed_reads(case, rng):
+    """Surface and pass-through reads on four IDs, so every ID keeps switching between the two."""
+    case.backpressure(30, 20)
+    d0 = case.surface(0, RGBA8, 4)
+    d1 = case.surface(1, "R8", 1)
+    case.frame()
+    case.write(d0.base, frame_in(RGBA8, "smptebars")[:16 * 1024], 1024)
+    case.write(d1.base, frame_in("R8")[:4096], 1024)
+    span = 16 * 1024
+    data = rng.integers(0, 256, span, dtype=np.uint8).tobytes()
+    for offset in range(0, span, model.BEAT):
+        case.poke(PT_BASE + offset, data[offset:offset + model.BEAT])
+    ranges = [(d0.base, d0.base + 16 * 1024), (d1.base, d1.base + 4096), (PT_BASE, PT_BASE + span)]
+    kinds = ["full", "long", "narrow", "unaligned", "wrap"]
+    for _ in range(4):
+        for _ in range(80):
+            surface = rng.integers(0, 2) == 0
+            lo, hi = ranges[int(rng.integers(0, 2))] if surface else ranges[2]
+            case.ar(int(rng.integers(0, 4)), *random_burst(rng, lo, hi, str(rng.choice(kinds))))
+        case.sync()
+
+
 CASES = {
     "frame_rgba8_testsrc2": frame_case(RGBA8, "testsrc2"),
     "frame_rgba8_smptebars": frame_case(RGBA8, "smptebars"),
@@ -875,6 +1043,11 @@ CASES = {
     "write_error": write_error,
     "reset_before_header": reset_before_header,
     "format_change_reset": format_change_reset,
+    "hdr_read_error_reset": hdr_read_error_reset,
+    "hdr_read_error_write_error": hdr_read_error_write_error,
+    "hdr_read_retry": hdr_read_retry,
+    "pt_read_rates": pt_read_rates,
+    "pt_mixed_reads": pt_mixed_reads,
 }
 
 

@@ -654,7 +654,8 @@ module tb_top;
       current_op = $sformatf("ops.txt line %0d: %s", line_number, line);
       ops++;
       if (!hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
-                      (op == "aw" || op == "ar") ? 32'h40 : op == "read_either" ? 32'h60 : 32'h0)) begin
+                      (op == "aw" || op == "ar") ? 32'h40 : (op == "read_either" || op == "read_either_err") ? 32'h60 :
+                      op == "pt_read_rates" ? 32'h8 : 32'h0)) begin
         fail({"bad number in operation: ", line});
       end
       if (op == "desc") begin
@@ -783,6 +784,40 @@ module tb_top;
           rp_compare = 1'b1;
           check_either(int'(v[1]), int'(v[3]));
         end
+      end else if (op == "read_either_err") begin
+        if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %s %s", op, v[0], v[1], v[2], v[3], file, token) != 7 ||
+            v[0][4:0] != 0 || v[1] == 0 || v[1] % v[3] != 0 || v[3] % BEAT_BYTES != 0 || v[2] % BEAT_BYTES != 0) begin
+          fail({"bad operation: ", line});
+        end
+        load_hex(file, int'(v[1]) / BEAT_BYTES, 0);
+        load_hex(token, int'(v[1]) / BEAT_BYTES, 1);
+        if (!dry_run) begin
+          rp_compare = 1'b0;
+          client_read(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]));
+          rp_compare = 1'b1;
+          check_either_err(int'(v[1]), int'(v[3]));
+        end
+      end else if (op == "inject_read_error" || op == "inject_write_error_stored") begin
+        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
+        if (!dry_run && op == "inject_read_error") u_dram.inject_read_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
+        if (!dry_run && op != "inject_read_error") begin
+          u_dram.inject_stored_write_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
+        end
+      end else if (op == "cut_range") begin
+        if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3) fail({"bad operation: ", line});
+        if (!dry_run) u_dram.add_cut_range(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
+      end else if (op == "reset_at_write") begin
+        if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
+        if (cut_armed) fail("a reset is already armed");
+        cut_armed = 1'b1;
+        if (!dry_run) u_dram.arm_cut(int'(v[0]));
+      end else if (op == "pt_read_rates") begin
+        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %s", op, v[0], v[1], file) != 4 || v[0][8:0] != 0 ||
+            v[1] == 0 || v[1] % 512 != 0) begin
+          fail({"bad operation: ", line});
+        end
+        load_hex(file, int'(v[1]) / BEAT_BYTES, 1);
+        if (!dry_run) pt_read_rates(v[0][ADDR_W-1:0], int'(v[1]));
       end else if (op == "aw") begin
         if (tokens(line) != 8 || $sscanf(line, "%s %h %h %h %h %h %s %h", op, v[0], v[1], v[2], v[3], v[4], file,
                                           v[5]) != 8 || v[0] >> SLV_ID_W != 0 || v[2] > 255 || v[3] > BEAT_SHIFT ||
@@ -885,6 +920,32 @@ module tb_top;
     target("first_data_latency_max", real'(worst), 14.0, 1'b0);
   endtask
 
+  // Pass-through reads of 16-beat INCR bursts over one range, first on one ID and then on four IDs that take
+  // turns burst by burst. Each rate is R beats a cycle from the first to the last beat.
+  task automatic pt_read_rates(input logic [ADDR_W-1:0] addr, input int nbytes);
+    real rate;
+    real one_id;
+    real four_ids;
+    if (sb_bytes_at(addr) != 0) fail("pass-through rate range inside a surface");
+    exp_from_ref = 1'b0;
+    exp_base = addr;
+    rp_mismatches = 0;
+    rp_allow_slverr = 1'b0;
+    for (int pass = 0; pass < 2; pass++) begin
+      read_ids = pass == 0 ? 1 : 4;
+      u_client.measure_reset();
+      client_read(addr, nbytes, 16 * BEAT_BYTES);
+      rate = 100.0 * real'(u_client.r_beats) / real'(u_client.last_r_cycle - u_client.first_r_cycle + 1);
+      if (pass == 0) one_id = rate;
+      else four_ids = rate;
+    end
+    read_ids = 16;
+    if (rp_mismatches != 0) fail($sformatf("%0d pass-through read beats differ from memory", rp_mismatches));
+    $display("MEASURE pt_read_one_id_pct %0.2f", one_id);
+    $display("MEASURE pt_read_four_ids_pct %0.2f", four_ids);
+    target("pt_read_four_ids_pct", four_ids, one_id - 3.0, 1'b1);
+  endtask
+
   // RESET
   task automatic reset_block(input int cycles);
     @(posedge clk);
@@ -958,6 +1019,47 @@ module tb_top;
     end
     $display("read_either: %0d SBs old, %0d SBs new", old_count, new_count);
   endfunction
+
+  // Every SB of the last read must be wholly old (data_buf), wholly new (expect_buf), or SLVERR with zero data
+  // on all its beats, in which case RD_HDR_ERR must be set.
+  task automatic check_either_err(input int nbytes, input int sb_bytes);
+    int sb_beats;
+    int old_count;
+    int new_count;
+    int err_count;
+    int same_count;
+    bit is_old;
+    bit is_new;
+    bit is_err;
+    logic [31:0] status;
+    sb_beats = sb_bytes / BEAT_BYTES;
+    old_count = 0;
+    new_count = 0;
+    err_count = 0;
+    same_count = 0;
+    for (int k = 0; k < nbytes / sb_bytes; k++) begin
+      is_old = 1'b1;
+      is_new = 1'b1;
+      is_err = 1'b1;
+      for (int b = k * sb_beats; b < (k + 1) * sb_beats; b++) begin
+        if (u_client.rresp[b] != RESP_SLVERR || u_client.rdata[b] != '0) is_err = 1'b0;
+        if (u_client.rresp[b] != RESP_OKAY || u_client.rdata[b] != data_buf[b]) is_old = 1'b0;
+        if (u_client.rresp[b] != RESP_OKAY || u_client.rdata[b] != expect_buf[b]) is_new = 1'b0;
+      end
+      if (is_new && is_old) same_count++;
+      else if (is_new) new_count++;
+      else if (is_old) old_count++;
+      else if (is_err) err_count++;
+      else fail($sformatf("SB %0d reads back neither the old nor the new image nor an error", k));
+    end
+    $display("read_either_err: %0d SBs unchanged, %0d old, %0d new, %0d SLVERR", same_count, old_count, new_count,
+             err_count);
+    if (err_count != 0) begin
+      reg_read(RegIrqStatus, status);
+      if (status[0] != 1'b1) fail($sformatf("SBs read with SLVERR but IRQ_STATUS %h lacks RD_HDR_ERR", status));
+      reg_write(RegIrqStatus, 32'h1);
+    end
+  endtask
 
   // TEST: RESET IN MID-TRAFFIC
   // Frame B holds the client bytes of SB k+1 in SB k.
