@@ -88,7 +88,7 @@ DRAM model with 60-cycle latency.
 
 ## Known issues
 
-Tests that fail today are listed in `dv/known_issues.txt`, each with its reason (the list is empty at present).
+Tests that fail today are listed in `dv/known_issues.txt`, each with its reason.
 Open points, missed targets and parts not built:
 
 - `make pnr` (place and route of every block, equivalence of the routed netlists, gate-level simulation from X)
