@@ -888,8 +888,8 @@ module skf_tb_dram
         rd_seq[entry] = seq_next++;
         rd_beat[entry] = 0;
         rd_inject[entry] = 1'b0;
-        if (inject_rd_left != 0 && req_i.ar.addr < inject_rd_hi &&
-            beat_addr(req_i.ar.addr, req_i.ar.len, req_i.ar.size, req_i.ar.burst, int'(req_i.ar.len)) >= inject_rd_lo) begin
+        addr = beat_addr(req_i.ar.addr, req_i.ar.len, req_i.ar.size, req_i.ar.burst, int'(req_i.ar.len));
+        if (inject_rd_left != 0 && req_i.ar.addr < inject_rd_hi && addr >= inject_rd_lo) begin
           rd_inject[entry] = 1'b1;
           inject_rd_left--;
         end

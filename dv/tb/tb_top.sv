@@ -798,9 +798,12 @@ module tb_top;
           check_either_err(int'(v[1]), int'(v[3]));
         end
       end else if (op == "inject_read_error" || op == "inject_write_error_stored") begin
-        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
-        if (!dry_run && op == "inject_read_error") u_dram.inject_read_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
-        if (!dry_run && op != "inject_read_error") begin
+        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) begin
+          fail({"bad operation: ", line});
+        end
+        if (!dry_run && op == "inject_read_error") begin
+          u_dram.inject_read_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
+        end else if (!dry_run) begin
           u_dram.inject_stored_write_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
         end
       end else if (op == "cut_range") begin
