@@ -49,6 +49,7 @@ IRQ_MST_RD_ERR = 0x08
 
 BEAT = 32
 HEADER_BYTES = 32
+POISONED_HEADER = bytes(30) + b"\xff\xff"  # the all-zero header with its check code inverted
 SIG_BYTES = 64
 
 
@@ -390,10 +391,6 @@ def parse_header(raw):
     return header
 
 
-# All-zero header with the check code inverted: fault 1, no live half
-POISONED_HEADER = bytes(30) + b"\xff\xff"
-
-
 def header_faults(raw, fmt):
     """Fault numbers of a header read for a display read or a merge, [] when valid."""
     fmt = fmt_of(fmt)
@@ -483,9 +480,8 @@ class Fbc:
         self.eliminated = [0] * 16
         self.saved = [0] * 16
         self.write_errors = []  # [lo, hi, bursts left] of master writes answered with SLVERR
-        self.read_errors = []  # [lo, hi, bursts left] of old header and signature reads answered with SLVERR
+        self.read_errors = []  # [lo, hi, bursts left] of master reads answered with SLVERR
         self.cut_before_header = False  # a reset ends the next commit before its header
-        self.cut_after_poison = False  # a reset ends the next poisoned commit after the poisoned header's B
 
     # CONTROL
 
@@ -531,7 +527,7 @@ class Fbc:
         return True
 
     def master_read(self, addr, size):
-        """One old header or signature read of a commit, None when an injected error fails it."""
+        """One master read burst, None when an injected error answers it."""
         for fault in self.read_errors:
             lo, hi, left = fault
             if left and addr < hi and addr + size > lo:
@@ -539,6 +535,14 @@ class Fbc:
                 self.irq |= IRQ_MST_RD_ERR
                 return None
         return self.dram.read(addr, size)
+
+    def old_header(self, s, k):
+        """The old header of a commit, read once more after an error. None when both reads fail."""
+        for _ in range(2):
+            raw = self.master_read(self.header_addr(s, k), HEADER_BYTES)
+            if raw is not None:
+                return raw
+        return None
 
     def header_addr(self, s, k):
         return self.active[s].hdr + HEADER_BYTES * k
@@ -568,22 +572,22 @@ class Fbc:
         d = self.active[s]
         fmt = d.format
         data = np.frombuffer(bytes(data), np.uint8).copy()
-        full = mask is None or bool(np.all(mask))
-
-        # prefetch, the old header read retried once
-        old_sig = self.master_read(self.sig_addr(s, k), SIG_BYTES)
-        raw = self.master_read(self.header_addr(s, k), HEADER_BYTES)
-        if raw is None:
-            raw = self.master_read(self.header_addr(s, k), HEADER_BYTES)
-        poison = raw is None
-        if poison:
-            raw = POISONED_HEADER
-        faulty = bool(header_faults(raw, fmt))
+        raw = self.old_header(s, k)
+        lost = raw is None
+        if lost:
+            # Both reads failed, so the live half is unknown. The poisoned header goes out first and leaves the
+            # SB faulty until the new header lands. An error on it ends the commit.
+            raw = bytes(HEADER_BYTES)
+            if not self.master_write(self.header_addr(s, k), POISONED_HEADER):
+                return "error"
+        faulty = lost or bool(header_faults(raw, fmt))
         old = parse_header(raw)
+        full = mask is None or bool(np.all(mask))
 
         # elimination
         crcs = tile_crcs(fmt, data)
-        if full and d.elim and not faulty and old.sig_valid and old_sig is not None:
+        if full and d.elim and not faulty and old.sig_valid:
+            old_sig = self.dram.read(self.sig_addr(s, k), SIG_BYTES)
             if (
                 crcs == [int.from_bytes(old_sig[4 * t:4 * t + 4], "little") for t in range(16)]
                 and digest(old_sig) == old.digest
@@ -599,10 +603,9 @@ class Fbc:
         outcome = "written"
         if not full:
             outcome = "merged"
-            old_data = None if poison else self.load_sb(s, k)
+            old_data = None if lost else self.load_sb(s, k)
             if old_data is None:
-                if not poison:
-                    self.irq |= IRQ_MERGE_HDR_ERR
+                self.irq |= 0 if lost else IRQ_MERGE_HDR_ERR
                 old_data = bytes(fmt.sb_bytes)
             mask = np.asarray(mask, bool)
             data = np.where(mask, data, np.frombuffer(old_data, np.uint8)).astype(np.uint8)
@@ -611,16 +614,9 @@ class Fbc:
         # body, signatures, header
         code = encode_sb(fmt, data)
         # Only a corrupt header (faults 1 and 2) loses its live half; a format or length fault
-        # still names the half that may hold the only good body. A failed read counts as corrupt.
-        corrupt = bool({1, 2} & set(header_faults(raw, fmt)))
+        # still names the half that may hold the only good body.
+        corrupt = lost or bool({1, 2} & set(header_faults(raw, fmt)))
         half = 0 if corrupt else 1 - old.half
-        # Half 0 may be live after a failed read, so the poisoned header replaces the old one first.
-        if poison:
-            if not self.master_write(self.header_addr(s, k), POISONED_HEADER):
-                return "error"
-            if self.cut_after_poison:
-                self.cut_after_poison = False
-                return "cut"
         body_ok = True
         if code.mode == MODE_COMPRESSED:
             body_ok = self.master_write(self.body_addr(s, k, half), code.body)
