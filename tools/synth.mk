@@ -30,6 +30,6 @@ synth:
 	$(GATESYN) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl $(SYNTH_TOP) $(SYNTH_SDC) $(SYNTH_DIR) \
 	  $(SYNTH_THREADS) $(MACRO_F) $(SYNTH_LIBS) -- $(SYNTH_LEFS) > $(SYNTH_DIR)/synth.log 2>&1; \
 	  status=$$?; tail -n 15 $(SYNTH_DIR)/synth.log; exit $$status
-	@for report in results timing units cells; do \
+	@for report in results timing units cells paths; do \
 	  test -s $(SYNTH_DIR)/$$report.rpt || { echo "missing $$report.rpt"; exit 1; }; done
-	cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/units.rpt
+	cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/units.rpt $(SYNTH_DIR)/paths.rpt

@@ -82,5 +82,61 @@ foreach row [lsort -real -index 2 $rows] {
 }
 close $channel
 
+# WORST PATHS BY UNIT
+# The 50 worst endpoints with one path each, and their units. The unit is the first instance in the
+# endpoint's name. A path block that does not parse, or fewer than 50 paths, ends the run with an error.
+set path_limit 50
+report_checks -path_count $path_limit -digits 1 > $out_dir/worst_paths_full.rpt
+
+set paths {}
+set endpoint ""
+set channel [open $out_dir/worst_paths_full.rpt r]
+foreach line [split [read $channel] "\n"] {
+  if {[regexp {^Endpoint (\S+), slack ([-0-9.]+)} $line -> endpoint slack]} {
+    continue
+  }
+  if {[regexp {^Startpoint ([^,[:space:]]+)} $line -> startpoint]} {
+    if {$endpoint eq ""} {
+      error "worst paths: startpoint $startpoint without an endpoint"
+    }
+    regexp {^([^./\[]+)} $endpoint -> unit
+    lappend paths [list $unit $slack [regsub {/CLK$} $startpoint ""] [regsub {/[A-Z]+$} $endpoint ""]]
+    set endpoint ""
+  }
+}
+close $channel
+if {[llength $paths] != $path_limit || $endpoint ne ""} {
+  error "worst paths: [llength $paths] paths parsed of $path_limit"
+}
+
+set channel [open $out_dir/paths.rpt w]
+puts $channel [format "%-4s %-16s %10s  %-52s %s" rank unit slack startpoint endpoint]
+set rank 0
+foreach path $paths {
+  incr rank
+  lassign $path unit slack startpoint endpoint
+  puts $channel [format "%-4d %-16s %10.1f  %-52s %s" $rank $unit $slack $startpoint $endpoint]
+}
+
+set worst [dict create]
+set count [dict create]
+foreach path $paths {
+  lassign $path unit slack
+  dict incr count $unit
+  if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
+    dict set worst $unit $slack
+  }
+}
+set rows {}
+dict for {unit slack} $worst {
+  lappend rows [list $unit [dict get $count $unit] $slack]
+}
+puts $channel ""
+puts $channel [format "%-24s %10s %12s" unit paths "worst slack"]
+foreach row [lsort -real -index 2 $rows] {
+  puts $channel [format "%-24s %10d %12.1f" {*}$row]
+}
+close $channel
+
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_check_types > $out_dir/drv.rpt
