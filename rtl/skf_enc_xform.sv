@@ -49,14 +49,83 @@ module skf_enc_xform #(
     return half[15] ? ~half : (half | 16'h8000);
   endfunction
 
+  // The format is decoded into one flag per format ahead of the input register, to keep the
+  // decoder off the lane selects.
+  typedef struct packed {
+    logic r8;
+    logic rg8;
+    logic rgb565;
+    logic rgba8;
+    logic rgb10a2;
+    logic rgba16f;
+  } format_flags_t;
+
+  // Place of a beat in its tile group
+  typedef struct packed {
+    logic       tile_first;
+    logic       tile_done;
+    logic [1:0] part;
+    logic [3:0] tile;
+  } beat_place_t;
+
+  function automatic format_flags_t format_flags(skf_fmt_e format);
+    format_flags_t flags;
+    flags.r8      = (format == FMT_R8);
+    flags.rg8     = (format == FMT_RG8);
+    flags.rgb565  = (format == FMT_RGB565);
+    flags.rgba8   = (format == FMT_RGBA8);
+    flags.rgb10a2 = (format == FMT_RGB10A2);
+    flags.rgba16f = (format == FMT_RGBA16F);
+    return flags;
+  endfunction
+
+  function automatic beat_place_t beat_place(skf_fmt_e format, logic [BEAT_W-1:0] beat);
+    beat_place_t place;
+    place.tile_first = 1'b1;
+    place.tile_done  = 1'b1;
+    place.part       = '0;
+    place.tile       = beat[3:0];
+    unique case (format)
+      FMT_R8:  place.tile = {beat[2:0], 1'b0};
+      FMT_RGBA8, FMT_RGB10A2: begin
+        place.tile_first = !beat[0];
+        place.tile_done  = beat[0];
+        place.part       = {1'b0, beat[0]};
+        place.tile       = beat[4:1];
+      end
+      FMT_RGBA16F: begin
+        place.tile_first = (beat[1:0] == 2'd0);
+        place.tile_done  = (beat[1:0] == 2'd3);
+        place.part       = beat[1:0];
+        place.tile       = beat[5:2];
+      end
+      default: ;
+    endcase
+    return place;
+  endfunction
+
+  // Pixels of tile 0 that a beat writes
+  function automatic logic [TILE_PIX-1:0] beat_pixels(skf_fmt_e format, logic [1:0] part);
+    unique case (format)
+      FMT_RGBA8, FMT_RGB10A2: return part[0] ? 16'hff00 : 16'h00ff;
+      FMT_RGBA16F: return 16'h000f << {part, 2'd0};
+      default: return '1;
+    endcase
+  endfunction
+
   // INPUT REGISTER
   // verilator lint_off UNUSEDSIGNAL
-  skf_enc_beat_t in_q;  // first is implied by beat 0
+  skf_enc_beat_t                in_q;  // first is implied by beat 0
   // verilator lint_on UNUSEDSIGNAL
-  logic          in_valid_q;
-  logic          ready_q;
-  logic          in_sb_q;
-  logic          beat_take;
+  format_flags_t                in_flags_q;
+  beat_place_t                  in_place_q;
+  logic          [TILE_PIX-1:0] in_pixels_q;
+  sample_t                      in_chroma_mask_q;
+  logic                         in_valid_q;
+  logic                         ready_q;
+  logic                         in_sb_q;
+  logic                         beat_take;
+  beat_place_t                  place;
 
   assign beat_ready_o = ready_q;
   assign beat_take    = beat_valid_i && ready_q;
@@ -73,8 +142,16 @@ module skf_enc_xform #(
     end
   end
 
+  assign place = beat_place(beat_i.format, beat_i.beat);
+
   always_ff @(posedge clk_i) begin
-    if (beat_take) in_q <= beat_i;
+    if (beat_take) begin
+      in_q             <= beat_i;
+      in_flags_q       <= format_flags(beat_i.format);
+      in_place_q       <= place;
+      in_pixels_q      <= beat_pixels(beat_i.format, place.part);
+      in_chroma_mask_q <= low_mask(channel_bits(beat_i.format, 1));
+    end
   end
 
   // COLOUR TRANSFORM LANES
@@ -97,7 +174,6 @@ module skf_enc_xform #(
     logic [RgbW-1:0] y_value;
     logic [  RgbW:0] co_value;
     logic [  RgbW:0] cg_value;
-    logic [     4:0] chroma_bits;
 
     logic [    15:0] word16;
     // verilator lint_off UNUSEDSIGNAL
@@ -122,29 +198,26 @@ module skf_enc_xform #(
       red   = '0;
       green = '0;
       blue  = '0;
-      unique case (in_q.format)
-        FMT_RGB565: begin
-          red   = RgbW'({word16[15:11], 1'b0});
-          green = RgbW'(word16[10:5]);
-          blue  = RgbW'({word16[4:0], 1'b0});
-        end
-        FMT_RGBA8: begin
-          red   = RgbW'(word32[7:0]);
-          green = RgbW'(word32[15:8]);
-          blue  = RgbW'(word32[23:16]);
-        end
-        FMT_RGB10A2: begin
-          red   = RgbW'(word32[9:0]);
-          green = RgbW'(word32[19:10]);
-          blue  = RgbW'(word32[29:20]);
-        end
-        FMT_RGBA16F: begin
-          red   = RgbW'(fp16_order(word64[15:0]));
-          green = RgbW'(fp16_order(word64[31:16]));
-          blue  = RgbW'(fp16_order(word64[47:32]));
-        end
-        default: ;
-      endcase
+      if (in_flags_q.rgb565) begin
+        red |= RgbW'({word16[15:11], 1'b0});
+        green |= RgbW'(word16[10:5]);
+        blue |= RgbW'({word16[4:0], 1'b0});
+      end
+      if (in_flags_q.rgba8) begin
+        red |= RgbW'(word32[7:0]);
+        green |= RgbW'(word32[15:8]);
+        blue |= RgbW'(word32[23:16]);
+      end
+      if (in_flags_q.rgb10a2) begin
+        red |= RgbW'(word32[9:0]);
+        green |= RgbW'(word32[19:10]);
+        blue |= RgbW'(word32[29:20]);
+      end
+      if (in_flags_q.rgba16f) begin
+        red |= RgbW'(fp16_order(word64[15:0]));
+        green |= RgbW'(fp16_order(word64[31:16]));
+        blue |= RgbW'(fp16_order(word64[47:32]));
+      end
     end
 
     // YCoCg-R
@@ -155,20 +228,17 @@ module skf_enc_xform #(
     assign co_value      = {1'b0, red} - {1'b0, blue};
     assign cg_value      = {1'b0, green} - {1'b0, t_value};
     assign green_t_sum   = {1'b0, green} + {1'b0, t_value};
-    assign chroma_bits   = channel_bits(in_q.format, 1);
 
     assign y_value       = RgbW'(green_t_sum >> 1);
     assign lane_y[lane]  = sample_t'(y_value);
-    assign lane_co[lane] = sample_t'(co_value) & low_mask(chroma_bits);
-    assign lane_cg[lane] = sample_t'(cg_value) & low_mask(chroma_bits);
+    assign lane_co[lane] = sample_t'(co_value) & in_chroma_mask_q;
+    assign lane_cg[lane] = sample_t'(cg_value) & in_chroma_mask_q;
     if (lane < AlphaLanes) begin : g_alpha
       always_comb begin
-        unique case (in_q.format)
-          FMT_RGBA8:   lane_a[lane] = sample_t'(word32[31:24]);
-          FMT_RGB10A2: lane_a[lane] = sample_t'(word32[31:30]);
-          FMT_RGBA16F: lane_a[lane] = sample_t'(fp16_order(word64[63:48]));
-          default:     lane_a[lane] = '0;
-        endcase
+        lane_a[lane] = '0;
+        if (in_flags_q.rgba8) lane_a[lane] |= sample_t'(word32[31:24]);
+        if (in_flags_q.rgb10a2) lane_a[lane] |= sample_t'(word32[31:30]);
+        if (in_flags_q.rgba16f) lane_a[lane] |= sample_t'(fp16_order(word64[63:48]));
       end
     end
   end
@@ -182,28 +252,10 @@ module skf_enc_xform #(
   logic           [     3:0] tile_index;
   logic           [     1:0] beat_part;
 
-  always_comb begin
-    tile_first = 1'b1;
-    tile_done  = 1'b1;
-    beat_part  = '0;
-    tile_index = in_q.beat[3:0];
-    unique case (in_q.format)
-      FMT_R8:  tile_index = {in_q.beat[2:0], 1'b0};
-      FMT_RGBA8, FMT_RGB10A2: begin
-        tile_first = !in_q.beat[0];
-        tile_done  = in_q.beat[0];
-        beat_part  = {1'b0, in_q.beat[0]};
-        tile_index = in_q.beat[4:1];
-      end
-      FMT_RGBA16F: begin
-        tile_first = (in_q.beat[1:0] == 2'd0);
-        tile_done  = (in_q.beat[1:0] == 2'd3);
-        beat_part  = in_q.beat[1:0];
-        tile_index = in_q.beat[5:2];
-      end
-      default: ;
-    endcase
-  end
+  assign tile_first = in_place_q.tile_first;
+  assign tile_done  = in_place_q.tile_done;
+  assign beat_part  = in_place_q.part;
+  assign tile_index = in_place_q.tile;
 
   // incoming values by tile pixel
   group_samples_t                incoming;
@@ -212,31 +264,26 @@ module skf_enc_xform #(
 
   for (genvar pixel = 0; pixel < TILE_PIX; pixel++) begin : g_pixel
     sample_t [CH_MAX-1:0] tile0_value;
-    logic                 write;
 
     always_comb begin
       tile0_value = '0;
-      write       = 1'b1;
-      unique case (in_q.format)
-        FMT_R8:     tile0_value[0] = sample_t'(in_q.data[8*pixel+:8]);
-        FMT_RG8: begin
-          tile0_value[0] = sample_t'(in_q.data[16*pixel+:8]);
-          tile0_value[1] = sample_t'(in_q.data[16*pixel+8+:8]);
-        end
-        FMT_RGB565: tile0_value = {sample_t'(0), lane_cg[pixel], lane_co[pixel], lane_y[pixel]};
-        FMT_RGBA8, FMT_RGB10A2: begin
-          write       = ((pixel >> 3) == int'(beat_part));
-          tile0_value = {lane_a[pixel&7], lane_cg[pixel&7], lane_co[pixel&7], lane_y[pixel&7]};
-        end
-        FMT_RGBA16F: begin
-          write       = ((pixel >> 2) == int'(beat_part));
-          tile0_value = {lane_a[pixel&3], lane_cg[pixel&3], lane_co[pixel&3], lane_y[pixel&3]};
-        end
-        default:    ;
-      endcase
+      if (in_flags_q.r8) tile0_value[0] |= sample_t'(in_q.data[8*pixel+:8]);
+      if (in_flags_q.rg8) begin
+        tile0_value[0] |= sample_t'(in_q.data[16*pixel+:8]);
+        tile0_value[1] |= sample_t'(in_q.data[16*pixel+8+:8]);
+      end
+      if (in_flags_q.rgb565) begin
+        tile0_value |= {sample_t'(0), lane_cg[pixel], lane_co[pixel], lane_y[pixel]};
+      end
+      if (in_flags_q.rgba8 || in_flags_q.rgb10a2) begin
+        tile0_value |= {lane_a[pixel&7], lane_cg[pixel&7], lane_co[pixel&7], lane_y[pixel&7]};
+      end
+      if (in_flags_q.rgba16f) begin
+        tile0_value |= {lane_a[pixel&3], lane_cg[pixel&3], lane_co[pixel&3], lane_y[pixel&3]};
+      end
     end
 
-    assign pixel_write[pixel] = write;
+    assign pixel_write[pixel] = in_pixels_q[pixel];
     assign incoming[1][0][pixel] = sample_t'(in_q.data[8*(TILE_PIX+pixel)+:8]);
 
     for (genvar channel = 0; channel < CH_MAX; channel++) begin : g_channel
