@@ -320,7 +320,8 @@ At 3.0 ns a stage holds about two dependent 32-bit adds at the slow corner. Thes
 * packing: residual placement at offsets ``i*w`` (2 stages), byte alignment into body beats (1 stage), and a tile
   offset prefix of one add per tile;
 * decoder: length prefix sums over sixteen 8-bit lengths (2 stages, before the body arrives), field extraction
-  (3 stages), inverse prediction along the anti-diagonals of the tile (3 stages of two adds);
+  (4 stages: record align, width codes and field offsets, field shift, residual select), inverse prediction
+  along the anti-diagonals of the tile (3 stages of two adds);
 * surface decode: 16 pairs of 40-bit compares and a priority pick (2 stages), CRC-32 of 32 bytes (1 stage), header
   check code (1 stage).
 
@@ -335,7 +336,7 @@ the slave takes at most 14 cycles, in a linear scan as well as for a lone read.
    * - body FIFO
      - 1
    * - field extraction
-     - 3
+     - 4
    * - inverse prediction
      - 3
    * - inverse transform and pack
@@ -347,7 +348,7 @@ the slave takes at most 14 cycles, in a linear scan as well as for a lone read.
    * - output register
      - 1
    * - spare
-     - 2
+     - 1
 
 Read throughput. A slot lives about 180 cycles (header miss, body fetch, return of 32 beats), so 6 of 8 slots keep
 the decoder and the R channel busy. A body AR holds FIFO room for all its beats from issue until they are

@@ -399,7 +399,7 @@ module skf_dec #(
     end
   end
 
-  // X2, X3: FIELD EXTRACTION
+  // X2 TO X4: FIELD EXTRACTION
   logic unpack_valid;
   skf_fmt_e unpack_format;
   logic [Lanes-1:0] unpack_raw;

@@ -468,8 +468,8 @@ module tb_dec;
                format_name(3'(code)), rec_body_beats[record], latency_first[code],
                " %0d after the last beat of tile 0, %0d after the last body beat",
                latency_tile[code], latency_last[code]);
-      if (latency_tile[code] > 9)
-        fail($sformatf("%s latency above 9 cycles", format_name(3'(code))));
+      if (latency_tile[code] > 10)
+        fail($sformatf("%s latency above 10 cycles", format_name(3'(code))));
     end
 
     for (int unsigned code = 0; code < Formats; code++) begin
