@@ -377,9 +377,12 @@ module skf_regs #(
         saved_snapshot_q[surf] <= '0;
       end
     end else begin
-      if (count_valid_i) begin
-        saved_q[count_i.surf] <= saved_q[count_i.surf] + SavedW'(count_i.bytes_saved);
-        if (count_i.eliminated) elim_q[count_i.surf] <= elim_q[count_i.surf] + 1'b1;
+      // One adder per surface keeps the surface select off the 48-bit carry chain.
+      for (int surf = 0; surf < NUM_SURF; surf++) begin
+        if (count_valid_i && count_i.surf == SURF_W'(surf)) begin
+          saved_q[surf] <= saved_q[surf] + SavedW'(count_i.bytes_saved);
+          if (count_i.eliminated) elim_q[surf] <= elim_q[surf] + 1'b1;
+        end
       end
       if (saved_lo_read) saved_snapshot_q[count_sel] <= saved_q[count_sel][47:32];
     end
