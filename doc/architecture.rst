@@ -103,6 +103,9 @@ Units
 ``skf_fifo``, ``skf_rr_arb``, ``skf_ram_1r1w`` and ``skf_crc32`` are shared building blocks. RAMs, clock gates and
 synchronizers sit behind wrappers.
 
+``skf_hdr_cache`` keeps its tags, header lines and MSHRs in the sub-module ``skf_hdr_cache_tags``, which hands hits
+and filled misses to the header checks.
+
 Encoder and decoder each move 32 client bytes a cycle in every format. That is two tiles a cycle in R8, one tile a
 cycle in RG8 and RGB565, one tile every two cycles in RGBA8 and RGB10A2 and one tile every four cycles in RGBA16F.
 Lanes are sized for the widest case of each stage (48 channel samples a cycle for RGB565, 17-bit samples for

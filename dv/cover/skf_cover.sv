@@ -306,10 +306,26 @@ bind skf_rd_buf skf_cover_rd_buf #(
 );
 
 // HEADER CACHE AND BODY FETCH
+module skf_cover_hdr_cache_tags (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic look_merge
+);
+
+  c_mshr_secondary :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) look_merge);
+
+endmodule
+
+bind skf_hdr_cache_tags skf_cover_hdr_cache_tags u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .look_merge(look_merge)
+);
+
 module skf_cover_hdr_cache (
     input logic clk_i,
     input logic rst_ni,
-    input logic look_merge,
     input logic head_valid,
     input logic job_push_ready,
     input logic head_needs_body,
@@ -320,9 +336,6 @@ module skf_cover_hdr_cache (
   logic body_wait;
 
   assign body_wait = head_valid && job_push_ready && head_needs_body;
-
-  c_mshr_secondary :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) look_merge);
 
   c_body_held_by_lead :
   cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && room_ok && !lead_ok);
@@ -335,7 +348,6 @@ endmodule
 bind skf_hdr_cache skf_cover_hdr_cache u_cover (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .look_merge     (look_merge),
     .head_valid     (head_valid),
     .job_push_ready (job_push_ready),
     .head_needs_body(head_needs_body),

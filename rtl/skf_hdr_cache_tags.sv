@@ -1,0 +1,400 @@
+// Header cache tags and lines, lookup with hit and miss, MSHRs and the commit write port.
+module skf_hdr_cache_tags #(
+    parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  skf_pkg::skf_desc_t       [skf_pkg::NUM_SURF-1:0] desc_i,
+    input  logic                                             flush_i,
+    input  logic                     [skf_pkg::NUM_SURF-1:0] flush_mask_i,
+    output logic                                             rd_err_o,
+    output logic                                             idle_o,
+    // lookups from newly allocated slots
+    input  skf_pkg::skf_lookup_t                             lookup_i,
+    input  logic                                             lookup_valid_i,
+    output logic                                             lookup_ready_o,
+    // header fetch (class HDR) on the master
+    output skf_pkg::skf_axi_mst_ax_t                         hdr_ar_o,
+    output logic                                             hdr_ar_valid_o,
+    input  logic                                             hdr_ar_ready_i,
+    input  skf_pkg::skf_axi_mst_r_t                          hdr_r_i,
+    input  logic                                             hdr_r_valid_i,
+    // header written by a commit
+    input  skf_pkg::skf_hdr_update_t                         hdr_update_i,
+    input  logic                                             hdr_update_valid_i,
+    // line of a hit, to the header checks
+    output skf_pkg::skf_lookup_t                             hit_o,
+    output skf_pkg::skf_hdr_t                                hit_hdr_o,
+    output logic                                             hit_valid_o,
+    input  logic                                             hit_ready_i,
+    // filled MSHR, one waiter at a time, to the header checks
+    output skf_pkg::skf_lookup_t                             fill_o,
+    output skf_pkg::skf_hdr_t                                fill_hdr_o,
+    output logic                                             fill_err_o,
+    output logic                                             fill_valid_o,
+    input  logic                                             fill_ready_i
+);
+
+  import skf_pkg::*;
+
+  localparam int unsigned NumSets = cfg_field(Cfg, CfgHcSets);
+  localparam int unsigned NumWays = cfg_field(Cfg, CfgHcWays);
+  localparam int unsigned NumMshr = cfg_field(Cfg, CfgNumMshr);
+  localparam int unsigned NumSlot = cfg_field(Cfg, CfgNumSlot);
+  localparam int unsigned SetW = $clog2(NumSets);
+  localparam int unsigned WayW = $clog2(NumWays);
+  localparam int unsigned MshrW = $clog2(NumMshr);
+  localparam int unsigned LineW = SetW + WayW;
+
+  function automatic logic [SetW-1:0] set_of(skf_key_t key);
+    return key.sb[SetW-1:0] ^ SetW'(key.surf);
+  endfunction
+
+  // TAGS
+  skf_key_t tag_key_q[NumSets][NumWays];
+  logic tag_valid_q[NumSets][NumWays];
+  logic [WayW-1:0] victim_q[NumSets];
+
+  // HEADER DATA
+  logic ram_wr_en;
+  logic [LineW-1:0] ram_wr_line;
+  skf_hdr_t ram_wr_data;
+  logic ram_rd_en;
+  logic [LineW-1:0] ram_rd_line;
+  logic [DATA_W-1:0] ram_rd_data;
+
+  skf_ram_1r1w #(
+      .Depth(NumSets * NumWays),
+      .Width(DATA_W)
+  ) u_data (
+      .clk_i    (clk_i),
+      .wr_en_i  (ram_wr_en),
+      .wr_addr_i(ram_wr_line),
+      .wr_data_i(ram_wr_data),
+      .wr_strb_i('1),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(ram_rd_line),
+      .rd_data_o(ram_rd_data)
+  );
+
+  // LOOKUP STAGE: TAG AND MSHR COMPARE
+  skf_lookup_t look_q;
+  logic look_valid_q;
+  logic [SetW-1:0] look_set;
+  logic [NumWays-1:0] way_hit;
+  logic [WayW-1:0] hit_way;
+  logic tag_hit;
+  logic [NumMshr-1:0] mshr_match;
+  logic mshr_hit;
+  logic [MshrW-1:0] mshr_hit_index;
+  logic [NumMshr-1:0] mshr_free;
+  logic [MshrW-1:0] mshr_alloc_index;
+  logic mshr_available;
+  logic look_done;
+  logic look_alloc;
+  logic look_merge;
+  logic look_read;
+  logic hit_ready;
+  logic hdr_ar_push_ready;
+
+  // MSHR state
+  logic [NumMshr-1:0] mshr_valid_q;
+  logic [NumMshr-1:0] mshr_filled_q;
+  logic [NumMshr-1:0] mshr_err_q;
+  skf_key_t mshr_key_q[NumMshr];
+  skf_fmt_e mshr_format_q[NumMshr];
+  logic [NumSlot-1:0] mshr_waiters_q[NumMshr];
+  skf_hdr_t mshr_hdr_q[NumMshr];
+
+  assign look_set = set_of(look_q.key);
+
+  always_comb begin
+    way_hit = '0;
+    hit_way = '0;
+    for (int way = 0; way < NumWays; way++) begin
+      way_hit[way] = tag_valid_q[look_set][way] && (tag_key_q[look_set][way] == look_q.key);
+    end
+    for (int way = NumWays - 1; way >= 0; way--) begin
+      if (way_hit[way]) hit_way = WayW'(way);
+    end
+    tag_hit = (way_hit != '0);
+
+    mshr_hit_index = '0;
+    mshr_alloc_index = '0;
+    for (int entry = 0; entry < NumMshr; entry++) begin
+      mshr_match[entry] = mshr_valid_q[entry] && !mshr_filled_q[entry] &&
+          (mshr_key_q[entry] == look_q.key);
+      mshr_free[entry] = !mshr_valid_q[entry];
+    end
+    for (int entry = NumMshr - 1; entry >= 0; entry--) begin
+      if (mshr_match[entry]) mshr_hit_index = MshrW'(entry);
+      if (mshr_free[entry]) mshr_alloc_index = MshrW'(entry);
+    end
+    mshr_hit = (mshr_match != '0);
+    mshr_available = (mshr_free != '0);
+  end
+
+  // A pending miss for the key takes the slot as a waiter; a hit reads the line; a miss
+  // allocates an MSHR and sends the header read.
+  assign look_merge = look_valid_q && mshr_hit;
+  assign look_read = look_valid_q && !mshr_hit && tag_hit && hit_ready;
+  assign look_alloc = look_valid_q && !mshr_hit && !tag_hit && mshr_available && hdr_ar_push_ready;
+  assign look_done = look_merge || look_read || look_alloc;
+  assign lookup_ready_o = !look_valid_q || look_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_valid_q <= 1'b0;
+    end else if (lookup_ready_o) begin
+      look_valid_q <= lookup_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_ready_o && lookup_valid_i) look_q <= lookup_i;
+  end
+
+  assign ram_rd_en   = look_read;
+  assign ram_rd_line = {look_set, hit_way};
+
+  // header read request
+  skf_axi_mst_ax_t hdr_ar;
+
+  always_comb begin
+    hdr_ar       = '0;
+    hdr_ar.id    = mst_id(ID_HDR, ID_INDEX_W'(mshr_alloc_index));
+    hdr_ar.addr  = hdr_addr(desc_i[look_q.key.surf], look_q.key.sb);
+    hdr_ar.len   = 8'd0;
+    hdr_ar.size  = 3'd5;
+    hdr_ar.burst = BURST_INCR;
+    hdr_ar.cache = 4'b0011;
+  end
+
+  skf_fifo #(
+      .data_t(skf_axi_mst_ax_t),
+      .Depth (2)
+  ) u_hdr_ar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (hdr_ar),
+      .in_valid_i (look_alloc),
+      .in_ready_o (hdr_ar_push_ready),
+      .out_data_o (hdr_ar_o),
+      .out_valid_o(hdr_ar_valid_o),
+      .out_ready_i(hdr_ar_ready_i),
+      .count_o    ()
+  );
+
+  // HIT STAGE: LINE DATA
+  logic hit_valid_q;
+  skf_lookup_t hit_q;
+
+  assign hit_ready = !hit_valid_q || hit_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_valid_q <= 1'b0;
+    end else if (hit_ready) begin
+      hit_valid_q <= look_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (look_read) hit_q <= look_q;
+  end
+
+  // The line is read once and held in the RAM output register until taken, because the
+  // read enable is only pulsed when the stage below is free.
+  assign hit_o       = hit_q;
+  assign hit_hdr_o   = skf_hdr_t'(ram_rd_data);
+  assign hit_valid_o = hit_valid_q;
+
+  // MSHR FILL AND WAITER RELEASE
+  logic [MshrW-1:0] fill_index;
+  logic [NumMshr-1:0] gen_ready;
+  logic [MshrW-1:0] gen_index;
+  logic gen_valid;
+  logic [NumSlot-1:0] gen_waiter;
+  logic [SLOT_IDX_W-1:0] gen_slot;
+  logic gen_last;
+  logic install;
+  logic install_blocked;
+
+  assign fill_index = MshrW'(hdr_r_i.id[MshrW-1:0]);
+
+  always_comb begin
+    gen_index = '0;
+    for (int entry = 0; entry < NumMshr; entry++) begin
+      gen_ready[entry] = mshr_valid_q[entry] && mshr_filled_q[entry];
+    end
+    for (int entry = NumMshr - 1; entry >= 0; entry--) begin
+      if (gen_ready[entry]) gen_index = MshrW'(entry);
+    end
+    gen_valid  = (gen_ready != '0);
+    gen_waiter = mshr_waiters_q[gen_index] & (~mshr_waiters_q[gen_index] + 1'b1);
+    gen_slot   = '0;
+    for (int slot = 0; slot < NumSlot; slot++) begin
+      if (gen_waiter[slot]) gen_slot = SLOT_IDX_W'(slot);
+    end
+    gen_last      = (mshr_waiters_q[gen_index] == gen_waiter);
+    fill_o.slot   = gen_slot;
+    fill_o.key    = mshr_key_q[gen_index];
+    fill_o.format = mshr_format_q[gen_index];
+    fill_hdr_o    = mshr_hdr_q[gen_index];
+    fill_err_o    = mshr_err_q[gen_index];
+  end
+
+  // The last waiter's grant installs the line; a commit update on the write port defers it.
+  assign install_blocked = hdr_update_valid_i;
+  assign install = gen_valid && fill_ready_i && gen_last && !mshr_err_q[gen_index];
+  assign fill_valid_o = gen_valid && !(gen_last && install_blocked);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_valid_q  <= '0;
+      mshr_filled_q <= '0;
+      mshr_err_q    <= '0;
+      for (int entry = 0; entry < NumMshr; entry++) begin
+        mshr_waiters_q[entry] <= '0;
+        mshr_key_q[entry]     <= '0;
+        mshr_format_q[entry]  <= FMT_R8;
+      end
+    end else begin
+      if (look_alloc) begin
+        mshr_valid_q[mshr_alloc_index]   <= 1'b1;
+        mshr_filled_q[mshr_alloc_index]  <= 1'b0;
+        mshr_err_q[mshr_alloc_index]     <= 1'b0;
+        mshr_key_q[mshr_alloc_index]     <= look_q.key;
+        mshr_format_q[mshr_alloc_index]  <= look_q.format;
+        mshr_waiters_q[mshr_alloc_index] <= NumSlot'(1) << look_q.slot;
+      end
+      if (look_merge) begin
+        mshr_waiters_q[mshr_hit_index] <= mshr_waiters_q[mshr_hit_index] |
+            (NumSlot'(1) << look_q.slot);
+      end
+      if (hdr_r_valid_i) begin
+        mshr_filled_q[fill_index] <= 1'b1;
+        mshr_err_q[fill_index]    <= hdr_r_i.resp[1];
+      end
+      if (gen_valid && fill_ready_i) begin
+        mshr_waiters_q[gen_index] <= mshr_waiters_q[gen_index] & ~gen_waiter;
+        if (gen_last) mshr_valid_q[gen_index] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_r_valid_i) mshr_hdr_q[fill_index] <= skf_hdr_t'(hdr_r_i.data);
+  end
+
+  assign rd_err_o = hdr_r_valid_i && hdr_r_i.resp[1];
+
+  // CACHE WRITE PORT
+  // A commit update writes the line in place if the key is cached, or drops it after an error.
+  logic [SetW-1:0] update_set;
+  logic [NumWays-1:0] update_hit;
+  logic [WayW-1:0] update_way;
+  logic [SetW-1:0] install_set;
+  logic [NumWays-1:0] install_free;
+  logic [WayW-1:0] install_way;
+
+  always_comb begin
+    update_set = set_of(hdr_update_i.key);
+    update_way = '0;
+    for (int way = 0; way < NumWays; way++) begin
+      update_hit[way] = tag_valid_q[update_set][way] &&
+          (tag_key_q[update_set][way] == hdr_update_i.key);
+    end
+    for (int way = NumWays - 1; way >= 0; way--) begin
+      if (update_hit[way]) update_way = WayW'(way);
+    end
+
+    install_set = set_of(mshr_key_q[gen_index]);
+    install_way = victim_q[install_set];
+    for (int way = 0; way < NumWays; way++) begin
+      install_free[way] = !tag_valid_q[install_set][way];
+    end
+    for (int way = NumWays - 1; way >= 0; way--) begin
+      if (install_free[way]) install_way = WayW'(way);
+    end
+  end
+
+  always_comb begin
+    ram_wr_en   = 1'b0;
+    ram_wr_line = {install_set, install_way};
+    ram_wr_data = mshr_hdr_q[gen_index];
+    if (hdr_update_valid_i && !hdr_update_i.drop && (update_hit != '0)) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_line = {update_set, update_way};
+      ram_wr_data = hdr_update_i.hdr;
+    end else if (install) begin
+      ram_wr_en = 1'b1;
+    end
+  end
+
+  // Only the surface of a tag is compared on a flush.
+  // verilator lint_off UNUSEDSIGNAL
+  logic flush_hit[NumSets][NumWays];
+
+  always_comb begin
+    skf_key_t key;
+    for (int set = 0; set < NumSets; set++) begin
+      for (int way = 0; way < NumWays; way++) begin
+        key = tag_key_q[set][way];
+        flush_hit[set][way] = flush_i && flush_mask_i[key.surf];
+      end
+    end
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int set = 0; set < NumSets; set++) begin
+        victim_q[set] <= '0;
+        for (int way = 0; way < NumWays; way++) begin
+          tag_valid_q[set][way] <= 1'b0;
+          tag_key_q[set][way]   <= '0;
+        end
+      end
+    end else begin
+      if (install) begin
+        tag_valid_q[install_set][install_way] <= 1'b1;
+        tag_key_q[install_set][install_way]   <= mshr_key_q[gen_index];
+        victim_q[install_set]                 <= install_way + 1'b1;
+      end
+      if (hdr_update_valid_i && hdr_update_i.drop && (update_hit != '0)) begin
+        tag_valid_q[update_set][update_way] <= 1'b0;
+      end
+      if (flush_i) begin
+        for (int set = 0; set < NumSets; set++) begin
+          for (int way = 0; way < NumWays; way++) begin
+            if (flush_hit[set][way]) tag_valid_q[set][way] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // STATUS
+  assign idle_o = !look_valid_q && !hit_valid_q && (mshr_valid_q == '0) && !hdr_ar_valid_o;
+
+`ifndef SKF_NO_ASSERT
+  // ASSERTIONS
+  a_fill_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hdr_r_valid_i |-> mshr_valid_q[fill_index] && !mshr_filled_q[fill_index]);
+  a_hdr_single_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_r_valid_i |-> hdr_r_i.last);
+  // A commit retires only after its readers' fetches, so no miss for its key is pending.
+  for (genvar entry = 0; entry < NumMshr; entry++) begin : g_update_check
+    a_update_no_miss :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     hdr_update_valid_i && mshr_valid_q[entry] && !mshr_filled_q[entry] |->
+                     mshr_key_q[entry] != hdr_update_i.key);
+  end
+  a_unique_tags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) look_valid_q |-> $onehot0(way_hit));
+`endif
+
+endmodule
