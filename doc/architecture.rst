@@ -104,7 +104,8 @@ Units
 synchronizers sit behind wrappers.
 
 ``skf_hdr_cache`` keeps its tags, header lines and MSHRs in the sub-module ``skf_hdr_cache_tags``, which hands hits
-and filled misses to the header checks.
+and filled misses to the header checks. ``skf_enc_pack`` selects the residual widths and the raw and solid escapes in
+``skf_enc_pack_width``, which hands each tile group with its residual fields to the bit and byte packing.
 
 Encoder and decoder each move 32 client bytes a cycle in every format. That is two tiles a cycle in R8, one tile a
 cycle in RG8 and RGB565, one tile every two cycles in RGBA8 and RGB10A2 and one tile every four cycles in RGBA16F.

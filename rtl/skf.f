@@ -12,6 +12,7 @@ rtl/skf_wr_front.sv
 rtl/skf_sig.sv
 rtl/skf_sig_cache.sv
 rtl/skf_enc_xform.sv
+rtl/skf_enc_pack_width.sv
 rtl/skf_enc_pack.sv
 rtl/skf_wr_engine.sv
 rtl/skf_rd_front.sv

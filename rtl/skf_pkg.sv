@@ -432,6 +432,34 @@ package skf_pkg;
     logic [BEATS_W-1:0] body_beats;
   } skf_enc_result_t;
 
+  // Tile group after width selection, with the SB summary on the last group
+  localparam int unsigned ENC_FIELD_W = (TILE_PIX - 1) * SAMPLE_W;  // residuals of one channel
+  localparam int unsigned ENC_PAIR_FIELD_W = (TILE_PIX - 1) * 8;  // residuals of an R8 tile
+  localparam int unsigned ENC_HEAD_W = 86;  // width codes and bases of RGBA16F
+  localparam int unsigned ENC_PAIR_HEAD_W = 12;  // width code and base of an R8 tile
+  localparam int unsigned ENC_STEP_W = 6;  // widths of the channels ahead, up to 50
+  localparam int unsigned ENC_GROUP_LEN_W = 8;  // group bytes, up to 128
+
+  typedef struct packed {
+    logic [AB_IDX_W-1:0] ab;
+    skf_fmt_e format;
+    logic pair;
+    logic last;
+    logic [CH_MAX-1:0][ENC_STEP_W-1:0] steps;
+    logic raw0;
+    logic raw1;
+    logic [ENC_GROUP_LEN_W-1:0] len0;
+    logic [ENC_GROUP_LEN_W-1:0] len1;
+    logic [CH_MAX-1:0][ENC_FIELD_W-1:0] field0;
+    logic [ENC_PAIR_FIELD_W-1:0] field1;
+    logic [ENC_HEAD_W-1:0] head0;
+    logic [ENC_PAIR_HEAD_W-1:0] head1;
+    logic [TILE_BYTES_MAX*8-1:0] raw;
+    logic solid;
+    logic [NUM_TILES-1:0][LEN_W-1:0] len;
+    logic [COLOUR_W-1:0] colour;
+  } skf_enc_group_t;
+
   // Buffer events from the write front
   typedef struct packed {
     logic [AB_IDX_W-1:0] ab;

@@ -115,7 +115,7 @@ module skf_cover_enc_pack
 
 endmodule
 
-bind skf_enc_pack skf_cover_enc_pack u_cover (
+bind skf_enc_pack_width skf_cover_enc_pack u_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .s1_valid_q(s1_valid_q),
