@@ -12,10 +12,12 @@ rtl/skf_wr_front.sv
 rtl/skf_sig.sv
 rtl/skf_sig_cache.sv
 rtl/skf_enc_xform.sv
+rtl/skf_enc_pack_width.sv
 rtl/skf_enc_pack.sv
 rtl/skf_wr_engine_bus.sv
 rtl/skf_wr_engine.sv
 rtl/skf_rd_front.sv
+rtl/skf_hdr_cache_tags.sv
 rtl/skf_hdr_cache.sv
 rtl/skf_dec_body.sv
 rtl/skf_dec_unpack.sv
