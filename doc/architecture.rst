@@ -95,7 +95,7 @@ Units
      - job FIFO, 128-beat body FIFO
    * - ``skf_rd_buf``
      - 8 slots, slot tags and stale bits, per-ID reorder and return, SLVERR return, pass-through R
-     - 8 slot RAMs, per-ID queues, pass-through R FIFO
+     - 8 slot RAMs, per-ID queues, 128-beat pass-through return queue
    * - ``skf_mst_arb``
      - AR and AW/W arbitration, credits, ID map, R and B routing, QoS and write floor
      - credit counters, write-floor window
@@ -231,10 +231,20 @@ Pass-through
 Addresses outside every enabled surface go to the master unchanged. A pass-through write burst is cut into parts
 of at most 16 beats. All W beats of a part are held in ``skf_wr_front`` before its AW is issued, so master W never
 waits for slave data and a commit can always use the W channel. One B returns to the slave per original burst,
-with the worst response of its parts. WSTRB goes out unchanged. A pass-through read is cut into parts of at most
-16 beats, and a part's AR is issued only when the pass-through R FIFO has room for all its beats. The FIFO is one
-queue, so a part of another slave ID waits until it has drained and only one ID has pass-through reads in flight.
-Master R and B are never held by the slave side, so surface and pass-through traffic can't block each other.
+with the worst response of its parts. WSTRB goes out unchanged. Master R and B are never held by the slave side, so
+surface and pass-through traffic can't block each other.
+
+A pass-through read is cut into parts of at most 16 beats. Parts are issued in the order their bursts were
+accepted, and every part uses master ID 0x30 whatever its slave ID, so memory returns the beats of all pass-through
+reads in issue order. They are written into one return queue of 128 beats, a RAM, and a part's AR is issued only
+when the queue has room for all its beats. The order of the data in the queue is thus the acceptance order of the
+bursts. ``skf_rd_buf`` keeps that order in a list of pass-through slave IDs and returns pass-through bursts in it,
+while surface bursts of other IDs may go between them. The next pass-through burst, of the same ID or another, is
+selected while the previous one is still returning, so neither a burst boundary nor an ID switch leaves a gap on R.
+
+We chose one master ID over per-ID return queues because it keeps one queue and one credit counter, and an ID
+switch then costs nothing. The price is that the interconnect cannot reorder pass-through reads of different slave
+IDs, so a slow target holds back the pass-through reads of every ID issued after it.
 
 Master port
 -----------
@@ -260,7 +270,10 @@ The master ID is ``{class[1:0], index[3:0]}``.
      - write-side prefetch
      - ``{0, kind, buffer[1:0]}``, kind 0 signatures, 1 header
    * - 3
-     - pass-through reads and writes
+     - pass-through reads
+     - 0
+   * - 3
+     - pass-through writes
      - slave ID
 
 Read credits are 32. Header and body reads (for client reads and merges) have 16 reserved, the write-side
@@ -303,6 +316,10 @@ RAMs
      - 64 x 256, 1R1W
      - 4 x fakeregfile_64x64
    * - decoder body FIFO
+     - 1
+     - 128 x 256, 1R1W
+     - 8 x fakeregfile_64x64
+   * - pass-through return queue
      - 1
      - 128 x 256, 1R1W
      - 8 x fakeregfile_64x64
@@ -353,6 +370,12 @@ Read throughput. A slot lives about 180 cycles (header miss, body fetch, return 
 the decoder and the R channel busy. A body AR holds FIFO room for all its beats from issue until they are
 consumed, about 60 + B cycles for a body of B beats. The 128-beat FIFO therefore covers the latency for 32-beat
 RGBA8 bodies (128 beats per 93 cycles) and nearly for 64-beat raw RGBA16F bodies (128 per about 125 cycles).
+
+Pass-through read throughput. A beat holds room in the return queue from its part's AR until it leaves for the
+slave, about 70 cycles against a 60-cycle memory, so 128 beats keep R busy with room to spare for a slower memory.
+The master read credit of a 16-beat part is held for about 85 cycles, so a full rate needs 6 parts in flight, the 4
+reserved for pass-through and 2 of the shared ones. Because an ID switch costs nothing, four IDs that alternate at
+every burst reach the rate of one ID.
 
 Write throughput. An RGBA8 SB takes 32 cycles to fill and 32 to encode, so 4 buffers cover fill, encode, the
 elimination decision and body read-out, for 1 KB and 4 KB bursts alike, because a full buffer closes in mid-burst.

@@ -58,8 +58,8 @@ Bus widths are package constants, not parameters.
      - 16
      - SB pieces of accepted reads queued ahead of the return buffers
    * - ``pt_ret_beats``
-     - 32
-     - pass-through read beats buffered for return
+     - 128
+     - pass-through read beats buffered for return (a power of two)
    * - ``pt_part_beats``
      - 16
      - longest pass-through burst issued on the master
@@ -207,7 +207,8 @@ though the data was written, so clients must not use exclusive accesses through 
 Pass-through
 ~~~~~~~~~~~~
 
-A burst outside all enabled surfaces goes to the master port with master ID ``{3, slave ID}``. AxLOCK is cleared,
+A burst outside all enabled surfaces goes to the master port, a write with master ID ``{3, slave ID}`` and a read
+with master ID ``{3, 0}``. AxLOCK is cleared,
 and the address, length, size, burst type, AxCACHE, AxPROT and AxQOS are kept. Bursts longer than 16 beats (INCR
 only, since AXI4 limits FIXED and WRAP to 16) are split into parts of at most 16 beats, and each later part starts
 at the address that follows the previous one.
@@ -216,10 +217,13 @@ at the address that follows the previous one.
   master W does not wait for a client. WSTRB is passed on unchanged, including bits outside the beat's transfer. One
   B is returned per client burst, after the B of all its parts, and it carries the worst response of its parts in
   the order DECERR, SLVERR, OKAY. Pass-through B is not posted.
-* Reads. The returned beats of all slave IDs share one queue of 32 beats (``pt_ret_beats``), so only one slave ID has
-  pass-through reads in flight at a time. A part's AR is issued only when the queue has room for all its beats, and a
-  part of another ID waits until every beat already requested has left the queue. The client gets the beats of all parts
-  in order as one burst, with RLAST only on the last beat, and each beat carries the RRESP that memory gave it.
+* Reads. Parts are issued in the order their bursts were accepted, whatever their slave ID, and all of them use one
+  master ID, so memory returns them in issue order. The returned beats of all slave IDs share one queue of 128 beats
+  (``pt_ret_beats``). A part's AR is issued only when the queue has room for all its beats, and a part of another ID
+  does not wait for the beats of earlier parts to leave. Pass-through read bursts are returned to the client in the
+  order they were accepted, with surface bursts of other IDs free to go between them. The client gets the beats of
+  all parts in order as one burst, with RLAST only on the last beat, and each beat carries the RRESP that memory gave
+  it.
 
 Pass-through errors are returned to the client only. They raise no interrupt.
 
@@ -278,12 +282,18 @@ bufferable) and AxPROT 0, except for pass-through, which keeps the client's attr
      - 1
      - write-side ARQOS
    * - 3
-     - 0x30 to 0x3F (slave ID)
-     - pass-through
+     - 0x30
+     - pass-through read
      - 1 to 16
-     - client AxQOS
+     - client ARQOS
+   * - 3
+     - 0x30 to 0x3F (slave ID)
+     - pass-through write
+     - 1 to 16
+     - client AWQOS
 
-All body reads share one ID, so bodies return in the order they were requested. The block keeps at most 32 reads
+All body reads share one ID, so bodies return in the order they were requested. The same holds for pass-through
+reads. The block keeps at most 32 reads
 and 16 writes outstanding on the master. RREADY and BREADY are tied high.
 
 Commit order
