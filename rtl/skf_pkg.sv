@@ -61,8 +61,11 @@ package skf_pkg;
     ID_HDR  = 2'd0,  // header fetch, index = MSHR
     ID_BODY = 2'd1,  // body stream reads (index 0) and commit writes (index = commit entry)
     ID_WRP  = 2'd2,  // write-side prefetch, index = {1'b0, kind, buffer}
-    ID_PT   = 2'd3   // pass-through, index = slave ID
+    ID_PT   = 2'd3   // pass-through, index 0 for reads, slave ID for writes
   } skf_id_class_e;
+
+  // All pass-through reads share one ID, so memory returns them in issue order.
+  localparam logic [ID_INDEX_W-1:0] PT_READ_INDEX = '0;
 
   localparam logic PREFETCH_SIG = 1'b0;
   localparam logic PREFETCH_HDR = 1'b1;
@@ -122,7 +125,7 @@ package skf_pkg;
       32'd4,  // rd_pool_pt
       32'd128,  // body_fifo_beats
       32'd16,  // piece_queue
-      32'd32,  // pt_ret_beats
+      32'd128,  // pt_ret_beats
       32'd16  // pt_part_beats
   };
 
@@ -518,6 +521,33 @@ package skf_pkg;
     skf_key_t key;
     skf_fmt_e format;
   } skf_lookup_t;
+
+  // Slot chosen for a surface piece in the read buffers
+  typedef struct packed {
+    logic hit;  // a live slot holds the key
+    logic free;  // a slot can be allocated
+    logic [SLOT_IDX_W-1:0] slot;  // the hit slot, else the least recently used free one
+  } skf_rd_slot_pick_t;
+
+  // Decoder progress of one slot
+  typedef struct packed {
+    logic [BEATS_W-1:0] written;  // beats written so far
+    logic err;  // the job met an error, beats from here on are zero with SLVERR
+  } skf_rd_slot_status_t;
+
+  // Beat read from a slot, data one cycle later
+  typedef struct packed {
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [BEAT_W-1:0] row;
+  } skf_rd_slot_read_t;
+
+  // Head of the pass-through return queue and of the pass-through burst order
+  typedef struct packed {
+    logic beat_valid;  // a returned beat waits
+    logic [1:0] resp;  // RRESP of that beat
+    logic next_valid;  // a pass-through burst waits to be selected
+    logic [SLV_ID_W-1:0] next_id;  // slave ID of that burst
+  } skf_rd_pt_head_t;
 
   // Decoder job, pushed in body fetch order
   typedef struct packed {

@@ -375,20 +375,19 @@ module skf_rd_front #(
   assign war_busy_o = war_busy_q;
 
   // PASS-THROUGH PARTS
-  // Parts of one slave ID may be in flight together because the master returns them in order.
-  // Another ID starts only once the return FIFO is empty again, so the FIFO holds its beats in
-  // issue order.
+  // Every part goes out on one master ID, so memory returns the parts of all slave IDs in issue
+  // order and the return queue holds their beats in burst order.
   skf_axi_slv_ax_t part_head;
   logic part_head_valid;
   logic part_pop;
   logic part_active_q;
-  // The client's lock bit is dropped: exclusive accesses are not passed on.
+  // The client's lock bit is dropped because exclusive accesses are not passed on, and its ID is
+  // dropped because all parts share one master ID.
   // verilator lint_off UNUSEDSIGNAL
   skf_axi_slv_ax_t part_q;  // address and beats left of the burst being split
   // verilator lint_on UNUSEDSIGNAL
   logic [8:0] part_left_q;
   logic [8:0] part_beats;
-  logic [SLV_ID_W-1:0] part_last_id_q;
   logic [CreditW-1:0] credit_q;
   logic part_issue;
   logic pt_ar_valid_q;
@@ -415,19 +414,17 @@ module skf_rd_front #(
   assign part_pop = part_head_valid && !part_active_q;
   assign part_beats = (part_left_q > 9'(PartBeats)) ? 9'(PartBeats) : part_left_q;
   assign part_issue = part_active_q && (!pt_ar_valid_q || pt_ar_ready_i) &&
-      (credit_q >= CreditW'(part_beats)) &&
-      ((credit_q == CreditW'(PtDepth)) || (part_q.id == part_last_id_q));
+      (credit_q >= CreditW'(part_beats));
   assign part_aligned = part_q.addr & ~((ADDR_W'(1) << part_q.size) - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_active_q  <= 1'b0;
-      part_q         <= '0;
-      part_left_q    <= '0;
-      part_last_id_q <= '0;
-      credit_q       <= CreditW'(PtDepth);
-      pt_ar_valid_q  <= 1'b0;
-      pt_ar_q        <= '0;
+      part_active_q <= 1'b0;
+      part_q        <= '0;
+      part_left_q   <= '0;
+      credit_q      <= CreditW'(PtDepth);
+      pt_ar_valid_q <= 1'b0;
+      pt_ar_q       <= '0;
     end else begin
       if (part_pop) begin
         part_active_q <= 1'b1;
@@ -437,18 +434,17 @@ module skf_rd_front #(
 
       if (pt_ar_valid_q && pt_ar_ready_i) pt_ar_valid_q <= 1'b0;
       if (part_issue) begin
-        pt_ar_valid_q  <= 1'b1;
-        pt_ar_q.id     <= mst_id(ID_PT, ID_INDEX_W'(part_q.id));
-        pt_ar_q.addr   <= part_q.addr;
-        pt_ar_q.len    <= 8'(part_beats - 9'd1);
-        pt_ar_q.size   <= part_q.size;
-        pt_ar_q.burst  <= part_q.burst;
-        pt_ar_q.lock   <= 1'b0;
-        pt_ar_q.cache  <= part_q.cache;
-        pt_ar_q.prot   <= part_q.prot;
-        pt_ar_q.qos    <= part_q.qos;
-        part_last_id_q <= part_q.id;
-        part_left_q    <= part_left_q - part_beats;
+        pt_ar_valid_q <= 1'b1;
+        pt_ar_q.id    <= mst_id(ID_PT, PT_READ_INDEX);
+        pt_ar_q.addr  <= part_q.addr;
+        pt_ar_q.len   <= 8'(part_beats - 9'd1);
+        pt_ar_q.size  <= part_q.size;
+        pt_ar_q.burst <= part_q.burst;
+        pt_ar_q.lock  <= 1'b0;
+        pt_ar_q.cache <= part_q.cache;
+        pt_ar_q.prot  <= part_q.prot;
+        pt_ar_q.qos   <= part_q.qos;
+        part_left_q   <= part_left_q - part_beats;
         if (part_q.burst != BURST_FIXED) begin
           part_q.addr <= part_aligned + (ADDR_W'(part_beats) << part_q.size);
         end

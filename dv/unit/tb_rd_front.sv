@@ -1,4 +1,4 @@
-// Unit testbench of skf_rd_front: SB split, pass-through parts, class order and the hazard wait.
+// Unit testbench of skf_rd_front: SB split, pass-through parts and ID switches, class order and the hazard wait.
 `timescale 1ns / 1ps
 module tb_rd_front;
   import skf_pkg::*;
@@ -135,8 +135,8 @@ module tb_rd_front;
   int got_parts;
   logic [ADDR_W-1:0] exp_part_addr[MaxParts];
   int exp_part_len[MaxParts];
-  int exp_part_id[MaxParts];
   int pt_outstanding;
+  bit pop_on;
   int pending_done[$];
   int done_delay;
   int illegal_expected;
@@ -243,7 +243,6 @@ module tb_rd_front;
       while (left > 0) begin
         exp_part_addr[exp_parts] = ADDR_W'(addr);
         exp_part_len[exp_parts]  = (left > PartBeats) ? PartBeats - 1 : left - 1;
-        exp_part_id[exp_parts]   = id;
         if (request.burst == BURST_INCR) addr = (addr & ~(step - 1)) + PartBeats * step;
         left -= exp_part_len[exp_parts] + 1;
         exp_parts++;
@@ -319,7 +318,7 @@ module tb_rd_front;
         else if (pt_ar.addr !== exp_part_addr[got_parts] ||
                  int'(pt_ar.len) != exp_part_len[got_parts] ||
                  pt_ar.id !== mst_id(
-                ID_PT, ID_INDEX_W'(exp_part_id[got_parts])
+                ID_PT, PT_READ_INDEX
             )) begin
           fail($sformatf(
                "part %0d: addr %h len %0d id %h", got_parts, pt_ar.addr, pt_ar.len, pt_ar.id));
@@ -337,7 +336,7 @@ module tb_rd_front;
         burst_done_valid <= 1'b1;
         burst_done_id <= SLV_ID_W'(pending_done.pop_front());
       end
-      pt_pop <= (pt_outstanding - int'(pt_pop) > 0) && chance(50);
+      pt_pop <= pop_on && (pt_outstanding - int'(pt_pop) > 0) && chance(50);
 
       if (random_on) begin
         if (!ar_valid || ar_ready) begin
@@ -438,6 +437,64 @@ module tb_rd_front;
     repeat (20) @(posedge clk);
   endtask
 
+  // PASS-THROUGH ID SWITCH
+  // Parts of different slave IDs are issued back to back while the return queue has room, and
+  // only the part that does not fit waits for beats to leave.
+  task automatic pt_burst(input int id, input int addr);
+    skf_axi_slv_ax_t request;
+    request       = '0;
+    request.id    = SLV_ID_W'(id);
+    request.addr  = ADDR_W'(addr);
+    request.len   = 8'(PartBeats - 1);
+    request.size  = 3'd5;
+    request.burst = BURST_INCR;
+    request.cache = 4'h3;
+    expect_piece(id, 0, 0, 0, 5, (1 << SB_OFS_W) - 1, 1'b1, 1'b0, 1'b1);
+    for (int index = 0; index < PartBeats; index++) count_beat();
+    close_burst();
+    exp_part_addr[exp_parts] = ADDR_W'(addr);
+    exp_part_len[exp_parts]  = PartBeats - 1;
+    exp_parts++;
+    // drive on the falling edge; the cycle process drops ar_valid after the handshake
+    @(negedge clk);
+    ar <= request;
+    ar_valid <= 1'b1;
+    @(negedge clk);
+    while (ar_valid) @(negedge clk);
+  endtask
+
+  task automatic pt_switch_test();
+    int parts_before;
+    int fit;
+    int waited;
+    random_on = 1'b0;
+    pop_on = 1'b0;
+    piece_ready <= 1'b1;
+    pt_ar_ready <= 1'b1;
+    parts_before = got_parts;
+    fit = PtDepth / PartBeats;
+    for (int index = 0; index <= fit; index++) begin
+      pt_burst(1 + index % 4, (1 << 16) + index * PartBeats * BEAT_BYTES);
+    end
+    repeat (40) @(posedge clk);
+    if (got_parts != parts_before + fit) begin
+      fail($sformatf(
+           "%0d parts of alternating IDs issued with the queue full of requested beats, expected %0d",
+           got_parts - parts_before,
+           fit
+           ));
+    end
+    pop_on = 1'b1;
+    waited = 0;
+    while (got_parts < exp_parts && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (got_parts != exp_parts) fail("part not issued after beats left the queue");
+    while (pt_outstanding > 0 || pending_done.size() > 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+  endtask
+
   initial begin
     failures = 0;
     cycle = 0;
@@ -447,6 +504,7 @@ module tb_rd_front;
     exp_parts = 0;
     got_parts = 0;
     pt_outstanding = 0;
+    pop_on = 1'b1;
     illegal_expected = 0;
     illegal_seen = 0;
     bursts_sent = 0;
@@ -478,8 +536,9 @@ module tb_rd_front;
 
     hazard_test();
     bursts_sent = 1;
+    pt_switch_test();
 
-    random_on   = 1'b1;
+    random_on = 1'b1;
     while (bursts_sent < NumBursts || got_pieces < exp_pieces || got_parts < exp_parts ||
            pending_done.size() > 0 || pt_outstanding > 0) begin
       @(posedge clk);
