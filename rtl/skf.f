@@ -21,6 +21,8 @@ rtl/skf_dec_unpack.sv
 rtl/skf_dec_predict.sv
 rtl/skf_dec_pack.sv
 rtl/skf_dec.sv
+rtl/skf_rd_buf_slot.sv
+rtl/skf_rd_buf_pt.sv
 rtl/skf_rd_buf.sv
 rtl/skf_mst_arb.sv
 rtl/skf_top.sv

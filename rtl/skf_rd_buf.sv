@@ -1,4 +1,4 @@
-// Decompressed SB buffers with slot tags, per-ID ordered return and the pass-through return FIFO.
+// Read return buffers: piece table, per-ID ordered return, and the slot and pass-through sub-units.
 module skf_rd_buf #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT,
     localparam int unsigned NumAb = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumAb),
@@ -47,14 +47,9 @@ module skf_rd_buf #(
 
   localparam int unsigned NumSlot = cfg_field(Cfg, CfgNumSlot);
   localparam int unsigned NumEntry = cfg_field(Cfg, CfgPieceQueue);
-  localparam int unsigned PtDepth = cfg_field(Cfg, CfgPtRetBeats);
   localparam int unsigned NumId = 1 << SLV_ID_W;
   localparam int unsigned EntryW = $clog2(NumEntry);
   localparam int unsigned CountW = $clog2(NumEntry + 1);
-  localparam int unsigned PtPtrW = $clog2(PtDepth);
-  localparam int unsigned PtCountW = $clog2(PtDepth + 1);
-  localparam int unsigned PtRamDepth = (PtDepth < 64) ? 64 : PtDepth;
-  localparam int unsigned PtRamAddrW = $clog2(PtRamDepth);
   localparam int unsigned OutDepth = 3;  // output register and two skid entries
   localparam int unsigned SkidCountW = 2;
 
@@ -74,17 +69,6 @@ module skf_rd_buf #(
     SrcPt   = 2'd1,
     SrcZero = 2'd2
   } source_e;
-
-  // SLOT TAGS
-  logic [NumSlot-1:0] slot_valid_q;
-  logic [NumSlot-1:0] slot_stale_q;
-  logic [NumSlot-1:0] slot_done_q;  // decoder job finished
-  logic [NumSlot-1:0] slot_err_q;
-  skf_key_t [NumSlot-1:0] slot_key_q;
-  logic [NumSlot-1:0][CountW-1:0] slot_attach_q;
-  logic [NumSlot-1:0][BEATS_W-1:0] slot_written_q;
-  logic [NumSlot-1:0][NumSlot-1:0] slot_older_q;  // [i][j] set: i used less recently than j
-  logic [NumSlot-1:0][NumSlot-1:0] older_next;
 
   // PIECE TABLE AND PER-ID LISTS
   entry_t [NumEntry-1:0] entry_q;
@@ -112,13 +96,17 @@ module skf_rd_buf #(
   logic [SLV_ID_W-1:0] sel_id_q;
   logic [EntryW-1:0] sel_entry_q;
 
-  // PASS-THROUGH FIFO
-  logic [PtPtrW-1:0] pt_wr_ptr_q;
-  logic [PtPtrW-1:0] pt_rd_ptr_q;
-  logic [PtCountW-1:0] pt_count_q;
-  logic [PtDepth-1:0][1:0] pt_resp_q;
+  // SLOTS AND PASS-THROUGH QUEUE
+  skf_rd_slot_pick_t slot_pick;
+  skf_rd_slot_status_t [NumSlot-1:0] slot_status;
+  skf_rd_slot_read_t slot_read;
+  logic slot_read_valid;
+  logic [DATA_W-1:0] slot_rdata;
+  logic slot_idle;
+  skf_rd_pt_head_t pt_head;
+  logic pt_order_pop;
   logic [DATA_W-1:0] pt_rdata;
-  logic pt_pop_q;
+  logic pt_idle;
 
   // READ PIPELINE AND OUTPUT
   logic s1_valid_q;
@@ -126,8 +114,6 @@ module skf_rd_buf #(
   logic s1_last_q;
   logic [1:0] s1_resp_q;
   source_e s1_source_q;
-  logic [SLOT_IDX_W-1:0] s1_slot_q;
-  logic [NumSlot-1:0][DATA_W-1:0] slot_rdata;
   skf_axi_slv_r_t s1_beat;
   logic out_valid_q;
   skf_axi_slv_r_t out_q;
@@ -141,67 +127,14 @@ module skf_rd_buf #(
   logic out_load;
   logic burst_done_valid_q;
   logic [SLV_ID_W-1:0] burst_done_id_q;
-  logic war_busy_q;
 
   // INTAKE
   logic piece_surface;
-  logic [NumSlot-1:0] slot_hit;
-  logic [NumSlot-1:0] slot_free;
-  logic [NumSlot-1:0] slot_lru;
-  logic hit_any;
-  logic free_any;
-  logic [SLOT_IDX_W-1:0] hit_slot;
-  logic [SLOT_IDX_W-1:0] lru_slot;
-  logic [SLOT_IDX_W-1:0] take_slot;
-  logic write_in_flight;
   logic [EntryW-1:0] new_entry;
   logic take;
-  logic take_alloc;
   entry_t new_piece;
-  skf_lookup_t lookup_push;
-  logic lookup_room;
-  logic [$clog2(NumSlot+1)-1:0] lookup_count;
-  logic pt_order_room;
-  logic [CountW-1:0] pt_order_count;
-  logic pt_order_valid;
-  logic [SLV_ID_W-1:0] pt_order_id;
-  logic dec_slot_write;
-  logic [SLOT_IDX_W-1:0] dec_slot;
 
   assign piece_surface = !piece_i.pt && !piece_i.err;
-
-  always_comb begin
-    slot_hit  = '0;
-    slot_free = '0;
-    for (int s = 0; s < NumSlot; s++) begin
-      slot_hit[s]  = slot_valid_q[s] && !slot_stale_q[s] && (slot_key_q[s] == piece_i.key);
-      slot_free[s] = (slot_attach_q[s] == '0) && slot_done_q[s];
-    end
-    for (int s = 0; s < NumSlot; s++) begin
-      slot_lru[s] = slot_free[s] && ((slot_free & ~slot_older_q[s] & ~(NumSlot'(1) << s)) == '0);
-    end
-    hit_slot = '0;
-    lru_slot = '0;
-    for (int s = NumSlot - 1; s >= 0; s--) begin
-      if (slot_hit[s]) hit_slot = SLOT_IDX_W'(s);
-      if (slot_lru[s]) lru_slot = SLOT_IDX_W'(s);
-    end
-  end
-
-  assign hit_any  = |slot_hit;
-  assign free_any = |slot_free;
-
-  // A slot filled while a write of its key is in flight may hold the old image, so it starts
-  // stale and serves only the pieces attached to it.
-  always_comb begin
-    write_in_flight = ab_alloc_valid_i && (ab_alloc_i.key == piece_i.key);
-    for (int a = 0; a < NumAb; a++) begin
-      if (ab_busy_i[a] && (ab_key_i[a] == piece_i.key)) write_in_flight = 1'b1;
-    end
-    for (int c = 0; c < NumCommit; c++) begin
-      if (ce_valid_i[c] && (ce_key_i[c] == piece_i.key)) write_in_flight = 1'b1;
-    end
-  end
 
   always_comb begin
     new_entry = '0;
@@ -210,14 +143,12 @@ module skf_rd_buf #(
     end
   end
 
-  assign piece_ready_o = (entry_free_q != '0) && (!piece_surface || hit_any || free_any);
+  assign piece_ready_o = (entry_free_q != '0) && (!piece_surface || slot_pick.hit || slot_pick.free);
   assign take = piece_valid_i && piece_ready_o;
-  assign take_alloc = take && piece_surface && !hit_any;
-  assign take_slot = hit_any ? hit_slot : lru_slot;
 
   always_comb begin
     new_piece            = '0;
-    new_piece.slot       = take_slot;
+    new_piece.slot       = slot_pick.slot;
     new_piece.pt         = piece_i.pt;
     new_piece.err        = piece_i.err;
     new_piece.offset     = piece_i.offset;
@@ -225,32 +156,12 @@ module skf_rd_buf #(
     new_piece.wrap_mask  = piece_i.wrap_mask;
     new_piece.beats      = piece_i.beats;
     new_piece.burst_last = piece_i.burst_last;
-    lookup_push          = '0;
-    lookup_push.slot     = lru_slot;
-    lookup_push.key      = piece_i.key;
-    lookup_push.format   = piece_i.format;
   end
-
-  // HEADER LOOKUPS
-  skf_fifo #(
-      .data_t(skf_lookup_t),
-      .Depth (NumSlot)
-  ) u_lookup_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (lookup_push),
-      .in_valid_i (take_alloc),
-      .in_ready_o (lookup_room),
-      .out_data_o (lookup_o),
-      .out_valid_o(lookup_valid_o),
-      .out_ready_i(lookup_ready_i),
-      .count_o    (lookup_count)
-  );
 
   // RETURN SELECTION
   // An ID may start its head burst once every piece of that burst holds a slot, or when the
-  // burst is the oldest one left. Only the youngest burst can still miss pieces.
+  // burst is the oldest one left. Only the youngest burst can still miss pieces. A pass-through
+  // burst also has to be the next one in the pass-through order.
   logic [NumId-1:0] id_request;
   logic [NumId-1:0] id_grant;
   logic id_grant_valid;
@@ -264,7 +175,7 @@ module skf_rd_buf #(
           (total_bursts_q != CountW'(1))) begin
         id_request[k] = 1'b0;
       end
-      if (entry_q[head_q[k]].pt && !(pt_order_valid && (pt_order_id == SLV_ID_W'(k)))) begin
+      if (entry_q[head_q[k]].pt && !(pt_head.next_valid && (pt_head.next_id == SLV_ID_W'(k)))) begin
         id_request[k] = 1'b0;
       end
     end
@@ -319,8 +230,8 @@ module skf_rd_buf #(
 
   always_comb begin
     if (cur_piece_q.err) beat_avail = 1'b1;
-    else if (cur_piece_q.pt) beat_avail = (pt_count_q != '0);
-    else beat_avail = (slot_written_q[cur_piece_q.slot] > BEATS_W'(beat_row));
+    else if (cur_piece_q.pt) beat_avail = pt_head.beat_valid;
+    else beat_avail = (slot_status[cur_piece_q.slot].written > BEATS_W'(beat_row));
   end
 
   // Issue needs room for every beat already in the RAM read stage, so the output never
@@ -344,7 +255,13 @@ module skf_rd_buf #(
                               (id_bursts_q[cur_id_q] == CountW'(2))) ||
       (total_bursts_q == CountW'(2));
   assign continue_id = !sel_valid_q && (id_bursts_q[cur_id_q] >= CountW'(2)) &&
-      next_burst_ready && !next_piece.pt;
+      next_burst_ready &&
+      (!next_piece.pt || (pt_head.next_valid && (pt_head.next_id == cur_id_q)));
+
+  // A pass-through burst leaves the pass-through order once it is selected, so the next one can
+  // be selected while it returns.
+  assign pt_order_pop = (sel_load && entry_q[head_q[grant_id]].pt) ||
+      (burst_end && !sel_valid_q && continue_id && next_piece.pt);
 
   always_comb begin
     issue_source = SrcSlot;
@@ -354,8 +271,8 @@ module skf_rd_buf #(
       issue_resp   = RESP_SLVERR;
     end else if (cur_piece_q.pt) begin
       issue_source = SrcPt;
-      issue_resp   = pt_resp_q[pt_rd_ptr_q];
-    end else if (slot_err_q[cur_piece_q.slot]) begin
+      issue_resp   = pt_head.resp;
+    end else if (slot_status[cur_piece_q.slot].err) begin
       issue_source = SrcZero;
       issue_resp   = RESP_SLVERR;
     end
@@ -512,147 +429,61 @@ module skf_rd_buf #(
     end
   end
 
-  // Pass-through bursts leave in the order their pieces arrived, which is the order of their
-  // data in the return FIFO.
-  skf_fifo #(
-      .data_t(logic [SLV_ID_W-1:0]),
-      .Depth (NumEntry)
-  ) u_pt_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (piece_i.id),
-      .in_valid_i (take && piece_i.pt),
-      .in_ready_o (pt_order_room),
-      .out_data_o (pt_order_id),
-      .out_valid_o(pt_order_valid),
-      .out_ready_i(burst_end && cur_piece_q.pt),
-      .count_o    (pt_order_count)
+  // SLOTS
+  assign slot_read_valid = issue && (issue_source == SrcSlot);
+  assign slot_read.slot  = cur_piece_q.slot;
+  assign slot_read.row   = ram_row_q;
+
+  skf_rd_buf_slot #(
+      .Cfg(Cfg)
+  ) u_slot (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .flush_mask_i     (flush_mask_i),
+      .idle_o           (slot_idle),
+      .piece_i          (piece_i),
+      .take_i           (take && piece_surface),
+      .pick_o           (slot_pick),
+      .detach_i         (detach),
+      .detach_slot_i    (cur_piece_q.slot),
+      .lookup_o         (lookup_o),
+      .lookup_valid_o   (lookup_valid_o),
+      .lookup_ready_i   (lookup_ready_i),
+      .dec_write_i      (dec_write_i),
+      .dec_write_valid_i(dec_write_valid_i),
+      .status_o         (slot_status),
+      .read_i           (slot_read),
+      .read_valid_i     (slot_read_valid),
+      .read_data_o      (slot_rdata),
+      .ab_busy_i        (ab_busy_i),
+      .ab_key_i         (ab_key_i),
+      .ab_alloc_i       (ab_alloc_i),
+      .ab_alloc_valid_i (ab_alloc_valid_i),
+      .ce_valid_i       (ce_valid_i),
+      .ce_key_i         (ce_key_i),
+      .war_key_i        (war_key_i),
+      .war_key_valid_i  (war_key_valid_i),
+      .war_busy_o       (war_busy_o)
   );
 
-  // LEAST RECENTLY USED ORDER
-  always_comb begin
-    for (int s = 0; s < NumSlot; s++) begin
-      older_next[s] = slot_older_q[s];
-      if (take && piece_surface) begin
-        if (take_slot == SLOT_IDX_W'(s)) older_next[s] = '0;
-        else older_next[s] = slot_older_q[s] | (NumSlot'(1) << take_slot);
-      end
-    end
-  end
-
-  // SLOT TAGS
-  assign dec_slot_write = dec_write_valid_i && !dec_write_i.to_ab;
-  assign dec_slot = SLOT_IDX_W'(dec_write_i.dest);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_valid_q   <= '0;
-      slot_stale_q   <= '0;
-      slot_done_q    <= '1;
-      slot_err_q     <= '0;
-      slot_key_q     <= '0;
-      slot_attach_q  <= '0;
-      slot_written_q <= '0;
-      for (int s = 0; s < NumSlot; s++) begin
-        slot_older_q[s] <= ~((NumSlot'(1) << (s + 1)) - 1'b1);
-      end
-    end else begin
-      for (int s = 0; s < NumSlot; s++) begin
-        if (ab_alloc_valid_i && slot_valid_q[s] && (slot_key_q[s] == ab_alloc_i.key)) begin
-          slot_stale_q[s] <= 1'b1;
-        end
-        if (flush_i && flush_mask_i[slot_key_q[s].surf]) begin
-          slot_valid_q[s] <= 1'b0;
-          slot_stale_q[s] <= 1'b0;
-        end
-
-        if (dec_slot_write && (dec_slot == SLOT_IDX_W'(s))) begin
-          slot_written_q[s] <= BEATS_W'(dec_write_i.beat) + 1'b1;
-          if (dec_write_i.err) slot_err_q[s] <= 1'b1;
-          if (dec_write_i.last) slot_done_q[s] <= 1'b1;
-        end
-
-        if (take && piece_surface && (take_slot == SLOT_IDX_W'(s))) begin
-          if (!(detach && (cur_piece_q.slot == SLOT_IDX_W'(s)))) begin
-            slot_attach_q[s] <= slot_attach_q[s] + 1'b1;
-          end
-        end else if (detach && (cur_piece_q.slot == SLOT_IDX_W'(s))) begin
-          slot_attach_q[s] <= slot_attach_q[s] - 1'b1;
-        end
-
-        if (take_alloc && (lru_slot == SLOT_IDX_W'(s))) begin
-          slot_valid_q[s]   <= 1'b1;
-          slot_stale_q[s]   <= write_in_flight;
-          slot_key_q[s]     <= piece_i.key;
-          slot_done_q[s]    <= 1'b0;
-          slot_err_q[s]     <= 1'b0;
-          slot_written_q[s] <= '0;
-        end
-      end
-
-      slot_older_q <= older_next;
-    end
-  end
-
-  // SLOT RAMS
-  for (genvar s = 0; s < NumSlot; s++) begin : g_slot
-    logic wr_en;
-    logic rd_en;
-
-    assign wr_en = dec_slot_write && (dec_slot == SLOT_IDX_W'(s));
-    assign rd_en = issue && (issue_source == SrcSlot) && (cur_piece_q.slot == SLOT_IDX_W'(s));
-
-    skf_ram_1r1w #(
-        .Depth(SB_BEATS_MAX),
-        .Width(DATA_W)
-    ) u_ram (
-        .clk_i    (clk_i),
-        .wr_en_i  (wr_en),
-        .wr_addr_i(dec_write_i.beat),
-        .wr_data_i(dec_write_i.data),
-        .wr_strb_i('1),
-        .rd_en_i  (rd_en),
-        .rd_addr_i(ram_row_q),
-        .rd_data_o(slot_rdata[s])
-    );
-  end
-
-  // PASS-THROUGH RETURN FIFO
-  skf_ram_1r1w #(
-      .Depth(PtRamDepth),
-      .Width(DATA_W)
-  ) u_pt_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (pt_r_valid_i),
-      .wr_addr_i(PtRamAddrW'(pt_wr_ptr_q)),
-      .wr_data_i(pt_r_i.data),
-      .wr_strb_i('1),
-      .rd_en_i  (issue_pt),
-      .rd_addr_i(PtRamAddrW'(pt_rd_ptr_q)),
-      .rd_data_o(pt_rdata)
+  // PASS-THROUGH QUEUE
+  skf_rd_buf_pt #(
+      .Cfg(Cfg)
+  ) u_pt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .idle_o      (pt_idle),
+      .pt_r_i      (pt_r_i),
+      .pt_r_valid_i(pt_r_valid_i),
+      .pt_pop_o    (pt_pop_o),
+      .order_id_i  (piece_i.id),
+      .order_push_i(take && piece_i.pt),
+      .order_pop_i (pt_order_pop),
+      .head_o      (pt_head),
+      .read_i      (issue_pt),
+      .read_data_o (pt_rdata)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pt_wr_ptr_q <= '0;
-      pt_rd_ptr_q <= '0;
-      pt_count_q  <= '0;
-      pt_resp_q   <= '0;
-      pt_pop_q    <= 1'b0;
-    end else begin
-      pt_pop_q <= issue_pt;
-      if (pt_r_valid_i) begin
-        pt_wr_ptr_q <= pt_wr_ptr_q + 1'b1;
-        pt_resp_q[pt_wr_ptr_q] <= pt_r_i.resp;
-      end
-      if (issue_pt) pt_rd_ptr_q <= pt_rd_ptr_q + 1'b1;
-      if (pt_r_valid_i && !issue_pt) pt_count_q <= pt_count_q + 1'b1;
-      else if (issue_pt && !pt_r_valid_i) pt_count_q <= pt_count_q - 1'b1;
-    end
-  end
-
-  assign pt_pop_o = pt_pop_q;
 
   // READ STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -669,7 +500,6 @@ module skf_rd_buf #(
       s1_last_q   <= burst_end;
       s1_resp_q   <= issue_resp;
       s1_source_q <= issue_source;
-      s1_slot_q   <= cur_piece_q.slot;
     end
   end
 
@@ -679,7 +509,7 @@ module skf_rd_buf #(
     s1_beat.resp = s1_resp_q;
     s1_beat.last = s1_last_q;
     unique case (s1_source_q)
-      SrcSlot: s1_beat.data = slot_rdata[s1_slot_q];
+      SrcSlot: s1_beat.data = slot_rdata;
       SrcPt:   s1_beat.data = pt_rdata;
       default: s1_beat.data = '0;
     endcase
@@ -731,52 +561,17 @@ module skf_rd_buf #(
   assign burst_done_valid_o = burst_done_valid_q;
   assign burst_done_id_o = burst_done_id_q;
 
-  // WRITE AFTER READ
-  // A slot whose job has not finished stands for every piece attached to it and for its own
-  // header and body fetch.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      war_busy_q <= 1'b0;
-    end else begin
-      war_busy_q <= 1'b0;
-      for (int s = 0; s < NumSlot; s++) begin
-        if (war_key_valid_i && slot_valid_q[s] && !slot_done_q[s] && (slot_key_q[s] == war_key_i))
-        begin
-          war_busy_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign war_busy_o = war_busy_q;
-
   // IDLE
-  assign idle_o = (entry_free_q == '1) && !cur_valid_q && !sel_valid_q && (slot_done_q == '1) &&
-      !lookup_valid_o && !s1_valid_q && !out_valid_q && !skid_valid && (pt_count_q == '0);
+  assign idle_o = (entry_free_q == '1) && !cur_valid_q && !sel_valid_q && slot_idle && pt_idle &&
+      !s1_valid_q && !out_valid_q && !skid_valid;
 
-  // Fields that the slot logic does not need.
   // verilator lint_off UNUSED
   logic unused_ok;
-  assign unused_ok = ^{pt_r_i.id, pt_r_i.last, ab_alloc_i.ab, ab_alloc_i.format, lookup_room,
-                       skid_ready, piece_i.burst_first, lookup_count,
-                       pt_order_room, pt_order_count};
+  assign unused_ok = skid_ready;  // room is checked before issue
   // verilator lint_on UNUSED
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
-  logic duplicate_key;
-  always_comb begin
-    duplicate_key = 1'b0;
-    for (int s = 0; s < NumSlot; s++) begin
-      for (int other = s + 1; other < NumSlot; other++) begin
-        if (slot_valid_q[s] && !slot_stale_q[s] && slot_valid_q[other] && !slot_stale_q[other] &&
-            (slot_key_q[s] == slot_key_q[other])) begin
-          duplicate_key = 1'b1;
-        end
-      end
-    end
-  end
-
   a_piece_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    piece_valid_i && !piece_ready_o |=> piece_valid_i && $stable(
@@ -791,30 +586,11 @@ module skf_rd_buf #(
   ));
   a_r_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_o |-> !$isunknown(r_o));
-  a_lookup_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_alloc |-> lookup_room);
   a_skid_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skid_push |-> skid_ready);
-  a_pt_room :
+  a_pt_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pt_r_valid_i |-> pt_count_q < PtCountW'(PtDepth));
-  a_pt_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue_pt |-> pt_order_valid && (pt_order_id == cur_id_q));
-  a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   take_alloc |-> (slot_attach_q[lru_slot] == '0) && slot_done_q[lru_slot]);
-  a_one_live_key :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate_key);
-  a_dec_write_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dec_slot_write |-> !slot_done_q[dec_slot] && slot_valid_q[dec_slot]);
-  a_dec_write_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dec_slot_write |-> BEATS_W'(dec_write_i.beat) == slot_written_q[dec_slot]);
-  a_attach_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   detach |-> slot_attach_q[cur_piece_q.slot] != '0);
+                   pt_order_pop |-> pt_head.next_id == (sel_load ? grant_id : cur_id_q));
   a_burst_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_end |-> total_bursts_q != '0);
   a_flush_idle :

@@ -7,6 +7,8 @@ module tb_rd_buf;
   localparam int NumAb = cfg_field(Cfg, CfgNumAb);
   localparam int NumCommit = cfg_field(Cfg, CfgNumCommit);
   localparam int PtDepth = cfg_field(Cfg, CfgPtRetBeats);
+  localparam int PartBeats = cfg_field(Cfg, CfgPtPartBeats);
+  localparam int PtRing = 4096;
   localparam int NumSurfUsed = 4;
   localparam int NumSb = 64;
   localparam int NumKeys = NumSurfUsed * NumSb;
@@ -151,7 +153,7 @@ module tb_rd_buf;
   endfunction
 
   // TEST CONTROL
-  int mode;  // 0 mixed, 1 slot pressure, 2 short reads, 3 linear scan
+  int mode;  // 0 mixed, 1 slot pressure, 2 short reads, 3 linear scan, 4 and 5 pass-through
   int bursts_goal;
   int r_ready_pct;
   int piece_gap_pct;
@@ -196,7 +198,8 @@ module tb_rd_buf;
   endfunction
 
   function automatic int pick_id();
-    if (mode == 3) return 0;
+    if (mode == 3 || mode == 5) return 0;
+    if (mode == 4) return nbursts % 4;
     if (chance(30)) return rnd(3);
     return rnd(16);
   endfunction
@@ -323,14 +326,15 @@ module tb_rd_buf;
     id_ring[id][id_tail[id]%1024] = burst;
     id_tail[id]++;
     kind = rnd(100);
-    if (mode != 0) kind = 99;
+    if (mode >= 4) kind = 20;
+    else if (mode != 0) kind = 99;
     if (kind < 10) begin
       beats = 1 + rnd(16);
       burst_beats[burst] = beats;
       add_piece(burst, KindErr, 0, 0, 0, 5, (1 << SB_OFS_W) - 1);
       for (int index = 0; index < beats; index++) add_beat(0, 0);
     end else if (kind < 25) begin
-      beats = 1 + rnd(48);
+      beats = (mode >= 4) ? PartBeats : 1 + rnd(48);
       burst_beats[burst] = beats;
       add_piece(burst, KindPt, 0, 0, 0, 5, (1 << SB_OFS_W) - 1);
       for (int index = 0; index < beats; index++) begin
@@ -364,6 +368,9 @@ module tb_rd_buf;
   int pt_fed;
   int pt_popped;
   int pt_presented;  // pass-through beats of pieces presented so far
+  int pt_requested;  // beats asked of memory within the queue credit
+  int pt_latency;  // memory latency, 0 for data as soon as the credit allows
+  int pt_due[PtRing];  // cycle at which each requested beat returns
 
   // WRITE PATH MODEL
   int write_phase[NumAb];  // 0 free, 1 buffer, 2 commit
@@ -468,12 +475,22 @@ module tb_rd_buf;
     end
   endtask
 
+  task automatic pt_feed();
+    pt_r_valid <= 1'b1;
+    pt_r.id <= mst_id(ID_PT, PT_READ_INDEX);
+    pt_r.data <= pt_pattern(pt_fed);
+    pt_r.resp <= pt_resp(pt_fed);
+    pt_r.last <= 1'b0;
+    pt_fed++;
+  endtask
+
   // CYCLE PROCESS
   // Handshakes are observed with the values before the edge, and new inputs are driven with
   // non-blocking assignments.
   always @(posedge clk) begin
     int key;
     int slot;
+    int part;
     bit busy_key;
     bit started;
     skf_piece_t presented_piece;
@@ -514,7 +531,7 @@ module tb_rd_buf;
       done_expected = 1'b0;
       if (r_valid && r_ready) begin
         r_beats++;
-        if (mode == 3) begin
+        if (mode >= 3) begin
           if (scan_beats == 0) scan_first_cycle = cycle;
           scan_beats++;
           scan_last_cycle = cycle;
@@ -642,15 +659,23 @@ module tb_rd_buf;
         dec_write.data  <= '1;
       end
 
-      // pass-through data, within the FIFO credit
+      // pass-through data, within the queue credit
       pt_r_valid <= 1'b0;
-      if (pt_fed < pt_presented && pt_fed - pt_popped < PtDepth && chance(60)) begin
-        pt_r_valid <= 1'b1;
-        pt_r.id <= mst_id(ID_PT, ID_INDEX_W'(0));
-        pt_r.data <= pt_pattern(pt_fed);
-        pt_r.resp <= pt_resp(pt_fed);
-        pt_r.last <= 1'b0;
-        pt_fed++;
+      if (pt_latency == 0) begin
+        pt_requested = pt_fed;
+        if (pt_fed < pt_presented && pt_fed - pt_popped < PtDepth && chance(60)) pt_feed();
+      end else begin
+        // Parts are requested as the read front would issue them, and their beats come back
+        // one a cycle after the memory latency.
+        part = pt_presented - pt_requested;
+        if (part > PartBeats) part = PartBeats;
+        if (part > 0 && PtDepth - (pt_requested - pt_popped) >= part) begin
+          for (int index = 0; index < part; index++) begin
+            pt_due[(pt_requested+index)%PtRing] = cycle + pt_latency + index;
+          end
+          pt_requested += part;
+        end
+        if (pt_fed < pt_requested && pt_due[pt_fed%PtRing] <= cycle) pt_feed();
       end
 
       r_ready <= chance(r_ready_pct);
@@ -681,7 +706,9 @@ module tb_rd_buf;
   endtask
 
   initial begin
-    int lookups_before;
+    int  lookups_before;
+    real rate_four;
+    real rate_one;
     failures = 0;
     cycle = 0;
     nbursts = 0;
@@ -696,6 +723,8 @@ module tb_rd_buf;
     pt_fed = 0;
     pt_popped = 0;
     pt_presented = 0;
+    pt_requested = 0;
+    pt_latency = 0;
     war_owner = -1;
     in_burst = 1'b0;
     oldest = 0;
@@ -785,6 +814,23 @@ module tb_rd_buf;
     scan_sb = (scan_sb + NumSb - 17) % (NumSb - 16);
     run_phase("flush", 1);
     if (lookups_seen != lookups_before + 1) fail("no lookup after flush");
+
+    // pass-through reads against a 60-cycle memory, IDs alternating at every burst and one ID
+    wait_idle();
+    pt_latency = 60;
+    mode = 4;
+    scan_beats = 0;
+    run_phase("pass-through, four IDs", 400);
+    rate_four = real'(scan_beats) / real'(scan_last_cycle - scan_first_cycle + 1);
+    wait_idle();
+    mode = 5;
+    scan_beats = 0;
+    run_phase("pass-through, one ID", 400);
+    rate_one = real'(scan_beats) / real'(scan_last_cycle - scan_first_cycle + 1);
+    $display("MEASURE pt_rate_four_ids %0.4f", rate_four);
+    $display("MEASURE pt_rate_one_id %0.4f", rate_one);
+    if (rate_one < 0.95) fail("pass-through of one ID below 95% of one beat a cycle");
+    if (rate_four < 0.97 * rate_one) fail("pass-through of four IDs more than 3% below one ID");
 
     wait_idle();
     if (failures != 0) $fatal(1, "FAIL tb_rd_buf %0d errors", failures);
