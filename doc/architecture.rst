@@ -100,7 +100,9 @@ Units
      - AR and AW/W arbitration, credits, ID map, R and B routing, QoS and write floor
      - credit counters, write-floor window
 
-``skf_fifo``, ``skf_rr_arb``, ``skf_ram_1r1w`` and ``skf_crc32`` are shared building blocks. RAMs, clock gates and
+``skf_rd_buf`` keeps the slot tags, LRU order, stale marking and slot RAMs in ``skf_rd_buf_slot`` and the
+pass-through return queue in ``skf_rd_buf_pt``. ``skf_fifo``, ``skf_rr_arb``, ``skf_ram_1r1w`` and ``skf_crc32``
+are shared building blocks. RAMs, clock gates and
 synchronizers sit behind wrappers.
 
 Encoder and decoder each move 32 client bytes a cycle in every format. That is two tiles a cycle in R8, one tile a
