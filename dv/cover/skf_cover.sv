@@ -246,19 +246,44 @@ bind skf_rd_front skf_cover_rd_front u_cover (
     .hz_clear  (hz_clear)
 );
 
-// READ SLOTS AND RETURN ORDER
+// READ SLOTS
+module skf_cover_rd_buf_slot #(
+    parameter int unsigned NumSlot = 8
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               take_alloc,
+    input logic               write_in_flight,
+    input logic [NumSlot-1:0] slot_free
+);
+
+  c_slot_starts_stale :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_alloc && write_in_flight);
+
+  c_all_slots_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) slot_free == '0);
+
+endmodule
+
+bind skf_rd_buf_slot skf_cover_rd_buf_slot #(
+    .NumSlot(NumSlot)
+) u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .take_alloc     (take_alloc),
+    .write_in_flight(write_in_flight),
+    .slot_free      (slot_free)
+);
+
+// READ RETURN ORDER
 module skf_cover_rd_buf
   import skf_pkg::*;
 #(
-    parameter int unsigned NumSlot = 8,
-    parameter int unsigned NumId   = 16,
-    parameter int unsigned CountW  = 4
+    parameter int unsigned NumId  = 16,
+    parameter int unsigned CountW = 4
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
-    input logic                            take_alloc,
-    input logic                            write_in_flight,
-    input logic [ NumSlot-1:0]             slot_free,
     input logic                            open_valid_q,
     input logic [SLV_ID_W-1:0]             open_id_q,
     input logic [   NumId-1:0]             nonempty_q,
@@ -275,34 +300,24 @@ module skf_cover_rd_buf
       (id_bursts_q[open_id_q] == CountW'(1)) && (total_bursts_q != CountW'(1)) &&
       !(cur_valid_q && (cur_id_q == open_id_q));
 
-  c_slot_starts_stale :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) take_alloc && write_in_flight);
-
   c_burst_start_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni) start_held);
-
-  c_all_slots_busy :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) slot_free == '0);
 
 endmodule
 
 bind skf_rd_buf skf_cover_rd_buf #(
-    .NumSlot(NumSlot),
-    .NumId  (NumId),
-    .CountW (CountW)
+    .NumId (NumId),
+    .CountW(CountW)
 ) u_cover (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .take_alloc     (take_alloc),
-    .write_in_flight(write_in_flight),
-    .slot_free      (slot_free),
-    .open_valid_q   (open_valid_q),
-    .open_id_q      (open_id_q),
-    .nonempty_q     (nonempty_q),
-    .id_bursts_q    (id_bursts_q),
-    .total_bursts_q (total_bursts_q),
-    .cur_valid_q    (cur_valid_q),
-    .cur_id_q       (cur_id_q)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .open_valid_q  (open_valid_q),
+    .open_id_q     (open_id_q),
+    .nonempty_q    (nonempty_q),
+    .id_bursts_q   (id_bursts_q),
+    .total_bursts_q(total_bursts_q),
+    .cur_valid_q   (cur_valid_q),
+    .cur_id_q      (cur_id_q)
 );
 
 // HEADER CACHE AND BODY FETCH
