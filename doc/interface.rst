@@ -208,10 +208,9 @@ Pass-through
 ~~~~~~~~~~~~
 
 A burst outside all enabled surfaces goes to the master port, a write with master ID ``{3, slave ID}`` and a read
-with master ID ``{3, 0}``. AxLOCK is cleared,
-and the address, length, size, burst type, AxCACHE, AxPROT and AxQOS are kept. Bursts longer than 16 beats (INCR
-only, since AXI4 limits FIXED and WRAP to 16) are split into parts of at most 16 beats, and each later part starts
-at the address that follows the previous one.
+with master ID ``{3, 0}``. AxLOCK is cleared, and the address, length, size, burst type, AxCACHE, AxPROT and AxQOS
+are kept. Bursts longer than 16 beats (INCR only, since AXI4 limits FIXED and WRAP to 16) are split into parts of at
+most 16 beats, and each later part starts at the address that follows the previous one.
 
 * Writes. The W beats of each part are all buffered in the block before the part's AW is issued on the master, so
   master W does not wait for a client. WSTRB is passed on unchanged, including bits outside the beat's transfer. One
