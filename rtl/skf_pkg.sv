@@ -505,7 +505,7 @@ package skf_pkg;
     logic [SLV_ID_W-1:0] id;
     skf_key_t key;
     skf_fmt_e format;
-    logic pt;  // pass-through burst, returned from the pass-through FIFO
+    logic pt;  // pass-through burst, returned from the pass-through queue
     logic err;  // return SLVERR with zero data, no lookup
     logic [SB_OFS_W-1:0] offset;  // byte offset of the first beat in the SB
     logic [2:0] size;
