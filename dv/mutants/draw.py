@@ -21,11 +21,15 @@ TOP_TEST = "top_frame_rgba8_testsrc2"
 UNIT_TESTS = {
     "skf_enc_xform": "unit_enc",
     "skf_enc_pack": "unit_enc",
+    "skf_enc_pack_width": "unit_enc",
     "skf_sig": "unit_enc",
     "skf_sig_cache": "unit_commit",
     "skf_wr_engine": "unit_commit",
+    "skf_wr_engine_bus": "unit_commit",
     "skf_rd_front": "unit_rd_buf",
     "skf_rd_buf": "unit_rd_buf",
+    "skf_rd_buf_slot": "unit_rd_buf",
+    "skf_rd_buf_pt": "unit_rd_buf",
 }
 UNIT_PREFIXES = [("skf_dec", "unit_dec"), ("skf_wr_front", "unit_wr_front"),
                  ("skf_ab_", "unit_wr_front")]
