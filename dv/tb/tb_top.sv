@@ -37,6 +37,20 @@ module tb_top;
   assign loop_req = loopback ? client_req : '0;
   assign client_rsp = loopback ? loop_rsp : slv_rsp;
 
+`ifdef SKF_TB_NETLIST
+  // The gate-level netlist takes no type parameters, and its flat ports have the widths of the structs.
+  skf_top u_dut (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .slv_req_i(slv_req),
+    .slv_rsp_o(slv_rsp),
+    .mst_req_o(mst_req),
+    .mst_rsp_i(mst_rsp),
+    .apb_req_i(apb_req),
+    .apb_rsp_o(apb_rsp),
+    .irq_o    (irq)
+  );
+`else
   skf_top #(
     .slv_req_t(skf_axi_slv_req_t),
     .slv_rsp_t(skf_axi_slv_rsp_t),
@@ -55,6 +69,7 @@ module tb_top;
     .apb_rsp_o(apb_rsp),
     .irq_o    (irq)
   );
+`endif
 
   // BUS MODELS
   skf_tb_axi_master #(
