@@ -1590,6 +1590,14 @@ module tb_top;
   mst_ar_hold : assert property (hold_until_ready(mst_req.ar_valid, mst_rsp.ar_ready, mst_req.ar));
   mst_w_hold : assert property (hold_until_ready(mst_req.w_valid, mst_rsp.w_ready, mst_req.w));
   irq_known : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq));
+
+  // Out of reset every valid, ready and APB response flag is known, also in a netlist that starts from X.
+  controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {slv_rsp.aw_ready, slv_rsp.w_ready, slv_rsp.b_valid, slv_rsp.ar_ready, slv_rsp.r_valid, mst_req.aw_valid,
+       mst_req.w_valid, mst_req.b_ready, mst_req.ar_valid, mst_req.r_ready, apb_rsp.pready, apb_rsp.pslverr, irq}
+  ))
+  else fail("a valid, ready, PREADY, PSLVERR or irq_o output is X or Z out of reset");
 `endif
 
 endmodule
