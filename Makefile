@@ -23,7 +23,7 @@ lint:
 
 # TESTS
 # The top-level testbench and the cases are built once, then the list runs in parallel.
-TB_CASES := frame_rgba8_testsrc2 frame_rgba8_smptebars elim_second_frame noise_rgba8 raw_boundary \
+TB_CASES := frame_rgba8_testsrc2 frame_rgba8_smptebars elim_second_frame elim_four_sbs noise_rgba8 raw_boundary \
   solid_sbs fp16_specials frame_r8 frame_rg8 frame_rgb565 frame_rgb10a2 frame_rgba16f \
   frame_format_change corrupt_header invalidate_clear \
   passthrough passthrough_w_late idle_partial epoch_after_reset write_error reset_before_header format_change_reset

@@ -385,6 +385,20 @@ def elim_second_frame(case, rng):
     case.read(d.base, len(data), 4096)
 
 
+def elim_four_sbs(case, rng):
+    data = np.concatenate([smooth_sb(RGBA8, rng) for _ in range(4)]).tobytes()
+    d = case.surface(0, RGBA8, 1)
+    case.frame()
+    write_frame(case, d, data, 1024, 1024)
+    case.comment("identical second frame")
+    case.count_reset()
+    assert set(case.write(d.base, data, 1024)) == {"eliminated"}
+    case.idle()
+    case.count_surface(d, 0)
+    case.check()
+    case.read(d.base, len(data), 1024)
+
+
 def noise_rgba8(case, rng):
     data = rng.integers(0, 256, 16 * 4096, dtype=np.uint8).tobytes()
     d = case.surface(0, RGBA8, 16)
@@ -856,6 +870,7 @@ CASES = {
     "frame_rgba8_testsrc2": frame_case(RGBA8, "testsrc2"),
     "frame_rgba8_smptebars": frame_case(RGBA8, "smptebars"),
     "elim_second_frame": elim_second_frame,
+    "elim_four_sbs": elim_four_sbs,
     "noise_rgba8": noise_rgba8,
     "raw_boundary": raw_boundary,
     "solid_sbs": solid_sbs,
