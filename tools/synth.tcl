@@ -44,7 +44,13 @@ set_memory_limit 8192
 read_sdc $sdc
 
 # BUILD
-synthesize
+# SYNTH_STAGES names a folder for the inner stages that guide the equivalence check. They leave the netlist as
+# it is.
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # NETLIST AND REPORTS
 file mkdir $out_dir

@@ -1,0 +1,100 @@
+# Sign-off checks outside CI: equivalence of a netlist to the RTL, and the top-level testbench on the netlist.
+#   make eq [EQ_TOP=unit] [NETLIST=file]    without NETLIST, the unit is synthesized anew with its stages
+#   make gate-sim [NETLIST=file] [GATE_CASE=name]
+
+EQCHECK ?= eqcheck
+NETLIST ?=
+MACRO_SOURCES = $(shell cat $(RTL_F)) syn/fakeregfile_64x64.sv $(RTL_F) $(MACRO_F)
+
+# EQUIVALENCE
+EQ_TOP ?= $(TOP)
+EQ_DIR := $(BUILD)/eq/$(EQ_TOP)
+EQ_SYNTH_DIR := $(EQ_DIR)/synth
+EQ_NETLIST := $(or $(NETLIST),$(EQ_SYNTH_DIR)/$(EQ_TOP).v)
+EQ_RUN_DIR := $(EQ_DIR)/$(basename $(notdir $(EQ_NETLIST)))
+EQ_THREADS ?= 4
+EQ_WALL_S ?= 3600
+EQ_MEMORY_GB ?= 12
+EQ_LIBS := $(SYNTH_LIBS)
+MACRO_LIB := $(filter %/fakeregfile_64x64.lib,$(SYNTH_LIBS))
+
+# Fill, tap and decap cells of a routed netlist have no pins and no Liberty model.
+EQ_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R \
+  DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+
+.PHONY: eq gate-sim
+
+# The stages guide the proof and leave the netlist as make synth writes it.
+$(EQ_SYNTH_DIR)/$(EQ_TOP).v: $(MACRO_SOURCES) $(SYNTH_SDC) tools/synth.tcl
+	SYNTH_STAGES=$(abspath $(EQ_SYNTH_DIR))/stages $(MAKE) --no-print-directory synth SYNTH_TOP=$(EQ_TOP) \
+	  SYNTH_DIR=$(EQ_SYNTH_DIR) SYNTH_THREADS=$(EQ_THREADS)
+
+# The checker runs in the real folder, with every input one folder below it. The register files are library
+# cells without a function, so they are compared at their pins. Where the reference holds x or parallel_case,
+# an x of the RTL may take any value in the netlist.
+eq: $(EQ_NETLIST) $(EQ_SYNTH_DIR)/$(EQ_TOP).v
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -d $(EQ_SYNTH_DIR)/stages || { echo "missing $(EQ_SYNTH_DIR)/stages"; exit 1; }
+	rm -rf $(EQ_RUN_DIR) && mkdir -p $(EQ_RUN_DIR)/in/lib
+	cp $(EQ_NETLIST) $(EQ_RUN_DIR)/in/netlist.v
+	cp -r $(EQ_SYNTH_DIR)/stages $(EQ_RUN_DIR)/in/stages
+	for lib in $(EQ_LIBS); do \
+	  case $$lib in *.gz) zcat $$lib > $(EQ_RUN_DIR)/in/lib/$$(basename $$lib .gz) ;; \
+	  *) cp $$lib $(EQ_RUN_DIR)/in/lib/ ;; esac; done
+	$(GATESYN) ref --top $(EQ_TOP) --lib $(MACRO_LIB) --blackbox fakeregfile_64x64 --ignore-assertions \
+	  -D SKF_RAM_MACRO -D SKF_NO_ASSERT -o $(EQ_RUN_DIR)/in/ref.v --findings $(EQ_RUN_DIR)/in/ref.findings \
+	  -f $(MACRO_F) > $(EQ_RUN_DIR)/ref.log 2>&1 || { tail -n 20 $(EQ_RUN_DIR)/ref.log; exit 1; }
+	@test -s $(EQ_RUN_DIR)/in/ref.v && test -f $(EQ_RUN_DIR)/in/ref.v.boxes || { echo "no reference written"; exit 1; }
+	cd $(EQ_RUN_DIR) && { \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(EQ_TOP)'"; \
+	  echo "verilog_design2_top: '$(EQ_TOP)'"; \
+	  echo "liberty_files: [$$(ls in/lib/* | sed "s/.*/'&'/" | paste -sd, | sed 's/,/, /g')]"; \
+	  echo "mode: replace"; \
+	  if grep -qE '^(x|undriven|full_case|parallel_case) ' in/ref.findings; then \
+	    echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/stages']"; \
+	  physical=$$(for cell in $(EQ_PHYSICAL_CELLS); do \
+	    grep -qE "^ *$$cell " in/netlist.v && echo "'$$cell'"; done | paste -sd, | sed 's/,/, /g'); \
+	  if test -n "$$physical"; then echo "ignored_cells: [$$physical]"; fi; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "budget_rss_gb: $(EQ_MEMORY_GB)"; \
+	} > job.yaml
+	@grep -E '^(x|undriven|full_case|parallel_case|warning) ' $(EQ_RUN_DIR)/in/ref.findings || true
+	cd $$(realpath $(EQ_RUN_DIR)) && start=$$(date +%s); $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; \
+	  status=$$?; tail -n 15 eqcheck.out; echo "eqcheck: exit $$status after $$(( $$(date +%s) - start )) s"; \
+	  test $$status -eq 0 || { echo "equivalence of $(EQ_NETLIST) not proved"; exit 1; }; \
+	  grep -q '"verdict":"EQUIVALENT"' report.json || { echo "report.json holds no EQUIVALENT verdict"; exit 1; }
+	@echo "equivalent: $(EQ_NETLIST) and $(EQ_TOP)"
+
+# GATE-LEVEL SIMULATION
+# The netlist of make synth runs from X in the simulator, with the PDK's cell models without timing and the
+# behavioural model of the register file. The testbench asserts that the control outputs are known out of
+# reset.
+GATE_CASE ?= elim_four_sbs
+GATE_SEED ?= 1
+GATE_THREADS ?= 2
+GATE_NETLIST := $(or $(NETLIST),$(BUILD)/synth/$(TOP)/$(TOP).v)
+GATE_DIR := $(BUILD)/gate_sim/$(GATE_CASE)
+GATE_CELLS_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELLS_DIR)/*RVT*.v) $(GATE_CELLS_DIR)/empty.v
+
+$(BUILD)/synth/$(TOP)/$(TOP).v: $(MACRO_SOURCES) $(SYNTH_SDC) tools/synth.tcl
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP)
+
+gate-sim: $(GATE_NETLIST) build/tb/cases/$(GATE_CASE)/ops.txt
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
+	start=$$(date +%s); $(POPPY) sim -nospecify --timescale 1ns/1ps --threads $(GATE_THREADS) \
+	  -D SKF_TB_NETLIST rtl/skf_pkg.sv -f dv/tb/tb.f syn/fakeregfile_64x64.sv $(GATE_NETLIST) $(GATE_CELLS) \
+	  --top tb_top --seed $(GATE_SEED) +case=$(CURDIR)/build/tb/cases/$(GATE_CASE) +test=ops +seed=$(GATE_SEED) \
+	  > $(GATE_DIR)/sim.log 2>&1; \
+	  status=$$?; tail -n 20 $(GATE_DIR)/sim.log; echo "poppy: exit $$status after $$(( $$(date +%s) - start )) s"; \
+	  test $$status -eq 0 && grep -q "^PASS " $(GATE_DIR)/sim.log && ! grep -q "^FAIL" $(GATE_DIR)/sim.log
