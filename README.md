@@ -63,7 +63,11 @@ It runs, in order:
 
 `.ci/run` installs what CI needs (ffmpeg and pytest) and runs `make ci`. Outside CI, `make model` runs the two
 Murphi protocol models (Debian package rumur), `make synth` synthesizes and times the full design at the slow
-corner, and `make formal-sva` runs the formal properties as assertions in the team's simulator.
+corner, and `make formal-sva` runs the formal properties as assertions in the team's simulator. `make eq` proves
+the synthesized netlist, or a routed one given as `NETLIST=file`, equivalent to the RTL (`EQ_TOP=unit` for one
+unit), and `make gate-sim` plays the case `elim_four_sbs` on the netlist in the four-state simulator from X,
+failing if any valid, ready, PREADY, PSLVERR or `irq_o` is unknown out of reset. Team tools, sections Equivalence
+and Gate-level simulation, gives their settings and results.
 
 Everything that names the team's own synthesis, layout, simulation and equivalence tools is in `tools/`, with its
 own README.
@@ -91,9 +95,8 @@ DRAM model with 60-cycle latency.
 Tests that fail today are listed in `dv/known_issues.txt`, each with its reason (the list is empty at present).
 Open points, missed targets and parts not built:
 
-- `make pnr` (place and route of every block, equivalence of the routed netlists, gate-level simulation from X)
-  is not written yet, so no figure after placement exists. The synthesis figure above uses ideal clocks and
-  fan-out wire estimates.
+- `make pnr` (place and route of every block) is not written yet, so no figure after placement exists. The
+  synthesis figure above uses ideal clocks and fan-out wire estimates.
 - A master error on the old header read of the write side makes the new body go to half 0, which may be the live
   half. A reset or a write error before the new header lands can then leave that SB neither wholly old nor wholly
   new.
