@@ -18,7 +18,8 @@ sim-four-state: build/tb/cases/$(CASE)/ops.txt
 	$(POPPY) sim -f $(RTL_F) -f dv/tb/tb.f \
 	  --top tb_top --seed $(POPPY_SEED) +case=$(CURDIR)/build/tb/cases/$(CASE) \
 	  +test=$(or $(TEST),ops) +seed=$(POPPY_SEED) > $(BUILD)/poppy/$(CASE)/sim.log 2>&1; \
-	tail -n 20 $(BUILD)/poppy/$(CASE)/sim.log; grep -q "^PASS " $(BUILD)/poppy/$(CASE)/sim.log
+	status=$$?; tail -n 20 $(BUILD)/poppy/$(CASE)/sim.log; \
+	test $$status -eq 0 && grep -q "^PASS " $(BUILD)/poppy/$(CASE)/sim.log && ! grep -q "^FAIL" $(BUILD)/poppy/$(CASE)/sim.log
 
 # The formal properties as concurrent assertions in the simulator, on random stimulus.
 FORMAL_SVA_SEEDS ?= 1 2
