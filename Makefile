@@ -52,6 +52,7 @@ clean:
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include dv/unit/unit.mk
 -include dv/tb/sim.mk
 -include dv/tb/hazard.mk

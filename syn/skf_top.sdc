@@ -1,23 +1,79 @@
 # CLOCK
 create_clock -name clk_i -period 3000 [get_ports clk_i]
 
-# PORT BUDGET
-# The interconnect and the APB bridge are given 30% of the 3000 ps period (900 ps) on every input and output,
-# so 70% is left inside the block. The minimum input delay is the far register's clock-to-q (50 ps) and the
-# minimum output delay its hold time (20 ps).
-set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+# PORT GROUPS
+# A unit built alone has only some of these ports; its other ports get the unit budget below.
+set slave_inputs [get_ports -quiet slv_req_i*]
+set slave_outputs [get_ports -quiet slv_rsp_o*]
+set master_inputs [get_ports -quiet mst_rsp_i*]
+set master_outputs [get_ports -quiet mst_req_o*]
+set apb_inputs [get_ports -quiet apb_req_i*]
+set apb_outputs [get_ports -quiet apb_rsp_o*]
+set irq_output [get_ports -quiet irq_o]
+set reset_input [get_ports -quiet rst_ni]
 
-set_input_delay -clock clk_i -max 900 $data_inputs
-set_input_delay -clock clk_i -min 50 $data_inputs
-set_output_delay -clock clk_i -max 900 [all_outputs]
-set_output_delay -clock clk_i -min 20 [all_outputs]
+set unit_inputs [delete_from_list [all_inputs] \
+  [concat [get_ports clk_i] $slave_inputs $master_inputs $apb_inputs $reset_input]]
+set unit_outputs [delete_from_list [all_outputs] \
+  [concat $slave_outputs $master_outputs $apb_outputs $irq_output]]
 
-# PORT LOADS
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 4 [all_outputs]
+# AXI SLAVE
+# The GPU and display requests come from the interconnect's register slice through its crossbar, which takes
+# 30% of the period (900 ps). The earliest change is that slice's clock-to-q (50 ps).
+set_input_delay -clock clk_i -max 900 $slave_inputs
+set_input_delay -clock clk_i -min 50 $slave_inputs
+# The responses go back through the crossbar to a register slice, 900 ps with its setup. Its hold time is 20 ps.
+set_output_delay -clock clk_i -max 900 $slave_outputs
+set_output_delay -clock clk_i -min 20 $slave_outputs
+
+# AXI MASTER
+# The memory responses come from the interconnect's register slice towards DRAM, 900 ps through its
+# crossbar, earliest at its clock-to-q (50 ps).
+set_input_delay -clock clk_i -max 900 $master_inputs
+set_input_delay -clock clk_i -min 50 $master_inputs
+# The requests cross the interconnect to its input slice, 900 ps with setup, and hold 20 ps.
+set_output_delay -clock clk_i -max 900 $master_outputs
+set_output_delay -clock clk_i -min 20 $master_outputs
+
+# APB
+# The bridge decodes the peripheral select after its own registers, 900 ps, earliest at clock-to-q (50 ps).
+set_input_delay -clock clk_i -max 900 $apb_inputs
+set_input_delay -clock clk_i -min 50 $apb_inputs
+# PRDATA, PREADY and PSLVERR go through the bridge's read multiplexer, 900 ps with setup, and hold 20 ps.
+set_output_delay -clock clk_i -max 900 $apb_outputs
+set_output_delay -clock clk_i -min 20 $apb_outputs
+
+# INTERRUPT
+# The interrupt controller samples irq_o in this clock domain after its wire across the SoC (900 ps), with a
+# hold time of 20 ps.
+set_output_delay -clock clk_i -max 900 $irq_output
+set_output_delay -clock clk_i -min 20 $irq_output
 
 # RESET
-# The asynchronous reset is not timed before placement, because it has no buffer tree yet and its fan-out of
-# some 20,000 registers would swamp the report. Drop this exception for timing after clock tree synthesis, where
-# recovery and removal are checked on the buffered tree.
-set_false_path -from [get_ports rst_ni]
+# The deasserting edge comes from the SoC's reset synchronizer on this clock and its distribution (900 ps),
+# earliest at the synchronizer's clock-to-q (50 ps).
+set_input_delay -clock clk_i -max 900 $reset_input
+set_input_delay -clock clk_i -min 50 $reset_input
+
+# UNIT PORTS
+# A unit built alone meets its neighbours through their registers and some logic, and is given the same 30%
+# budget on every other port.
+set_input_delay -clock clk_i -max 900 $unit_inputs
+set_input_delay -clock clk_i -min 50 $unit_inputs
+set_output_delay -clock clk_i -max 900 $unit_outputs
+set_output_delay -clock clk_i -min 20 $unit_outputs
+
+# PORT LOADS
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk_i]]
+set_load 4 [all_outputs]
+
+# RESET TIMING
+# Recovery and removal on rst_ni are not timed before the clock tree, because the reset has no buffer tree yet
+# and its fan-out of some 20,000 registers would swamp the reports. From clock tree synthesis on they are timed
+# on the buffered tree: the layout reads this file again at that step with skf_time_reset set to 1, which
+# takes the exception back. The layout writes its constraints out between steps, so the later steps keep it.
+if {[info exists ::skf_time_reset] && $::skf_time_reset} {
+  unset_path_exceptions -from $reset_input
+} else {
+  set_false_path -from $reset_input
+}
