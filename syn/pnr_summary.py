@@ -96,6 +96,8 @@ def summarize(block_dir):
         "area": metric(finish, finish_path, "finish__design__instance__area"),
         "utilization": metric(finish, finish_path, "finish__design__instance__utilization"),
         "drc": int(metric(route, route_path, "detailedroute__route__drc_errors")),
+        "slew": int(metric(finish, finish_path, "finish__timing__drv__max_slew")),
+        "cap": int(metric(finish, finish_path, "finish__timing__drv__max_cap")),
     }
     if not (reports / "5_route_drc.rpt").is_file():
         raise ReportError(f"missing report {reports / '5_route_drc.rpt'}")
@@ -110,12 +112,14 @@ def summarize(block_dir):
             row[f"{corner}_{check}_tns"] = sum(slack for _, _, slack in paths)
             failing += [(block, corner, check, start, end, slack) for start, end, slack in paths]
 
-    timing_met = all(row[f"{corner}_{check}_wns"] >= 0 for corner in ("WC", "BC") for check in ("setup", "hold"))
+    timing_met = not failing and all(
+        row[f"{corner}_{check}_wns"] >= 0 for corner in ("WC", "BC") for check in ("setup", "hold"))
     row["pass"] = timing_met and row["drc"] == 0 and row["routed"] == row["nets"]
     return row, failing
 
 
-# A failing block exits with 1, a missing or unreadable report with 2.
+# A failing block exits with 1, a missing or unreadable report with 2. Pins over their slew or load limit are
+# shown but do not fail a block.
 def main():
     if len(sys.argv) < 2:
         print(USAGE, file=sys.stderr)
@@ -133,13 +137,13 @@ def main():
         return 2
 
     header = ("block", "cells", "macros", "area um2", "util", "WC setup WNS ps", "WC setup TNS ps",
-              "BC hold WNS ps", "BC setup WNS ps", "WC hold WNS ps", "routed nets", "DRC", "result")
+              "BC hold WNS ps", "BC setup WNS ps", "WC hold WNS ps", "routed nets", "DRC", "slew/cap limits", "result")
     table = [header]
     for row in rows:
         table.append((row["block"], str(row["cells"]), str(row["macros"]), f"{row['area']:.1f}",
                       f"{100 * row['utilization']:.1f}%", f"{row['WC_setup_wns']:.1f}", f"{row['WC_setup_tns']:.1f}",
                       f"{row['BC_hold_wns']:.1f}", f"{row['BC_setup_wns']:.1f}", f"{row['WC_hold_wns']:.1f}",
-                      f"{row['routed']}/{row['nets']}", str(row["drc"]), "pass" if row["pass"] else "FAIL"))
+                      f"{row['routed']}/{row['nets']}", str(row["drc"]), f"{row['slew']}/{row['cap']}", "pass" if row["pass"] else "FAIL"))
     widths = [max(len(line[column]) for line in table) for column in range(len(header))]
     for line in table:
         print("  ".join(cell.rjust(width) for cell, width in zip(line, widths)))
