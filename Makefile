@@ -53,6 +53,7 @@ clean:
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include tools/signoff.mk
 include dv/unit/unit.mk
 -include dv/tb/sim.mk
