@@ -26,6 +26,8 @@ module skf_tb_axi_master
   int unsigned bready_low = 0;
   int unsigned valid_gap = 0;  // percent of cycles AW, W or AR is withheld
   bit gate = 1'b1;  // pushes are dropped while clear
+  logic [3:0] aw_qos = '0;
+  logic [3:0] ar_qos = '0;
 
   // FAILURE REPORT
   bit failed = 1'b0;
@@ -288,6 +290,7 @@ module skf_tb_axi_master
         req_n.aw.len = aw_q_len[aw_q_head];
         req_n.aw.size = aw_q_size[aw_q_head];
         req_n.aw.burst = aw_q_burst[aw_q_head];
+        req_n.aw.qos = aw_qos;
         if (first_aw_cycle < 0) first_aw_cycle = longint'(cycle_i) + 1;
       end
 
@@ -341,6 +344,7 @@ module skf_tb_axi_master
         req_n.ar.len = ar_q_len[ar_q_head];
         req_n.ar.size = ar_q_size[ar_q_head];
         req_n.ar.burst = ar_q_burst[ar_q_head];
+        req_n.ar.qos = ar_qos;
       end
 
       // R

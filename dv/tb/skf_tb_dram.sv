@@ -38,6 +38,8 @@ module skf_tb_dram
   int unsigned bp_w = 0;
   int unsigned bp_r = 0;
   int unsigned bp_b = 0;
+  int unsigned ar_gap = 0;  // least cycles from one AR or AW handshake to the next
+  int unsigned aw_gap = 0;
   bit hl_fatal = 1'b1;  // header-last violation fails the run
 
   // ERROR INJECTION
@@ -132,6 +134,8 @@ module skf_tb_dram
   int b_active;
 
   longint unsigned seq_next;
+  longint unsigned ar_open_at = 0;
+  longint unsigned aw_open_at = 0;
   bit seeded = 1'b0;
   bit in_reset = 1'b0;
 
@@ -758,6 +762,7 @@ module skf_tb_dram
         w_order[(w_order_head+w_order_count)%MaxWrites] = entry;
         w_order_count++;
         wr_used++;
+        aw_open_at = cycle_i + aw_gap;
         hl_track(entry, 1'b1, 1'b1);
       end
 
@@ -778,12 +783,114 @@ module skf_tb_dram
         rd_fifo[id*MaxReads+(rd_fifo_head[id]+rd_fifo_count[id])%MaxReads] = entry;
         rd_fifo_count[id]++;
         rd_used++;
+        ar_open_at = cycle_i + ar_gap;
       end
 
-      rsp_n.aw_ready = wr_used < MaxWrites && !trigger_fired && !chance(bp_aw);
+      rsp_n.aw_ready = wr_used < MaxWrites && !trigger_fired && !chance(bp_aw) && cycle_i + 1 >= aw_open_at;
       rsp_n.w_ready = w_order_count > 0 && !chance(bp_w);
-      rsp_n.ar_ready = rd_used < MaxReads && !chance(bp_ar);
+      rsp_n.ar_ready = rd_used < MaxReads && !chance(bp_ar) && cycle_i + 1 >= ar_open_at;
       rsp_q <= rsp_n;
+    end
+  end
+
+  // MASTER MONITOR
+  // While mon_on is set, every AR and AW handshake is logged with its ID, QoS and the cycle it was first
+  // offered, and every W beat with its cycle and the ID of its write.
+  localparam int unsigned MonDepth = 65536;
+
+  bit mon_on = 1'b0;
+  bit mon_full = 1'b0;
+  int mon_ar_count = 0;
+  int mon_aw_count = 0;
+  int mon_w_count = 0;
+  logic [IdWidth-1:0] mon_ar_id[0:MonDepth-1];
+  logic [3:0] mon_ar_qos[0:MonDepth-1];
+  longint unsigned mon_ar_offered[0:MonDepth-1];
+  longint unsigned mon_ar_cycle[0:MonDepth-1];
+  logic [IdWidth-1:0] mon_aw_id[0:MonDepth-1];
+  logic [3:0] mon_aw_qos[0:MonDepth-1];
+  longint unsigned mon_aw_offered[0:MonDepth-1];
+  longint unsigned mon_aw_cycle[0:MonDepth-1];
+  logic [IdWidth-1:0] mon_w_id[0:MonDepth-1];
+  longint unsigned mon_w_cycle[0:MonDepth-1];
+
+  // writes in AW order with their beats still due
+  logic [IdWidth-1:0] mon_order_id[0:MaxWrites-1];
+  int mon_order_left[0:MaxWrites-1];
+  int mon_order_head = 0;
+  int mon_order_count = 0;
+  bit mon_ar_waiting = 1'b0;
+  bit mon_aw_waiting = 1'b0;
+  longint unsigned mon_ar_since = 0;
+  longint unsigned mon_aw_since = 0;
+
+  function automatic void monitor_start();
+    mon_ar_count = 0;
+    mon_aw_count = 0;
+    mon_w_count = 0;
+    mon_full = 1'b0;
+    mon_on = 1'b1;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_order_head = 0;
+      mon_order_count = 0;
+      mon_ar_waiting = 1'b0;
+      mon_aw_waiting = 1'b0;
+    end else begin
+      // A W beat of this edge belongs to an AW of an earlier one, so W goes first.
+      if (req_i.w_valid && rsp_q.w_ready && mon_order_count > 0) begin
+        if (mon_on && mon_w_count < MonDepth) begin
+          mon_w_id[mon_w_count] = mon_order_id[mon_order_head];
+          mon_w_cycle[mon_w_count] = cycle_i;
+          mon_w_count++;
+        end else if (mon_on) begin
+          mon_full = 1'b1;
+        end
+        mon_order_left[mon_order_head]--;
+        if (mon_order_left[mon_order_head] == 0) begin
+          mon_order_head = (mon_order_head + 1) % MaxWrites;
+          mon_order_count--;
+        end
+      end
+
+      if (req_i.aw_valid && !mon_aw_waiting) begin
+        mon_aw_since = cycle_i;
+        mon_aw_waiting = 1'b1;
+      end
+      if (req_i.aw_valid && rsp_q.aw_ready) begin
+        mon_order_id[(mon_order_head+mon_order_count)%MaxWrites] = req_i.aw.id;
+        mon_order_left[(mon_order_head+mon_order_count)%MaxWrites] = int'(req_i.aw.len) + 1;
+        mon_order_count++;
+        if (mon_on && mon_aw_count < MonDepth) begin
+          mon_aw_id[mon_aw_count] = req_i.aw.id;
+          mon_aw_qos[mon_aw_count] = req_i.aw.qos;
+          mon_aw_offered[mon_aw_count] = mon_aw_since;
+          mon_aw_cycle[mon_aw_count] = cycle_i;
+          mon_aw_count++;
+        end else if (mon_on) begin
+          mon_full = 1'b1;
+        end
+        mon_aw_waiting = 1'b0;
+      end
+
+      if (req_i.ar_valid && !mon_ar_waiting) begin
+        mon_ar_since = cycle_i;
+        mon_ar_waiting = 1'b1;
+      end
+      if (req_i.ar_valid && rsp_q.ar_ready) begin
+        if (mon_on && mon_ar_count < MonDepth) begin
+          mon_ar_id[mon_ar_count] = req_i.ar.id;
+          mon_ar_qos[mon_ar_count] = req_i.ar.qos;
+          mon_ar_offered[mon_ar_count] = mon_ar_since;
+          mon_ar_cycle[mon_ar_count] = cycle_i;
+          mon_ar_count++;
+        end else if (mon_on) begin
+          mon_full = 1'b1;
+        end
+        mon_ar_waiting = 1'b0;
+      end
     end
   end
 
