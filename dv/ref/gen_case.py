@@ -25,6 +25,10 @@
 #   ar ID ADDR LEN SIZE BURST FILE    open a read burst, FILE holds the 32-byte row of each beat and
 #                              only the lanes of the transfer are compared, RRESP must be OKAY
 #   sync                       wait for every open aw and ar, check B and R
+#
+#   counters S SAVED ELIM      SAVED and ELIM of surface S read over APB, exact
+#   watch S SAVED ELIM         poll SAVED and ELIM of S beside the next operations, from these values on
+#   unwatch SAVED ELIM         stop polling, every value read lies at or below these
 import argparse
 import shutil
 import subprocess
@@ -281,6 +285,19 @@ class Case:
         assert not self.held
         self.ops.append("sync")
 
+    def counters(self, s):
+        saved, elim = self.fbc.counters(s)
+        self.ops.append(f"counters {s:x} {saved:x} {elim:x}")
+        return saved, elim
+
+    def watch(self, s):
+        saved, elim = self.fbc.counters(s)
+        self.ops.append(f"watch {s:x} {saved:x} {elim:x}")
+
+    def unwatch(self, s):
+        saved, elim = self.fbc.counters(s)
+        self.ops.append(f"unwatch {saved:x} {elim:x}")
+
     def save(self):
         (self.out / "ops.txt").write_text("\n".join(self.ops) + "\n")
         written = len(self.fbc.dram.log) * model.BEAT
@@ -383,6 +400,42 @@ def elim_second_frame(case, rng):
     case.count_surface(d, 0)
     case.check()
     case.read(d.base, len(data), 4096)
+
+
+def frame_counters(case, rng):
+    data = frame_in(RGBA8)
+    d = case.surface(0, RGBA8, len(data) // 4096)
+    case.surface(1, RGBA8, 4)
+    case.frame()
+    quiet = (1, 15)
+    for s in (0,) + quiet:
+        case.counters(s)
+
+    case.comment("first frame, counters polled while the SBs commit")
+    case.watch(0)
+    assert set(case.write(d.base, data, 1024)) == {"written"}
+    case.idle()
+    case.unwatch(0)
+    for s in (0,) + quiet:
+        case.counters(s)
+    case.check()
+
+    case.comment("identical second frame")
+    saved, elim = case.fbc.counters(0)
+    case.watch(0)
+    assert set(case.write(d.base, data, 512)) == {"eliminated"}
+    case.idle()
+    case.unwatch(0)
+    assert case.fbc.counters(0) == (saved + d.sb_count * RGBA8.sb_bytes, elim + d.sb_count)
+    for s in (0,) + quiet:
+        case.counters(s)
+    case.read(d.base, len(data), 2048)
+
+    case.comment("FRAME keeps the counters, reset clears them")
+    case.frame()
+    case.counters(0)
+    case.reset()
+    case.counters(0)
 
 
 def noise_rgba8(case, rng):
@@ -856,6 +909,7 @@ CASES = {
     "frame_rgba8_testsrc2": frame_case(RGBA8, "testsrc2"),
     "frame_rgba8_smptebars": frame_case(RGBA8, "smptebars"),
     "elim_second_frame": elim_second_frame,
+    "frame_counters": frame_counters,
     "noise_rgba8": noise_rgba8,
     "raw_boundary": raw_boundary,
     "solid_sbs": solid_sbs,

@@ -47,6 +47,8 @@ IRQ_MERGE_HDR_ERR = 0x02
 IRQ_MST_WR_ERR = 0x04
 
 BEAT = 32
+SAVED_MASK = (1 << 48) - 1
+ELIM_MASK = (1 << 32) - 1
 HEADER_BYTES = 32
 SIG_BYTES = 64
 
@@ -499,6 +501,10 @@ class Fbc:
             if self.shadow[s] != self.active[s]:
                 self.active[s] = self.shadow[s]
                 self.epoch[s] = (self.epoch[s] + 1) & 0xFF
+
+    def counters(self, s):
+        """SAVED and ELIM of a surface as the registers hold them, wrapped to 48 and 32 bits."""
+        return self.saved[s] & SAVED_MASK, self.eliminated[s] & ELIM_MASK
 
     def invalidate(self, mask):
         # Only cached copies are dropped, and the model holds none.

@@ -283,6 +283,28 @@ def test_identical_rewrite_eliminated():
     assert fbc.write(SURFACE, solid) == ["eliminated"]
 
 
+def test_counters():
+    fbc = make_fbc(pages=2)
+    data = sb_data(5)
+    beats = model.encode_sb("RGBA8", data).body_beats
+    assert fbc.write(SURFACE, data) == ["written"]
+    assert fbc.counters(0) == (1024 - 32 * beats, 0)
+    assert fbc.write(SURFACE, data) == ["eliminated"]
+    assert fbc.counters(0) == (2048 - 32 * beats, 1)
+    assert fbc.write(SURFACE + 1024, bytes([7, 8, 9, 10]) * 256) == ["written"]
+    assert fbc.counters(0) == (3072 - 32 * beats, 1) and fbc.counters(1) == (0, 0)
+
+    fbc.write_errors.append([0x9000_0000, 0x9000_1000, 1])
+    assert fbc.write(SURFACE, sb_data(6)) == ["error"]
+    assert fbc.counters(0) == (3072 - 32 * beats, 1)
+
+    fbc.saved[0] += (1 << 48) - 1024
+    fbc.eliminated[0] += (1 << 32) - 1
+    assert fbc.counters(0) == (2048 - 32 * beats, 0)
+    fbc.reset()
+    assert fbc.counters(0) == (0, 0)
+
+
 def test_elimination_blocked():
     data = sb_data(2)
 
@@ -429,14 +451,14 @@ def test_tuned_lengths():
 # CASE FOLDERS
 
 
-@pytest.mark.parametrize("name", ["solid_sbs", "corrupt_header", "elim_second_frame"])
+@pytest.mark.parametrize("name", ["solid_sbs", "corrupt_header", "elim_second_frame", "frame_counters"])
 def test_case_folder(tmp_path, name):
     case = gen_case.Case(tmp_path / name)
     gen_case.CASES[name](case, np.random.default_rng(1))
     case.save()
     ops = (tmp_path / name / "ops.txt").read_text().splitlines()
     known = {"desc", "frame", "inval", "write", "read", "idle", "check", "region", "poke", "expect_irq",
-             "count_writes", "count_reset", "#"}
+             "count_writes", "count_reset", "reset", "counters", "watch", "unwatch", "#"}
     for line in ops:
         words = line.split()
         assert words[0] in known

@@ -536,6 +536,133 @@ module tb_top;
     drain_reads();
   endtask
 
+  // COUNTERS
+  // SAVED_LO is read first, so SAVED_HI returns the high bits that this read took.
+  task automatic read_counters(input int s, output logic [47:0] saved, output logic [31:0] elim);
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(RegCount + 12'(16 * s), low);
+    reg_read(RegCount + 12'(16 * s) + 12'h4, high);
+    reg_read(RegCount + 12'(16 * s) + 12'h8, elim);
+    if (high[31:16] != 0) fail($sformatf("SAVED_HI(%0d) reads %h, bits 31:16 set", s, high));
+    saved = {high[15:0], low};
+  endtask
+
+  task automatic expect_counters(input int s, input logic [47:0] saved, input logic [31:0] elim);
+    logic [47:0] seen_saved;
+    logic [31:0] seen_elim;
+    read_counters(s, seen_saved, seen_elim);
+    if (seen_saved != saved || seen_elim != elim) begin
+      fail($sformatf("surface %0d reads SAVED %0d and ELIM %0d, the model counts %0d and %0d", s, seen_saved,
+                     seen_elim, saved, elim));
+    end
+  endtask
+
+  // Polls SAVED and ELIM of one surface while other operations run. A torn SAVED would be off by a multiple
+  // of 2^32, so every value must lie between the model's counts before and after, and never go back.
+  localparam int unsigned WatchDepth = 65536;
+  bit watch_on = 1'b0;
+  bit watch_busy = 1'b0;
+  int watch_surf = 0;
+  int watch_reads = 0;
+  logic [47:0] watch_low_saved;
+  logic [31:0] watch_low_elim;
+  logic [47:0] watch_saved[0:WatchDepth-1];
+  logic [31:0] watch_elim[0:WatchDepth-1];
+
+  task automatic watch_counters();
+    logic [47:0] saved;
+    logic [31:0] elim;
+    logic [47:0] last_saved;
+    logic [31:0] last_elim;
+    last_saved = watch_low_saved;
+    last_elim = watch_low_elim;
+    while (watch_on) begin
+      read_counters(watch_surf, saved, elim);
+      if (saved < last_saved || elim < last_elim) begin
+        fail($sformatf("surface %0d counters went back from SAVED %0d ELIM %0d to SAVED %0d ELIM %0d", watch_surf,
+                       last_saved, last_elim, saved, elim));
+      end
+      if (watch_reads < WatchDepth) begin
+        watch_saved[watch_reads] = saved;
+        watch_elim[watch_reads] = elim;
+      end
+      watch_reads++;
+      last_saved = saved;
+      last_elim = elim;
+
+      // The APB model hands the bus to whoever asks first after a transfer, so the watch waits two edges
+      // to let the player's own accesses in.
+      repeat (2) @(posedge clk);
+    end
+    watch_busy = 1'b0;
+  endtask
+
+  task automatic watch_start(input int s, input logic [47:0] saved, input logic [31:0] elim);
+    if (watch_on) fail("watch while a watch is running");
+    watch_surf = s;
+    watch_low_saved = saved;
+    watch_low_elim = elim;
+    watch_reads = 0;
+    watch_on = 1'b1;
+    watch_busy = 1'b1;
+    fork
+      watch_counters();
+    join_none
+  endtask
+
+  task automatic watch_stop(input logic [47:0] saved, input logic [31:0] elim);
+    int between;
+    int kept;
+    if (!watch_on) fail("unwatch with no watch running");
+    watch_on = 1'b0;
+    wait (!watch_busy);
+    if (saved < watch_low_saved || elim < watch_low_elim) fail("unwatch bounds below the watch bounds");
+    between = 0;
+    kept = watch_reads < WatchDepth ? watch_reads : WatchDepth;
+    for (int i = 0; i < kept; i++) begin
+      if (watch_saved[i] > saved || watch_elim[i] > elim) begin
+        fail($sformatf("surface %0d read %0d: SAVED %0d ELIM %0d, above the model's %0d and %0d", watch_surf, i,
+                       watch_saved[i], watch_elim[i], saved, elim));
+      end
+      if (watch_saved[i] > watch_low_saved && watch_saved[i] < saved) between++;
+    end
+    $display("watch of surface %0d: %0d reads, %0d between SAVED %0d and %0d", watch_surf, watch_reads, between,
+             watch_low_saved, saved);
+    if (between == 0) fail("no SAVED read fell between the counts before and after the traffic");
+  endtask
+
+  // Operations of the counter tests; done is clear for any other operation.
+  task automatic counter_qos_op(input string line, output bit done);
+    string name;
+    logic [63:0] v[0:7];
+    done = 1'b1;
+    if ($sscanf(line, "%s", name) != 1) name = "";
+    if (name == "counters") begin
+      if (!hex_fields(line, 0) || tokens(line) != 4 || $sscanf(line, "%s %h %h %h", name, v[0], v[1], v[2]) != 4 ||
+          v[0] >= NUM_SURF || v[1] >> 48 != 0 || v[2] >> 32 != 0) begin
+        fail({"bad operation: ", line});
+      end
+      if (!dry_run) expect_counters(int'(v[0]), v[1][47:0], v[2][31:0]);
+    end else if (name == "watch") begin
+      if (!hex_fields(line, 0) || tokens(line) != 4 || $sscanf(line, "%s %h %h %h", name, v[0], v[1], v[2]) != 4 ||
+          v[0] >= NUM_SURF || v[1] >> 48 != 0 || v[2] >> 32 != 0) begin
+        fail({"bad operation: ", line});
+      end
+      if (!dry_run) watch_start(int'(v[0]), v[1][47:0], v[2][31:0]);
+    end else if (name == "unwatch") begin
+      if (!hex_fields(line, 0) || tokens(line) != 3 || $sscanf(line, "%s %h %h", name, v[0], v[1]) != 3 ||
+          v[0] >> 48 != 0 || v[1] >> 32 != 0) begin
+        fail({"bad operation: ", line});
+      end
+      if (!dry_run) watch_stop(v[0][47:0], v[1][31:0]);
+    end else begin
+      done = 1'b0;
+    end
+  endtask
+
+  bit op_done;
+
   // OPERATIONS PLAYER
   // Tokens after the first must be hex numbers, except those flagged as file names.
   function automatic bit hex_fields(input string line, input int unsigned file_mask);
@@ -653,6 +780,11 @@ module tb_top;
       end
       current_op = $sformatf("ops.txt line %0d: %s", line_number, line);
       ops++;
+      counter_qos_op(line, op_done);
+      if (op_done) begin
+        note_progress();
+        continue;
+      end
       if (!hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
                       (op == "aw" || op == "ar") ? 32'h40 : op == "read_either" ? 32'h60 : 32'h0)) begin
         fail({"bad number in operation: ", line});
