@@ -27,7 +27,7 @@ TB_CASES := frame_rgba8_testsrc2 frame_rgba8_smptebars elim_second_frame noise_r
   solid_sbs fp16_specials frame_r8 frame_rg8 frame_rgb565 frame_rgb10a2 frame_rgba16f \
   frame_format_change corrupt_header invalidate_clear \
   passthrough passthrough_w_late idle_partial epoch_after_reset write_error reset_before_header format_change_reset
-TB_CASES += frame_counters
+TB_CASES += frame_counters qos_floor
 
 test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \
   $(TB_CASES:%=build/tb/cases/%/ops.txt)

@@ -29,6 +29,10 @@
 #   counters S SAVED ELIM      SAVED and ELIM of surface S read over APB, exact
 #   watch S SAVED ELIM         poll SAVED and ELIM of S beside the next operations, from these values on
 #   unwatch SAVED ELIM         stop polling, every value read lies at or below these
+#   floor QOS WFLOOR ARGAP AWGAP PTQOS   program QOS and WFLOOR, space memory AR and AW handshakes by
+#                              ARGAP and AWGAP cycles, clients send AWQOS PTQOS[7:4] and ARQOS PTQOS[3:0]
+#   scan_write RADDR RBYTES RBURST RFILE WADDR WBYTES WBURST WFILE   linear read of RFILE beside full-beat
+#                              writes of WFILE and pass-through traffic, with the master QoS checks
 import argparse
 import shutil
 import subprocess
@@ -298,6 +302,19 @@ class Case:
         saved, elim = self.fbc.counters(s)
         self.ops.append(f"unwatch {saved:x} {elim:x}")
 
+    def floor(self, qos, window, floor, ar_gap, aw_gap, pt_aw_qos, pt_ar_qos):
+        self.ops.append(f"floor {qos:x} {floor << 16 | window:x} {ar_gap:x} {aw_gap:x} {pt_aw_qos << 4 | pt_ar_qos:x}")
+
+    def scan_write(self, read_addr, size, write_addr, data, read_burst=1024, write_burst=1024):
+        shown, resp = self.fbc.read(read_addr, size)
+        assert resp == 0
+        outcomes = self.write(write_addr, data, write_burst, emit=False)
+        read_file = self.file("hex", beat_lines(shown))
+        write_file = self.file("hex", beat_lines(data))
+        self.ops.append(f"scan_write {read_addr:x} {size:x} {read_burst:x} {read_file} "
+                        f"{write_addr:x} {len(data):x} {write_burst:x} {write_file}")
+        return outcomes
+
     def save(self):
         (self.out / "ops.txt").write_text("\n".join(self.ops) + "\n")
         written = len(self.fbc.dram.log) * model.BEAT
@@ -436,6 +453,25 @@ def frame_counters(case, rng):
     case.counters(0)
     case.reset()
     case.counters(0)
+
+
+def qos_floor(case, rng):
+    shown = frame_in(RGBA8, "mandelbrot")
+    drawn = frame_in(RGBA8, "yuvtestsrc")
+    d0 = case.surface(0, RGBA8, len(shown) // 4096)
+    d1 = case.surface(1, RGBA8, len(drawn) // 4096)
+    case.frame()
+    write_frame(case, d0, shown)
+
+    # Every class gets its own QoS value: display 0xA, commit 0x3, urgent 0xD, write-side 0x5 and
+    # pass-through 0x6 on AW and 0x9 on AR. Memory takes one AR in 20 cycles, which is less than the
+    # scan asks for, so the write side gets reads only through the floor of 40 beats in 512 cycles.
+    case.comment("display scan of surface 0 beside full-SB writes to surface 1")
+    case.floor(0x5D3A, 512, 40, 20, 8, 0x6, 0x9)
+    assert set(case.scan_write(d0.base, len(shown), d1.base, drawn)) == {"written"}
+    case.idle()
+    case.check()
+    case.read(d1.base, len(drawn), 2048)
 
 
 def noise_rgba8(case, rng):
@@ -910,6 +946,7 @@ CASES = {
     "frame_rgba8_smptebars": frame_case(RGBA8, "smptebars"),
     "elim_second_frame": elim_second_frame,
     "frame_counters": frame_counters,
+    "qos_floor": qos_floor,
     "noise_rgba8": noise_rgba8,
     "raw_boundary": raw_boundary,
     "solid_sbs": solid_sbs,

@@ -451,14 +451,14 @@ def test_tuned_lengths():
 # CASE FOLDERS
 
 
-@pytest.mark.parametrize("name", ["solid_sbs", "corrupt_header", "elim_second_frame", "frame_counters"])
+@pytest.mark.parametrize("name", ["solid_sbs", "corrupt_header", "elim_second_frame", "frame_counters", "qos_floor"])
 def test_case_folder(tmp_path, name):
     case = gen_case.Case(tmp_path / name)
     gen_case.CASES[name](case, np.random.default_rng(1))
     case.save()
     ops = (tmp_path / name / "ops.txt").read_text().splitlines()
     known = {"desc", "frame", "inval", "write", "read", "idle", "check", "region", "poke", "expect_irq",
-             "count_writes", "count_reset", "reset", "counters", "watch", "unwatch", "#"}
+             "count_writes", "count_reset", "reset", "counters", "watch", "unwatch", "floor", "scan_write", "#"}
     for line in ops:
         words = line.split()
         assert words[0] in known

@@ -632,9 +632,307 @@ module tb_top;
     if (between == 0) fail("no SAVED read fell between the counts before and after the traffic");
   endtask
 
-  // Operations of the counter tests; done is clear for any other operation.
+  // QOS AND THE WRITE FLOOR
+  localparam logic [ADDR_W-1:0] PtQosAddr = 40'h30_0002_0000;
+  localparam int PtQosBuf = 60000;  // read buffer index of the pass-through beats
+  localparam int QosSlack = 8;  // cycles from a commit beat or window start to the AWQOS that shows it
+  localparam int MonCycles = 262144;
+
+  logic [15:0] qos_value = 16'h4C08;
+  int floor_window = 1024;
+  int floor_beats = 0;
+  logic [3:0] pt_aw_qos = '0;
+  logic [3:0] pt_ar_qos = '0;
+  longint unsigned mon_start;
+  longint unsigned mon_end;
+  int commit_before[0:MonCycles];  // commit W beats before each cycle from mon_start on
+  int window_cycles = 1024;  // window length the checks assume, WFLOOR.window
+  int first_miss;  // results of qos_misses, best_phase and floor_misses
+  int phase_misses;
+  int floor_windows;
+  int floor_least;
+
+  function automatic int beats_between(input longint unsigned from, input longint unsigned to);
+    if (from < mon_start) from = mon_start;
+    if (to < mon_start) to = mon_start;
+    if (from > mon_end) from = mon_end;
+    if (to > mon_end) to = mon_end;
+    return commit_before[to-mon_start] - commit_before[from-mon_start];
+  endfunction
+
+  function automatic longint unsigned window_start(input longint unsigned at, input int phase);
+    return at - (at + longint'(window_cycles - phase)) % longint'(window_cycles);
+  endfunction
+
+  function automatic bit urgent_at(input longint unsigned at, input int phase);
+    return beats_between(window_start(at, phase), at) < floor_beats;
+  endfunction
+
+  // Commit AWs whose QoS no urgency within the slack before their first offer explains.
+  function automatic int qos_misses(input int phase);
+    int misses;
+    bit urgent;
+    bit matched;
+    longint unsigned at;
+    misses = 0;
+    first_miss = -1;
+    for (int i = 0; i < u_dram.mon_aw_count; i++) begin
+      if (u_dram.mon_aw_id[i][5:4] != 2'd1) continue;
+      urgent  = u_dram.mon_aw_qos[i] == qos_value[11:8];
+      matched = 1'b0;
+      for (int d = 0; d <= QosSlack && !matched; d++) begin
+        at = u_dram.mon_aw_offered[i] - longint'(d);
+        if (urgent_at(at, phase) == urgent) matched = 1'b1;
+      end
+      if (!matched) begin
+        if (first_miss < 0) first_miss = i;
+        misses++;
+      end
+    end
+    return misses;
+  endfunction
+
+  // Windows wholly inside [from, to) that hold fewer commit beats than the floor.
+  function automatic int floor_misses(input int phase, input longint unsigned from, input longint unsigned to);
+    int misses;
+    int count;
+    longint unsigned opening;
+    misses = 0;
+    floor_windows = 0;
+    floor_least = -1;
+    opening = window_start(from, phase);
+    if (opening < from) opening += longint'(window_cycles);
+    for (; opening + longint'(window_cycles) <= to; opening += longint'(window_cycles)) begin
+      count = beats_between(opening, opening + longint'(window_cycles));
+      floor_windows++;
+      if (floor_least < 0 || count < floor_least) floor_least = count;
+      if (count < floor_beats) misses++;
+    end
+    return misses;
+  endfunction
+
+  // Phase with the fewest commit AWs unexplained (phase_misses), preferring one that meets the floor.
+  function automatic int best_phase(input longint unsigned from, input longint unsigned to);
+    int best;
+    int count;
+    bit floor_met;
+    best = 0;
+    phase_misses = -1;
+    floor_met = 1'b0;
+    for (int p = 0; p < window_cycles; p++) begin
+      count = qos_misses(p);
+      if (phase_misses >= 0 && count > phase_misses) continue;
+      if (phase_misses < 0 || count < phase_misses) begin
+        phase_misses = count;
+        best = p;
+        floor_met = floor_misses(p, from, to) == 0;
+      end else if (!floor_met && floor_misses(p, from, to) == 0) begin
+        best = p;
+        floor_met = 1'b1;
+      end
+    end
+    return best;
+  endfunction
+
+  // Pass-through bursts beside the surface traffic, each read back after its B.
+  task automatic pt_traffic(input int bursts);
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] sent[0:3];
+    logic [1:0] resp;
+    bit abandoned;
+    int tag;
+    for (int i = 0; i < bursts; i++) begin
+      repeat (256) @(posedge clk);
+      addr = PtQosAddr + ADDR_W'(128 * i);
+      u_client.write_burst(4'hF, addr, 8'd3, 3'd5, BURST_INCR, tag);
+      for (int b = 0; b < 4; b++) begin
+        sent[b] = noise();
+        u_client.write_beat(sent[b], '1, b == 3);
+      end
+      u_client.wait_write(tag, resp, abandoned);
+      if (abandoned || resp != RESP_OKAY) fail($sformatf("pass-through write at %h answered %0d", addr, resp));
+      u_client.read_burst(4'hF, addr, 8'd3, 3'd5, BURST_INCR, PtQosBuf, tag);
+      u_client.wait_read(tag, resp, abandoned);
+      for (int b = 0; b < 4; b++) begin
+        if (u_client.rresp[PtQosBuf+b] != RESP_OKAY || u_client.rdata[PtQosBuf+b] != sent[b]) begin
+          fail($sformatf("pass-through read at %h beat %0d differs from the write", addr, b));
+        end
+      end
+    end
+  endtask
+
+  // Checks the AxQOS of every master request against its class.
+  task automatic check_qos_classes();
+    logic [MST_ID_W-1:0] id;
+    logic [3:0] qos;
+    logic [3:0] want;
+    int seen[0:5];  // display, write-side, pass-through AR; commit, urgent, pass-through AW
+    for (int c = 0; c < 6; c++) seen[c] = 0;
+    for (int i = 0; i < u_dram.mon_ar_count; i++) begin
+      id  = u_dram.mon_ar_id[i];
+      qos = u_dram.mon_ar_qos[i];
+      if ((id[5:4] == 2'd0 && id[3:0] < 8) || id == 6'h10) begin
+        want = qos_value[3:0];
+        seen[0]++;
+      end else if (id[5:4] == 2'd2 && id[3:0] < 8) begin
+        want = qos_value[15:12];
+        seen[1]++;
+      end else if (id[5:4] == 2'd3) begin
+        want = pt_ar_qos;
+        seen[2]++;
+      end else begin
+        fail($sformatf("AR with ID %h outside the master ID map", id));
+      end
+      if (qos != want) fail($sformatf("AR %0d with ID %h carries ARQOS %h, its class has %h", i, id, qos, want));
+    end
+    for (int i = 0; i < u_dram.mon_aw_count; i++) begin
+      id  = u_dram.mon_aw_id[i];
+      qos = u_dram.mon_aw_qos[i];
+      if (id[5:4] == 2'd1 && id[3:0] < 8) begin
+        if (qos == qos_value[7:4]) seen[3]++;
+        else if (qos == qos_value[11:8]) seen[4]++;
+        else fail($sformatf("commit AW %0d with ID %h carries AWQOS %h, neither commit nor urgent", i, id, qos));
+      end else if (id[5:4] == 2'd3) begin
+        if (qos != pt_aw_qos) begin
+          fail($sformatf("AW %0d with ID %h carries AWQOS %h, the client sent %h", i, id, qos, pt_aw_qos));
+        end
+        seen[5]++;
+      end else begin
+        fail($sformatf("AW with ID %h outside the master ID map", id));
+      end
+    end
+    $display("QoS classes: AR display %0d, write-side %0d, pass-through %0d", seen[0], seen[1], seen[2]);
+    $display("QoS classes: AW commit %0d, urgent %0d, pass-through %0d", seen[3], seen[4], seen[5]);
+    for (int c = 0; c < 6; c++) if (seen[c] == 0) fail($sformatf("QoS class %0d never seen, its check did not run", c));
+  endtask
+
+  // A linear scan of one surface beside full-SB writes to another and a little pass-through traffic, under
+  // the QoS and floor of the last floor operation, then the master QoS, priority and floor checks.
+  task automatic scan_write(input logic [ADDR_W-1:0] read_addr, input int read_bytes, input int read_burst,
+                            input logic [ADDR_W-1:0] write_addr, input int write_bytes, input int write_burst);
+    longint unsigned write_from;
+    longint unsigned write_to;
+    longint unsigned scan_from;
+    longint unsigned scan_to;
+    longint unsigned both_to;
+    longint unsigned at;
+    int misses;
+    int phase;
+    int errors;
+    int calm[0:1];  // display and write-side AR grants while the floor is met
+    int urgent[0:1];
+    int side;
+    real scan_pct;
+    real commit_rate;
+
+    // no commit may fall into the first window from an earlier operation
+    repeat (floor_window) @(posedge clk);
+    rp_mismatches = 0;
+    rp_allow_slverr = 1'b0;
+    exp_from_ref = 1'b0;
+    exp_base = read_addr;
+    mon_start = cycle;
+    u_dram.monitor_start();
+    write_from = cycle;
+    fork
+      begin
+        client_read(read_addr, read_bytes, read_burst);
+      end
+      begin
+        client_write(write_addr, write_bytes, write_burst);
+        write_to = cycle;
+      end
+      pt_traffic(16);
+    join
+    uncompressed_bytes += longint'(write_bytes);
+    wait_idle();
+    u_dram.mon_on = 1'b0;
+    mon_end = cycle;
+    if (rp_mismatches != 0) fail($sformatf("%0d scan beats differ from the model", rp_mismatches));
+    if (u_dram.mon_full) fail("the master monitor overflowed");
+    if (mon_end - mon_start >= MonCycles) fail("the run is too long for the master monitor");
+
+    // commit W beats before each cycle
+    for (int c = 0; c <= MonCycles; c++) commit_before[c] = 0;
+    for (int i = 0; i < u_dram.mon_w_count; i++) begin
+      if (u_dram.mon_w_id[i][5:4] == 2'd1) commit_before[u_dram.mon_w_cycle[i]-mon_start+1]++;
+    end
+    for (int c = 1; c <= MonCycles; c++) commit_before[c] += commit_before[c-1];
+
+    check_qos_classes();
+
+    // The window phase is not given, so every phase is tried. Of those that explain the most commit AWs, the
+    // first that also meets the floor is kept for the checks below.
+    errors = 0;
+    phase = best_phase(write_from, write_to);
+    if (phase_misses != 0) begin
+      $display("check failed: %0d commit AWs carry a QoS that no urgency within %0d cycles explains", phase_misses,
+               QosSlack);
+      $display("  in windows of %0d cycles (best phase %0d)", floor_window, phase);
+      void'(qos_misses(phase));
+      $display("  first of them: AW %0d with ID %h offered at cycle %0d", first_miss, u_dram.mon_aw_id[first_miss],
+               u_dram.mon_aw_offered[first_miss]);
+      window_cycles = floor_window + 1;
+      void'(best_phase(write_from, write_to));
+      $display("  with windows of %0d cycles the best phase leaves %0d", window_cycles, phase_misses);
+      window_cycles = floor_window;
+      errors++;
+    end
+    misses = floor_misses(phase, write_from, write_to);
+    $display("floor: phase %0d gives %0d windows with commits waiting, the least holds %0d commit beats", phase,
+             floor_windows, floor_least);
+    if (floor_windows == 0) begin
+      $display("check failed: no whole window with commits waiting");
+      errors++;
+    end
+    if (misses != 0) begin
+      $display("check failed: %0d windows with commits waiting hold fewer than %0d commit beats", misses, floor_beats);
+      errors++;
+    end
+
+    // AR grants while both the scan and the writes were running
+    scan_from = longint'(u_client.rtime[0]);
+    scan_to = scan_from;
+    for (int b = 0; b < read_bytes / BEAT_BYTES; b++) begin
+      if (longint'(u_client.rtime[b]) < scan_from) scan_from = longint'(u_client.rtime[b]);
+      if (longint'(u_client.rtime[b]) > scan_to) scan_to = longint'(u_client.rtime[b]);
+    end
+    both_to = scan_to < write_to ? scan_to : write_to;
+    for (int c = 0; c < 2; c++) begin
+      calm[c] = 0;
+      urgent[c] = 0;
+    end
+    for (int i = 0; i < u_dram.mon_ar_count; i++) begin
+      at = u_dram.mon_ar_cycle[i];
+      if (at < write_from || at > both_to || u_dram.mon_ar_id[i][5:4] == 2'd3) continue;
+      side = u_dram.mon_ar_id[i][5:4] == 2'd2;
+      if (urgent_at(at, phase)) urgent[side]++;
+      else calm[side]++;
+    end
+    $display("AR grants with the floor met: display %0d, write-side %0d; below the floor: display %0d, write-side %0d",
+             calm[0], calm[1], urgent[0], urgent[1]);
+
+    // Display has no read waiting at some arbitrations, so only the shares in the two states are compared.
+    if (calm[0] + calm[1] == 0 || urgent[0] + urgent[1] == 0) begin
+      $display("check failed: the floor was not both met and missed while the scan and the writes ran");
+      errors++;
+    end else if (calm[0] * (urgent[0] + urgent[1]) <= urgent[0] * (calm[0] + calm[1])) begin
+      $display("check failed: display reads take no larger share of the AR grants with the floor met than below it");
+      errors++;
+    end
+
+    scan_pct = 100.0 * real'(read_bytes / BEAT_BYTES) / real'(scan_to - scan_from + 1);
+    commit_rate = real'(beats_between(scan_from, scan_to + 1)) * real'(floor_window) / real'(scan_to - scan_from + 1);
+    $display("MEASURE qos_scan_bytes_per_cycle_pct %0.2f", scan_pct);
+    $display("MEASURE qos_commit_beats_per_window %0.2f", commit_rate);
+    if (errors != 0) fail($sformatf("%0d of the QoS and floor checks failed", errors));
+  endtask
+
+  // Operations of the counter and QoS tests; done is clear for any other operation.
   task automatic counter_qos_op(input string line, output bit done);
     string name;
+    string read_file;
+    string write_file;
     logic [63:0] v[0:7];
     done = 1'b1;
     if ($sscanf(line, "%s", name) != 1) name = "";
@@ -656,6 +954,38 @@ module tb_top;
         fail({"bad operation: ", line});
       end
       if (!dry_run) watch_stop(v[0][47:0], v[1][31:0]);
+    end else if (name == "floor") begin
+      if (!hex_fields(line, 0) || tokens(line) != 6 ||
+          $sscanf(line, "%s %h %h %h %h %h", name, v[0], v[1], v[2], v[3], v[4]) != 6 || v[0] >> 16 != 0 ||
+          v[1] >> 32 != 0 || v[1][15:0] == 0 || v[1][31:16] == 0 || v[4] >> 8 != 0) begin
+        fail({"bad operation: ", line});
+      end
+      qos_value = v[0][15:0];
+      floor_window = int'(v[1][15:0]);
+      window_cycles = floor_window;
+      floor_beats = int'(v[1][31:16]);
+      pt_aw_qos = v[4][7:4];
+      pt_ar_qos = v[4][3:0];
+      if (!dry_run) begin
+        reg_write(RegQos, {16'h0, qos_value});
+        reg_write(RegWfloor, v[1][31:0]);
+        u_dram.bp_ar = 0;
+        u_dram.bp_aw = 0;
+        u_dram.ar_gap = int'(v[2]);
+        u_dram.aw_gap = int'(v[3]);
+        u_client.aw_qos = pt_aw_qos;
+        u_client.ar_qos = pt_ar_qos;
+      end
+    end else if (name == "scan_write") begin
+      if (!hex_fields(line, 32'h110) || tokens(line) != 9 ||
+          $sscanf(line, "%s %h %h %h %s %h %h %h %s", name, v[0], v[1], v[2], read_file, v[3], v[4], v[5],
+                  write_file) != 9 || v[0][4:0] != 0 || v[3][4:0] != 0 || v[1] == 0 || v[4] == 0 ||
+          v[1] % v[2] != 0 || v[4] % v[5] != 0 || v[2] % BEAT_BYTES != 0 || v[5] % BEAT_BYTES != 0) begin
+        fail({"bad operation: ", line});
+      end
+      load_hex(read_file, int'(v[1]) / BEAT_BYTES, 1);
+      load_hex(write_file, int'(v[4]) / BEAT_BYTES, 0);
+      if (!dry_run) scan_write(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]), v[3][ADDR_W-1:0], int'(v[4]), int'(v[5]));
     end else begin
       done = 1'b0;
     end
