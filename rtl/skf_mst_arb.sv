@@ -83,16 +83,19 @@ module skf_mst_arb #(
   // WRITE FLOOR WINDOW
   logic [15:0] window_cycles_q;
   logic [15:0] window_beats_q;
+  logic window_last;
   logic under_floor;
   logic commit_w_fire;
 
+  // A window holds cycles 0 to floor_window - 1; a window of 0 acts as 1.
+  assign window_last = ({1'b0, window_cycles_q} + 17'd1 >= {1'b0, qos_i.floor_window});
   assign under_floor = (window_beats_q < qos_i.floor_beats);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_cycles_q <= '0;
       window_beats_q  <= '0;
-    end else if (window_cycles_q >= qos_i.floor_window) begin
+    end else if (window_last) begin
       window_cycles_q <= '0;
       window_beats_q  <= '0;
     end else begin
