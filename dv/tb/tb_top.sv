@@ -683,20 +683,27 @@ module tb_top;
     return beats_between(window_start(at, phase), at) < floor_beats;
   endfunction
 
-  // Commit AWs whose QoS no urgency within the slack before their first offer explains.
+  // Commit AWs whose QoS no urgency between their grant and their first offer explains. Up to two granted AWs
+  // wait in front of the master AW channel, so an AW is granted no earlier than the handshake of the AW two places
+  // ahead of it, less the slack.
   function automatic int qos_misses(input int phase);
     int misses;
     bit urgent;
     bit matched;
     longint unsigned at;
+    longint unsigned span;
     misses = 0;
     first_miss = -1;
     for (int i = 0; i < u_dram.mon_aw_count; i++) begin
       if (u_dram.mon_aw_id[i][5:4] != 2'd1) continue;
       urgent  = u_dram.mon_aw_qos[i] == qos_value[11:8];
       matched = 1'b0;
-      for (int d = 0; d <= QosSlack && !matched; d++) begin
-        at = u_dram.mon_aw_offered[i] - longint'(d);
+      span    = QosSlack;
+      if (i >= 2 && u_dram.mon_aw_cycle[i-2] < u_dram.mon_aw_offered[i]) begin
+        span += u_dram.mon_aw_offered[i] - u_dram.mon_aw_cycle[i-2];
+      end
+      for (longint unsigned d = 0; d <= span && d <= u_dram.mon_aw_offered[i] && !matched; d++) begin
+        at = u_dram.mon_aw_offered[i] - d;
         if (urgent_at(at, phase) == urgent) matched = 1'b1;
       end
       if (!matched) begin
