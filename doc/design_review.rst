@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed by working concrete cases through it: operations that meet on one SB, full tables, errors
 and resets in mid-operation, and the budgets. A second review of the plan followed, and the Murphi protocol models
-added the cases at the end. Every fix below is part of the microarchitecture document. The tests are entries of
+added the PM cases. A review of the landed RTL and testbenches added the RV cases at the end. Every fix below is part of the microarchitecture document. The tests are entries of
 the regression list that ``make test`` runs, ``make model`` runs both protocol models, ``make formal`` the proofs
 and ``make synth`` the synthesis at the slow corner.
 
@@ -160,3 +160,52 @@ and ``make synth`` the synthesis at the slow corner.
      - The body goes into the half that the old header does not name whenever the header has a good check code
        and mode. Only a corrupt header selects half 0.
      - ``top_format_change_reset``, ``make model``
+   * - RV1
+     - The per-surface counters are checked only in the commit-path unit testbench. At the top level only their
+       reset values are read, so a wrong SAVED or ELIM after real traffic, or a torn 48-bit SAVED read during
+       traffic, would pass.
+     - test gap
+     - No RTL change. SAVED and ELIM are read over APB after the testsrc2 frame and after its identical repeat and
+       compared with the reference model, an unwritten surface must read zero, and SAVED and ELIM are polled
+       during both frames and must stay between the model's counts before and after. A carry into the high word
+       needs 2^32 saved bytes and is not reached in simulation.
+     - ``top_frame_counters``
+   * - RV2
+     - QoS and the write floor are tested only in the arbiter unit testbench. The top-level test written for
+       this found that the floor window was ``WFLOOR.window`` + 1 cycles long.
+     - test gap, minor
+     - The window now closes after ``WFLOOR.window`` cycles. The specification states that a commit AW carries
+       the urgency of its grant cycle, which the two-entry AW output queue can place before the AW is offered.
+     - ``top_qos_floor`` (display scan beside full-SB writes under AR and AW pressure), ``unit_mst_arb``
+   * - RV3
+     - The write side's old header read gets SLVERR, so the new body goes to half 0, which can be the live half.
+       A reset or a body write error before the new header lands leaves the old header over a partly rewritten
+       body, and the SB reads back OKAY with wrong bytes.
+     - data corruption
+     - A failed old header read is retried once. If the retry fails too, the commit first writes the poisoned
+       header and waits for its OKAY before the body. The SB then reads back old, new or SLVERR with zero data.
+     - ``top_hdr_read_error_reset``, ``top_hdr_read_error_write_error``, ``top_hdr_read_retry``, ``unit_commit``,
+       ``make formal`` (poisoned header first)
+   * - RV4
+     - Pass-through reads of another slave ID wait until the return queue is empty, a DRAM round trip at every
+       ID switch. Four IDs alternating every 16-beat burst reach 19.6% of the port against 39.4% for one ID.
+     - bandwidth
+     - Every pass-through read uses master ID 0x30, so memory returns parts in issue order and no part waits at
+       an ID switch. The return queue is 128 beats in register-file macros, enough for the round trip.
+     - ``top_pt_read_rates`` (100% for one ID and for four IDs), ``top_pt_mixed_reads``, ``unit_rd_buf``,
+       ``unit_rd_front``
+   * - RV5
+     - ``skf_rd_buf`` has 835 lines, past the split limit of about 600 lines of logic, and ``skf_wr_engine``,
+       ``skf_hdr_cache`` and ``skf_enc_pack`` are close to it.
+     - style
+     - Split into ``skf_rd_buf_slot`` and ``skf_rd_buf_pt``, ``skf_wr_engine_bus``, ``skf_hdr_cache_tags`` and
+       ``skf_enc_pack_width``, each cut at registers with packed struct ports.
+     - ``unit_rd_buf``, ``unit_commit``, ``unit_enc``, the top-level and hazard tests, and an equivalence run of the
+       header cache and packer netlists before and after their split (run once, outside the make targets)
+   * - RV6
+     - Configuration fields are read through ``cfg_field`` rather than as struct members, with no reason at the
+       function.
+     - style
+     - Kept, because Icarus Verilog 13 refuses a member select of a parameter struct in a constant expression.
+       The function now says so.
+     - the Icarus Verilog builds of the unit and top-level testbenches
