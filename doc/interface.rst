@@ -689,4 +689,8 @@ Software rules
   surface in INVAL_MASK before the next access to the surface. The change is made while no request to the surface
   is in flight.
 * Software writes FRAME and waits for IDLE before a controlled reset.
+* A FRAME that changes the format of a surface whose body buffer stays where it was gives up the surface's image
+  under the old format, because SB k of the new format can overlap the body slots of other SBs of the old one. An
+  old-format SB is then neither old nor new after a reset that cuts a new-format commit. Software that must keep
+  the old image moves the surface to new buffers when it changes the format.
 * Clients do not use FIXED bursts or exclusive accesses on surfaces.
