@@ -5,10 +5,10 @@ Skimmia-FBC has one 256-bit AXI4 slave port, shared by the GPU's render writes a
 256-bit AXI4 master port towards the interconnect. The block runs on one clock (``clk_i``, 333 MHz in ASAP7) with
 one active-low asynchronous reset (``rst_ni``), and the APB4 register port is on the same clock.
 
-Every superblock (SB) of a surface is stored as a header, a body slot and a signature slot, as the compressed
-surface format document describes. Writes are gathered per SB in an assembly buffer, encoded in one pass and
-committed body first, header last. Reads look up the SB header, fetch the body, decode it into a decompressed SB
-buffer and return the requested beats in AXI order.
+Every superblock (SB) of a surface is stored as a header, a body slot and a signature slot, as "Compressed surface
+format" describes. Writes are gathered per SB in an assembly buffer, encoded in one pass and committed with the
+header as the last write. Reads look up the SB header, fetch the body, decode it into a decompressed SB buffer and
+return the requested beats in AXI order.
 
 Top level
 ---------
@@ -45,10 +45,12 @@ Top level
      - logic
      - level interrupt
 
-``skf_top`` takes the six struct types as type parameters and one ``skf_cfg_t`` configuration struct. Its default
-values are 16 surfaces, 4 assembly buffers, 8 decompressed SB buffers (slots), a 64-entry header cache in 16 sets of
-4 ways, 8 MSHRs, 8 commit entries, 32 master read credits and 16 master write credits. Bus widths are package
-parameters. Units talk through ``valid``/``ready`` channels that carry packed structs from ``skf_pkg``.
+``skf_top`` takes the six struct types as type parameters and one ``skf_cfg_t`` configuration struct, whose fields
+are listed in "Interface specification", section "Parameters". The figures in this document are for its defaults:
+16 surfaces, 4 assembly buffers, 8 decompressed SB buffers (slots), a 64-entry header cache in 16 sets of 4 ways,
+8 MSHRs, 8 commit entries, 32 master read credits and 16 master write credits, and 128 beats each for the decoder
+body FIFO and the pass-through return queue. Bus widths are package parameters. Units talk through
+``valid``/``ready`` channels that carry packed structs from ``skf_pkg``.
 
 Units
 -----
@@ -71,8 +73,8 @@ Units
      - CRC-32 of 32 bytes a cycle in two 16-byte lanes (two R8 tiles a cycle)
      - none across SBs
    * - ``skf_sig_cache``
-     - old signature and old header prefetch per assembly buffer, compare, elimination decision, signature write
-       data, header completion
+     - old signature and old header prefetch per assembly buffer with one retry of a failed header read, compare,
+       elimination decision, signature write data, header completion, poison flag
      - 4 signature and header slots
    * - ``skf_enc_xform``
      - format unpack, YCoCg-R, FP16 mapping, prediction, zigzag
@@ -82,11 +84,12 @@ Units
        fields
      - tile length prefix
    * - ``skf_wr_engine``
-     - commit table, body read-out, body, signature and header writes, B tracking, retirement
+     - commit table, body read-out, poisoned header, body, signature and header writes, B tracking, retirement
      - 8 commit entries
    * - ``skf_rd_front``
-     - AXI read slave with 16 IDs, surface decode, split into SB pieces, hazard check, pass-through AR
-     - hazard snapshot, pass-through part queue
+     - AXI read slave with 16 IDs, surface decode, split into SB pieces, hazard check, pass-through part split and
+       AR
+     - hazard snapshot, pass-through part queue, free beats of the return queue
    * - ``skf_hdr_cache``
      - header cache, MSHRs, header checks, body fetch, decoder job issue
      - tags, header RAM, MSHRs
@@ -94,20 +97,66 @@ Units
      - body unpack, inverse prediction, inverse transforms, format pack, 32 output bytes a cycle
      - job FIFO, 128-beat body FIFO
    * - ``skf_rd_buf``
-     - 8 slots, slot tags and stale bits, per-ID reorder and return, SLVERR return, pass-through R
+     - 8 slots, slot tags and stale bits, per-ID reorder and return, SLVERR return, pass-through R in acceptance
+       order
      - 8 slot RAMs, per-ID queues, 128-beat pass-through return queue
    * - ``skf_mst_arb``
      - AR and AW/W arbitration, credits, ID map, R and B routing, QoS and write floor
      - credit counters, write-floor window
 
-``skf_rd_buf`` keeps the slot tags, LRU order, stale marking and slot RAMs in ``skf_rd_buf_slot`` and the
-pass-through return queue in ``skf_rd_buf_pt``. ``skf_fifo``, ``skf_rr_arb``, ``skf_ram_1r1w`` and ``skf_crc32``
-are shared building blocks. RAMs, clock gates and
-synchronizers sit behind wrappers.
+The larger units are split into sub-modules, each in its own file.
 
-``skf_hdr_cache`` keeps its tags, header lines and MSHRs in the sub-module ``skf_hdr_cache_tags``, which hands hits
-and filled misses to the header checks. ``skf_enc_pack`` selects the residual widths and the raw and solid escapes in
-``skf_enc_pack_width``, which hands each tile group with its residual fields to the bit and byte packing.
+.. list-table::
+   :header-rows: 1
+
+   * - sub-module
+     - part of
+     - job
+   * - ``skf_surf_dec``
+     - ``skf_wr_front``, ``skf_rd_front``
+     - surface decode of a request address against the active descriptors (2 stages)
+   * - ``skf_ab_ctrl``
+     - ``skf_wr_front``
+     - assembly buffers: allocation, byte-valid masks, closing, merge writes, body read-out and release, buffer
+       RAMs
+   * - ``skf_ab_enc``
+     - ``skf_ab_ctrl``
+     - encode queue and the encode pass read of the buffers
+   * - ``skf_wr_front_pt``
+     - ``skf_wr_front``
+     - pass-through writes: part split, W buffer, one B per slave burst
+   * - ``skf_enc_pack_width``
+     - ``skf_enc_pack``
+     - width selection and the raw and solid escapes, which hand each tile group with its residual fields to the
+       bit and byte packing
+   * - ``skf_wr_engine_bus``
+     - ``skf_wr_engine``
+     - commit AW register, W beats in AW order from the buffers and the entries, buffer release
+   * - ``skf_hdr_cache_tags``
+     - ``skf_hdr_cache``
+     - tags, header lines and MSHRs, which hand hits and filled misses to the header checks, and the update port
+       used at retirement
+   * - ``skf_dec_body``
+     - ``skf_dec``
+     - body FIFO and the eight-beat window that the record aligner reads
+   * - ``skf_dec_unpack``
+     - ``skf_dec``
+     - field extraction: width codes, bases and residuals per channel lane
+   * - ``skf_dec_predict``
+     - ``skf_dec``
+     - inverse prediction
+   * - ``skf_dec_pack``
+     - ``skf_dec``
+     - inverse colour transform, format pack and beat output
+   * - ``skf_rd_buf_slot``
+     - ``skf_rd_buf``
+     - slot tags, stale marking, LRU choice, header lookups and slot RAMs
+   * - ``skf_rd_buf_pt``
+     - ``skf_rd_buf``
+     - pass-through return queue and the order of the pass-through bursts
+
+``skf_fifo``, ``skf_rr_arb``, ``skf_ram_1r1w`` and ``skf_crc32`` are shared building blocks. Every RAM sits behind
+``skf_ram_1r1w``. The block has no clock gates and no synchronizers.
 
 Encoder and decoder each move 32 client bytes a cycle in every format. That is two tiles a cycle in R8, one tile a
 cycle in RG8 and RGB565, one tile every two cycles in RGBA8 and RGB10A2 and one tile every four cycles in RGBA16F.
@@ -135,12 +184,14 @@ Write path
    SBs at most. A buffer whose prefetch has not started yet (see same-SB ordering below) is not closed.
 #. A closed partial buffer merges. The old body is fetched on the body stream with the old header from the
    prefetch, and ``skf_dec`` writes the decoded SB into the holes through the inverted byte mask. A solid old SB
-   fills the holes with its colour. A faulty old header fills them with zeros and raises MERGE_HDR_ERR. The merge
+   fills the holes with its colour. A faulty old header fills them with zeros and raises MERGE_HDR_ERR. An old
+   header read that failed twice also leaves zeros, with MST_RD_ERR from the read and no MERGE_HDR_ERR. The merge
    shares the header check, the body stream and the read-path credits with client reads, and the header check
    serves hits, fills and merges in turn, so display reads can't starve a merge.
-#. The encode pass reads the full buffer at one beat a cycle into ``skf_sig`` and ``skf_enc_xform``. ``skf_enc_pack``
-   writes the packed body back into the same buffer from beat 0. This is safe in place because packed tile t ends
-   at or before byte ``(t+1)*T``, and a raw tile has been read in full before its record is written.
+#. The encode pass reads the full buffer at one beat a cycle into ``skf_sig`` and ``skf_enc_xform``.
+   ``skf_enc_pack`` writes the packed body back into the same buffer from beat 0. This is safe in place because
+   packed tile t ends at or before byte ``(t+1)*T``, and a raw tile has been read in full before its record is
+   written.
 #. ``skf_sig_cache`` eliminates a full SB that was not merged when all of these hold:
 
    * the sixteen new CRCs equal the prefetched signatures;
@@ -153,26 +204,27 @@ Write path
 #. Otherwise ``skf_sig_cache`` completes the header (digest, live half, epoch, body page, check code) from the mode
    and lengths that ``skf_enc_pack`` produced, and the SB takes a commit entry in ``skf_wr_engine``. The request
    carries a poison flag when the old header read failed twice.
-#. The first memory write of the commit (the poisoned header, the body, or the signatures of a solid SB) waits
-   until no reader of X is registered. ``skf_wr_engine`` checks its entries in allocation order and lets the first write go after the
-   reader flag for X has stayed low for three cycles, because the flag lags the read path by up to two cycles. A reader
-   registers only at the end of its hazard wait, so a read that waits for this write is never waited for.
-#. A poisoned entry writes the poisoned header first and holds the head of the data queue until its B returns.
-   Later entries wait behind it for that round trip, which only happens after a double read error. An OKAY lets
-   the body go. An error retires the entry at once with the cached header of X dropped, and the buffer, whose
-   body is never read, is freed in the cycles after the retirement.
+#. ``skf_wr_engine`` issues the data writes of its entries (poisoned header, body, signatures) in allocation
+   order, and a header AW, which retires an entry, goes ahead of them. The first data write of an entry waits until
+   no reader of X is registered. The engine presents the keys in allocation order and lets the first write go after
+   the reader flag for X has stayed low for three cycles, because the flag lags the read path by up to two cycles.
+   A reader registers only at the end of its hazard wait, so a read that waits for this write is never waited for.
+#. A poisoned entry writes the poisoned header first and holds the data queue until its B returns, so later
+   entries wait behind it for that round trip, which only happens after a double read error. An OKAY lets the
+   body go. An error retires the entry at once and drops the cached header of X, and the buffer, whose body is
+   never read, is freed after the retirement.
 #. The body leaves the buffer as one burst with its exact AWLEN, and the buffer is freed after its last beat. The
    signature write follows. The header is issued only after both B responses have returned OKAY, and the entry
    retires when the header B returns. At retirement the cached header of X is updated in place if present, the
    counters are updated and the hazard on X drops.
 
 Body placement. The new body goes into the half that the old header does not name whenever the old header's check
-code and mode are good. Only a corrupt header (bad check code or reserved mode) or a failed header read selects
-half 0. A compressed header of another format is faulty for reads and merges but its half field is still used,
-because its body is the live image of the SB and a reset before the new header would otherwise expose an
+code and mode are good. A corrupt header (bad check code or reserved mode) or an old header read that failed twice
+selects half 0. A compressed header of another format is faulty for reads and merges but its half field is still
+used, because its body is the live image of the SB and a reset before the new header would otherwise expose an
 overwritten body. With the header as the last write, a reset or a write error at any point leaves every SB wholly
-old or wholly new. After a failed header read half 0 can be the live half, so the commit first replaces the old
-header with the poisoned header and waits for its B. From then until the new header lands the SB reads as a header
+old or wholly new. After a failed header read half 0 can be the live half, which is why the poisoned header
+replaces the old header before the body is written. From then until the new header lands the SB reads as a header
 fault (SLVERR with RD_HDR_ERR) instead of as the old header over a partly rewritten body. No cached copy of the old
 header survives this: reads of X wait for the commit entry in their hazard check, and retirement updates or drops
 the cached header.
@@ -183,10 +235,10 @@ that the older write is about to replace and eliminate wrongly.
 
 Write errors. A SLVERR or DECERR on a body or signature write skips the header write of that SB, drops its cache
 entry and raises MST_WR_ERR. The signature write is issued even after a body error. The posted data is lost, memory
-keeps the old image (or the poisoned header, which reads as an error), and the new signatures that may have landed no longer match the old header's digest, so the
-next identical write of X is not eliminated. An error on the header write retires the entry, drops the cached
-header and raises MST_WR_ERR. An error on the poisoned header write is handled like a body error with nothing
-written after it. None of these cases updates the counters.
+keeps the old image (or the poisoned header, which reads as an error), and the new signatures that may have landed
+no longer match the old header's digest, so the next identical write of X is not eliminated. An error on the
+header write retires the entry, drops the cached header and raises MST_WR_ERR. An error on the poisoned header
+write also raises MST_WR_ERR and ends the commit as described above. None of these cases updates the counters.
 
 Counters. An eliminated SB adds S to the surface's body bytes saved and 1 to its eliminated count. A written SB
 adds ``S - 32 * body_beats``.
@@ -226,38 +278,41 @@ Read path
 FRAME and INVALIDATE
 --------------------
 
-A write of FRAME or INVALIDATE sets HOLD. Both slave fronts then drop AWREADY and ARREADY, while bursts already accepted
-continue and their W beats are still taken. Both commands pulse ``close_all``, which closes every FILL buffer. The close
-stays armed until the bursts accepted before the command have drained and no FILL buffer is left, so a buffer that those
-bursts open later is closed as well. When no assembly buffer, commit entry, read piece, decoder job, busy slot or master
-transaction remains, the changed shadow descriptors are copied to the active set and each changed surface's epoch
-increments. The header cache entries and slots of the affected surfaces (FRAME: the changed surfaces, INVALIDATE:
-INVAL_MASK) are dropped, HOLD falls and FRAME_DONE is set. Every request therefore sees one active descriptor from
-acceptance to completion, and units read descriptor fields from the active set by surface number.
+A write of FRAME or INVALIDATE sets HOLD. Both slave fronts then drop AWREADY and ARREADY, while bursts already
+accepted continue and their W beats are still taken. Both commands pulse ``close_all``, which closes every FILL
+buffer. The close stays armed until the bursts accepted before the command have drained and no FILL buffer is left,
+so a buffer that those bursts open later is closed as well. When no assembly buffer, commit entry, read piece,
+decoder job, busy slot or master transaction remains, the changed shadow descriptors are copied to the active set
+and each changed surface's epoch increments. The header cache entries and slots of the affected surfaces (FRAME: the
+changed surfaces, INVALIDATE: INVAL_MASK) are dropped, HOLD falls and FRAME_DONE is set. Every request therefore
+sees one active descriptor from acceptance to completion, and units read descriptor fields from the active set by
+surface number.
 
 Software writes INVALIDATE after it changes a surface's header, body or signature memory by another path, for
 example after zero-filling a header buffer to clear the surface.
 
-IDLE is set only when no transaction is in flight on either port and every assembly buffer and commit entry is
-free. Posted data of a partial SB can sit in a FILL buffer indefinitely, so software writes FRAME and then waits
-for IDLE before it resets the block.
+IDLE covers the two ports, the assembly buffers and the commit entries. Posted data of a partial SB can sit in a
+FILL buffer indefinitely, so software writes FRAME and then waits for IDLE before it resets the block.
 
 Pass-through
 ------------
 
-Addresses outside every enabled surface go to the master unchanged. A pass-through write burst is cut into parts
-of at most 16 beats. All W beats of a part are held in ``skf_wr_front`` before its AW is issued, so master W never
-waits for slave data and a commit can always use the W channel. One B returns to the slave per original burst,
-with the worst response of its parts. WSTRB goes out unchanged. Master R and B are never held by the slave side, so
-surface and pass-through traffic can't block each other.
+Addresses outside every enabled surface go to the master unchanged, under the rules of "Interface specification",
+section "Pass-through". Both directions cut a burst into parts of at most 16 beats.
 
-A pass-through read is cut into parts of at most 16 beats. Parts are issued in the order their bursts were
-accepted, and every part uses master ID 0x30 whatever its slave ID, so memory returns the beats of all pass-through
-reads in issue order. They are written into one return queue of 128 beats, a RAM, and a part's AR is issued only
-when the queue has room for all its beats. The order of the data in the queue is thus the acceptance order of the
-bursts. ``skf_rd_buf`` keeps that order in a list of pass-through slave IDs and returns pass-through bursts in it,
-while surface bursts of other IDs may go between them. The next pass-through burst, of the same ID or another, is
-selected while the previous one is still returning, so neither a burst boundary nor an ID switch leaves a gap on R.
+``skf_wr_front_pt`` holds all W beats of a part in its 16-beat buffer before the part's AW is issued, so master W
+never waits for slave data and a commit can always use the W channel. It returns one B per slave burst once the B
+of every part is back. Master R and B are never held by the slave side (pass-through B wait in a queue of their
+own in ``skf_mst_arb``), so surface and pass-through traffic can't block each other.
+
+``skf_rd_front`` issues read parts in the order their bursts were accepted, all on master ID 0x30 whatever their
+slave ID, so memory returns the beats of all pass-through reads in issue order. They are written into the return
+queue of ``skf_rd_buf_pt``, 128 beats in a RAM. ``skf_rd_front`` counts the free beats of that queue and issues a
+part's AR only when the queue has room for all its beats. The order of the data in the queue is thus the
+acceptance order of the bursts. ``skf_rd_buf_pt`` keeps that order as a list of slave IDs, and ``skf_rd_buf``
+returns pass-through bursts in it, while surface bursts of other IDs may go between them. A burst leaves the list
+when it is selected, so the next pass-through burst, of the same ID or another, is selected while the previous one
+is still returning, and neither a burst boundary nor an ID switch leaves a gap on R.
 
 We chose one master ID over per-ID return queues because it keeps one queue and one credit counter, and an ID
 switch then costs nothing. The price is that the interconnect cannot reorder pass-through reads of different slave
@@ -281,10 +336,10 @@ The master ID is ``{class[1:0], index[3:0]}``.
      - body stream reads (display and merge)
      - 0
    * - 1
-     - commit writes (body, signatures, header)
+     - commit writes (poisoned header, body, signatures, header)
      - commit entry
    * - 2
-     - write-side prefetch
+     - write-side prefetch and the old header retry
      - ``{0, kind, buffer[1:0]}``, kind 0 signatures, 1 header
    * - 3
      - pass-through reads
@@ -297,19 +352,25 @@ Read credits are 32. Header and body reads (for client reads and merges) have 16
 prefetch 8 (two reads per assembly buffer) and pass-through 4, and the other 4 are shared. Write credits are 16 and
 are shared by commit writes and pass-through parts. The block's own reads and writes carry AxCACHE 0011, AxPROT 0
 and AxLOCK 0. ARQOS of header and body reads and of write-side reads and AWQOS of commit writes come from QOS, and
-pass-through keeps the client's AxQOS. A window of WFLOOR cycles counts commit write beats. While the count is
-under the floor, write-side reads win AR arbitration and AWQOS takes the urgent value. Otherwise display reads win.
+pass-through keeps the client's AxQOS. The write floor counts commit write beats in windows of ``WFLOOR.window``
+cycles. While the count is under the floor, write-side reads win AR arbitration, and commit AWs win over
+pass-through AWs and carry the urgent AWQOS. Otherwise header and body reads win AR arbitration and the two write
+sources alternate. "Interface specification", section "QoS and the write floor", gives the exact rule.
 
 Reset
 -----
 
-Reset clears all control state. The contents of the assembly buffers and slots are lost, including posted writes,
-and no port accepts a transfer while ``rst_ni`` is low. An access in the first cycle after ``rst_ni`` rises is
-handled normally. The reset of the block is also a reset of its AXI and APB links, so the clients and the
-interconnect abandon the transactions they have in flight with it and memory keeps what it has already written.
-Every SB keeps either its old or its new image, whichever header memory holds, or reads as a header fault when its
-commit had written the poisoned header. After a reset the epochs restart,
-which is why elimination also compares the body page.
+``rst_ni`` clears every control flop asynchronously. The RAMs are not reset, and every use of their data is
+qualified by control state that is, so the data in the assembly buffers, slots and queues is simply lost, posted
+writes included. ``rst_ni`` may fall at any time but must rise synchronously with ``clk_i``, as it does when it
+comes from a reset synchronizer on that clock, because the block has no synchronizer of its own. The rising edge is
+timed like any other input (see "Pipelines and budgets"), and recovery and removal are checked on the buffered reset
+tree once the clock tree is built.
+
+What the ports do around a reset, and which image each SB is left with, is given in "Interface specification",
+section "Idle and reset". The commit order above is what makes every SB come out wholly old, wholly new or, after a
+failed old header read, reading as a header fault. After a reset the epochs restart, which is why elimination also
+compares the body page.
 
 RAMs
 ----
@@ -318,38 +379,54 @@ RAMs
    :header-rows: 1
 
    * - array
-     - count
+     - instances
      - shape
-     - ASAP7 macros
+     - macros per instance
+     - macros
    * - assembly buffer
      - 4
      - 64 x 256, 1R1W, byte write mask
-     - 4 x fakeregfile_64x64 each
+     - 4
+     - 16
    * - slot (decompressed SB buffer)
      - 8
      - 64 x 256, 1R1W
-     - 4 x fakeregfile_64x64 each
+     - 4
+     - 32
    * - header cache data
      - 1
      - 64 x 256, 1R1W
-     - 4 x fakeregfile_64x64
+     - 4
+     - 4
    * - decoder body FIFO
      - 1
      - 128 x 256, 1R1W
-     - 8 x fakeregfile_64x64
+     - 8
+     - 8
    * - pass-through return queue
      - 1
      - 128 x 256, 1R1W
-     - 8 x fakeregfile_64x64
+     - 8
+     - 8
+   * - total
+     - 15
+     -
+     -
+     - 68
 
-The byte write mask of an assembly buffer is expanded to the bit mask of the macros. ``skf_ram_1r1w`` has a
-behavioural model for simulation and maps to the macros in synthesis. Byte-valid masks, tags, signature slots and
-the 16-beat pass-through buffers are flops.
+Every array is built from the ASAP7 register file ``fakeregfile_64x64`` (64 words of 64 bits), so a depth and a
+width must each be a multiple of 64. ``skf_ram_1r1w`` has a behavioural model for simulation and maps to the macros
+in synthesis, with one bank of macros per 64 words (four for 256 bits) and the read data of the addressed bank
+selected a cycle later. The byte write mask of an assembly buffer is expanded to the bit mask of the macros.
+Byte-valid masks, tags, MSHRs, the signature and header slots, the commit entries, the decoder's eight-beat window
+and the 16-beat pass-through W buffer are flops.
 
 Pipelines and budgets
 ---------------------
 
-At 3.0 ns a stage holds about two dependent 32-bit adds at the slow corner. These paths are pipelined:
+The constraints leave 900 ps, 30% of the 3.0 ns period, to the logic outside the block on every input and output,
+``rst_ni`` included. At 3.0 ns a stage holds about two dependent 32-bit adds at the slow corner. These paths are
+pipelined:
 
 * width selection: zigzag, OR over fifteen residuals, leading one, width code and tile bit count (2 stages);
 * packing: residual placement at offsets ``i*w`` (2 stages), byte alignment into body beats (1 stage), and a tile
@@ -400,16 +477,15 @@ Write throughput. An RGBA8 SB takes 32 cycles to fill and 32 to encode, so 4 buf
 elimination decision and body read-out, for 1 KB and 4 KB bursts alike, because a full buffer closes in mid-burst.
 The prefetch is issued at allocation, at least 64 cycles before the decision, against a 60-cycle memory latency.
 A commit entry lives about 150 cycles, which needs 5 of the 8 entries and about 6 write credits. Incompressible
-RGBA8 needs 35 master W beats per 32 slave beats, so the W channel alone caps it at 91%. The 95% target is
-measured on the testsrc2 and smptebars frames and the noise figure is reported beside it.
+RGBA8 needs 35 master W beats per 32 slave beats, so the W channel alone caps it at 91%.
 
 Protocol models
 ---------------
 
-The ordering between the write commit and reads was model-checked in Murphi before the RTL of ``skf_wr_engine``,
-``skf_hdr_cache`` and the hazard logic of ``skf_rd_front``. ``make model`` runs both models outside CI. Both check
-safety invariants and a liveness property (from every state, a state with nothing in flight can be reached), which
-is the deadlock check.
+Two Murphi models check the ordering between the write commit and reads. They were written before the RTL of
+``skf_wr_engine``, ``skf_hdr_cache`` and the hazard logic of ``skf_rd_front``, and ``make model`` runs them outside
+CI. Both check safety invariants and a liveness property (from every state, a state with nothing in flight can be
+reached), which is the deadlock check, and both pass.
 
 ``dv/protocol/skf_commit.m`` is the message model. It has one SB, two client writes (full or partial, so one can
 merge), two reads one after the other, one slot, one header cache entry and one FRAME that moves the surface to a
@@ -432,24 +508,10 @@ a body page and a one-bit epoch that wraps. It includes one reset at any point (
 any format and page, epoch restarting), one SLVERR on a body write, one FRAME with any new format and page, and
 writes to other SBs that close a FILL buffer. It checks the same properties as the message model except the read
 data, plus elimination against the digest, epoch, body page and format. It leaves out read data, slots, bursts
-that end partway through a body (the body half is never live while it is written), the faulty check code, and
-more than two writes.
+that end partway through a body (the body half is never live while it is written), the faulty check code, read
+errors and more than two writes.
 
-.. list-table:: Model results
-   :header-rows: 1
-
-   * - model
-     - states
-     - run time (8 threads)
-     - result
-   * - ``skf_commit.m``
-     - 2,053,288
-     - 77 s
-     - pass
-   * - ``skf_wrpipe.m``
-     - 906,170
-     - 144 s
-     - pass
+The old header read retry and the poisoned header are therefore outside both models.
 
 Both models keep constants that select the earlier form of each settled rule, and every such variant fails except
 one. Without the epoch compare the pipeline model still passes, because its descriptor changes keep the header and
