@@ -35,7 +35,7 @@ Bus widths are package constants, not parameters.
      - decompressed SB buffers on the read side (at most 8)
    * - ``hc_sets``, ``hc_ways``
      - 16, 4
-     - header cache geometry (64 headers)
+     - header cache geometry (64 headers), powers of two whose product is a multiple of 64
    * - ``num_mshr``
      - 8
      - outstanding header fetches (at most 16)
@@ -53,7 +53,7 @@ Bus widths are package constants, not parameters.
      - read credits reserved for the read path, the write path and pass-through (the rest are shared)
    * - ``body_fifo_beats``
      - 128
-     - body beats buffered in front of the decoder
+     - body beats buffered in front of the decoder (a power of two, at least 64)
    * - ``piece_queue``
      - 16
      - SB pieces of accepted reads queued ahead of the return buffers
@@ -187,11 +187,12 @@ data for as long as none of the events above occurs.
 Surface reads
 ~~~~~~~~~~~~~
 
-A read burst to a surface may be INCR or WRAP, of any length, size and alignment that AXI4 allows. Each R beat carries
-the whole 32-byte row of the SB that holds its address, so the lanes outside a narrow or unaligned transfer hold the
-neighbouring bytes of the surface. An AxSIZE above 5, which a 256-bit bus does not allow, is taken as 5. RRESP is
-OKAY, or SLVERR with zero data under the conditions listed in "Errors" below. A burst that covers several SBs can get
-SLVERR on the beats of one SB and OKAY on the others. AxCACHE, AxPROT and AxQOS of surface reads are ignored.
+A read burst to a surface may be INCR or WRAP, of any length, size and alignment that AXI4 allows. Each R beat
+carries the whole 32-byte row of the SB that holds its address, so the lanes outside a narrow or unaligned transfer
+hold the neighbouring bytes of the surface. An AxSIZE above 5, which a 256-bit bus does not allow, is taken as 5.
+RRESP is OKAY, or SLVERR with zero data under the conditions listed in "Errors" below. A burst that covers several
+SBs can get SLVERR on the beats of one SB and OKAY on the others. AxCACHE, AxPROT and AxQOS of surface reads are
+ignored.
 
 FIXED bursts and exclusive accesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -216,13 +217,13 @@ most 16 beats, and each later part starts at the address that follows the previo
   master W does not wait for a client. WSTRB is passed on unchanged, including bits outside the beat's transfer. One
   B is returned per client burst, after the B of all its parts, and it carries the worst response of its parts in
   the order DECERR, SLVERR, OKAY. Pass-through B is not posted.
-* Reads. Parts are issued in the order their bursts were accepted, whatever their slave ID, and all of them use one
-  master ID, so memory returns them in issue order. The returned beats of all slave IDs share one queue of 128 beats
-  (``pt_ret_beats``). A part's AR is issued only when the queue has room for all its beats, and a part of another ID
-  does not wait for the beats of earlier parts to leave. Pass-through read bursts are returned to the client in the
-  order they were accepted, with surface bursts of other IDs free to go between them. The client gets the beats of
-  all parts in order as one burst, with RLAST only on the last beat, and each beat carries the RRESP that memory gave
-  it.
+* Reads. Parts are issued in the order their bursts were accepted, whatever their slave ID, and memory returns them
+  in issue order because they share one master ID. The returned beats of all slave IDs share one queue of
+  ``pt_ret_beats`` (128) beats. A part's AR is issued only when the queue has room for all its beats, and a part of
+  another ID does not wait for the beats of earlier parts to leave. Pass-through read bursts are returned to the
+  client in the order they were accepted, with surface bursts of other IDs free to go between them. The client gets
+  the beats of all parts in order as one burst, with RLAST only on the last beat, and each beat carries the RRESP
+  that memory gave it.
 
 Pass-through errors are returned to the client only. They raise no interrupt.
 
@@ -291,9 +292,9 @@ bufferable) and AxPROT 0, except for pass-through, which keeps the client's attr
      - 1 to 16
      - client AWQOS
 
-All body reads share one ID, so bodies return in the order they were requested. The same holds for pass-through
-reads. The block keeps at most 32 reads
-and 16 writes outstanding on the master. RREADY and BREADY are tied high.
+Body reads share one ID, and so do pass-through reads, so memory returns each of the two in the order they were
+requested. The block keeps at most ``rd_credits`` reads (32) and ``wr_credits`` writes (16) outstanding on the
+master. RREADY and BREADY are tied high.
 
 Commit order
 ~~~~~~~~~~~~
@@ -308,13 +309,13 @@ A written SB is committed as follows:
 #. the header, one beat at ``hdr_base + 32*k``, issued only after the body and signature B have both returned
    OKAY.
 
-The half field of the new header names the half chosen in step 1, also for a solid SB. An old header that is not
+The half field of the new header names the half chosen in step 2, also for a solid SB. An old header that is not
 corrupt names the live half even when it is faulty for reads because of its format or lengths, so its half field is
 used.
 
 The first of these writes (the poisoned header, the body, or the signatures of a solid SB) also waits until no read
-of the SB is registered. A read is registered for an SB once it has stopped waiting for the earlier writes of that SB (see
-"Requests that meet"), and stays registered until the SB has been decoded for it.
+of the SB is registered. A read is registered for an SB once it has stopped waiting for the earlier writes of that
+SB (see "Requests that meet"), and stays registered until the SB has been decoded for it.
 
 Two commits of one SB are not in flight together. The old header and signature reads of a younger write of SB X
 are issued only after the older commit of X has retired (its header B returned, or its last B after an error), so
@@ -526,11 +527,11 @@ Writing 1 to CTRL.FRAME or CTRL.INVALIDATE starts a global drain. INVAL_MASK is 
    dropped. HOLD then drops and FRAME_DONE is set in the same cycle.
 
 Each request is therefore served under one active descriptor from acceptance to completion. Requests accepted before
-HOLD rose use the old one, and requests accepted after HOLD drops use the new one and see every write accepted before
-the drain. A FRAME that changes no descriptor still drains, closes the open buffers and sets FRAME_DONE. The shadow
-values copied are those held when the drain completes. A command written while HOLD is set is kept and starts another
-drain once the current one has completed, and FRAME and INVALIDATE pending together run as one drain. The drain cannot
-complete while a client withholds the W beats of an accepted burst or the memory withholds a response.
+HOLD rose use the old one, and requests accepted after HOLD drops use the new one and see every write accepted
+before the drain. A FRAME that changes no descriptor still drains, closes the open buffers and sets FRAME_DONE. The
+shadow values copied are those held when the drain completes. A command written while HOLD is set is kept and starts
+another drain once the current one has completed, and FRAME and INVALIDATE pending together run as one drain. The
+drain cannot complete while a client withholds the W beats of an accepted burst or the memory withholds a response.
 
 Requests that meet
 ------------------
@@ -619,12 +620,11 @@ Errors
 Old header read failed twice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When both attempts of the old header read of SB X get SLVERR or DECERR, the write is never eliminated, a partial SB
-fills its holes with zeros as in the table above, and the new body goes to half 0. Half 0 can be the live half, so
-the commit first writes the poisoned header of "Compressed surface format" over the old header, and it issues the
-body (or, for a solid SB, the signatures) only after that header's B has returned OKAY. The rest of the commit
-follows "Commit order". If the B of the poisoned header is SLVERR or DECERR, the commit ends there as a master write
-error: nothing more is written, the cached header of X is dropped, MST_WR_ERR is raised and the write is lost.
+When both attempts of the old header read of SB X get SLVERR or DECERR, the write is never eliminated and a
+partial SB fills its holes with zeros as in the table above. The new body goes to half 0, which can be the live
+half, so the commit first writes the poisoned header of "Compressed surface format" over the old header, as listed
+in "Commit order". If the B of the poisoned header is SLVERR or DECERR, the commit ends there. Nothing more is
+written, the cached header of X is dropped, MST_WR_ERR is raised and the write is lost.
 
 A read of X accepted after the commit has ended, or after a reset that cut it, returns either OKAY with the data of
 one image or SLVERR with zero data on every beat of X, never OKAY with other bytes. SLVERR here is the faulty header
@@ -656,14 +656,16 @@ Idle and reset
 --------------
 
 STATUS.IDLE is set when no transaction is in flight on either port and every assembly buffer and commit entry is
-free. A partial write keeps IDLE low for as long as it stays in its buffer, that is until FRAME or INVALIDATE, a read
-of that SB or buffer pressure closes it. IDLE is taken from registered flags in the units and follows the ports by
-a few cycles, so a testbench polls it.
+free. A partial write keeps IDLE low for as long as it stays in its buffer, that is until FRAME or INVALIDATE, a
+read of that SB or buffer pressure closes it. IDLE is taken from registered flags in the units and follows the ports
+by a few cycles, so a testbench polls it.
 
-While ``rst_ni`` is low, no port accepts a transfer. AWREADY, WREADY, ARREADY and PREADY are low, all VALID outputs
-are low and ``irq_o`` is low. Master RREADY and BREADY stay tied high, and the memory side holds RVALID and BVALID
-low during reset as AXI requires. The ready outputs rise at the first rising clock edge after ``rst_ni`` rises, so
-a request presented in the first cycle after reset is accepted at most one cycle later and handled normally.
+While ``rst_ni`` is low, no port accepts a transfer. AWREADY, WREADY, ARREADY and PREADY are low, all VALID
+outputs are low and ``irq_o`` is low. Master RREADY and BREADY stay tied high, and the memory side holds RVALID and
+BVALID low during reset as AXI requires. The ready outputs rise at the first rising clock edge after ``rst_ni``
+rises, so a request presented in the first cycle after reset is accepted at most one cycle later and handled
+normally. ``rst_ni`` may fall at any time but must rise synchronously with ``clk_i``, as it does when a reset
+synchronizer on that clock drives it, because the block has no synchronizer of its own.
 
 Reset returns the registers to their reset values, which disables all surfaces, and empties all buffers, queues and
 caches. The block's reset is also a reset of its AXI and APB links. The clients and the interconnect abandon what
@@ -671,9 +673,8 @@ they had in flight with the block, and memory keeps every write it has completed
 write of a commit, is a single beat, and the new body goes to the other half, each SB keeps either its old or its
 new image, whichever header memory holds. A commit whose old header read failed twice writes the poisoned header
 before it overwrites half 0, so a reset in the middle of it leaves the SB old, new or reading as SLVERR, as listed
-in "Old header read failed twice". Writes whose B was given but that were still in an assembly buffer or
-commit entry are lost. Software that must lose no write therefore writes FRAME and waits for IDLE before a controlled
-reset.
+in "Old header read failed twice". Writes whose B was given but that were still in an assembly buffer or commit
+entry are lost, which is why software writes FRAME and waits for IDLE before a controlled reset.
 
 Software rules
 --------------
