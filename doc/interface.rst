@@ -325,13 +325,14 @@ is free.
 QoS and the write floor
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The write floor counts commit W beats in back-to-back windows of ``WFLOOR.window`` cycles (a window of 0 acts as
-1). While the count in the current window is below ``WFLOOR.floor``, commit writes are urgent. Write-side reads
-then win AR arbitration, commit AWs win over pass-through AWs, and commit AWs carry the urgent AWQOS. Otherwise
-header and body reads win AR arbitration and the two write sources alternate. A floor of 0 (the reset value) turns
-the floor off. A commit AW carries the urgency of the cycle in which it was granted. Up to two granted AWs wait in
-front of the master AW channel, so under AW backpressure that cycle can lie before the AW is first offered, but
-never before the handshake of the AW two places ahead of it.
+The write floor counts commit W beats in back-to-back windows of ``WFLOOR.window`` cycles (a window of 0 acts as 1).
+Commit writes are urgent in a cycle when the beats taken in the earlier cycles of the same window are fewer than
+``WFLOOR.floor``, so a beat in the last cycle of a window decides nothing, and with a window of one cycle a floor
+above 0 keeps commit writes urgent. Write-side reads then win AR arbitration, commit AWs win over pass-through AWs,
+and commit AWs carry the urgent AWQOS. Otherwise header and body reads win AR arbitration and the two write sources
+alternate. A floor of 0 (the reset value) turns the floor off. A commit AW carries the urgency of the cycle in which
+it was granted. Up to two granted AWs wait in front of the master AW channel, so under AW backpressure that cycle
+can lie before the AW is first offered, but never before the handshake of the AW two places ahead of it.
 
 Registers
 ---------
