@@ -1255,7 +1255,7 @@ module tb_top;
       end else if (op == "inject_write_error") begin
         if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
         if (!dry_run) u_dram.inject_write_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
-      end else if (op == "read_either") begin
+      end else if (op == "read_either" || op == "read_either_err") begin
         if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %s %s", op, v[0], v[1], v[2], v[3], file, token) != 7 ||
             v[0][4:0] != 0 || v[1] == 0 || v[1] % v[3] != 0 || v[3] % BEAT_BYTES != 0 || v[2] % BEAT_BYTES != 0) begin
           fail({"bad operation: ", line});
@@ -1266,20 +1266,8 @@ module tb_top;
           rp_compare = 1'b0;
           client_read(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]));
           rp_compare = 1'b1;
-          check_either(int'(v[1]), int'(v[3]));
-        end
-      end else if (op == "read_either_err") begin
-        if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %s %s", op, v[0], v[1], v[2], v[3], file, token) != 7 ||
-            v[0][4:0] != 0 || v[1] == 0 || v[1] % v[3] != 0 || v[3] % BEAT_BYTES != 0 || v[2] % BEAT_BYTES != 0) begin
-          fail({"bad operation: ", line});
-        end
-        load_hex(file, int'(v[1]) / BEAT_BYTES, 0);
-        load_hex(token, int'(v[1]) / BEAT_BYTES, 1);
-        if (!dry_run) begin
-          rp_compare = 1'b0;
-          client_read(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]));
-          rp_compare = 1'b1;
-          check_either_err(int'(v[1]), int'(v[3]));
+          if (op == "read_either") check_either(int'(v[1]), int'(v[3]));
+          else check_either_err(int'(v[1]), int'(v[3]));
         end
       end else if (op == "inject_read_error" || op == "inject_write_error_stored") begin
         if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) begin
