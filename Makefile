@@ -28,7 +28,7 @@ TB_CASES := frame_rgba8_testsrc2 frame_rgba8_smptebars elim_second_frame elim_fo
   frame_format_change corrupt_header invalidate_clear \
   passthrough passthrough_w_late idle_partial epoch_after_reset write_error reset_before_header format_change_reset
 TB_CASES += hdr_read_error_reset hdr_read_error_write_error hdr_read_retry pt_read_rates pt_mixed_reads
-TB_CASES += frame_counters qos_floor
+TB_CASES += frame_counters qos_floor qos_floor_window
 
 test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \
   $(TB_CASES:%=build/tb/cases/%/ops.txt)

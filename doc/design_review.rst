@@ -176,7 +176,8 @@ and ``make synth`` the synthesis at the slow corner.
      - test gap, minor
      - The window now closes after ``WFLOOR.window`` cycles. The specification states that a commit AW carries
        the urgency of its grant cycle, which the two-entry AW output queue can place before the AW is offered.
-     - ``top_qos_floor`` (display scan beside full-SB writes under AR and AW pressure), ``unit_mst_arb``
+     - ``top_qos_floor`` (display scan beside full-SB writes under AR and AW pressure), ``top_qos_floor_window``
+       (AW channel free, so AWQOS pins the window length), ``unit_mst_arb``
    * - RV3
      - The write side's old header read gets SLVERR, so the new body goes to half 0, which can be the live half.
        A reset or a body write error before the new header lands leaves the old header over a partly rewritten

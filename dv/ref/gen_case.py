@@ -520,6 +520,23 @@ def qos_floor(case, rng):
     case.read(d1.base, len(drawn), 2048)
 
 
+def qos_floor_window(case, rng):
+    shown = frame_in(RGBA8, "mandelbrot")
+    drawn = frame_in(RGBA8, "yuvtestsrc")
+    d0 = case.surface(0, RGBA8, len(shown) // 4096)
+    d1 = case.surface(1, RGBA8, len(drawn) // 4096)
+    case.frame()
+    write_frame(case, d0, shown)
+
+    # Memory takes every AW at once, so a commit AW is offered right after its grant and its AWQOS pins the
+    # window length, here 300 cycles with a floor of 30 beats.
+    case.comment("display scan of surface 0 beside full-SB writes to surface 1, AW channel free")
+    case.floor(0x5D3A, 300, 30, 20, 0, 0x6, 0x9)
+    assert set(case.scan_write(d0.base, len(shown), d1.base, drawn)) == {"written"}
+    case.idle()
+    case.check()
+
+
 def noise_rgba8(case, rng):
     data = rng.integers(0, 256, 16 * 4096, dtype=np.uint8).tobytes()
     d = case.surface(0, RGBA8, 16)
@@ -1130,6 +1147,7 @@ CASES = {
     "elim_four_sbs": elim_four_sbs,
     "frame_counters": frame_counters,
     "qos_floor": qos_floor,
+    "qos_floor_window": qos_floor_window,
     "noise_rgba8": noise_rgba8,
     "raw_boundary": raw_boundary,
     "solid_sbs": solid_sbs,
