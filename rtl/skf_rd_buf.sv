@@ -105,6 +105,8 @@ module skf_rd_buf #(
   logic slot_idle;
   skf_rd_pt_head_t pt_head;
   logic pt_order_pop;
+  logic pt_pop_select;  // a selected burst leaves the pass-through order
+  logic pt_pop_continue;  // the current ID goes straight on to its next pass-through burst
   logic [DATA_W-1:0] pt_rdata;
   logic pt_idle;
 
@@ -260,8 +262,9 @@ module skf_rd_buf #(
 
   // A pass-through burst leaves the pass-through order once it is selected, so the next one can
   // be selected while it returns.
-  assign pt_order_pop = (sel_load && entry_q[head_q[grant_id]].pt) ||
-      (burst_end && !sel_valid_q && continue_id && next_piece.pt);
+  assign pt_pop_select = sel_load && entry_q[head_q[grant_id]].pt;
+  assign pt_pop_continue = burst_end && !sel_valid_q && continue_id && next_piece.pt;
+  assign pt_order_pop = pt_pop_select || pt_pop_continue;
 
   always_comb begin
     issue_source = SrcSlot;
@@ -588,9 +591,12 @@ module skf_rd_buf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_o |-> !$isunknown(r_o));
   a_skid_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skid_push |-> skid_ready);
-  a_pt_order :
+  a_pt_order_select :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pt_order_pop |-> pt_head.next_id == (sel_load ? grant_id : cur_id_q));
+                   pt_pop_select |-> !pt_pop_continue && pt_head.next_id == grant_id);
+  a_pt_order_continue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pt_pop_continue |-> pt_head.next_id == cur_id_q);
   a_burst_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_end |-> total_bursts_q != '0);
   a_flush_idle :

@@ -153,7 +153,7 @@ module tb_rd_buf;
   endfunction
 
   // TEST CONTROL
-  int mode;  // 0 mixed, 1 slot pressure, 2 short reads, 3 linear scan, 4 and 5 pass-through
+  int mode;  // 0 mixed, 1 slot pressure, 2 short reads, 3 linear scan, 4 to 6 pass-through
   int bursts_goal;
   int r_ready_pct;
   int piece_gap_pct;
@@ -200,6 +200,7 @@ module tb_rd_buf;
   function automatic int pick_id();
     if (mode == 3 || mode == 5) return 0;
     if (mode == 4) return nbursts % 4;
+    if (mode == 6) return chance(60) ? 0 : 1 + rnd(3);
     if (chance(30)) return rnd(3);
     return rnd(16);
   endfunction
@@ -326,7 +327,8 @@ module tb_rd_buf;
     id_ring[id][id_tail[id]%1024] = burst;
     id_tail[id]++;
     kind = rnd(100);
-    if (mode >= 4) kind = 20;
+    if (mode == 6) kind = (id == 0) ? 20 : 5;
+    else if (mode >= 4) kind = 20;
     else if (mode != 0) kind = 99;
     if (kind < 10) begin
       beats = 1 + rnd(16);
@@ -334,7 +336,8 @@ module tb_rd_buf;
       add_piece(burst, KindErr, 0, 0, 0, 5, (1 << SB_OFS_W) - 1);
       for (int index = 0; index < beats; index++) add_beat(0, 0);
     end else if (kind < 25) begin
-      beats = (mode >= 4) ? PartBeats : 1 + rnd(48);
+      if (mode == 6) beats = 1 + rnd(4);
+      else beats = (mode >= 4) ? PartBeats : 1 + rnd(48);
       burst_beats[burst] = beats;
       add_piece(burst, KindPt, 0, 0, 0, 5, (1 << SB_OFS_W) - 1);
       for (int index = 0; index < beats; index++) begin
@@ -831,6 +834,15 @@ module tb_rd_buf;
     $display("MEASURE pt_rate_one_id %0.4f", rate_one);
     if (rate_one < 0.95) fail("pass-through of one ID below 95% of one beat a cycle");
     if (rate_four < 0.97 * rate_one) fail("pass-through of four IDs more than 3% below one ID");
+
+    // short pass-through bursts of one ID back to back, with error bursts of other IDs arriving
+    // while one of them ends
+    wait_idle();
+    pt_latency = 0;
+    mode = 6;
+    r_ready_pct = 100;
+    piece_gap_pct = 30;
+    run_phase("pass-through back to back beside other IDs", 2000);
 
     wait_idle();
     if (failures != 0) $fatal(1, "FAIL tb_rd_buf %0d errors", failures);
