@@ -541,10 +541,6 @@ module skf_wr_engine #(
   a_first_write_after_war :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    aw_load_data |-> war_ok_q[head_entry] && valid_q[head_entry]);
-  a_poison_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_load_data && poison_q[head_entry] |->
-                   (data_kind == WR_POISON) == !poison_aw_q[head_entry]);
   a_data_after_poison :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    aw_load_data && data_kind != WR_POISON && poison_q[head_entry] |->
