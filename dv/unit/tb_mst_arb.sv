@@ -1,4 +1,4 @@
-// Unit testbench of skf_mst_arb: AR priority under the write floor and the read credit pools.
+// Unit testbench of skf_mst_arb: AR priority and AWQOS under the write floor, and the read credits.
 `timescale 1ns / 1ps
 module tb_mst_arb;
   import skf_pkg::*;
@@ -12,6 +12,8 @@ module tb_mst_arb;
   localparam int NumSource = 4;
   localparam int Watchdog = 20000;
   localparam logic [3:0] ClientQos = 4'hd;
+  localparam int FloorWindow = 16;
+  localparam int CommitWrites = 120;
 
   // AR sources, in the order of the ID classes
   localparam int Hdr = 0;
@@ -39,7 +41,11 @@ module tb_mst_arb;
   logic wrp_r_valid;
   skf_axi_mst_r_t pt_r;
   logic pt_r_valid;
+  skf_axi_mst_ax_t commit_aw;
+  logic commit_aw_valid;
   logic commit_aw_ready;
+  skf_axi_w_t commit_w;
+  logic commit_w_valid;
   logic commit_w_ready;
   logic pt_aw_ready;
   logic pt_w_ready;
@@ -78,11 +84,11 @@ module tb_mst_arb;
       .wrp_r_valid_o    (wrp_r_valid),
       .pt_r_o           (pt_r),
       .pt_r_valid_o     (pt_r_valid),
-      .commit_aw_i      ('0),
-      .commit_aw_valid_i(1'b0),
+      .commit_aw_i      (commit_aw),
+      .commit_aw_valid_i(commit_aw_valid),
       .commit_aw_ready_o(commit_aw_ready),
-      .commit_w_i       ('0),
-      .commit_w_valid_i (1'b0),
+      .commit_w_i       (commit_w),
+      .commit_w_valid_i (commit_w_valid),
       .commit_w_ready_o (commit_w_ready),
       .pt_aw_i          ('0),
       .pt_aw_valid_i    (1'b0),
@@ -147,6 +153,50 @@ module tb_mst_arb;
     end
   end
 
+  // COMMIT WRITES
+  // Single-beat writes. The W beat of a write is offered once its AW has been granted.
+  int aw_limit;
+  int aw_granted;
+  int w_sent;
+  logic w_enable;
+
+  always_comb begin
+    commit_aw       = '0;
+    commit_aw.id    = mst_id(ID_BODY, ID_INDEX_W'(aw_granted));
+    commit_aw.addr  = (ADDR_W'(NumSource + 1) << 24) + (ADDR_W'(aw_granted) << 5);
+    commit_aw.size  = 3'(BEAT_SHIFT);
+    commit_aw.burst = BURST_INCR;
+    commit_aw.cache = 4'h3;
+    commit_w        = '0;
+    commit_w.strb   = '1;
+    commit_w.last   = 1'b1;
+    commit_aw_valid = rst_n && (aw_granted < aw_limit);
+    commit_w_valid  = rst_n && w_enable && (w_sent < aw_granted);
+  end
+
+  always @(posedge clk) begin
+    if (commit_aw_valid && commit_aw_ready) aw_granted <= aw_granted + 1;
+    if (commit_w_valid && commit_w_ready) w_sent <= w_sent + 1;
+  end
+
+  // MASTER AW MONITOR
+  // Memory answers every AW with an OKAY B in the next cycle, so write credits never run out.
+  int aw_seen;
+  int urgent_cycle[$];
+
+  always @(posedge clk) begin
+    if (rst_n && mst_req.aw_valid && mst_rsp.aw_ready) begin
+      aw_seen++;
+      if (mst_req.aw.qos == qos.aw_urgent) urgent_cycle.push_back(cycle);
+      else if (mst_req.aw.qos != qos.aw_commit) begin
+        fail($sformatf("AW %h AWQOS %0d", mst_req.aw.id, mst_req.aw.qos));
+      end
+    end
+    mst_rsp.b_valid <= rst_n && mst_req.aw_valid && mst_rsp.aw_ready;
+    mst_rsp.b.id    <= mst_req.aw.id;
+    mst_rsp.b.resp  <= RESP_OKAY;
+  end
+
   // MASTER AR MONITOR
   int issued[NumSource];
   int order[$];
@@ -188,7 +238,8 @@ module tb_mst_arb;
     mst_rsp.r_valid = 1'b0;
   endtask
 
-  task automatic start_case(input logic [15:0] floor_beats);
+  task automatic start_case(input logic [15:0] floor_beats,
+                            input logic [15:0] floor_window = 16'h0400);
     rst_n = 1'b0;
     for (int source = 0; source < NumSource; source++) begin
       limit[source]  = 0;
@@ -197,11 +248,18 @@ module tb_mst_arb;
       returned[source] = 0;
     end
     order.delete();
+    aw_limit   = 0;
+    aw_granted = 0;
+    w_sent     = 0;
+    w_enable   = 1'b0;
+    aw_seen    = 0;
+    urgent_cycle.delete();
     qos              = '0;
     qos.floor_beats  = floor_beats;
-    qos.floor_window = 16'h0400;
+    qos.floor_window = floor_window;
     qos.ar_write     = 4'h4;
     qos.aw_urgent    = 4'hc;
+    qos.aw_commit    = 4'h3;
     qos.ar_display   = 4'h8;
     mst_rsp = '0;
     mst_rsp.ar_ready = 1'b1;
@@ -253,6 +311,36 @@ module tb_mst_arb;
     for (int index = 0; index < 4 && index < order.size(); index++) begin
       if (order[index] != Wrp) begin
         fail($sformatf("floor on: AR %0d is from source %0d", index, order[index]));
+      end
+    end
+  endtask
+
+  // With AW held at memory and no W beat sent, the windows close below the floor while a commit AW
+  // waits. Once the writes flow, the first beat of each window meets the floor, so each window lets
+  // exactly one urgent AW through and the urgent AWs are a window apart.
+  task automatic floor_window();
+    int gap;
+    start_case(16'd1, 16'(FloorWindow));
+    mst_rsp.aw_ready = 1'b0;
+    aw_limit = CommitWrites;
+    repeat (3 * FloorWindow) @(posedge clk);
+    @(negedge clk);
+    if (aw_granted != 2) fail($sformatf("%0d commit AWs granted with AW held", aw_granted));
+
+    mst_rsp.aw_ready = 1'b1;
+    w_enable = 1'b1;
+    for (int step = 0; step < 4 * CommitWrites && w_sent < CommitWrites; step++) @(posedge clk);
+    settle();
+    if (aw_seen != CommitWrites || w_sent != CommitWrites) begin
+      fail($sformatf("floor window: %0d AWs and %0d W beats sent", aw_seen, w_sent));
+    end
+    if (urgent_cycle.size() < 4) fail($sformatf("%0d urgent AWs", urgent_cycle.size()));
+
+    // The held AWs and those granted before the first beat are urgent, then one a window.
+    for (int index = 1; index < urgent_cycle.size(); index++) begin
+      gap = urgent_cycle[index] - urgent_cycle[index-1];
+      if (gap != 1 && gap != FloorWindow) begin
+        fail($sformatf("floor window: urgent AWs %0d cycles apart", gap));
       end
     end
   endtask
@@ -313,6 +401,7 @@ module tb_mst_arb;
     qos = '0;
     display_priority();
     write_priority();
+    floor_window();
     credit_pools();
     if (failures != 0) $fatal(1, "FAIL tb_mst_arb %0d errors", failures);
     $display("PASS tb_mst_arb (%0d cycles)", cycle);
