@@ -141,7 +141,10 @@ module skf_cover_sig_cache
     input logic                          merge_req_valid_o,
     input logic                          merge_req_ready_i,
     input logic           [   NumAb-1:0] hdr_corrupt_q,
-    input logic           [AB_IDX_W-1:0] merge_ab_q
+    input logic           [AB_IDX_W-1:0] merge_ab_q,
+    input logic           [   NumAb-1:0] r_hdr_hit,
+    input logic           [   NumAb-1:0] hdr_retry_q,
+    input logic                          r_err
 );
 
   logic merge_issue;
@@ -161,6 +164,10 @@ module skf_cover_sig_cache
   c_merge_corrupt_old :
   cover property (@(posedge clk_i) disable iff (!rst_ni) merge_issue && old_corrupt);
 
+  c_hdr_retry_okay :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  ((r_hdr_hit & hdr_retry_q) != '0) && !r_err);
+
 endmodule
 
 bind skf_sig_cache skf_cover_sig_cache #(
@@ -174,7 +181,10 @@ bind skf_sig_cache skf_cover_sig_cache #(
     .merge_req_valid_o(merge_req_valid_o),
     .merge_req_ready_i(merge_req_ready_i),
     .hdr_corrupt_q    (hdr_corrupt_q),
-    .merge_ab_q       (merge_ab_q)
+    .merge_ab_q       (merge_ab_q),
+    .r_hdr_hit        (r_hdr_hit),
+    .hdr_retry_q      (hdr_retry_q),
+    .r_err            (r_err)
 );
 
 // COMMIT
@@ -186,6 +196,11 @@ module skf_cover_wr_engine #(
     input logic                 rst_ni,
     input logic [NumCommit-1:0] valid_q,
     input logic [NumCommit-1:0] has_body_q,
+    input logic [NumCommit-1:0] war_ok_q,
+    input logic [NumCommit-1:0] poison_aw_hit,
+    input logic                 poison_wait,
+    input logic                 poison_fail,
+    input logic [   EntryW-1:0] head_entry,
     input logic                 war_key_valid_o,
     input logic                 war_busy_i,
     input logic                 aw_load_hdr,
@@ -207,6 +222,18 @@ module skf_cover_wr_engine #(
   c_write_error :
   cover property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i && b_err);
 
+  // poisoned header
+  c_poison_commit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) poison_aw_hit != '0);
+
+  c_poison_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) poison_fail);
+
+  c_body_held_by_poison :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  valid_q[head_entry] && war_ok_q[head_entry] && has_body_q[head_entry] &&
+                  poison_wait);
+
 endmodule
 
 bind skf_wr_engine skf_cover_wr_engine #(
@@ -216,6 +243,11 @@ bind skf_wr_engine skf_cover_wr_engine #(
     .rst_ni         (rst_ni),
     .valid_q        (valid_q),
     .has_body_q     (has_body_q),
+    .war_ok_q       (war_ok_q),
+    .poison_aw_hit  (poison_aw_hit),
+    .poison_wait    (poison_wait),
+    .poison_fail    (poison_fail),
+    .head_entry     (head_entry),
     .war_key_valid_o(war_key_valid_o),
     .war_busy_i     (war_busy_i),
     .aw_load_hdr    (aw_load_hdr),
@@ -224,26 +256,75 @@ bind skf_wr_engine skf_cover_wr_engine #(
     .b_err          (b_err)
 );
 
-// HAZARD CHECK
-module skf_cover_rd_front (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic hz_valid_q,
-    input logic hz_surface,
-    input logic hz_clear
+// HAZARD CHECK AND PASS-THROUGH PARTS
+module skf_cover_rd_front
+  import skf_pkg::*;
+#(
+    parameter int unsigned CreditW = 8,
+    parameter int unsigned PtDepth = 128
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                hz_valid_q,
+    input logic                hz_surface,
+    input logic                hz_clear,
+    input logic                part_active_q,
+    input logic                part_issue,
+    input logic [SLV_ID_W-1:0] part_id,
+    input logic [         8:0] part_beats,
+    input logic [ CreditW-1:0] credit_q,
+    input logic                pt_ar_valid_q,
+    input logic                pt_ar_ready_i
 );
+
+  logic                last_valid_q;
+  logic [SLV_ID_W-1:0] last_id_q;
+  logic                ar_free;
+
+  // slave ID of the last part issued
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_id_q    <= '0;
+    end else if (part_issue) begin
+      last_valid_q <= 1'b1;
+      last_id_q    <= part_id;
+    end
+  end
+
+  assign ar_free = !pt_ar_valid_q || pt_ar_ready_i;
 
   c_read_waits_for_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni) hz_valid_q && hz_surface && !hz_clear);
 
+  // Credit below the depth means the return queue still holds or expects beats of earlier parts.
+  c_pt_id_switch_queued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  part_issue && last_valid_q && (part_id != last_id_q) &&
+                  (credit_q != CreditW'(PtDepth)));
+
+  c_pt_queue_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  part_active_q && ar_free && (9'(credit_q) < part_beats));
+
 endmodule
 
-bind skf_rd_front skf_cover_rd_front u_cover (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .hz_valid_q(hz_valid_q),
-    .hz_surface(hz_surface),
-    .hz_clear  (hz_clear)
+bind skf_rd_front skf_cover_rd_front #(
+    .CreditW(CreditW),
+    .PtDepth(PtDepth)
+) u_cover (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .hz_valid_q   (hz_valid_q),
+    .hz_surface   (hz_surface),
+    .hz_clear     (hz_clear),
+    .part_active_q(part_active_q),
+    .part_issue   (part_issue),
+    .part_id      (part_q.id),
+    .part_beats   (part_beats),
+    .credit_q     (credit_q),
+    .pt_ar_valid_q(pt_ar_valid_q),
+    .pt_ar_ready_i(pt_ar_ready_i)
 );
 
 // READ SLOTS
@@ -290,7 +371,12 @@ module skf_cover_rd_buf
     input logic [   NumId-1:0][CountW-1:0] id_bursts_q,
     input logic [  CountW-1:0]             total_bursts_q,
     input logic                            cur_valid_q,
-    input logic [SLV_ID_W-1:0]             cur_id_q
+    input logic [SLV_ID_W-1:0]             cur_id_q,
+    input logic                            burst_end,
+    input logic                            cur_pt,
+    input logic                            sel_valid_q,
+    input logic                            sel_pt,
+    input logic [SLV_ID_W-1:0]             sel_id_q
 );
 
   // The open burst of an ID is its head burst, still missing pieces, behind an older burst.
@@ -302,6 +388,11 @@ module skf_cover_rd_buf
 
   c_burst_start_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni) start_held);
+
+  // The selected burst loads at the end of the current one, so the next beat issues without a gap.
+  c_pt_id_switch_no_gap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  burst_end && cur_pt && sel_valid_q && sel_pt && (sel_id_q != cur_id_q));
 
 endmodule
 
@@ -317,7 +408,35 @@ bind skf_rd_buf skf_cover_rd_buf #(
     .id_bursts_q   (id_bursts_q),
     .total_bursts_q(total_bursts_q),
     .cur_valid_q   (cur_valid_q),
-    .cur_id_q      (cur_id_q)
+    .cur_id_q      (cur_id_q),
+    .burst_end     (burst_end),
+    .cur_pt        (cur_piece_q.pt),
+    .sel_valid_q   (sel_valid_q),
+    .sel_pt        (sel_piece.pt),
+    .sel_id_q      (sel_id_q)
+);
+
+// WRITE FLOOR
+module skf_cover_mst_arb (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic window_last,
+    input logic under_floor,
+    input logic commit_aw_valid_i
+);
+
+  c_floor_window_urgent :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  window_last && under_floor && commit_aw_valid_i);
+
+endmodule
+
+bind skf_mst_arb skf_cover_mst_arb u_cover (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .window_last      (window_last),
+    .under_floor      (under_floor),
+    .commit_aw_valid_i(commit_aw_valid_i)
 );
 
 // HEADER CACHE AND BODY FETCH
