@@ -87,7 +87,7 @@ DRAM model with 60-cycle latency.
 | DRAM bytes written, testsrc2 256x256 RGBA8 | at most 60% | 24.04% | `make sim-verilator CASE=frame_rgba8_testsrc2` |
 | DRAM bytes written, smptebars 256x256 RGBA8 | at most 60% | 17.55% | `make sim-verilator CASE=frame_rgba8_smptebars` |
 | identical second frame | no header or body bytes | 0 header, 0 body, 0 signature beats | `make sim-verilator CASE=elim_second_frame` |
-| line and branch coverage of the RTL | at least 90% | 98.4% lines, 95.7% branches, 32 of 32 cover points hit | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 98.3% lines, 95.6% branches, 40 of 40 cover points hit | `make coverage` |
 | worst setup slack at 3.0 ns, slow corner, before placement (381,845 cells, 79,027 flops, 64 register-file macros) | at least 0 | +18.6 ps | `make synth` |
 
 ## Known issues
