@@ -1,4 +1,4 @@
-// Old signature and header prefetch, elimination decision and header completion per assembly buffer.
+// Old signature and header prefetch, elimination and header completion for the assembly buffers.
 module skf_sig_cache #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
 ) (
@@ -353,7 +353,7 @@ module skf_sig_cache #(
     end
   end
 
-  // A format or length fault keeps the old live half, because the body there may be the only good one.
+  // A format or length fault keeps the old live half, because its body may be the only good one.
   assign r_corrupt = (r_hdr.check != r_check) || r_hdr.mode[1];
   assign r_faulty = r_corrupt ||
       ((r_hdr.mode == MODE_COMP) && ((r_hdr.format != info_q[r_ab].format) || r_len_fault));
@@ -411,7 +411,6 @@ module skf_sig_cache #(
       .grant_index_o(merge_pick),
       .valid_o      (merge_grant_valid)
   );
-
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -308,7 +308,6 @@ module skf_wr_engine #(
       .valid_o      (hdr_grant_valid)
   );
 
-
   assign aw_load_hdr = aw_ready && hdr_grant_valid;
   assign aw_load_data = aw_ready && !hdr_grant_valid && data_req;
   assign aw_load = aw_load_hdr || aw_load_data;

@@ -196,8 +196,9 @@ module skf_wr_engine_bus #(
   );
 
   // RELEASE
-  // A buffer is handed back once its last body beat has been read, or at acceptance when
-  // nothing is read from it. Requests from both sources queue in a mask, one release a cycle.
+  // A buffer is handed back once its last body beat has been read, at acceptance when nothing is
+  // read from it, or at retirement when a failed poisoned header left its body unread. Requests
+  // from both sources queue in a mask, one release a cycle.
   assign release_set  = release_i | (g1_release_q ? ab_onehot(g1_ab_q) : '0);
   assign release_pick = release_pend_q & (~release_pend_q + 1'b1);
 
