@@ -1,4 +1,4 @@
-// Read return buffers: piece table, per-ID ordered return, and the slot and pass-through sub-units.
+// Read return buffers that hold the SB pieces and return the bursts of each slave ID in order.
 module skf_rd_buf #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT,
     localparam int unsigned NumAb = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumAb),
@@ -369,9 +369,9 @@ module skf_rd_buf #(
         cur_last_q   <= (load_piece.beats == 9'd1);
       end
 
-      // The slot RAM row is a register of its own, so the 32 macro address pins do not load the
-      // issue logic. Pass-through pieces leave it alone, which also keeps synthesis from merging
-      // it with cur_offset_q.
+      // The slot RAM row is a register of its own, so the read addresses of the 32 slot macros do
+      // not load the issue logic. Pass-through pieces leave it alone, which also keeps synthesis
+      // from merging it with cur_offset_q.
       if (cur_load && !load_piece.pt) begin
         ram_row_q <= load_piece.offset[SB_OFS_W-1:BEAT_SHIFT];
       end else if (issue && !cur_piece_q.pt) begin

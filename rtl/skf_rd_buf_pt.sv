@@ -99,7 +99,7 @@ module skf_rd_buf_pt #(
   assign pt_pop_o = pop_q;
   assign idle_o = (count_q == '0) && !order_valid;
 
-  // The master ID and RLAST are not needed: all parts share one ID and return in issue order.
+  // The master ID and RLAST are not needed, because all parts share one ID and return in order.
   // verilator lint_off UNUSED
   logic unused_ok;
   assign unused_ok = ^{pt_r_i.id, pt_r_i.last, order_count};

@@ -1,4 +1,4 @@
-// Decompressed SB slots of the read buffers: tags, stale marking, LRU choice, header lookups and slot RAMs.
+// Decompressed SB slots of the read buffers, with their tags, header lookups and RAMs.
 module skf_rd_buf_slot #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT,
     localparam int unsigned NumAb = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumAb),
@@ -255,7 +255,7 @@ module skf_rd_buf_slot #(
   // IDLE
   assign idle_o = (slot_done_q == '1) && !lookup_valid_o;
 
-  // Fields that the slot logic does not need.
+  // fields the slots do not use
   // verilator lint_off UNUSED
   logic unused_ok;
   assign unused_ok = ^{ab_alloc_i.ab, ab_alloc_i.format, lookup_room, lookup_count, piece_i.id,

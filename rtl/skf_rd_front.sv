@@ -166,7 +166,7 @@ module skf_rd_front #(
 
   // SB SPLIT
   // One piece leaves per cycle. A WRAP whose container fits in the SB is one piece with a wrap
-  // mask; a larger one (R8 only) walks the two SBs of its container as plain runs.
+  // mask, and a larger one (R8 only) walks the two SBs of its container as plain runs.
   logic walk_valid_q;
   kind_e walk_kind_q;
   logic [SLV_ID_W-1:0] walk_id_q;
@@ -266,7 +266,7 @@ module skf_rd_front #(
 
   // HAZARD CHECK
   // The first cycle in this stage takes a snapshot of the buffers and commit entries that hold
-  // the key. The piece waits for exactly those; later writes of the key never extend the wait.
+  // the key. The piece waits for those only, and later writes of the key do not extend the wait.
   logic hz_valid_q;
   skf_piece_t hz_piece_q;
   logic hz_checked_q;
