@@ -49,8 +49,8 @@ module skf_enc_xform #(
     return half[15] ? ~half : (half | 16'h8000);
   endfunction
 
-  // The format is decoded into one flag per format ahead of the input register, to keep the
-  // decoder off the lane selects.
+  // The format flags, the beat's place and pixels and the chroma mask are decoded ahead of the
+  // input register, to keep the format decoder off the lane selects.
   typedef struct packed {
     logic r8;
     logic rg8;

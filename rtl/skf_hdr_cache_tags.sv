@@ -134,7 +134,7 @@ module skf_hdr_cache_tags #(
     mshr_available = (mshr_free != '0);
   end
 
-  // A pending miss for the key takes the slot as a waiter; a hit reads the line; a miss
+  // A pending miss for the key takes the slot as a waiter, a hit reads the line, and a miss
   // allocates an MSHR and sends the header read.
   assign look_merge = look_valid_q && mshr_hit;
   assign look_read = look_valid_q && !mshr_hit && tag_hit && hit_ready;
@@ -245,7 +245,7 @@ module skf_hdr_cache_tags #(
     fill_err_o    = mshr_err_q[gen_index];
   end
 
-  // The last waiter's grant installs the line; a commit update on the write port defers it.
+  // The last waiter's grant installs a good line, and a commit update on the write port defers it.
   assign install_blocked = hdr_update_valid_i;
   assign install = gen_valid && fill_ready_i && gen_last && !mshr_err_q[gen_index];
   assign fill_valid_o = gen_valid && !(gen_last && install_blocked);

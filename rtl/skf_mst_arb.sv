@@ -87,7 +87,7 @@ module skf_mst_arb #(
   logic under_floor;
   logic commit_w_fire;
 
-  // A window holds cycles 0 to floor_window - 1; a window of 0 acts as 1.
+  // A window holds cycles 0 to floor_window - 1, and a window of 0 acts as 1.
   assign window_last = ({1'b0, window_cycles_q} + 17'd1 >= {1'b0, qos_i.floor_window});
   assign under_floor = (window_beats_q < qos_i.floor_beats);
 
@@ -274,7 +274,7 @@ module skf_mst_arb #(
   end
 
   // AW ARBITRATION
-  // Commit writes go first while they are under the floor; otherwise the two sources alternate.
+  // Commit writes go first while they are under the floor, and otherwise the two sources alternate.
   logic [WrCreditW-1:0] out_aw_q;
   logic wr_credit_ok;
   logic [1:0] aw_request;

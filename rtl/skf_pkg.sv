@@ -129,7 +129,8 @@ package skf_pkg;
       32'd16  // pt_part_beats
   };
 
-  // Icarus Verilog 13 refuses Cfg.num_ab and the like in constant expressions, so fields are read by index.
+  // Icarus Verilog 13 refuses Cfg.num_ab and the like in constant expressions, so fields are read
+  // by index.
   function automatic int unsigned cfg_field(skf_cfg_t cfg, skf_cfg_field_e field);
     logic [$bits(skf_cfg_t)-1:0] flat;
     flat = cfg;
@@ -410,7 +411,7 @@ package skf_pkg;
     logic [NUM_TILES-1:0][CRC_W-1:0] crc;
   } skf_sig_result_t;
 
-  // Transformed tile group: two tiles in R8, one tile otherwise; sample 0 is the base, 1 to 15 zigzagged
+  // Transformed tile group (two tiles in R8) with the base in sample 0 and zigzag codes after it
   typedef struct packed {
     logic [AB_IDX_W-1:0] ab;
     skf_fmt_e format;
@@ -541,7 +542,7 @@ package skf_pkg;
     logic [AB_IDX_W-1:0] ab;
     skf_key_t key;
     skf_fmt_e format;
-    logic hdr_err;  // header fetch failed on the master
+    logic hdr_err;  // old header read failed, and so did its retry
     logic [ADDR_W-1:0] body_addr;  // live half of the old body
     skf_hdr_t hdr;
   } skf_merge_req_t;
