@@ -2,13 +2,16 @@
 #   make hazard-verilator TEST=slot_pressure
 #   make hazard-icarus TEST=read_during_write
 # TEST is one of read_during_write, partial_merge_busy, slot_pressure, mixed_id_bursts, frame_mid_traffic,
-# random_traffic and mshr_waiter. SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for random_traffic).
+# random_traffic, mshr_waiter and fault_traffic. SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for
+# random_traffic and fault_traffic, +fault_verbose to list the faults fault_traffic sees on the master port).
+# HAZARD_JOBS sets the parallel jobs of the Verilator build.
 # A run passes when its log ends in "PASS <test>" and holds no FAIL line.
 
 SIM_BUILD ?= build/tb
 SIM_RTL_F ?= rtl/skf.f
 SEED ?= 1
 SIM_ARGS ?=
+HAZARD_JOBS ?= 8
 
 HAZARD_TB_F := dv/tb/hazard.f
 HAZARD_SOURCES = $(shell cat $(SIM_RTL_F) $(HAZARD_TB_F)) $(SIM_RTL_F) $(HAZARD_TB_F) dv/tb/skf_tb_regs.svh
@@ -19,7 +22,7 @@ HAZARD_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(SIM_ARGS)
 # Parallel runs of the list share one build, so the builds take a lock.
 $(HAZARD_VERILATOR): $(HAZARD_SOURCES)
 	@mkdir -p $(@D)
-	flock $(@D).lock verilator --binary --timing --assert -Wno-fatal --top-module tb_hazard -j 8 \
+	flock $(@D).lock verilator --binary --timing --assert -Wno-fatal --top-module tb_hazard -j $(HAZARD_JOBS) \
 	  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 \
 	  -f $(SIM_RTL_F) -f $(HAZARD_TB_F) --Mdir $(@D) -o tb_hazard
 

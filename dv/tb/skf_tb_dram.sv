@@ -60,6 +60,27 @@ module skf_tb_dram
   logic [ADDR_W-1:0] inject_rd_lo;
   logic [ADDR_W-1:0] inject_rd_hi;
 
+  // RANDOM ERRORS BY ID
+  // Reads with an ID in [rand_rd_id_lo, rand_rd_id_hi] fail at rand_rd_pct, and a failed read marks its
+  // address at rand_again_pct so that the next read of it with such an ID fails too. Marks can also be set
+  // directly. Writes with an ID in [rand_wr_id_lo, rand_wr_id_hi] fail at rand_wr_pct, a header beat that fails
+  // its check code at rand_poison_pct, and a failed write keeps its beats at rand_store_pct.
+  localparam int unsigned MaxMarks = 16;
+  int unsigned rand_rd_pct = 0;
+  int unsigned rand_again_pct = 0;
+  logic [IdWidth-1:0] rand_rd_id_lo = '1;
+  logic [IdWidth-1:0] rand_rd_id_hi = '0;
+  int unsigned rand_wr_pct = 0;
+  int unsigned rand_poison_pct = 0;
+  int unsigned rand_store_pct = 50;
+  logic [IdWidth-1:0] rand_wr_id_lo = '1;
+  logic [IdWidth-1:0] rand_wr_id_hi = '0;
+  logic [ADDR_W-1:0] mark_addr[0:MaxMarks-1];
+  int unsigned mark_left[0:MaxMarks-1];
+  int unsigned rand_rd_errors = 0;
+  int unsigned rand_wr_errors = 0;
+  int unsigned rand_poison_errors = 0;
+
   // RESET CUT AT A COMMIT
   // Writes into the cut ranges are counted; the cut fires at the B that reaches cut_writes, or holds the
   // first AW in the ranges when cut_writes is 0. Like the reset trigger, AW then stays low until reset.
@@ -144,6 +165,7 @@ module skf_tb_dram
   bit wr_data_done[0:MaxWrites-1];
   bit wr_error[0:MaxWrites-1];
   bit wr_inject[0:MaxWrites-1];
+  bit wr_store[0:MaxWrites-1];  // an injected error still stores the beats
   int wr_beat[0:MaxWrites-1];
   int wr_hl_late[0:MaxWrites-1];
   int wr_fifo[0:NumIds*MaxWrites-1];
@@ -181,6 +203,7 @@ module skf_tb_dram
     for (int i = 0; i < HashSize; i++) hash_slot[i] = 0;
     for (int s = 0; s < NUM_SURF; s++) surf_enable[s] = 1'b0;
     for (int i = 0; i < NUM_SURF * MaxSb; i++) body_last_cycle[i] = -1;
+    for (int i = 0; i < MaxMarks; i++) mark_left[i] = 0;
     clear_channels();
   end
 
@@ -674,6 +697,56 @@ module skf_tb_dram
     hl_allow_poison = 1'b1;
   endfunction
 
+  function automatic void set_random_read_errors(input logic [IdWidth-1:0] id_lo, input logic [IdWidth-1:0] id_hi,
+                                                input int unsigned percent, input int unsigned again);
+    rand_rd_id_lo = id_lo;
+    rand_rd_id_hi = id_hi;
+    rand_rd_pct = percent;
+    rand_again_pct = again;
+    hl_allow_poison = 1'b1;
+  endfunction
+
+  function automatic void set_random_write_errors(input logic [IdWidth-1:0] id_lo, input logic [IdWidth-1:0] id_hi,
+                                                 input int unsigned percent, input int unsigned poison,
+                                                 input int unsigned store);
+    rand_wr_id_lo = id_lo;
+    rand_wr_id_hi = id_hi;
+    rand_wr_pct = percent;
+    rand_poison_pct = poison;
+    rand_store_pct = store;
+  endfunction
+
+  // The next `count` reads of addr within the random read ID range fail.
+  function automatic void mark_read_errors(input logic [ADDR_W-1:0] addr, input int unsigned count);
+    int free;
+    free = -1;
+    for (int i = MaxMarks - 1; i >= 0; i--) begin
+      if (mark_left[i] == 0 || mark_addr[i] == addr) free = i;
+    end
+    if (free < 0) return;
+    mark_addr[free] = addr;
+    mark_left[free] = count;
+  endfunction
+
+  function automatic void clear_marks();
+    for (int i = 0; i < MaxMarks; i++) mark_left[i] = 0;
+  endfunction
+
+  function automatic bit random_read_error(input logic [IdWidth-1:0] id, input logic [ADDR_W-1:0] addr);
+    if (id < rand_rd_id_lo || id > rand_rd_id_hi) return 1'b0;
+    for (int i = 0; i < MaxMarks; i++) begin
+      if (mark_left[i] != 0 && mark_addr[i] == addr) begin
+        mark_left[i]--;
+        rand_rd_errors++;
+        return 1'b1;
+      end
+    end
+    if (!chance(rand_rd_pct)) return 1'b0;
+    if (chance(rand_again_pct)) mark_read_errors(addr, 1);
+    rand_rd_errors++;
+    return 1'b1;
+  endfunction
+
   function automatic void add_cut_range(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi);
     if (cut_ranges == MaxCutRanges) begin
       fail("too many cut ranges");
@@ -827,11 +900,17 @@ module skf_tb_dram
         if ((req_i.w.strb & ~lane_mask(addr, wr_size[entry])) != '0) begin
           fail($sformatf("WSTRB %h outside the lanes of beat %h", req_i.w.strb, addr));
         end
+        kind = classify(addr);
+        if (kind == KindHdr && !wr_inject[entry] && wr_id[entry] >= rand_wr_id_lo && wr_id[entry] <= rand_wr_id_hi &&
+            !hdr_check_ok(req_i.w.data) && chance(rand_poison_pct)) begin
+          wr_inject[entry] = 1'b1;
+          wr_store[entry] = chance(rand_store_pct);
+          rand_poison_errors++;
+        end
         if (error_addr(addr) || wr_inject[entry]) wr_error[entry] = 1'b1;
-        if (!error_addr(addr) && (!wr_inject[entry] || inject_store)) begin
+        if (!error_addr(addr) && (!wr_inject[entry] || wr_store[entry])) begin
           store({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, req_i.w.data, req_i.w.strb);
         end
-        kind = classify(addr);
         if (kind == KindHdr && hl_allow_poison) hl_late_header(entry, cls_surf, cls_sb, req_i.w.data);
         else if (kind == KindHdr) hl_check_header(cls_surf, cls_sb, req_i.w.data);
         if (req_i.w.last != (wr_beat[entry] == int'(wr_len[entry]))) begin
@@ -862,10 +941,15 @@ module skf_tb_dram
         wr_data_done[entry] = 1'b0;
         wr_error[entry] = 1'b0;
         wr_inject[entry] = 1'b0;
+        wr_store[entry] = inject_store;
         if (inject_left != 0 && req_i.aw.addr < inject_hi &&
             beat_addr(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst, int'(req_i.aw.len)) >= inject_lo) begin
           wr_inject[entry] = 1'b1;
           inject_left--;
+        end else if (req_i.aw.id >= rand_wr_id_lo && req_i.aw.id <= rand_wr_id_hi && chance(rand_wr_pct)) begin
+          wr_inject[entry] = 1'b1;
+          wr_store[entry] = chance(rand_store_pct);
+          rand_wr_errors++;
         end
         wr_beat[entry] = 0;
         wr_hl_late[entry] = hl_aw_late;
@@ -897,6 +981,8 @@ module skf_tb_dram
         if (inject_rd_left != 0 && req_i.ar.addr < inject_rd_hi && addr >= inject_rd_lo) begin
           rd_inject[entry] = 1'b1;
           inject_rd_left--;
+        end else if (random_read_error(req_i.ar.id, req_i.ar.addr)) begin
+          rd_inject[entry] = 1'b1;
         end
         rd_fifo[id*MaxReads+(rd_fifo_head[id]+rd_fifo_count[id])%MaxReads] = entry;
         rd_fifo_count[id]++;

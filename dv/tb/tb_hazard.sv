@@ -187,27 +187,62 @@ module tb_hazard;
   int log_beat[0:NumUnits*LogDepth-1];
   bit [DATA_W-1:0] img[0:UnitBeatsMax-1];  // scratch image of one unit
 
+  // A write lost to a master error or a reset, or a merge over holes filled with zeros, leaves the bytes of
+  // a unit unknown. A mark at a log position clears every known byte there, and later entries make their
+  // bytes known again. Unknown bytes match any data.
+  bit [STRB_W-1:0] base_known[0:NumUnits*UnitBeatsMax-1];
+  bit [STRB_W-1:0] img_known[0:UnitBeatsMax-1];
+  bit log_wild[0:NumUnits*LogDepth-1];
+  bit tail_wild[0:NumUnits-1];  // mark at the next entry
+
   initial begin
-    for (int i = 0; i < NumUnits * UnitBeatsMax; i++) base_img[i] = '0;
+    for (int i = 0; i < NumUnits * UnitBeatsMax; i++) begin
+      base_img[i]   = '0;
+      base_known[i] = '1;
+    end
     for (int u = 0; u < NumUnits; u++) begin
       unit_fold[u]  = 0;
       unit_tail[u]  = 0;
       unit_floor[u] = 0;
+      tail_wild[u]  = 1'b0;
     end
   end
 
+  function automatic bit wild_at(input int u, input int pos);
+    if (pos >= unit_tail[u]) return tail_wild[u];
+    return log_wild[u*LogDepth+pos%LogDepth];
+  endfunction
+
+  // Entry pos on top of img, which then holds the image after pos + 1 entries.
   function automatic void sb_apply(input int u, input int pos);
     int index;
     bit [DATA_W-1:0] mask;
     index = u * LogDepth + pos % LogDepth;
     mask = strobe_bits(log_strb[index]);
     img[log_beat[index]] = (img[log_beat[index]] & ~mask) | (log_data[index] & mask);
+    img_known[log_beat[index]] |= log_strb[index];
+    if (wild_at(u, pos + 1)) for (int b = 0; b < UnitBeatsMax; b++) img_known[b] = '0;
   endfunction
 
-  // Image of unit u after the first `upto` log entries, into img.
+  // Image of unit u after the first `upto` log entries, into img and img_known.
   function automatic void sb_image(input int u, input int upto);
-    for (int b = 0; b < unit_beats(u); b++) img[b] = base_img[u*UnitBeatsMax+b];
+    for (int b = 0; b < unit_beats(u); b++) begin
+      img[b] = base_img[u*UnitBeatsMax+b];
+      img_known[b] = base_known[u*UnitBeatsMax+b];
+    end
+    if (wild_at(u, unit_fold[u])) for (int b = 0; b < UnitBeatsMax; b++) img_known[b] = '0;
     for (int pos = unit_fold[u]; pos < upto; pos++) sb_apply(u, pos);
+  endfunction
+
+  // Mark at log position `from`, or at the fold point when that has passed it.
+  function automatic void sb_wild(input int u, input int from);
+    if (from <= unit_fold[u]) begin
+      for (int b = 0; b < UnitBeatsMax; b++) base_known[u*UnitBeatsMax+b] = '0;
+    end else if (from >= unit_tail[u]) begin
+      tail_wild[u] = 1'b1;
+    end else begin
+      log_wild[u*LogDepth+from%LogDepth] = 1'b1;
+    end
   endfunction
 
   // MONITOR STATE
@@ -259,6 +294,9 @@ module tb_hazard;
   int mr_plo[0:Slots*MaxBeats-1];
   int mr_phi[0:Slots*MaxBeats-1];
   longint unsigned mr_pfirst[0:Slots*MaxBeats-1];
+  logic [1:0] mr_resp[0:Slots*MaxBeats-1];
+  bit mr_perr[0:Slots*MaxBeats-1];  // the piece may read as a poisoned header
+  int mr_pepoch[0:Slots*MaxBeats-1];
   int mr_fifo[0:16*Slots-1];
   int mr_fifo_head[0:15];
   int mr_fifo_count[0:15];
@@ -266,6 +304,8 @@ module tb_hazard;
 
   // statistics
   bit mon_verbose = 1'b0;
+  bit fault_verbose = 1'b0;  // +fault_verbose lists every injected fault the master port shows
+  bit hdr_err_on_fetch = 1'b0;  // +hdr_err_on_fetch: a faulty header taken from the cache may leave RD_HDR_ERR clear
   int stat_pieces = 0;
   int stat_open = 0;  // pieces with a choice of prefix
   int stat_old = 0;
@@ -311,7 +351,10 @@ module tb_hazard;
     limit = open_floor(u, unit_floor[u]);
     if (limit <= unit_fold[u]) return;
     sb_image(u, limit);
-    for (int b = 0; b < unit_beats(u); b++) base_img[u*UnitBeatsMax+b] = img[b];
+    for (int b = 0; b < unit_beats(u); b++) begin
+      base_img[u*UnitBeatsMax+b]   = img[b];
+      base_known[u*UnitBeatsMax+b] = img_known[b];
+    end
     unit_fold[u] = limit;
   endfunction
 
@@ -328,6 +371,8 @@ module tb_hazard;
     log_data[index] = data;
     log_strb[index] = strb;
     log_beat[index] = beat;
+    log_wild[index] = tail_wild[u];
+    tail_wild[u] = 1'b0;
     unit_tail[u]++;
     return pos;
   endfunction
@@ -336,7 +381,11 @@ module tb_hazard;
   function automatic void sb_clear(input int u);
     if (open_floor(u, 32'h7FFF_FFFF) != 32'h7FFF_FFFF) fail($sformatf("testbench: %s cleared under a read",
                                                                         unit_name(u)));
-    for (int b = 0; b < UnitBeatsMax; b++) base_img[u*UnitBeatsMax+b] = '0;
+    for (int b = 0; b < UnitBeatsMax; b++) begin
+      base_img[u*UnitBeatsMax+b]   = '0;
+      base_known[u*UnitBeatsMax+b] = '1;
+    end
+    tail_wild[u]  = 1'b0;
     unit_fold[u]  = unit_tail[u];
     unit_floor[u] = unit_tail[u];
   endfunction
@@ -383,6 +432,33 @@ module tb_hazard;
     end
   endfunction
 
+  // POISONED HEADERS
+  // unit_poison is set when a poisoned header goes to memory and cleared by the OKAY B of a good header.
+  // A commit that ends in an error or a reset while it is set leaves the SB reading as SLVERR.
+  bit unit_poison[0:NumUnits-1];
+  bit unit_bad[0:NumUnits-1];
+  int unit_bad_epoch[0:NumUnits-1];
+  bit bad_since_clear = 1'b0;
+  bit err_read_seen = 1'b0;  // a client read got the faulty header response since IRQ_STATUS was cleared
+  bit err_read_unit[0:NumUnits-1];
+  int stat_err_pieces = 0;
+  int stat_unknown = 0;  // pieces matched against an image with unknown bytes
+
+  initial begin
+    for (int u = 0; u < NumUnits; u++) begin
+      unit_poison[u] = 1'b0;
+      unit_bad[u] = 1'b0;
+      unit_bad_epoch[u] = 0;
+      err_read_unit[u] = 1'b0;
+    end
+  end
+
+  function automatic void set_bad(input int u);
+    unit_bad[u] = 1'b1;
+    unit_bad_epoch[u]++;
+    bad_since_clear = 1'b1;
+  endfunction
+
   // MONITOR: READ CHECK
   function automatic bit piece_matches(input int slot, input int p);
     int key;
@@ -398,7 +474,17 @@ module tb_hazard;
         addr = beat_addr(mr_addr[slot], mr_len[slot], mr_size[slot], mr_burst[slot], i);
         mask = strobe_bits(lane_mask(addr, mr_size[slot]));
       end
+      mask &= strobe_bits(img_known[key%UnitBeatsMax]);
       if ((mr_data[index] & mask) != (img[key%UnitBeatsMax] & mask)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit piece_known(input int slot, input int p);
+    int index;
+    for (int i = 0; i <= int'(mr_len[slot]); i++) begin
+      index = slot * MaxBeats + i;
+      if (mr_piece[index] == p && img_known[mr_key[index]%UnitBeatsMax] != '1) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -433,6 +519,49 @@ module tb_hazard;
     end
   endfunction
 
+  // A piece with an error beat must be the faulty header response of a poisoned SB: SLVERR with zero data on
+  // every beat of the piece.
+  function automatic bit check_error_piece(input int slot, input int p);
+    int u;
+    int index;
+    int errors;
+    int beats;
+    bit allowed;
+    u = mr_pu[slot*MaxBeats+p];
+    errors = 0;
+    beats = 0;
+    for (int i = 0; i <= int'(mr_len[slot]); i++) begin
+      index = slot * MaxBeats + i;
+      if (mr_piece[index] != p) continue;
+      beats++;
+      if (mr_resp[index] != RESP_OKAY) errors++;
+    end
+    if (errors == 0) return 1'b0;
+    allowed = mr_perr[slot*MaxBeats+p] || unit_bad[u] || mr_pepoch[slot*MaxBeats+p] != unit_bad_epoch[u];
+    for (int i = 0; i <= int'(mr_len[slot]); i++) begin
+      index = slot * MaxBeats + i;
+      if (mr_piece[index] != p) continue;
+      if (!allowed || errors != beats || mr_resp[index] != RESP_SLVERR || mr_data[index] != '0) begin
+        $display("read %0d: ID %0d address %h len %0d size %0d burst %0d, accepted in cycle %0d", mr_num[slot],
+                 mr_id[slot], mr_addr[slot], mr_len[slot] + 1, mr_size[slot], mr_burst[slot], mr_accept[slot]);
+        $display("  %s: %0d of %0d beats with an error response, poisoned header possible %0d", unit_name(u),
+                 errors, beats, allowed);
+        $display("  beat %0d RRESP %0d data %h", i, mr_resp[index], mr_data[index]);
+        fail($sformatf("read %0d (ID %0d at %h) got RRESP %0d on %s", mr_num[slot], mr_id[slot], mr_addr[slot],
+                       mr_resp[index], unit_name(u)));
+        break;
+      end
+    end
+    stat_err_pieces++;
+    if (fault_verbose) begin
+      $display("cycle %0d: read %0d of %s accepted in cycle %0d got the faulty header response", cycle, mr_num[slot],
+               unit_name(u), mr_accept[slot]);
+    end
+    err_read_seen = 1'b1;
+    err_read_unit[u] = 1'b1;
+    return 1'b1;
+  endfunction
+
   function automatic void check_read(input int slot);
     int u;
     int lo;
@@ -442,6 +571,7 @@ module tb_hazard;
       u  = mr_pu[slot*MaxBeats+p];
       lo = mr_plo[slot*MaxBeats+p];
       hi = mr_phi[slot*MaxBeats+p];
+      if (check_error_piece(slot, p)) continue;
       sb_image(u, lo);
       found = -1;
       for (int pos = lo; pos <= hi; pos++) begin
@@ -462,6 +592,7 @@ module tb_hazard;
                    unit_name(u), found, lo, hi);
         end
       end
+      if (found >= 0 && !piece_known(slot, p)) stat_unknown++;
       if (found < 0) begin
         report_piece(slot, p);
         fail($sformatf("read %0d (ID %0d at %h) returned data that no allowed write prefix of %s gives",
@@ -509,6 +640,8 @@ module tb_hazard;
             mr_pu[slot*MaxBeats+found] = u;
             mr_plo[slot*MaxBeats+found] = unit_floor[u];
             mr_phi[slot*MaxBeats+found] = -1;
+            mr_perr[slot*MaxBeats+found] = unit_bad[u];
+            mr_pepoch[slot*MaxBeats+found] = unit_bad_epoch[u];
             mr_pcount[slot]++;
           end
           mr_key[slot*MaxBeats+i] = key;
@@ -529,16 +662,14 @@ module tb_hazard;
           slot = mr_fifo[id*Slots+mr_fifo_head[id]] % Slots;
           index = slot * MaxBeats + mr_beat[slot];
           mr_data[index] = slv_rsp.r.data;
+          mr_resp[index] = slv_rsp.r.resp;
           if (longint'(r_beats) == flip_beat) mr_data[index][0] = ~mr_data[index][0];
           r_beats++;
           p = mr_piece[index];
           if (mr_phi[slot*MaxBeats+p] < 0) begin
             mr_phi[slot*MaxBeats+p] = unit_tail[mr_pu[slot*MaxBeats+p]];
             mr_pfirst[slot*MaxBeats+p] = cycle;
-          end
-          if (slv_rsp.r.resp != RESP_OKAY) begin
-            fail($sformatf("read %0d (ID %0d at %h) beat %0d got RRESP %0d", mr_num[slot], id, mr_addr[slot],
-                           mr_beat[slot], slv_rsp.r.resp));
+            if (unit_bad[mr_pu[slot*MaxBeats+p]]) mr_perr[slot*MaxBeats+p] = 1'b1;
           end
           if (slv_rsp.r.last != (mr_beat[slot] == int'(mr_len[slot]))) begin
             fail($sformatf("read %0d (ID %0d at %h): RLAST %0d on beat %0d of %0d", mr_num[slot], id,
@@ -614,6 +745,195 @@ module tb_hazard;
           mw_fifo_count[id]--;
           w_finished[mw_num[slot]%MaxOps] = 1'b1;
           mw_done_count++;
+        end
+      end
+    end
+  end
+
+  // MASTER MONITOR
+  // Old header reads (IDs 0x24 to 0x27) that fail twice in a row leave a merged SB with holes of zeros, and
+  // commit write errors lose a write. Both mark the unit in the scoreboard. Poisoned and good header beats
+  // are followed to their B.
+  localparam int MstFifo = 64;
+  localparam logic [MST_ID_W-1:0] OldHdrIdLo = 6'h24;
+  localparam logic [MST_ID_W-1:0] OldHdrIdHi = 6'h27;
+  localparam int KindOther = 0;
+  localparam int KindHeader = 1;
+  localparam int KindBody = 2;
+  localparam int KindSig = 3;
+
+  int hdr_fail[0:NumUnits-1];  // failed attempts of the current old header read
+  int hdr_ar_tail[0:NumUnits-1];  // log length at the first attempt
+  int mst_ar_unit[0:4*MstFifo-1];
+  int mst_ar_head[0:3];
+  int mst_ar_count[0:3];
+  int mst_b_unit[0:64*MstFifo-1];
+  int mst_b_kind[0:64*MstFifo-1];
+  bit mst_b_good[0:64*MstFifo-1];
+  int mst_b_head[0:63];
+  int mst_b_count[0:63];
+  int mst_w_slot[0:MstFifo-1];  // writes in AW order, as slots of mst_b_*
+  int mst_w_left[0:MstFifo-1];
+  int mst_w_head = 0;
+  int mst_w_count = 0;
+  bit mst_rd_err_seen = 1'b0;
+  bit mst_wr_err_seen = 1'b0;
+  int directed_unit = -1;  // unit whose zero fill the test has put in the log
+  bit directed_pending = 1'b0;
+  int stat_double_fail = 0;
+  int stat_single_fail = 0;
+  int stat_poisoned = 0;
+  int stat_wr_errors = 0;
+  int stat_resets = 0;
+
+  function automatic void master_monitor_reset();
+    for (int u = 0; u < NumUnits; u++) hdr_fail[u] = 0;
+    for (int i = 0; i < 4; i++) begin
+      mst_ar_head[i]  = 0;
+      mst_ar_count[i] = 0;
+    end
+    for (int i = 0; i < 64; i++) begin
+      mst_b_head[i]  = 0;
+      mst_b_count[i] = 0;
+    end
+    mst_w_head = 0;
+    mst_w_count = 0;
+  endfunction
+
+  initial master_monitor_reset();
+
+  // Unit of a header, body or signature address of the buffer sets 0 to 2, and its kind into buffer_kind.
+  int buffer_kind;
+
+  function automatic int buffer_unit(input logic [ADDR_W-1:0] addr);
+    int count;
+    int bytes;
+    int first;
+    buffer_kind = KindOther;
+    for (int set = 0; set < 3; set++) begin
+      count = set < 2 ? Surf0Sbs : Surf1Sbs;
+      bytes = set < 2 ? 1024 : 256;
+      first = set < 2 ? set * Surf0Sbs : UnitS1;
+      if (addr >= set_hdr(set) && addr < set_hdr(set) + ADDR_W'(32 * count)) begin
+        buffer_kind = KindHeader;
+        return first + int'((addr - set_hdr(set)) >> 5);
+      end
+      if (addr >= set_body(set) && addr < set_body(set) + ADDR_W'(2 * bytes * count)) begin
+        buffer_kind = KindBody;
+        return first + int'((addr - set_body(set)) / ADDR_W'(2 * bytes));
+      end
+      if (addr >= set_sig(set) && addr < set_sig(set) + ADDR_W'(64 * count)) begin
+        buffer_kind = KindSig;
+        return first + int'((addr - set_sig(set)) >> 6);
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    int id;
+    int u;
+    int kind;
+    int index;
+    if (rst_n) begin
+      if (fault_verbose && mst_req.ar_valid && mst_rsp.ar_ready && mst_req.ar.id[5:3] == 3'd0) begin
+        u = buffer_unit(mst_req.ar.addr);
+        kind = buffer_kind;
+        if (u >= 0) $display("cycle %0d: header fetch of %s for a client read", cycle, unit_name(u));
+      end
+
+      // old header reads
+      if (mst_req.ar_valid && mst_rsp.ar_ready && mst_req.ar.id >= OldHdrIdLo && mst_req.ar.id <= OldHdrIdHi) begin
+        id = int'(mst_req.ar.id - OldHdrIdLo);
+        u = buffer_unit(mst_req.ar.addr);
+        kind = buffer_kind;
+        if (kind != KindHeader) u = -1;
+        if (u >= 0 && hdr_fail[u] == 0) hdr_ar_tail[u] = unit_tail[u];
+        mst_ar_unit[id*MstFifo+(mst_ar_head[id]+mst_ar_count[id])%MstFifo] = u;
+        mst_ar_count[id]++;
+      end
+      if (mst_rsp.r_valid && mst_req.r_ready) begin
+        if (mst_rsp.r.resp != RESP_OKAY) mst_rd_err_seen = 1'b1;
+        if (mst_rsp.r.id >= OldHdrIdLo && mst_rsp.r.id <= OldHdrIdHi && mst_rsp.r.last) begin
+          id = int'(mst_rsp.r.id - OldHdrIdLo);
+          if (mst_ar_count[id] == 0) fail("old header R with no read open");
+          u = mst_ar_unit[id*MstFifo+mst_ar_head[id]];
+          mst_ar_head[id] = (mst_ar_head[id] + 1) % MstFifo;
+          mst_ar_count[id]--;
+          if (fault_verbose && u >= 0) begin
+            $display("cycle %0d: old header read of %s: RRESP %0d (log %0d, %0d at the first attempt)", cycle,
+                     unit_name(u), mst_rsp.r.resp, unit_tail[u], hdr_ar_tail[u]);
+          end
+          if (u >= 0 && mst_rsp.r.resp == RESP_OKAY) begin
+            hdr_fail[u] = 0;
+          end else if (u >= 0 && hdr_fail[u] == 0) begin
+            hdr_fail[u] = 1;
+            stat_single_fail++;
+          end else if (u >= 0) begin
+            hdr_fail[u] = 0;
+            stat_double_fail++;
+            if (directed_pending && u == directed_unit) directed_pending = 1'b0;
+            else sb_wild(u, hdr_ar_tail[u]);
+          end
+        end
+      end
+
+      // commit writes
+      if (mst_req.aw_valid && mst_rsp.aw_ready) begin
+        id = int'(mst_req.aw.id);
+        u = buffer_unit(mst_req.aw.addr);
+        kind = buffer_kind;
+        if (mst_req.aw.id[5:4] != 2'd1) u = -1;
+        if (mst_b_count[id] == MstFifo || mst_w_count == MstFifo) fail("testbench: master monitor is full");
+        index = id * MstFifo + (mst_b_head[id] + mst_b_count[id]) % MstFifo;
+        mst_b_unit[index] = u;
+        mst_b_kind[index] = kind;
+        mst_b_good[index] = 1'b0;
+        mst_b_count[id]++;
+        mst_w_slot[(mst_w_head+mst_w_count)%MstFifo] = index;
+        mst_w_left[(mst_w_head+mst_w_count)%MstFifo] = int'(mst_req.aw.len) + 1;
+        mst_w_count++;
+      end
+      if (mst_req.w_valid && mst_rsp.w_ready) begin
+        if (mst_w_count == 0) fail("testbench: master W beat ahead of its AW");
+        index = mst_w_slot[mst_w_head];
+        u = mst_b_unit[index];
+        if (u >= 0 && mst_b_kind[index] == KindHeader) begin
+          mst_b_good[index] = u_dram.hdr_check_ok(mst_req.w.data);
+          if (fault_verbose) begin
+            $display("cycle %0d: %s header of %s written (log %0d)", cycle, mst_b_good[index] ? "good" : "poisoned",
+                     unit_name(u), unit_tail[u]);
+          end
+          if (!mst_b_good[index]) begin
+            unit_poison[u] = 1'b1;
+            stat_poisoned++;
+          end
+        end
+        mst_w_left[mst_w_head]--;
+        if (mst_w_left[mst_w_head] == 0) begin
+          mst_w_head = (mst_w_head + 1) % MstFifo;
+          mst_w_count--;
+        end
+      end
+      if (mst_rsp.b_valid && mst_req.b_ready) begin
+        id = int'(mst_rsp.b.id);
+        if (mst_b_count[id] == 0) fail("master B with no write open");
+        index = id * MstFifo + mst_b_head[id];
+        mst_b_head[id] = (mst_b_head[id] + 1) % MstFifo;
+        mst_b_count[id]--;
+        u = mst_b_unit[index];
+        if (mst_rsp.b.resp != RESP_OKAY) mst_wr_err_seen = 1'b1;
+        if (fault_verbose && u >= 0 && mst_rsp.b.resp != RESP_OKAY) begin
+          $display("cycle %0d: commit write of kind %0d of %s: BRESP %0d (log %0d)", cycle, mst_b_kind[index],
+                   unit_name(u), mst_rsp.b.resp, unit_tail[u]);
+        end
+        if (u >= 0 && mst_rsp.b.resp != RESP_OKAY) begin
+          stat_wr_errors++;
+          sb_wild(u, unit_tail[u]);
+          if (unit_poison[u]) set_bad(u);
+        end else if (u >= 0 && mst_b_kind[index] == KindHeader && mst_b_good[index]) begin
+          unit_poison[u] = 1'b0;
+          unit_bad[u] = 1'b0;
         end
       end
     end
@@ -776,6 +1096,39 @@ module tb_hazard;
       @(posedge clk);
     end
   endtask
+
+  // A reset abandons every open request. Writes that had their B may be lost, so every unit is marked, and
+  // an SB whose poisoned header may be in memory stays an error until a good header lands.
+  function automatic void monitor_reset();
+    for (int r = 0; r < Slots; r++) begin
+      if (mr_open[r]) begin
+        mr_open[r] = 1'b0;
+        r_finished[mr_num[r]%MaxOps] = 1'b1;
+      end
+      if (mw_num[r] >= 0) w_finished[mw_num[r]%MaxOps] = 1'b1;
+    end
+    for (int i = 0; i < 16; i++) begin
+      mw_fifo_count[i] = 0;
+      mr_fifo_count[i] = 0;
+    end
+    mr_done_count = mr_next;
+    mw_done_count = mw_next;
+    mw_wcur = mw_next;
+    pw_count = 0;
+    wr_issued = mw_next;
+    rd_issued = mr_next;
+    for (int u = 0; u < NumUnits; u++) begin
+      sb_wild(u, unit_tail[u]);
+      if (unit_poison[u]) set_bad(u);
+      err_read_unit[u] = 1'b0;
+    end
+    master_monitor_reset();
+    mst_rd_err_seen = 1'b0;
+    mst_wr_err_seen = 1'b0;
+    err_read_seen = 1'b0;
+    bad_since_clear = 1'b0;
+    for (int u = 0; u < NumUnits; u++) if (unit_bad[u]) bad_since_clear = 1'b1;
+  endfunction
 
   // RREADY STRETCHES
   bit stretch_on = 1'b0;
@@ -1473,6 +1826,245 @@ module tb_hazard;
     end
   endtask
 
+  // TEST: FAULT TRAFFIC
+  // Random reads and full and partial writes on a few SBs while the memory fails old header reads (some twice
+  // in a row) and commit writes, with FRAME, INVALIDATE and resets between them. IRQ_STATUS is checked at
+  // each quiet point.
+  localparam int FaultUnits = 10;
+  int fault_unit[0:FaultUnits-1];
+
+  function automatic logic [ADDR_W-1:0] header_addr(input int u);
+    if (u < UnitS1) return set_hdr(u / Surf0Sbs) + ADDR_W'(32 * (u % Surf0Sbs));
+    return set_hdr(2) + ADDR_W'(32 * (u - UnitS1));
+  endfunction
+
+  task automatic block_reset();
+    stat_resets++;
+    current_op = $sformatf("reset %0d", stat_resets);
+    while (rd_lock) @(posedge clk);
+    for (int i = 0; i < 1024; i++) ch_live[i] = 1'b0;
+    ch_pending = 0;
+    stretch_on = 1'b0;
+    u_client.gate = 1'b0;
+    @(posedge clk);
+    #2 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    monitor_reset();
+    u_client.gate = 1'b1;
+    u_client.rready_low = rready_base;
+    @(negedge clk) rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    program_surface(0, s0_bank);
+    program_surface(1, 2);
+    frame_quiet();
+    stretch_on = 1'b1;
+  endtask
+
+  // All traffic done, then IRQ_STATUS against what the ports showed since the last clear.
+  task automatic quiet_check();
+    logic [31:0] status;
+    logic [31:0] log;
+    int u;
+    bit log_ok;
+    wait_all();
+    status = 32'h2;
+    while (status[1]) reg_read(RegStatus, status);
+    reg_write(RegIrqStatus, IrqFrameDone);
+    frame_quiet();
+    wait_idle();
+    reg_read(RegIrqStatus, status);
+    $display("cycle %0d: %s: IRQ_STATUS %h", cycle, current_op, status);
+    if (status[4]) fail("ILLEGAL raised");
+    if (status[3] != mst_rd_err_seen) fail($sformatf("MST_RD_ERR is %0d after master read errors %0d", status[3],
+                                                   mst_rd_err_seen));
+    if (status[2] != mst_wr_err_seen) fail($sformatf("MST_WR_ERR is %0d after master write errors %0d", status[2],
+                                                   mst_wr_err_seen));
+    if (status[0] != err_read_seen && !(hdr_err_on_fetch && !status[0])) fail($sformatf("RD_HDR_ERR is %0d after client reads with SLVERR %0d",
+                                                   status[0], err_read_seen));
+    for (u = 0; u < NumUnits; u++) if (unit_bad[u]) bad_since_clear = 1'b1;
+    if (status[1] && !bad_since_clear) fail("MERGE_HDR_ERR raised with no poisoned header left in memory");
+    if (status[0]) begin
+      reg_read(RegErrLog, log);
+      log_ok = 1'b0;
+      if (log[31] && log[27:24] == 4'd0 && log[19:0] < Surf0Sbs) log_ok = err_read_unit[s0_bank * Surf0Sbs + log[19:0]];
+      if (log[31] && log[27:24] == 4'd1 && log[19:0] < Surf1Sbs) log_ok = err_read_unit[UnitS1 + log[19:0]];
+      if (!log_ok) fail($sformatf("ERR_LOG %h names no SB that returned SLVERR", log));
+    end
+    reg_write(RegIrqStatus, IrqErrors);
+    mst_rd_err_seen = 1'b0;
+    mst_wr_err_seen = 1'b0;
+    err_read_seen = 1'b0;
+    bad_since_clear = 1'b0;
+    for (u = 0; u < NumUnits; u++) err_read_unit[u] = 1'b0;
+  endtask
+
+  // Partial write of unit u with at least one byte enabled.
+  task automatic unit_partial_write(input int u, input logic [SLV_ID_W-1:0] id, output int wnum);
+    logic [ADDR_W-1:0] addr;
+    rb = pick_burst(unit_addr(u), unit_addr(u) + ADDR_W'(BEAT_BYTES * unit_beats(u)), $urandom_range(3, 0),
+                    unit_beats(u) / 2);
+    for (int b = 0; b <= int'(rb.len); b++) begin
+      addr = beat_addr(rb.addr, rb.len, rb.size, rb.burst, b);
+      wbuf_data[b] = noise();
+      wbuf_strb[b] = STRB_W'($urandom()) & lane_mask(addr, rb.size);
+    end
+    addr = beat_addr(rb.addr, rb.len, rb.size, rb.burst, 0);
+    if (wbuf_strb[0] == '0) wbuf_strb[0] = lane_mask(addr, rb.size);
+    issue_write(id, rb.addr, rb.len, rb.size, rb.burst, 0, wnum);
+  endtask
+
+  // Old header read of X failing on both attempts, so the merge fills the holes with zeros. The zero fill
+  // goes into the log ahead of the write, and the reads after each B must be exact.
+  task automatic zero_fill_round(input int round);
+    int x;
+    int wnum;
+    int rnum;
+    int pos;
+    x = fault_unit[$urandom_range(FaultUnits - 1, 0)];
+    current_op = $sformatf("zero fill round %0d on %s", round, unit_name(x));
+    for (int b = 0; b < unit_beats(x); b++) pos = sb_append(x, b, '0, '1);
+    directed_unit = x;
+    directed_pending = 1'b1;
+    u_dram.mark_read_errors(header_addr(x), 2);
+    unit_partial_write(x, 4'd1, wnum);
+    read_unit(x, 4'd2, rnum);
+    read_after_b(wnum, 4'd3, unit_addr(x), 8'(unit_beats(x) - 1), 3'd5, BURST_INCR);
+    for (int k = 0; k < 4; k++) read_unit(fault_unit[$urandom_range(FaultUnits - 1, 0)], SLV_ID_W'(4 + k), rnum);
+    unit_partial_write(x, 4'd1, wnum);
+    read_after_b(wnum, 4'd8, unit_addr(x), 8'(unit_beats(x) - 1), 3'd5, BURST_INCR);
+    read_unit(UnitS1 + 8 + $urandom_range(Surf1Sbs - 9, 0), 4'd9, rnum);
+    quiet_check();
+    if (directed_pending) fail($sformatf("no old header read of %s failed twice", unit_name(x)));
+    directed_pending = 1'b0;
+    u_dram.clear_marks();
+  endtask
+
+  task automatic test_fault_traffic();
+    int ops;
+    int choice;
+    int wnum;
+    int rnum;
+    int u;
+    int k;
+    int span;
+    logic [ADDR_W-1:0] lo;
+    logic [ADDR_W-1:0] hi;
+    if (!$value$plusargs("ops=%d", ops)) ops = 3000;
+    for (k = 0; k < 6; k++) fault_unit[k] = s0_bank * Surf0Sbs + k;
+    for (k = 6; k < FaultUnits; k++) fault_unit[k] = UnitS1 + k - 6;
+    u_client.set_backpressure(20, 10);
+    rready_base = 20;
+    u_dram.set_backpressure(10);
+    u_dram.jitter = 40;
+
+    current_op = "fill the working SBs";
+    for (k = 0; k < FaultUnits; k++) begin
+      make_image(fault_unit[k], $urandom_range(3, 0));
+      write_image(fault_unit[k], SLV_ID_W'(k), 0, wnum);
+    end
+    quiet_check();
+
+    u_dram.set_random_read_errors(OldHdrIdLo, OldHdrIdHi, 20, 40);
+    u_dram.set_random_write_errors(6'h10, 6'h17, 3, 30, 50);
+    stretch_low = 200;
+    stretch_high = 800;
+    stretch_on = 1'b1;
+    for (int i = 0; i < ops; i++) begin
+      current_op = $sformatf("fault operation %0d", i);
+      if (i % 150 == 149) begin
+        stretch_on = 1'b0;
+        u_client.rready_low = rready_base;
+        quiet_check();
+        zero_fill_round(i / 150);
+        stretch_on = 1'b1;
+        current_op = $sformatf("fault operation %0d", i);
+      end
+      choice = $urandom_range(199, 0);
+      u = fault_unit[$urandom_range(FaultUnits - 1, 0)];
+      if (choice < 44) begin
+        if ($urandom_range(4, 0) == 0) latest_image(u);
+        else make_image(u, $urandom_range(3, 0));
+        write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
+      end else if (choice < 80) begin
+        unit_partial_write(u, SLV_ID_W'($urandom_range(15, 0)), wnum);
+      end else if (choice < 90) begin
+        // partial burst over two neighbouring SBs
+        k = $urandom_range(FaultUnits - 2, 0);
+        if (k == 5) k = 4;
+        span = unit_beats(fault_unit[k]) * BEAT_BYTES;
+        partial_write(SLV_ID_W'($urandom_range(15, 0)), unit_addr(fault_unit[k]),
+                      unit_addr(fault_unit[k]) + ADDR_W'(2 * span), 16, wnum);
+      end else if (choice < 115) begin
+        read_unit(u, SLV_ID_W'($urandom_range(15, 0)), rnum);
+      end else if (choice < 135) begin
+        short_read(u, SLV_ID_W'($urandom_range(15, 0)), rnum);
+      end else if (choice < 145) begin
+        // burst over several working SBs of one surface
+        if ($urandom_range(1, 0) == 0) begin
+          lo = unit_addr(fault_unit[0]);
+          hi = unit_addr(fault_unit[5]) + 40'd1024;
+        end else begin
+          lo = unit_addr(fault_unit[6]);
+          hi = unit_addr(fault_unit[FaultUnits-1]) + 40'd256;
+        end
+        rb = pick_burst(lo, hi, $urandom_range(3, 0), 96);
+        issue_read(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, rnum);
+      end else if (choice < 165) begin
+        // a write and a read of the same SB after its B
+        if ($urandom_range(1, 0) == 0) begin
+          make_image(u, $urandom_range(3, 0));
+          write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
+        end else begin
+          unit_partial_write(u, SLV_ID_W'($urandom_range(15, 0)), wnum);
+        end
+        if ($urandom_range(1, 0) == 0) read_unit(u, SLV_ID_W'($urandom_range(15, 0)), rnum);
+        read_after_b(wnum, SLV_ID_W'($urandom_range(15, 0)), unit_addr(u), 8'(unit_beats(u) - 1), 3'd5,
+                     BURST_INCR);
+      end else if (choice < 185) begin
+        // SBs outside the working set, whose headers stay cached
+        u = $urandom_range(1, 0) == 0 ? s0_bank * Surf0Sbs + 6 + $urandom_range(Surf0Sbs - 7, 0) :
+            UnitS1 + 4 + $urandom_range(Surf1Sbs - 5, 0);
+        read_unit(u, SLV_ID_W'($urandom_range(15, 0)), rnum);
+      end else if (choice < 190) begin
+        if ($urandom_range(1, 0) == 0) begin
+          reg_write(RegCtrl, 32'h1);
+        end else begin
+          reg_write(RegInvalMask, 32'($urandom_range(3, 1)));
+          reg_write(RegCtrl, 32'h2);
+        end
+      end else if (choice < 192) begin
+        repeat ($urandom_range(400, 0)) @(posedge clk);
+        block_reset();
+      end
+      limit_open(12, 16);
+    end
+
+    // every working SB written once more with no error, so all of them read back exactly
+    stretch_on = 1'b0;
+    u_client.rready_low = rready_base;
+    quiet_check();
+    current_op = "rewrite the working SBs";
+    u_dram.set_random_read_errors(OldHdrIdLo, OldHdrIdHi, 0, 0);
+    u_dram.set_random_write_errors(6'h10, 6'h17, 0, 0, 50);
+    u_dram.clear_marks();
+    for (k = 0; k < FaultUnits; k++) begin
+      make_image(fault_unit[k], $urandom_range(3, 0));
+      write_image(fault_unit[k], SLV_ID_W'(k), 0, wnum);
+      read_after_b(wnum, SLV_ID_W'(k), unit_addr(fault_unit[k]), 8'(unit_beats(fault_unit[k]) - 1), 3'd5,
+                   BURST_INCR);
+    end
+    quiet_check();
+    for (k = 0; k < FaultUnits; k++) begin
+      if (unit_bad[fault_unit[k]]) fail($sformatf("%s still marked poisoned after its rewrite", unit_name(fault_unit[k])));
+    end
+    $display("faults: %0d old header reads failed, %0d of them on the retry too, %0d poisoned headers, %0d commit write errors",
+             stat_single_fail, stat_double_fail, stat_poisoned, stat_wr_errors);
+    $display("faults: %0d resets, %0d read pieces with the faulty header response, %0d with unknown bytes",
+             stat_resets, stat_err_pieces, stat_unknown);
+    $display("memory: %0d read errors, %0d write errors, %0d poisoned header errors", u_dram.rand_rd_errors,
+             u_dram.rand_wr_errors, u_dram.rand_poison_errors);
+  endtask
+
   // MAIN
   initial begin
     string value;
@@ -1481,6 +2073,8 @@ module tb_hazard;
     void'($urandom(seed));
     if ($value$plusargs("test=%s", value)) test_name = value;
     if ($value$plusargs("flip_beat=%d", number)) flip_beat = number;
+    if ($test$plusargs("fault_verbose")) fault_verbose = 1'b1;
+    if ($test$plusargs("hdr_err_on_fetch")) hdr_err_on_fetch = 1'b1;
     if (test_name == "") begin
       test_name = "none";
       fail("no +test=NAME given");
@@ -1506,6 +2100,7 @@ module tb_hazard;
     else if (test_name == "frame_mid_traffic") test_frame_mid_traffic();
     else if (test_name == "random_traffic") test_random_traffic();
     else if (test_name == "mshr_waiter") test_mshr_waiter();
+    else if (test_name == "fault_traffic") test_fault_traffic();
     else fail({"unknown test ", test_name});
 
     final_check();
