@@ -17,6 +17,7 @@ module tb_rd_buf;
   localparam int MaxBeats = 262144;
   localparam int MaxJobs = 16384;
   localparam int Watchdog = 4000;
+  localparam int AppendDelays = 48;
 
   // kinds of piece
   localparam int KindSurf = 0;
@@ -153,7 +154,7 @@ module tb_rd_buf;
   endfunction
 
   // TEST CONTROL
-  int mode;  // 0 mixed, 1 slot pressure, 2 short reads, 3 linear scan, 4 to 6 pass-through
+  int mode;  // 0 mixed, 1 slot pressure, 2 short reads, 3 scan, 4 to 6 pass-through, 7 append
   int bursts_goal;
   int r_ready_pct;
   int piece_gap_pct;
@@ -162,6 +163,7 @@ module tb_rd_buf;
   int job_delay_max;
   bit writes_on;
   int scan_sb;
+  int append_first;  // first burst of the append sweep
   int failures;
   int cycle;
   int idle_cycles;
@@ -183,6 +185,7 @@ module tb_rd_buf;
   int piece_key[MaxPieces];
   int piece_version[MaxPieces];
   skf_piece_t piece_field[MaxPieces];
+  int piece_delay[MaxPieces];  // cycles to hold a piece after the previous one is taken
   int beat_piece[MaxBeats];
   int beat_row[MaxBeats];
   int beat_pt[MaxBeats];
@@ -232,6 +235,7 @@ module tb_rd_buf;
     piece_kind[npieces]    = kind;
     piece_key[npieces]     = key_index(surf, sb);
     piece_version[npieces] = -1;
+    piece_delay[npieces]   = 0;
     npieces++;
   endtask
 
@@ -310,6 +314,64 @@ module tb_rd_buf;
     end
   endtask
 
+  // Append bursts cross one or two SB boundaries, and every piece after the first is held for a
+  // delay that steps by one cycle from burst to burst. Some piece then arrives in exactly the cycle
+  // in which the previous piece issues its last beat. The variants keep their SBs in the slots,
+  // put a faulty SB second, cross two boundaries, or use fresh SBs that need a lookup.
+  task automatic gen_append_burst(input int burst);
+    int step;
+    int delay;
+    int surf;
+    int first_sb;
+    int first_beats;
+    int last_beats;
+    int pieces;
+    int rows;
+    int start_row;
+    int end_row;
+    step  = burst - append_first;
+    delay = step % AppendDelays;
+    case ((step / AppendDelays) % 4)
+      0: begin
+        surf = 2;
+        first_sb = 5;
+        first_beats = 1;
+        last_beats = 2;
+        pieces = 2;
+      end
+      1: begin
+        surf = 2;
+        first_sb = 1;
+        first_beats = 3;
+        last_beats = 1;
+        pieces = 2;
+      end
+      2: begin
+        surf = 0;
+        first_sb = 20;
+        first_beats = 2;
+        last_beats = 4;
+        pieces = 3;
+      end
+      default: begin
+        surf = 1;
+        first_sb = 16 + (2 * step) % 48;
+        first_beats = 2;
+        last_beats = 2;
+        pieces = 2;
+      end
+    endcase
+    rows = sb_bytes(surf) / 32;
+    for (int index = 0; index < pieces; index++) begin
+      start_row = (index == 0) ? rows - first_beats : 0;
+      end_row   = (index == pieces - 1) ? last_beats : rows;
+      add_piece(burst, KindSurf, surf, first_sb + index, 32 * start_row, 5, (1 << SB_OFS_W) - 1);
+      if (index > 0) piece_delay[npieces-1] = delay;
+      for (int row = start_row; row < end_row; row++) add_beat(row, 0);
+    end
+    burst_beats[burst] = nbeats - burst_first_beat[burst];
+  endtask
+
   task automatic gen_burst();
     skf_piece_t fields;
     int burst;
@@ -327,7 +389,8 @@ module tb_rd_buf;
     id_ring[id][id_tail[id]%1024] = burst;
     id_tail[id]++;
     kind = rnd(100);
-    if (mode == 6) kind = (id == 0) ? 20 : 5;
+    if (mode == 7) kind = 99;
+    else if (mode == 6) kind = (id == 0) ? 20 : 5;
     else if (mode >= 4) kind = 20;
     else if (mode != 0) kind = 99;
     if (kind < 10) begin
@@ -344,6 +407,8 @@ module tb_rd_buf;
         add_beat(0, pt_generated);
         pt_generated++;
       end
+    end else if (mode == 7) begin
+      gen_append_burst(burst);
     end else begin
       gen_surface_burst(burst);
     end
@@ -356,6 +421,7 @@ module tb_rd_buf;
   // PIECE DRIVER
   int present;  // next piece to present
   bit presenting;
+  int taken_cycle;  // cycle of the last piece handshake
 
   // STAND-IN HEADER CACHE AND DECODER
   int job_slot[MaxJobs];
@@ -510,6 +576,7 @@ module tb_rd_buf;
       // observe
       if (piece_valid && piece_ready) begin
         burst_taken[piece_burst[present]]++;
+        taken_cycle = cycle;
         present++;
         presenting = 1'b0;
       end
@@ -609,7 +676,11 @@ module tb_rd_buf;
 
       // piece driver
       while (nbursts < bursts_goal && npieces - present < 40) gen_burst();
-      if (!presenting && present < npieces) begin
+      // The append sweep starts each burst only once every earlier one has returned, so the slot
+      // and return state is the same from one delay to the next.
+      if (!presenting && present < npieces && cycle >= taken_cycle + piece_delay[present] &&
+          !(mode == 7 && present == burst_first_piece[piece_burst[present]] &&
+            returned < piece_burst[present])) begin
         if (!(piece_kind[present] == KindSurf && key_in_war[piece_key[present]]) && !chance(
                 piece_gap_pct
             )) begin
@@ -720,6 +791,8 @@ module tb_rd_buf;
     pt_generated = 0;
     present = 0;
     presenting = 1'b0;
+    taken_cycle = 0;
+    append_first = 0;
     job_head = 0;
     job_tail = 0;
     job_beat = 0;
@@ -843,6 +916,17 @@ module tb_rd_buf;
     r_ready_pct = 100;
     piece_gap_pct = 30;
     run_phase("pass-through back to back beside other IDs", 2000);
+
+    // the next piece of a burst arriving before, at and after the last beat of the previous one
+    wait_idle();
+    mode = 7;
+    r_ready_pct = 100;
+    piece_gap_pct = 0;
+    lookup_ready_pct = 100;
+    dec_gap_pct = 0;
+    job_delay_max = 0;
+    append_first = nbursts;
+    run_phase("piece append", 4 * AppendDelays);
 
     wait_idle();
     if (failures != 0) $fatal(1, "FAIL tb_rd_buf %0d errors", failures);
