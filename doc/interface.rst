@@ -483,7 +483,7 @@ cycle later.
      - set when
    * - 0
      - RD_HDR_ERR
-     - a header fetched for a client read is faulty
+     - the header check of a client read finds a faulty header
    * - 1
      - MERGE_HDR_ERR
      - the old header read for a merge is faulty
@@ -601,6 +601,9 @@ Errors
 
 * A faulty header on a client read (see "Compressed surface format", section "Header faults") gives SLVERR with
   zero data on the beats of that SB in the burst and raises RD_HDR_ERR. ERR_LOG records it if it is the first.
+  RD_HDR_ERR is raised by the header check, once per lookup in the header cache. A later read that attaches to a
+  decompressed SB buffer still holding that SB returns the same SLVERR without a new check, so it leaves
+  RD_HDR_ERR as it is.
 * A master SLVERR or DECERR on the header read for a client read gives the same SLVERR with zero data and raises
   MST_RD_ERR. It is not logged in ERR_LOG.
 * A master SLVERR or DECERR on a body beat raises MST_RD_ERR and zeroes the decode of that SB from the first tile
