@@ -305,7 +305,9 @@ module tb_hazard;
   // statistics
   bit mon_verbose = 1'b0;
   bit fault_verbose = 1'b0;  // +fault_verbose lists every injected fault the master port shows
-  bit hdr_err_on_fetch = 1'b0;  // +hdr_err_on_fetch: a faulty header taken from the cache may leave RD_HDR_ERR clear
+  // RD_HDR_ERR follows header checks, so a read served from a buffer that already holds the faulty SB may leave it
+  // clear. +hdr_err_every_read asks for it after every SLVERR read instead.
+  bit hdr_err_on_fetch = 1'b1;
   int stat_pieces = 0;
   int stat_open = 0;  // pieces with a choice of prefix
   int stat_old = 0;
@@ -2074,7 +2076,7 @@ module tb_hazard;
     if ($value$plusargs("test=%s", value)) test_name = value;
     if ($value$plusargs("flip_beat=%d", number)) flip_beat = number;
     if ($test$plusargs("fault_verbose")) fault_verbose = 1'b1;
-    if ($test$plusargs("hdr_err_on_fetch")) hdr_err_on_fetch = 1'b1;
+    if ($test$plusargs("hdr_err_every_read")) hdr_err_on_fetch = 1'b0;
     if (test_name == "") begin
       test_name = "none";
       fail("no +test=NAME given");
