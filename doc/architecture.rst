@@ -397,13 +397,18 @@ It leaves out slot pressure, several IDs, pass-through, merges of a faulty heade
 ``dv/protocol/skf_wrpipe.m`` is the pipeline model. One rule is one clock cycle of the write front, the assembly
 buffer table (2 buffers), the commit table (2 entries) and the registered-reader table (one reader that fills the
 header cache), with only the stalls and bypasses listed in the write path above. Memory responses arrive between
-cycles in any order. The SB has two halves, so a write can be full or partial, and the descriptor has a format,
-a body page and a one-bit epoch that wraps. It includes one reset at any point (descriptors reprogrammed with
-any format and page, epoch restarting), one SLVERR on a body write, one FRAME with any new format and page, and
-writes to other SBs that close a FILL buffer. It checks the same properties as the message model except the read
-data, plus elimination against the digest, epoch, body page and format. It leaves out read data, slots, bursts
-that end partway through a body (the body half is never live while it is written), the faulty check code, and
-more than two writes.
+cycles in any order. The SB has two halves, so a write can be full or partial, and the descriptor has a format, a
+body page and a one-bit epoch that wraps. It includes one reset at any point (descriptors reprogrammed with any
+format and page, epoch restarting), up to two errors on one old header read, so that its retry succeeds or fails
+and leads to the poisoned header, one error on the poisoned header, body, signature or header write (a header may
+be stored in spite of its error), one FRAME with any new format and page in runs without master errors, and writes
+to other SBs that close a FILL buffer. It checks the same properties as the message model, with the data a read
+decodes when its body fetch ends, plus elimination against the digest, epoch, body page and format. After both old
+header reads fail, the SB must decode to a posted image or read as SLVERR through the poisoned header. It leaves
+out slots, bursts that end partway through a body (the body half is never live while it is written), corrupt
+headers other than the poisoned one, errors on the signature prefetch, the merge body read and client header reads,
+a write error after a retry that succeeded, body and signature writes stored in spite of an error, and more than
+two writes.
 
 .. list-table:: Model results
    :header-rows: 1

@@ -1,9 +1,16 @@
+-- Cut to finish within five minutes: no run has both a master error and a
+-- FRAME, two read errors only hit one old header read and its retry, a retry
+-- that succeeds is followed by no write error, and only header writes can be
+-- stored in spite of an error B. Signature prefetch, merge body and client
+-- header reads never fail.
+
 const
   WRITES: 2;
   READS: 1;
   FRAMES: 1;
   RESETS: 1;
-  ERRORS: 1;
+  READ_ERRORS: 2;            -- on old header reads, so the retry can fail too
+  WRITE_ERRORS: 1;           -- on commit writes
 
   CHECK_DIGEST: 1;
   CHECK_PAGE: 1;
@@ -43,6 +50,7 @@ type
   end;
 
   header_t: record
+    corrupt: boolean;        -- bad check code, as the poisoned header has
     solid: boolean;
     format: format_t;
     sig_valid: boolean;
@@ -58,13 +66,16 @@ type
     data: content_t;
   end;
 
-  status_t: enum { S_NONE, S_PEND, S_OKAY, S_ERROR };
+  status_t: enum { S_NONE, S_PEND, S_RETRY, S_OKAY, S_ERROR };   -- S_RETRY is the second attempt
+
+  outcome_t: enum { O_OKAY, O_ERROR, O_STORED_ERROR };  -- B error after memory stored the write
 
   buffer_state_t: enum { A_FREE, A_FILL, A_MERGE, A_ENCODE, A_DECIDE, A_READOUT };
 
   buffer_rec_t: record
     state: buffer_state_t;
     token: token_t;
+    first: version_t;        -- first B posted into this buffer
     version: version_t;      -- last B posted into this buffer
     data: content_t;
     low_valid: boolean;
@@ -80,7 +91,7 @@ type
     old_header: header_t;
   end;
 
-  commit_state_t: enum { C_FREE, C_WAIT_READER, C_SIG, C_WAIT_B, C_HEADER };
+  commit_state_t: enum { C_FREE, C_WAIT_READER, C_POISON, C_SIG, C_WAIT_B, C_HEADER };
 
   commit_rec_t: record
     state: commit_state_t;
@@ -90,6 +101,8 @@ type
     data: content_t;
     header: header_t;
     older_reader: boolean;
+    poison: boolean;         -- both old header reads failed
+    poison_write: status_t;
     body_write: status_t;
     sig_write: status_t;
     hdr_write: status_t;
@@ -99,6 +112,7 @@ type
 
   reader_rec_t: record
     state: reader_state_t;
+    oldest: version_t;       -- last B at acceptance
     waits: array [token_t] of boolean;
     fetch: status_t;
     header: header_t;
@@ -110,7 +124,7 @@ type
     Q_SIG_FETCH_0, Q_SIG_FETCH_1, Q_HDR_FETCH_0, Q_HDR_FETCH_1,
     Q_MERGE_BODY_0, Q_MERGE_BODY_1,
     Q_BODY_WRITE_0, Q_BODY_WRITE_1, Q_SIG_WRITE_0, Q_SIG_WRITE_1,
-    Q_HDR_WRITE_0, Q_HDR_WRITE_1,
+    Q_HDR_WRITE_0, Q_HDR_WRITE_1, Q_POISON_WRITE_0, Q_POISON_WRITE_1,
     Q_READER_HEADER
   };
 
@@ -124,6 +138,7 @@ var
 
   -- golden image
   history: array [version_t] of content_t;
+  history_error: array [version_t] of boolean;   -- the image reads as SLVERR
   delta_full: array [version_t] of boolean;
   delta_data: array [version_t] of content_t;
   last_b: version_t;
@@ -146,7 +161,8 @@ var
   reads_done: 0..READS;
   frames_done: 0..FRAMES;
   resets_done: 0..RESETS;
-  errors_done: 0..ERRORS;
+  read_errors_done: 0..READ_ERRORS;
+  write_errors_done: 0..WRITE_ERRORS;
 
 -- HELPERS
 
@@ -183,35 +199,75 @@ end;
 
 function faulty(h: header_t): boolean;
 begin
-  return !h.solid & h.format != active.format;
+  return h.corrupt | (!h.solid & h.format != active.format);
 end;
 
--- What a read of X returns under the active descriptor. A faulty header
--- returns SLVERR, which no golden content matches.
-function decoded(): content_t;
+-- all-zero header with its check code inverted
+function poisoned_header(): header_t;
+var h: header_t;
+begin
+  h.corrupt := true;
+  h.solid := false;
+  h.format := 0;
+  h.sig_valid := false;
+  h.half := 0;
+  h.epoch := 0;
+  h.page := 0;
+  h.colour := zero();
+  h.digest := zero();
+  return h;
+end;
+
+-- Bytes a header that is not faulty decodes to under the active descriptor.
+-- The tile lengths in a header fit only the body packed with it, so a body
+-- of other content decodes to unknown bytes.
+function decode(h: header_t): content_t;
 var b: body_t;
 begin
-  if mem_header.solid then
-    return mem_header.colour;
+  if h.solid then
+    return h.colour;
   endif;
-  if faulty(mem_header) then
-    return unknown();
-  endif;
-  b := mem_body[active.page][mem_header.half];
+  b := mem_body[active.page][h.half];
   if isundefined(b.format) then
     return unknown();
   endif;
-  if b.format != mem_header.format then
+  if b.format != h.format | b.data != h.digest then
     return unknown();
   endif;
   return b.data;
 end;
 
-function memory_matches(golden: content_t): boolean;
-var c: content_t;
+-- A read of X gets SLVERR with zero data on a faulty header.
+function slverr(): boolean;
 begin
-  c := decoded();
-  return matches(golden, c);
+  return faulty(mem_header);
+end;
+
+function decoded(): content_t;
+begin
+  if slverr() then
+    return unknown();
+  endif;
+  return decode(mem_header);
+end;
+
+-- SLVERR matches only a golden image that reads as SLVERR.
+function image_matches(k: version_t; failed: boolean; c: content_t): boolean;
+begin
+  if history_error[k] then
+    return failed;
+  endif;
+  return !failed & matches(history[k], c);
+end;
+
+function memory_matches(k: version_t): boolean;
+begin
+  return image_matches(k, slverr(), decoded());
+end;
+
+function poison_in_flight(): boolean;
+begin
+  return exists c: commit_t do commit[c].state != C_FREE & commit[c].poison endexists;
 end;
 
 function buffer_busy(b: buffer_t): boolean;
@@ -239,6 +295,7 @@ procedure clear_buffer(b: buffer_t);
 begin
   buffer[b].state := A_FREE;
   undefine buffer[b].token;
+  undefine buffer[b].first;
   undefine buffer[b].version;
   undefine buffer[b].data;
   undefine buffer[b].low_valid;
@@ -254,6 +311,27 @@ begin
   undefine buffer[b].old_header;
 end;
 
+-- flags of the fill stage
+procedure leave_fill(b: buffer_t);
+begin
+  undefine buffer[b].low_valid;
+  undefine buffer[b].closed;
+  undefine buffer[b].older_write;
+  undefine buffer[b].prefetched;
+end;
+
+-- the commit entry holds all that read-out needs
+procedure enter_readout(b: buffer_t);
+begin
+  buffer[b].state := A_READOUT;
+  undefine buffer[b].merged;
+  undefine buffer[b].older_reader;
+  buffer[b].sig_fetch := S_NONE;
+  buffer[b].hdr_fetch := S_NONE;
+  undefine buffer[b].old_sig;
+  undefine buffer[b].old_header;
+end;
+
 procedure clear_commit(c: commit_t);
 begin
   commit[c].state := C_FREE;
@@ -263,6 +341,8 @@ begin
   undefine commit[c].data;
   undefine commit[c].header;
   undefine commit[c].older_reader;
+  undefine commit[c].poison;
+  commit[c].poison_write := S_NONE;
   commit[c].body_write := S_NONE;
   commit[c].sig_write := S_NONE;
   commit[c].hdr_write := S_NONE;
@@ -271,6 +351,7 @@ end;
 procedure clear_reader();
 begin
   reader.state := R_IDLE;
+  undefine reader.oldest;
   for t: token_t do
     reader.waits[t] := false;
   endfor;
@@ -289,10 +370,12 @@ procedure rebase_history();
 begin
   for k: version_t do
     undefine history[k];
+    undefine history_error[k];
     undefine delta_full[k];
     undefine delta_data[k];
   endfor;
   history[0] := decoded();
+  history_error[0] := slverr();
   last_b := 0;
 end;
 
@@ -306,11 +389,22 @@ begin
   return c;
 end;
 
+-- Writes posted after version base are applied again on top of it.
+procedure replay_history(base: version_t);
+begin
+  for k: version_t do
+    if k > base & k <= last_b then
+      history[k] := apply(history[k - 1], delta_full[k], delta_data[k]);
+      history_error[k] := false;
+    endif;
+  endfor;
+end;
+
 -- A write of X left the pipeline (eliminated or retired).
 procedure drop_hazard(t: token_t);
 begin
   for b: buffer_t do
-    if buffer_busy(b) then
+    if buffer[b].state = A_FILL then
       buffer[b].older_write := false;
     endif;
   endfor;
@@ -320,6 +414,7 @@ end;
 procedure register_reader();
 begin
   reader.state := R_HAZARD;
+  reader.oldest := last_b;
   for b: buffer_t do
     if buffer_busy(b) then
       reader.waits[buffer[b].token] := true;
@@ -338,12 +433,12 @@ end;
 procedure deregister_reader();
 begin
   for b: buffer_t do
-    if buffer_busy(b) then
+    if buffer_busy(b) & buffer[b].state != A_READOUT then
       buffer[b].older_reader := false;
     endif;
   endfor;
   for c: commit_t do
-    if commit_busy(c) then
+    if commit[c].state = C_WAIT_READER | commit[c].state = C_POISON then
       commit[c].older_reader := false;
     endif;
   endfor;
@@ -356,12 +451,13 @@ end;
 
 -- START
 
-ruleset a: 0..1 do
+-- A compressed old SB differs from every compressed SB a full write makes.
+ruleset high: 0..1 do
 startstate "memory holds the previous frame"
 var c: content_t;
 begin
-  c.low := a;
-  c.high := 1;
+  c.low := 1;
+  c.high := high;
   active.format := 0;
   active.page := 0;
   active.epoch := 1;
@@ -369,6 +465,7 @@ begin
   undefine next_format;
   undefine next_page;
 
+  mem_header.corrupt := false;
   mem_header.solid := is_solid(c);
   mem_header.format := 0;
   mem_header.sig_valid := true;
@@ -403,39 +500,80 @@ begin
   reads_done := 0;
   frames_done := 0;
   resets_done := 0;
-  errors_done := 0;
+  read_errors_done := 0;
+  write_errors_done := 0;
 end;
 endruleset;
 
 -- COMMIT ENGINE STEP
 
-procedure commit_step(c: commit_t);
+-- Write error: the write is lost and memory keeps what it had stored, so the
+-- golden image restarts from memory at this write's version.
+procedure lose_commit(c: commit_t);
+var t: token_t;
+begin
+  drop_cache();
+  history[commit[c].version] := decoded();
+  history_error[commit[c].version] := slverr();
+  replay_history(commit[c].version);
+  if !isundefined(commit[c].buffer) then
+    clear_buffer(commit[c].buffer);
+  endif;
+  t := commit[c].token;
+  clear_commit(c);
+  drop_hazard(t);
+end;
+
+procedure first_data_write(c: commit_t);
 var b: buffer_t;
-    t: token_t;
+begin
+  if commit[c].header.solid then
+    if WAR_RULE = 0 | !commit[c].older_reader then
+      commit[c].body_write := S_OKAY;
+      commit[c].sig_write := S_PEND;
+      commit[c].state := C_WAIT_B;
+      undefine commit[c].older_reader;
+    endif;
+  else
+    if WAR_RULE = 0 & reader_registered() then
+      return;
+    endif;
+    -- the body leaves the buffer as one burst, then the buffer is free
+    commit[c].body_write := S_PEND;
+    b := commit[c].buffer;
+    assert buffer[b].state = A_READOUT "read-out from a buffer in the wrong state";
+    clear_buffer(b);
+    undefine commit[c].buffer;
+    undefine commit[c].older_reader;
+    commit[c].state := C_SIG;
+  endif;
+end;
+
+procedure commit_step(c: commit_t);
+var t: token_t;
 begin
   switch commit[c].state
   case C_WAIT_READER:
     if WAR_RULE = 2 & commit[c].older_reader then
       return;
     endif;
-    if commit[c].header.solid then
-      if WAR_RULE = 0 | !commit[c].older_reader then
-        commit[c].body_write := S_OKAY;
-        commit[c].sig_write := S_PEND;
-        commit[c].state := C_WAIT_B;
-      endif;
-    else
-      if WAR_RULE = 0 & reader_registered() then
-        return;
-      endif;
-      -- the body leaves the buffer as one burst, then the buffer is free
-      commit[c].body_write := S_PEND;
-      b := commit[c].buffer;
-      assert buffer[b].state = A_READOUT "read-out from a buffer in the wrong state";
-      clear_buffer(b);
-      undefine commit[c].buffer;
-      commit[c].state := C_SIG;
+    if commit[c].poison & commit[c].poison_write = S_NONE then
+      commit[c].poison_write := S_PEND;
+      commit[c].state := C_POISON;
+      return;
     endif;
+    first_data_write(c);
+
+  -- data writes go only after an OKAY
+  case C_POISON:
+    if commit[c].poison_write = S_PEND then
+      return;
+    endif;
+    if commit[c].poison_write = S_ERROR then
+      lose_commit(c);
+      return;
+    endif;
+    first_data_write(c);
 
   case C_SIG:
     commit[c].sig_write := S_PEND;
@@ -446,27 +584,17 @@ begin
       return;
     endif;
     if commit[c].body_write = S_ERROR | commit[c].sig_write = S_ERROR then
-      -- header skipped, the write is lost and the client is told by interrupt
-      drop_cache();
-      t := commit[c].token;
-      for k: version_t do
-        if k >= commit[c].version & k <= last_b then
-          if k = commit[c].version then
-            history[k] := decoded();
-          else
-            history[k] := apply(history[k - 1], delta_full[k], delta_data[k]);
-          endif;
-        endif;
-      endfor;
-      clear_commit(c);
-      drop_hazard(t);
+      -- header skipped
+      lose_commit(c);
       return;
     endif;
     commit[c].hdr_write := S_PEND;
     commit[c].state := C_HEADER;
 
   case C_HEADER:
-    if commit[c].hdr_write = S_OKAY then
+    if commit[c].hdr_write = S_ERROR then
+      lose_commit(c);
+    elsif commit[c].hdr_write = S_OKAY then
       if cache_valid then
         cache_header := commit[c].header;
       endif;
@@ -484,8 +612,11 @@ end;
 function eliminate(b: buffer_t): boolean;
 var h: header_t;
 begin
+  if buffer[b].hdr_fetch != S_OKAY then
+    return false;
+  endif;
   h := buffer[b].old_header;
-  return !buffer[b].merged & known(buffer[b].data)
+  return !buffer[b].merged & known(buffer[b].data) & !h.corrupt
        & buffer[b].data = buffer[b].old_sig
        & (CHECK_DIGEST = 1 -> buffer[b].old_sig = h.digest)
        & h.sig_valid
@@ -498,6 +629,7 @@ procedure buffer_step(b: buffer_t);
 var h: header_t;
     k: commit_t;
     found: boolean;
+    whole: boolean;
     t: token_t;
 begin
   switch buffer[b].state
@@ -511,13 +643,36 @@ begin
       buffer[b].hdr_fetch := S_PEND;
       return;
     endif;
-    if !buffer[b].closed | buffer[b].sig_fetch != S_OKAY | buffer[b].hdr_fetch != S_OKAY then
+    if !buffer[b].closed | buffer[b].sig_fetch != S_OKAY
+       | (buffer[b].hdr_fetch != S_OKAY & buffer[b].hdr_fetch != S_ERROR) then
+      return;
+    endif;
+    whole := buffer[b].low_valid;
+    leave_fill(b);
+    if whole then
+      buffer[b].state := A_ENCODE;
+      return;
+    endif;
+
+    -- merge
+    if buffer[b].hdr_fetch = S_ERROR then
+      buffer[b].data.low := 0;
+      buffer[b].merged := true;
+      buffer[b].state := A_ENCODE;
+
+      -- The old bytes are lost, as with a write error, so the golden image
+      -- takes the zeros.
+      for v: version_t do
+        if v >= buffer[b].first & v <= buffer[b].version then
+          history[v].low := 0;
+          history_error[v] := false;
+        endif;
+      endfor;
+      replay_history(buffer[b].version);
       return;
     endif;
     h := buffer[b].old_header;
-    if buffer[b].low_valid then
-      buffer[b].state := A_ENCODE;
-    elsif h.solid then
+    if h.solid then
       buffer[b].data.low := h.colour.low;
       buffer[b].merged := true;
       buffer[b].state := A_ENCODE;
@@ -533,6 +688,7 @@ begin
   case A_MERGE:
     if buffer[b].body_fetch = S_OKAY then
       buffer[b].merged := true;
+      buffer[b].body_fetch := S_NONE;
       buffer[b].state := A_ENCODE;
     endif;
 
@@ -541,7 +697,7 @@ begin
 
   case A_DECIDE:
     if eliminate(b) then
-      if !memory_matches(buffer[b].data) | !known(decoded()) then
+      if slverr() | !matches(buffer[b].data, decoded()) | !known(decoded()) then
         error "elimination dropped a needed write";
       endif;
       t := buffer[b].token;
@@ -561,21 +717,27 @@ begin
       return;
     endif;
 
-    h := buffer[b].old_header;
     commit[k].state := C_WAIT_READER;
     commit[k].token := buffer[b].token;
     commit[k].version := buffer[b].version;
     commit[k].data := buffer[b].data;
     commit[k].older_reader := buffer[b].older_reader;
+    commit[k].poison := buffer[b].hdr_fetch = S_ERROR;
+    commit[k].header.corrupt := false;
     commit[k].header.solid := is_solid(buffer[b].data);
     commit[k].header.format := active.format;
     commit[k].header.sig_valid := true;
     -- A format mismatch leaves the half field valid. Taking half 0 for it
     -- could overwrite the live body, which a reset then exposes.
-    if PLACE_BY_FORMAT = 1 & faulty(h) then
+    if commit[k].poison then
       commit[k].header.half := 0;
     else
-      commit[k].header.half := 1 - h.half;
+      h := buffer[b].old_header;
+      if h.corrupt | (PLACE_BY_FORMAT = 1 & faulty(h)) then
+        commit[k].header.half := 0;
+      else
+        commit[k].header.half := 1 - h.half;
+      endif;
     endif;
     commit[k].header.epoch := active.epoch;
     commit[k].header.page := active.page;
@@ -585,7 +747,7 @@ begin
     else
       commit[k].header.colour := zero();
       commit[k].buffer := b;
-      buffer[b].state := A_READOUT;
+      enter_readout(b);
     endif;
     commit[k].header.digest := commit[k].data;
 
@@ -596,13 +758,18 @@ end;
 -- MEMORY
 
 -- A request completes at once: a read returns its data, a write is applied
--- and its B returns.
-procedure serve(q: request_t; fail: boolean);
+-- and its B returns. An error B may come after memory stored the write.
+procedure serve(q: request_t; outcome: outcome_t);
 var b: buffer_t;
     c: commit_t;
     h: header_t;
-    body: body_t;
+    merged: content_t;
+    stored: boolean;
+    status: status_t;
 begin
+  stored := outcome != O_ERROR;
+  status := (outcome = O_OKAY) ? S_OKAY : S_ERROR;
+
   switch q
   case Q_SIG_FETCH_0, Q_SIG_FETCH_1:
     b := (q = Q_SIG_FETCH_0) ? 0 : 1;
@@ -610,11 +777,20 @@ begin
     buffer[b].old_sig := mem_sig;
     buffer[b].sig_fetch := S_OKAY;
 
+  -- the first error reissues the read from the same slot
   case Q_HDR_FETCH_0, Q_HDR_FETCH_1:
     b := (q = Q_HDR_FETCH_0) ? 0 : 1;
-    if buffer[b].hdr_fetch != S_PEND then error "header data with no fetch"; endif;
-    buffer[b].old_header := mem_header;
-    buffer[b].hdr_fetch := S_OKAY;
+    if buffer[b].hdr_fetch != S_PEND & buffer[b].hdr_fetch != S_RETRY then
+      error "header data with no fetch";
+    endif;
+    if outcome = O_OKAY then
+      buffer[b].old_header := mem_header;
+      buffer[b].hdr_fetch := S_OKAY;
+    elsif buffer[b].hdr_fetch = S_PEND then
+      buffer[b].hdr_fetch := S_RETRY;
+    else
+      buffer[b].hdr_fetch := S_ERROR;
+    endif;
 
   case Q_MERGE_BODY_0, Q_MERGE_BODY_1:
     b := (q = Q_MERGE_BODY_0) ? 0 : 1;
@@ -622,32 +798,40 @@ begin
       error "merge body with no fetch";
     endif;
     h := buffer[b].old_header;
-    body := mem_body[active.page][h.half];
-    if isundefined(body.format) then
-      buffer[b].data.low := 2;
-    elsif body.format != h.format then
-      buffer[b].data.low := 2;
-    else
-      buffer[b].data.low := body.data.low;
-    endif;
+    merged := decode(h);
+    buffer[b].data.low := merged.low;
     buffer[b].body_fetch := S_OKAY;
+
+  case Q_POISON_WRITE_0, Q_POISON_WRITE_1:
+    c := (q = Q_POISON_WRITE_0) ? 0 : 1;
+    if commit[c].poison_write != S_PEND then error "poisoned header B with no write"; endif;
+    if stored then
+      mem_header := poisoned_header();
+    endif;
+    commit[c].poison_write := status;
 
   case Q_BODY_WRITE_0, Q_BODY_WRITE_1:
     c := (q = Q_BODY_WRITE_0) ? 0 : 1;
     if commit[c].body_write != S_PEND then error "body B with no write"; endif;
-    if fail then
-      commit[c].body_write := S_ERROR;
-    else
+    if commit[c].poison & commit[c].poison_write != S_OKAY then
+      error "body written before the poisoned header's OKAY";
+    endif;
+    if stored then
       mem_body[active.page][commit[c].header.half].format := commit[c].header.format;
       mem_body[active.page][commit[c].header.half].data := commit[c].data;
-      commit[c].body_write := S_OKAY;
     endif;
+    commit[c].body_write := status;
 
   case Q_SIG_WRITE_0, Q_SIG_WRITE_1:
     c := (q = Q_SIG_WRITE_0) ? 0 : 1;
     if commit[c].sig_write != S_PEND then error "signature B with no write"; endif;
-    mem_sig := commit[c].data;
-    commit[c].sig_write := S_OKAY;
+    if commit[c].poison & commit[c].poison_write != S_OKAY then
+      error "signatures written before the poisoned header's OKAY";
+    endif;
+    if stored then
+      mem_sig := commit[c].data;
+    endif;
+    commit[c].sig_write := status;
 
   case Q_HDR_WRITE_0, Q_HDR_WRITE_1:
     c := (q = Q_HDR_WRITE_0) ? 0 : 1;
@@ -655,8 +839,10 @@ begin
     if commit[c].body_write != S_OKAY | commit[c].sig_write != S_OKAY then
       error "header written before its body and signature responses";
     endif;
-    mem_header := commit[c].header;
-    commit[c].hdr_write := S_OKAY;
+    if stored then
+      mem_header := commit[c].header;
+    endif;
+    commit[c].hdr_write := status;
 
   case Q_READER_HEADER:
     if reader.fetch != S_PEND then error "header fill with no fetch"; endif;
@@ -673,10 +859,12 @@ begin
   case Q_NONE: return true;
   case Q_SIG_FETCH_0: return buffer[0].sig_fetch = S_PEND;
   case Q_SIG_FETCH_1: return buffer[1].sig_fetch = S_PEND;
-  case Q_HDR_FETCH_0: return buffer[0].hdr_fetch = S_PEND;
-  case Q_HDR_FETCH_1: return buffer[1].hdr_fetch = S_PEND;
+  case Q_HDR_FETCH_0: return buffer[0].hdr_fetch = S_PEND | buffer[0].hdr_fetch = S_RETRY;
+  case Q_HDR_FETCH_1: return buffer[1].hdr_fetch = S_PEND | buffer[1].hdr_fetch = S_RETRY;
   case Q_MERGE_BODY_0: return buffer[0].body_fetch = S_PEND;
   case Q_MERGE_BODY_1: return buffer[1].body_fetch = S_PEND;
+  case Q_POISON_WRITE_0: return commit[0].poison_write = S_PEND;
+  case Q_POISON_WRITE_1: return commit[1].poison_write = S_PEND;
   case Q_BODY_WRITE_0: return commit[0].body_write = S_PEND;
   case Q_BODY_WRITE_1: return commit[1].body_write = S_PEND;
   case Q_SIG_WRITE_0: return commit[0].sig_write = S_PEND;
@@ -685,6 +873,30 @@ begin
   case Q_HDR_WRITE_1: return commit[1].hdr_write = S_PEND;
   case Q_READER_HEADER: return reader.fetch = S_PEND;
   endswitch;
+end;
+
+function is_header_fetch(q: request_t): boolean;
+begin
+  return q = Q_HDR_FETCH_0 | q = Q_HDR_FETCH_1;
+end;
+
+function retrying(q: request_t): boolean;
+begin
+  return (q = Q_HDR_FETCH_0 & buffer[0].hdr_fetch = S_RETRY)
+       | (q = Q_HDR_FETCH_1 & buffer[1].hdr_fetch = S_RETRY);
+end;
+
+function is_header_write(q: request_t): boolean;
+begin
+  return q = Q_POISON_WRITE_0 | q = Q_POISON_WRITE_1 | q = Q_HDR_WRITE_0 | q = Q_HDR_WRITE_1;
+end;
+
+function is_commit_write(q: request_t): boolean;
+begin
+  return q = Q_POISON_WRITE_0 | q = Q_POISON_WRITE_1
+       | q = Q_BODY_WRITE_0 | q = Q_BODY_WRITE_1
+       | q = Q_SIG_WRITE_0 | q = Q_SIG_WRITE_1
+       | q = Q_HDR_WRITE_0 | q = Q_HDR_WRITE_1;
 end;
 
 -- SLAVE WRITE FRONT
@@ -736,6 +948,7 @@ begin
       joined := true;
       buffer[b].state := A_FILL;
       buffer[b].token := writes_done + 1;
+      buffer[b].first := last_b + 1;
       buffer[b].version := last_b + 1;
       buffer[b].data := v;
       if !full then
@@ -754,11 +967,29 @@ begin
   delta_full[last_b + 1] := full;
   delta_data[last_b + 1] := v;
   history[last_b + 1] := apply(history[last_b], full, v);
+  history_error[last_b + 1] := false;
   last_b := last_b + 1;
   writes_done := writes_done + 1;
 end;
 
 -- READER
+
+-- The body is read while the reader is registered, so it is taken from
+-- memory when the body fetch ends.
+function read_is_current(): boolean;
+var failed: boolean;
+    c: content_t;
+begin
+  failed := faulty(reader.header);
+  if failed then
+    c := unknown();
+  else
+    c := decode(reader.header);
+  endif;
+  return exists k: version_t do
+    k >= reader.oldest & k <= last_b & image_matches(k, failed, c)
+  endexists;
+end;
 
 procedure reader_step(start: boolean);
 begin
@@ -780,6 +1011,9 @@ begin
     endif;
   case R_FILLED:
     -- body fetch ended
+    if !read_is_current() then
+      error "read returned data older than the last B";
+    endif;
     clear_reader();
     deregister_reader();
     reads_done := reads_done + 1;
@@ -818,15 +1052,28 @@ end;
 
 -- Responses arrive between clock edges and are seen by the next cycle, so
 -- the memory rules and the clock rule interleave freely.
-ruleset q: request_t; fail: boolean do
+--
+-- Master errors and FRAME never meet in one run. Both read errors hit one
+-- old header read, and a retry that succeeds is followed by no write error.
+ruleset q: request_t; outcome: outcome_t do
 rule "memory completes a request"
   q != Q_NONE & pending(q)
-  & (fail -> errors_done < ERRORS & (q = Q_BODY_WRITE_0 | q = Q_BODY_WRITE_1))
+  & (outcome != O_OKAY -> frames_done = 0 & !hold)
+  & (outcome = O_ERROR
+     -> (is_header_fetch(q) & read_errors_done < READ_ERRORS
+         & (read_errors_done = 1 -> retrying(q)))
+      | (is_commit_write(q) & write_errors_done < WRITE_ERRORS & read_errors_done != 1))
+  & (outcome = O_STORED_ERROR
+     -> is_header_write(q) & write_errors_done < WRITE_ERRORS & read_errors_done != 1)
 ==>
 begin
-  serve(q, fail);
-  if fail then
-    errors_done := errors_done + 1;
+  serve(q, outcome);
+  if outcome != O_OKAY then
+    if is_header_fetch(q) then
+      read_errors_done := read_errors_done + 1;
+    else
+      write_errors_done := write_errors_done + 1;
+    endif;
   endif;
 end;
 endruleset;
@@ -839,7 +1086,7 @@ rule "cycle"
   & (kind = I_PARTIAL -> low = 0)
   & ((kind = I_NONE | kind = I_OTHER_SB) -> low = 0 & high = 0)
   & (read -> reader.state = R_IDLE & reads_done < READS & !hold)
-  & (frame -> !hold & frames_done < FRAMES)
+  & (frame -> !hold & frames_done < FRAMES & read_errors_done = 0 & write_errors_done = 0)
   & (!frame -> f = 0 & p = 0)
 ==>
 var v: content_t;
@@ -890,11 +1137,14 @@ endruleset;
 
 -- PROPERTIES
 
+-- SLVERR from the poisoned header stands for no image while its commit
+-- is in flight. Once the commit ends the golden image says SLVERR.
 invariant "memory holds a whole image that was posted"
-  exists k: version_t do k <= last_b & memory_matches(history[k]) endexists;
+  (exists k: version_t do k <= last_b & memory_matches(k) endexists)
+  | (mem_header.corrupt & poison_in_flight());
 
 invariant "quiescent memory holds the last B"
-  idle() -> memory_matches(history[last_b]);
+  idle() -> memory_matches(last_b);
 
 invariant "quiescent cache matches memory"
   (idle() & cache_valid) -> cache_header = mem_header;
