@@ -186,7 +186,7 @@ and ``make synth`` the synthesis at the slow corner.
      - A failed old header read is retried once. If the retry fails too, the commit first writes the poisoned
        header and waits for its OKAY before the body. The SB then reads back old, new or SLVERR with zero data.
      - ``top_hdr_read_error_reset``, ``top_hdr_read_error_write_error``, ``top_hdr_read_retry``, ``unit_commit``,
-       ``make formal`` (poisoned header first)
+       ``make formal`` (poisoned header first), ``hazard_fault_traffic``, ``make model``
    * - RV4
      - Pass-through reads of another slave ID wait until the return queue is empty, a DRAM round trip at every
        ID switch. Four IDs alternating every 16-beat burst reach 19.6% of the port against 39.4% for one ID.
