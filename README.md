@@ -40,7 +40,7 @@ The bit-level format is in `doc/format.rst`, the ports and registers in `doc/int
 microarchitecture in `doc/architecture.rst` and the review of the plan in `doc/design_review.rst`. Software uses
 `sw/skf_regs.h`. The RTL is in `rtl/` (`rtl/skf.f` with behavioural RAMs for simulation, `rtl/skf_macro.f` with the
 PDK register-file macros for synthesis), the testbenches, reference model and regression list in `dv/`, and the
-timing constraints in `syn/`.
+timing constraints and layout settings in `syn/`.
 
 ## Building and testing
 
