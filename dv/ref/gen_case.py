@@ -501,7 +501,13 @@ def frame_counters(case, rng):
     case.counters(0)
 
 
-def qos_floor(case, rng):
+def scan_beside_writes(case, window, floor, aw_gap):
+    """A display scan of surface 0 beside full-SB writes to surface 1, with the write floor and memory pacing given.
+
+    Every class gets its own QoS value: display 0xA, commit 0x3, urgent 0xD, write-side 0x5 and pass-through 0x6
+    on AW and 0x9 on AR. Memory takes one AR in 20 cycles, which is less than the scan asks for, so the write side
+    gets reads only through the floor.
+    """
     shown = frame_in(RGBA8, "mandelbrot")
     drawn = frame_in(RGBA8, "yuvtestsrc")
     d0 = case.surface(0, RGBA8, len(shown) // 4096)
@@ -509,32 +515,23 @@ def qos_floor(case, rng):
     case.frame()
     write_frame(case, d0, shown)
 
-    # Every class gets its own QoS value: display 0xA, commit 0x3, urgent 0xD, write-side 0x5 and
-    # pass-through 0x6 on AW and 0x9 on AR. Memory takes one AR in 20 cycles, which is less than the
-    # scan asks for, so the write side gets reads only through the floor of 40 beats in 512 cycles.
-    case.comment("display scan of surface 0 beside full-SB writes to surface 1")
-    case.floor(0x5D3A, 512, 40, 20, 8, 0x6, 0x9)
+    case.comment(f"display scan of surface 0 beside full-SB writes to surface 1, AW gap {aw_gap}")
+    case.floor(0x5D3A, window, floor, 20, aw_gap, 0x6, 0x9)
     assert set(case.scan_write(d0.base, len(shown), d1.base, drawn)) == {"written"}
     case.idle()
     case.check()
+    return d1, drawn
+
+
+def qos_floor(case, rng):
+    d1, drawn = scan_beside_writes(case, 512, 40, 8)
     case.read(d1.base, len(drawn), 2048)
 
 
 def qos_floor_window(case, rng):
-    shown = frame_in(RGBA8, "mandelbrot")
-    drawn = frame_in(RGBA8, "yuvtestsrc")
-    d0 = case.surface(0, RGBA8, len(shown) // 4096)
-    d1 = case.surface(1, RGBA8, len(drawn) // 4096)
-    case.frame()
-    write_frame(case, d0, shown)
-
     # Memory takes every AW at once, so a commit AW is offered right after its grant and its AWQOS pins the
-    # window length, here 300 cycles with a floor of 30 beats.
-    case.comment("display scan of surface 0 beside full-SB writes to surface 1, AW channel free")
-    case.floor(0x5D3A, 300, 30, 20, 0, 0x6, 0x9)
-    assert set(case.scan_write(d0.base, len(shown), d1.base, drawn)) == {"written"}
-    case.idle()
-    case.check()
+    # window length.
+    scan_beside_writes(case, 300, 30, 0)
 
 
 def noise_rgba8(case, rng):
