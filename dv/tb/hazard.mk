@@ -33,9 +33,12 @@ $(HAZARD_ICARUS): $(HAZARD_SOURCES)
 test-build: $(HAZARD_VERILATOR)
 
 # hazard-run SIMULATOR, COMMAND
+# Each seed of a test runs in a folder of its own, so seeds of one test can run side by side.
+HAZARD_RUN_DIR = $(SIM_BUILD)/run/hazard_$(1)/$(TEST).$(SEED)
+
 define hazard-run
-	@rm -rf $(SIM_BUILD)/run/hazard_$(1)/$(TEST) && mkdir -p $(SIM_BUILD)/run/hazard_$(1)/$(TEST)
-	cd $(SIM_BUILD)/run/hazard_$(1)/$(TEST) && $(2) $(HAZARD_PLUSARGS) > sim.log 2>&1; \
+	@rm -rf $(HAZARD_RUN_DIR) && mkdir -p $(HAZARD_RUN_DIR)
+	cd $(HAZARD_RUN_DIR) && $(2) $(HAZARD_PLUSARGS) > sim.log 2>&1; \
 	tail -n 20 sim.log; grep -q "^PASS $(TEST)$$" sim.log && ! grep -q "^FAIL" sim.log
 endef
 
