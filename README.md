@@ -100,7 +100,7 @@ DRAM model with 60-cycle latency.
 | pass-through reads, 16-beat bursts, one slave ID (reported, no target) | | 100% of 32 B a cycle | `make sim-verilator CASE=pt_read_rates` |
 | the same with four slave IDs alternating every burst | within 3 points of one ID | 100% | same as above |
 | display scan beside full-SB writes, memory taking one AR in 20 cycles and one AW in 8 (reported, no target) | | scan 39.52% of 32 B a cycle, 63.51 commit W beats per 512-cycle window against a floor of 40 | `make sim-verilator CASE=qos_floor` |
-| line and branch coverage of the RTL | at least 90% | 98.3% lines, 95.6% branches, 40 of 40 cover points hit | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 98.4% lines, 95.6% branches, 40 of 40 cover points hit | `make coverage` |
 
 Sign-off of the RTL at commit 99863df. Later commits change comments, assertions and two named terms of one
 expression, and the routed netlist was proved equivalent to the RTL of the release commit as well:
