@@ -137,43 +137,87 @@ package skf_pkg;
     return flat[$bits(skf_cfg_t)-32*(int'(field)+1)+:32];
   endfunction
 
-  // PIXEL FORMATS
+  // SURFACE FORMATS
+  // Codes of SURF_CFG and of the header's format field
   typedef enum logic [2:0] {
-    FMT_R8      = 3'd0,
-    FMT_RG8     = 3'd1,
-    FMT_RGB565  = 3'd2,
-    FMT_RGBA8   = 3'd3,
-    FMT_RGB10A2 = 3'd4,
-    FMT_RGBA16F = 3'd5
+    FMT_R8        = 3'd0,
+    FMT_RG8       = 3'd1,
+    FMT_RGB565    = 3'd2,
+    FMT_RGBA8     = 3'd3,
+    FMT_RGB10A2   = 3'd4,
+    FMT_RGBA16F   = 3'd5,
+    FMT_YUV420_8  = 3'd6,
+    FMT_YUV420_10 = 3'd7
   } skf_fmt_e;
 
+  // SB format: surface format and plane (1 for the UV plane of a video surface)
+  typedef struct packed {
+    logic plane;
+    skf_fmt_e format;
+  } skf_sb_fmt_t;
+
+  localparam int unsigned SB_FMT_W = $bits(skf_sb_fmt_t);
+
+  // Coding formats, used inside the encoder and decoder only
+  typedef enum logic [2:0] {
+    CODE_R8      = 3'd0,
+    CODE_RG8     = 3'd1,
+    CODE_RGB565  = 3'd2,
+    CODE_RGBA8   = 3'd3,
+    CODE_RGB10A2 = 3'd4,
+    CODE_RGBA16F = 3'd5,
+    CODE_Y10     = 3'd6,
+    CODE_UV10    = 3'd7
+  } skf_code_e;
+
+  function automatic logic fmt_video(skf_fmt_e format);
+    return format == FMT_YUV420_8 || format == FMT_YUV420_10;
+  endfunction
+
+  // Coding format of an SB. S, T and the solid pixel bytes all follow from it.
+  function automatic skf_code_e sb_code(skf_sb_fmt_t sb_fmt);
+    unique case (sb_fmt.format)
+      FMT_YUV420_8: return skf_code_e'(sb_fmt.plane ? CODE_RG8 : CODE_R8);
+      FMT_YUV420_10: return skf_code_e'(sb_fmt.plane ? CODE_UV10 : CODE_Y10);
+      default: return skf_code_e'(sb_fmt.format);
+    endcase
+  endfunction
+
   // log2 of the SB size in bytes
-  function automatic logic [3:0] fmt_sb_shift(skf_fmt_e fmt);
-    unique case (fmt)
-      FMT_R8: return 4'd8;
-      FMT_RG8, FMT_RGB565: return 4'd9;
-      FMT_RGBA16F: return 4'd11;
+  function automatic logic [3:0] code_sb_shift(skf_code_e code);
+    unique case (code)
+      CODE_R8: return 4'd8;
+      CODE_RG8, CODE_RGB565, CODE_Y10: return 4'd9;
+      CODE_RGBA16F: return 4'd11;
       default: return 4'd10;
     endcase
   endfunction
 
-  // log2 of the pixel size in bytes
-  function automatic logic [1:0] fmt_pix_shift(skf_fmt_e fmt);
-    return 2'(fmt_sb_shift(fmt) - 4'd8);
+  // log2 of the pixel size in bytes, which is also the solid colour size
+  function automatic logic [1:0] code_pix_shift(skf_code_e code);
+    return 2'(code_sb_shift(code) - 4'd8);
   endfunction
 
   // tile size T in bytes
-  function automatic logic [LEN_W:0] fmt_tile_bytes(skf_fmt_e fmt);
-    return (LEN_W + 1)'(1) << (fmt_sb_shift(fmt) - 4'd4);
+  function automatic logic [LEN_W:0] code_tile_bytes(skf_code_e code);
+    return (LEN_W + 1)'(1) << (code_sb_shift(code) - 4'd4);
   endfunction
 
   // SB size in beats
-  function automatic logic [BEATS_W-1:0] fmt_sb_beats(skf_fmt_e fmt);
-    return BEATS_W'(1) << (fmt_sb_shift(fmt) - 4'd5);
+  function automatic logic [BEATS_W-1:0] code_sb_beats(skf_code_e code);
+    return BEATS_W'(1) << (code_sb_shift(code) - 4'd5);
   endfunction
 
-  function automatic logic fmt_valid(logic [2:0] code);
-    return code <= 3'(FMT_RGBA16F);
+  function automatic logic [3:0] sb_shift(skf_sb_fmt_t sb_fmt);
+    return code_sb_shift(sb_code(sb_fmt));
+  endfunction
+
+  function automatic logic [LEN_W:0] sb_tile_bytes(skf_sb_fmt_t sb_fmt);
+    return code_tile_bytes(sb_code(sb_fmt));
+  endfunction
+
+  function automatic logic [BEATS_W-1:0] sb_beats(skf_sb_fmt_t sb_fmt);
+    return code_sb_beats(sb_code(sb_fmt));
   endfunction
 
   // DESCRIPTORS
@@ -186,7 +230,12 @@ package skf_pkg;
     logic [PAGE_W-1:0] hdr_page;
     logic [PAGE_W-1:0] body_page;
     logic [PAGE_W-1:0] sig_page;
+    logic [SIZE_W-1:0] plane_pages;  // chroma plane start, video surfaces only
     logic [EPOCH_W-1:0] epoch;
+    // derived at FRAME from the fields above, active copies only
+    logic [PAGE_W:0] split_page;  // first UV page; the end page for single-plane surfaces
+    logic [PAGE_W-1:0] uv_base_page;  // base less the plane offset: UV SB j starts at j*S from here
+    logic [PAGE_W-1:0] uv_body_page;  // body base less twice the plane offset
   } skf_desc_t;
 
   typedef struct packed {
@@ -209,7 +258,7 @@ package skf_pkg;
     logic [COLOUR_W-1:0] colour;  // solid colour; digest in [31:0] when compressed
     logic [NUM_TILES-1:0][LEN_W-1:0] len;  // tile lengths; digest in len[3:0] when solid
     logic [EPOCH_W-1:0] epoch;
-    logic rsvd;
+    logic plane;
     logic half;
     logic sig_valid;
     logic [2:0] format;
@@ -218,6 +267,13 @@ package skf_pkg;
 
   // All zero with the check code inverted, so it fails its check and names no live half
   localparam skf_hdr_t HDR_POISON = skf_hdr_t'({16'hFFFF, 240'h0});
+
+  function automatic skf_sb_fmt_t hdr_sb_fmt(skf_hdr_t hdr);
+    skf_sb_fmt_t sb_fmt;
+    sb_fmt.plane  = hdr.plane;
+    sb_fmt.format = skf_fmt_e'(hdr.format);
+    return sb_fmt;
+  endfunction
 
   function automatic logic [CRC_W-1:0] hdr_digest(skf_hdr_t hdr);
     if (hdr.mode == MODE_SOLID) return hdr.len[3:0];
@@ -398,7 +454,7 @@ package skf_pkg;
   // Assembly buffer beat streamed to the signature and encoder pipelines
   typedef struct packed {
     logic [AB_IDX_W-1:0] ab;
-    skf_fmt_e format;
+    skf_sb_fmt_t sb_fmt;
     logic [BEAT_W-1:0] beat;
     logic first;
     logic last;
@@ -414,10 +470,12 @@ package skf_pkg;
   // Transformed tile group (two tiles in R8) with the base in sample 0 and zigzag codes after it
   typedef struct packed {
     logic [AB_IDX_W-1:0] ab;
-    skf_fmt_e format;
+    skf_sb_fmt_t sb_fmt;
+    skf_code_e code;
     logic [3:0] tile;  // first tile of the group
     logic pair;
     logic sb_last;
+    logic low_bits;  // Y10 or UV10 tile with a nonzero bit in 5:0 of a word, stored raw
     logic [1:0][CH_MAX-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] sample;
     logic [TILE_BYTES_MAX*8-1:0] raw;  // client bytes of the group, first byte lowest
   } skf_enc_tile_t;
@@ -449,7 +507,7 @@ package skf_pkg;
 
   typedef struct packed {
     logic [AB_IDX_W-1:0] ab;
-    skf_fmt_e format;
+    skf_code_e code;
     logic pair;
     logic last;
     logic [CH_MAX-1:0][ENC_STEP_W-1:0] steps;
@@ -471,7 +529,7 @@ package skf_pkg;
   typedef struct packed {
     logic [AB_IDX_W-1:0] ab;
     skf_key_t key;
-    skf_fmt_e format;
+    skf_sb_fmt_t sb_fmt;
   } skf_ab_event_t;
 
   typedef struct packed {
@@ -541,7 +599,7 @@ package skf_pkg;
   typedef struct packed {
     logic [AB_IDX_W-1:0] ab;
     skf_key_t key;
-    skf_fmt_e format;
+    skf_sb_fmt_t sb_fmt;
     logic hdr_err;  // old header read failed, and so did its retry
     logic [ADDR_W-1:0] body_addr;  // live half of the old body
     skf_hdr_t hdr;
@@ -560,7 +618,7 @@ package skf_pkg;
   typedef struct packed {
     logic [SLV_ID_W-1:0] id;
     skf_key_t key;
-    skf_fmt_e format;
+    skf_sb_fmt_t sb_fmt;
     logic pt;  // pass-through burst, returned from the pass-through queue
     logic err;  // return SLVERR with zero data, no lookup
     logic [SB_OFS_W-1:0] offset;  // byte offset of the first beat in the SB
@@ -575,7 +633,7 @@ package skf_pkg;
   typedef struct packed {
     logic [SLOT_IDX_W-1:0] slot;
     skf_key_t key;
-    skf_fmt_e format;
+    skf_sb_fmt_t sb_fmt;
   } skf_lookup_t;
 
   // Slot chosen for a surface piece in the read buffers
@@ -609,7 +667,7 @@ package skf_pkg;
   typedef struct packed {
     logic to_ab;  // merge into an assembly buffer instead of a slot
     logic [DEST_IDX_W-1:0] dest;
-    skf_fmt_e format;
+    skf_sb_fmt_t sb_fmt;
     logic solid;
     logic err;  // corrupt header or read error: zero data, flagged
     logic [NUM_TILES-1:0][LEN_W-1:0] len;
@@ -664,11 +722,14 @@ package skf_pkg;
     return page_addr(desc.sig_page) + (ADDR_W'(sb) << 6);
   endfunction
 
-  function automatic logic [ADDR_W-1:0] body_addr(skf_desc_t desc, logic [SB_IDX_W-1:0] sb,
-                                                  logic half);
+  // Body slot at twice the client offset of the SB, which the UV page folds in for the UV plane
+  function automatic logic [ADDR_W-1:0] body_addr(skf_desc_t desc, skf_sb_fmt_t sb_fmt,
+                                                  logic [SB_IDX_W-1:0] sb, logic half);
     logic [3:0] shift;
-    shift = fmt_sb_shift(desc.format);
-    return page_addr(desc.body_page) + ((ADDR_W'(sb) << (shift + 4'd1)) | (ADDR_W'(half) << shift));
+    logic [PAGE_W-1:0] page;
+    shift = sb_shift(sb_fmt);
+    page  = sb_fmt.plane ? desc.uv_body_page : desc.body_page;
+    return page_addr(page) + ((ADDR_W'(sb) << (shift + 4'd1)) | (ADDR_W'(half) << shift));
   endfunction
 
   function automatic logic [MST_ID_W-1:0] mst_id(skf_id_class_e id_class,
