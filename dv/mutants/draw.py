@@ -258,6 +258,22 @@ def test_names():
     return names
 
 
+def changed_lines(revision):
+    """Lines of rtl/ added or changed since revision, as {file: {line numbers}}."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", revision, "--", "rtl"],
+                          capture_output=True, text=True, check=True).stdout
+    changed = {}
+    name = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            name = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and name:
+            hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            first, count = int(hunk.group(1)), int(hunk.group(2) or "1")
+            changed.setdefault(name, set()).update(range(first, first + count))
+    return changed
+
+
 def shuffle(items, count):
     result = subprocess.run(["bash", "-c", f"shuf -n {count} --random-source=<(yes skimmia)"],
                             input="\n".join(items) + "\n", capture_output=True, text=True,
@@ -288,6 +304,7 @@ def main():
     parser.add_argument("--add", action="store_true", help="append a new draw to an existing table")
     parser.add_argument("--check", action="store_true", help="check each row's line is still there")
     parser.add_argument("--table", default=str(TABLE))
+    parser.add_argument("--since", help="draw only from lines added or changed since this revision")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -304,12 +321,15 @@ def main():
 
     # pool of lines not yet in the table
     taken = {(row["file"], int(row["line"])) for row in existing}
+    changed = changed_lines(args.since) if args.since else None
     pool = {"control": [], "datapath": []}
     for path in sorted((ROOT / "rtl").glob("skf_*.sv")):
         if path.name in EXCLUDED:
             continue
         name = path.relative_to(ROOT).as_posix()
         for number, old, new, kind in candidates(path):
+            if changed is not None and number not in changed.get(name, ()):
+                continue
             if (name, number) not in taken:
                 pool[kind].append({"file": name, "line": str(number), "kind": kind, "old": old,
                                    "new": new, "test": unit_test(name), "status": ""})
