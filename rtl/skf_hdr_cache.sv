@@ -46,12 +46,14 @@ module skf_hdr_cache #(
   localparam int unsigned CreditW = $clog2(BodyFifoBeats + 1);
   localparam int unsigned WorkW = 10;
   localparam int unsigned JobQueueDepth = 4;
+  localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
+  localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
 
   // header under check: from a cache hit, an MSHR fill or a merge
   typedef struct packed {
     skf_hdr_t hdr;
     skf_key_t key;
-    skf_fmt_e format;
+    skf_sb_fmt_t sb_fmt;
     logic to_ab;
     logic [DEST_IDX_W-1:0] dest;
     logic fetch_err;
@@ -116,7 +118,7 @@ module skf_hdr_cache #(
     hit_check        = '0;
     hit_check.hdr    = hit_hdr;
     hit_check.key    = hit.key;
-    hit_check.format = hit.format;
+    hit_check.sb_fmt = hit.sb_fmt;
     hit_check.dest   = DEST_IDX_W'(hit.slot);
   end
 
@@ -124,7 +126,7 @@ module skf_hdr_cache #(
     fill_check           = '0;
     fill_check.hdr       = fill_hdr;
     fill_check.key       = fill.key;
-    fill_check.format    = fill.format;
+    fill_check.sb_fmt    = fill.sb_fmt;
     fill_check.dest      = DEST_IDX_W'(fill.slot);
     fill_check.fetch_err = fill_err;
   end
@@ -137,7 +139,7 @@ module skf_hdr_cache #(
     merge_check           = '0;
     merge_check.hdr       = merge_req_i.hdr;
     merge_check.key       = merge_req_i.key;
-    merge_check.format    = merge_req_i.format;
+    merge_check.sb_fmt    = merge_req_i.sb_fmt;
     merge_check.to_ab     = 1'b1;
     merge_check.dest      = DEST_IDX_W'(merge_req_i.ab);
     merge_check.fetch_err = merge_req_i.hdr_err;
@@ -206,7 +208,7 @@ module skf_hdr_cache #(
   always_comb begin
     logic [NUM_TILES-1:0][LEN_W-1:0] lengths;
     lengths     = check1_q.hdr.len;
-    tile_bytes  = fmt_tile_bytes(check1_q.format);
+    tile_bytes  = sb_tile_bytes(check1_q.sb_fmt);
     length_sum  = '0;
     lengths_bad = 1'b0;
     for (int tile = 0; tile < NUM_TILES; tile++) begin
@@ -216,7 +218,7 @@ module skf_hdr_cache #(
     check1_fault = (check1_q.hdr.check != hdr_check_code(check1_q.hdr)) ||
         (check1_q.hdr.mode == MODE_RSVD2) || (check1_q.hdr.mode == MODE_RSVD3) ||
         ((check1_q.hdr.mode == MODE_COMP) &&
-         ((check1_q.hdr.format != check1_q.format) || lengths_bad));
+         ((hdr_sb_fmt(check1_q.hdr) != check1_q.sb_fmt) || lengths_bad));
   end
 
   // CHECK STAGE 2: JOB BUILD
@@ -251,17 +253,17 @@ module skf_hdr_cache #(
     check2_issue                = '0;
     check2_issue.job.to_ab      = check2_q.to_ab;
     check2_issue.job.dest       = check2_q.dest;
-    check2_issue.job.format     = check2_q.format;
+    check2_issue.job.sb_fmt     = check2_q.sb_fmt;
     check2_issue.job.err        = check2_fault_q || check2_q.fetch_err;
     check2_issue.job.solid      = (check2_q.hdr.mode == MODE_SOLID);
     check2_issue.job.len        = check2_q.hdr.len;
     check2_issue.job.colour     = check2_q.hdr.colour;
     check2_issue.job.body_beats = '0;
     if (!check2_issue.job.err && !check2_issue.job.solid) begin
-      check2_issue.job.body_beats = BEATS_W'((length_sum_q + 12'd31) >> 5);
+      check2_issue.job.body_beats = BEATS_W'((length_sum_q + 12'(BEAT_BYTES - 1)) >> BEAT_SHIFT);
     end
     check2_issue.body_addr = check2_q.use_addr ? check2_q.body_addr :
-        body_addr(desc_i[check2_q.key.surf], check2_q.key.sb, check2_q.hdr.half);
+        body_addr(desc_i[check2_q.key.surf], check2_q.sb_fmt, check2_q.key.sb, check2_q.hdr.half);
   end
 
   assign hdr_err_valid_o = check2_valid_q && check2_ready && check2_fault_q && !check2_q.fetch_err;
@@ -312,9 +314,9 @@ module skf_hdr_cache #(
     body_ar.id    = mst_id(ID_BODY, '0);
     body_ar.addr  = head.body_addr;
     body_ar.len   = 8'(head.job.body_beats - 1'b1);
-    body_ar.size  = 3'd5;
+    body_ar.size  = AxSizeBeat;
     body_ar.burst = BURST_INCR;
-    body_ar.cache = 4'b0011;
+    body_ar.cache = AxCache;
   end
 
   skf_fifo #(
@@ -356,8 +358,8 @@ module skf_hdr_cache #(
     end else begin
       body_credit_q <= body_credit_q - ((issue && head_needs_body) ?
           CreditW'(head.job.body_beats) : '0) + CreditW'(body_pop_i);
-      queued_work_q <= queued_work_q + (issue ? WorkW'(fmt_sb_beats(
-          head.job.format
+      queued_work_q <= queued_work_q + (issue ? WorkW'(sb_beats(
+          head.job.sb_fmt
       )) : '0) - WorkW'(dec_beat_i);
     end
   end

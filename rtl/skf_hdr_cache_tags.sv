@@ -45,6 +45,8 @@ module skf_hdr_cache_tags #(
   localparam int unsigned WayW = $clog2(NumWays);
   localparam int unsigned MshrW = $clog2(NumMshr);
   localparam int unsigned LineW = SetW + WayW;
+  localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
+  localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
 
   function automatic logic [SetW-1:0] set_of(skf_key_t key);
     return key.sb[SetW-1:0] ^ SetW'(key.surf);
@@ -78,9 +80,9 @@ module skf_hdr_cache_tags #(
   );
 
   // LOOKUP STAGE: TAG AND MSHR COMPARE
-  skf_lookup_t look_q;
-  logic look_valid_q;
-  logic [SetW-1:0] look_set;
+  skf_lookup_t lookup_q;
+  logic lookup_valid_q;
+  logic [SetW-1:0] lookup_set;
   logic [NumWays-1:0] way_hit;
   logic [WayW-1:0] hit_way;
   logic tag_hit;
@@ -90,10 +92,10 @@ module skf_hdr_cache_tags #(
   logic [NumMshr-1:0] mshr_free;
   logic [MshrW-1:0] mshr_alloc_index;
   logic mshr_available;
-  logic look_done;
-  logic look_alloc;
-  logic look_merge;
-  logic look_read;
+  logic lookup_done;
+  logic lookup_alloc;
+  logic lookup_merge;
+  logic lookup_read;
   logic hit_ready;
   logic hdr_ar_push_ready;
 
@@ -102,17 +104,17 @@ module skf_hdr_cache_tags #(
   logic [NumMshr-1:0] mshr_filled_q;
   logic [NumMshr-1:0] mshr_err_q;
   skf_key_t mshr_key_q[NumMshr];
-  skf_fmt_e mshr_format_q[NumMshr];
+  skf_sb_fmt_t mshr_sb_fmt_q[NumMshr];
   logic [NumSlot-1:0] mshr_waiters_q[NumMshr];
   skf_hdr_t mshr_hdr_q[NumMshr];
 
-  assign look_set = set_of(look_q.key);
+  assign lookup_set = set_of(lookup_q.key);
 
   always_comb begin
     way_hit = '0;
     hit_way = '0;
     for (int way = 0; way < NumWays; way++) begin
-      way_hit[way] = tag_valid_q[look_set][way] && (tag_key_q[look_set][way] == look_q.key);
+      way_hit[way] = tag_valid_q[lookup_set][way] && (tag_key_q[lookup_set][way] == lookup_q.key);
     end
     for (int way = NumWays - 1; way >= 0; way--) begin
       if (way_hit[way]) hit_way = WayW'(way);
@@ -123,7 +125,7 @@ module skf_hdr_cache_tags #(
     mshr_alloc_index = '0;
     for (int entry = 0; entry < NumMshr; entry++) begin
       mshr_match[entry] = mshr_valid_q[entry] && !mshr_filled_q[entry] &&
-          (mshr_key_q[entry] == look_q.key);
+          (mshr_key_q[entry] == lookup_q.key);
       mshr_free[entry] = !mshr_valid_q[entry];
     end
     for (int entry = NumMshr - 1; entry >= 0; entry--) begin
@@ -136,26 +138,27 @@ module skf_hdr_cache_tags #(
 
   // A pending miss for the key takes the slot as a waiter, a hit reads the line, and a miss
   // allocates an MSHR and sends the header read.
-  assign look_merge = look_valid_q && mshr_hit;
-  assign look_read = look_valid_q && !mshr_hit && tag_hit && hit_ready;
-  assign look_alloc = look_valid_q && !mshr_hit && !tag_hit && mshr_available && hdr_ar_push_ready;
-  assign look_done = look_merge || look_read || look_alloc;
-  assign lookup_ready_o = !look_valid_q || look_done;
+  assign lookup_merge = lookup_valid_q && mshr_hit;
+  assign lookup_read = lookup_valid_q && !mshr_hit && tag_hit && hit_ready;
+  assign lookup_alloc = lookup_valid_q && !mshr_hit && !tag_hit && mshr_available &&
+      hdr_ar_push_ready;
+  assign lookup_done = lookup_merge || lookup_read || lookup_alloc;
+  assign lookup_ready_o = !lookup_valid_q || lookup_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      look_valid_q <= 1'b0;
+      lookup_valid_q <= 1'b0;
     end else if (lookup_ready_o) begin
-      look_valid_q <= lookup_valid_i;
+      lookup_valid_q <= lookup_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (lookup_ready_o && lookup_valid_i) look_q <= lookup_i;
+    if (lookup_ready_o && lookup_valid_i) lookup_q <= lookup_i;
   end
 
-  assign ram_rd_en   = look_read;
-  assign ram_rd_line = {look_set, hit_way};
+  assign ram_rd_en   = lookup_read;
+  assign ram_rd_line = {lookup_set, hit_way};
 
   // header read request
   skf_axi_mst_ax_t hdr_ar;
@@ -163,11 +166,11 @@ module skf_hdr_cache_tags #(
   always_comb begin
     hdr_ar       = '0;
     hdr_ar.id    = mst_id(ID_HDR, ID_INDEX_W'(mshr_alloc_index));
-    hdr_ar.addr  = hdr_addr(desc_i[look_q.key.surf], look_q.key.sb);
+    hdr_ar.addr  = hdr_addr(desc_i[lookup_q.key.surf], lookup_q.key.sb);
     hdr_ar.len   = 8'd0;
-    hdr_ar.size  = 3'd5;
+    hdr_ar.size  = AxSizeBeat;
     hdr_ar.burst = BURST_INCR;
-    hdr_ar.cache = 4'b0011;
+    hdr_ar.cache = AxCache;
   end
 
   skf_fifo #(
@@ -178,7 +181,7 @@ module skf_hdr_cache_tags #(
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_data_i  (hdr_ar),
-      .in_valid_i (look_alloc),
+      .in_valid_i (lookup_alloc),
       .in_ready_o (hdr_ar_push_ready),
       .out_data_o (hdr_ar_o),
       .out_valid_o(hdr_ar_valid_o),
@@ -196,12 +199,12 @@ module skf_hdr_cache_tags #(
     if (!rst_ni) begin
       hit_valid_q <= 1'b0;
     end else if (hit_ready) begin
-      hit_valid_q <= look_read;
+      hit_valid_q <= lookup_read;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (look_read) hit_q <= look_q;
+    if (lookup_read) hit_q <= lookup_q;
   end
 
   // The line is read once and held in the RAM output register until taken, because the
@@ -212,43 +215,43 @@ module skf_hdr_cache_tags #(
 
   // MSHR FILL AND WAITER RELEASE
   logic [MshrW-1:0] fill_index;
-  logic [NumMshr-1:0] gen_ready;
-  logic [MshrW-1:0] gen_index;
-  logic gen_valid;
-  logic [NumSlot-1:0] gen_waiter;
-  logic [SLOT_IDX_W-1:0] gen_slot;
-  logic gen_last;
+  logic [NumMshr-1:0] wake_ready;
+  logic [MshrW-1:0] wake_index;
+  logic wake_valid;
+  logic [NumSlot-1:0] wake_waiter;
+  logic [SLOT_IDX_W-1:0] wake_slot;
+  logic wake_last;
   logic install;
   logic install_blocked;
 
   assign fill_index = MshrW'(hdr_r_i.id[MshrW-1:0]);
 
   always_comb begin
-    gen_index = '0;
+    wake_index = '0;
     for (int entry = 0; entry < NumMshr; entry++) begin
-      gen_ready[entry] = mshr_valid_q[entry] && mshr_filled_q[entry];
+      wake_ready[entry] = mshr_valid_q[entry] && mshr_filled_q[entry];
     end
     for (int entry = NumMshr - 1; entry >= 0; entry--) begin
-      if (gen_ready[entry]) gen_index = MshrW'(entry);
+      if (wake_ready[entry]) wake_index = MshrW'(entry);
     end
-    gen_valid  = (gen_ready != '0);
-    gen_waiter = mshr_waiters_q[gen_index] & (~mshr_waiters_q[gen_index] + 1'b1);
-    gen_slot   = '0;
+    wake_valid  = (wake_ready != '0);
+    wake_waiter = mshr_waiters_q[wake_index] & (~mshr_waiters_q[wake_index] + 1'b1);
+    wake_slot   = '0;
     for (int slot = 0; slot < NumSlot; slot++) begin
-      if (gen_waiter[slot]) gen_slot = SLOT_IDX_W'(slot);
+      if (wake_waiter[slot]) wake_slot = SLOT_IDX_W'(slot);
     end
-    gen_last      = (mshr_waiters_q[gen_index] == gen_waiter);
-    fill_o.slot   = gen_slot;
-    fill_o.key    = mshr_key_q[gen_index];
-    fill_o.format = mshr_format_q[gen_index];
-    fill_hdr_o    = mshr_hdr_q[gen_index];
-    fill_err_o    = mshr_err_q[gen_index];
+    wake_last     = (mshr_waiters_q[wake_index] == wake_waiter);
+    fill_o.slot   = wake_slot;
+    fill_o.key    = mshr_key_q[wake_index];
+    fill_o.sb_fmt = mshr_sb_fmt_q[wake_index];
+    fill_hdr_o    = mshr_hdr_q[wake_index];
+    fill_err_o    = mshr_err_q[wake_index];
   end
 
   // The last waiter's grant installs a good line, and a commit update on the write port defers it.
   assign install_blocked = hdr_update_valid_i;
-  assign install = gen_valid && fill_ready_i && gen_last && !mshr_err_q[gen_index];
-  assign fill_valid_o = gen_valid && !(gen_last && install_blocked);
+  assign install = wake_valid && fill_ready_i && wake_last && !mshr_err_q[wake_index];
+  assign fill_valid_o = wake_valid && !(wake_last && install_blocked);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,28 +261,28 @@ module skf_hdr_cache_tags #(
       for (int entry = 0; entry < NumMshr; entry++) begin
         mshr_waiters_q[entry] <= '0;
         mshr_key_q[entry]     <= '0;
-        mshr_format_q[entry]  <= FMT_R8;
+        mshr_sb_fmt_q[entry]  <= '0;
       end
     end else begin
-      if (look_alloc) begin
+      if (lookup_alloc) begin
         mshr_valid_q[mshr_alloc_index]   <= 1'b1;
         mshr_filled_q[mshr_alloc_index]  <= 1'b0;
         mshr_err_q[mshr_alloc_index]     <= 1'b0;
-        mshr_key_q[mshr_alloc_index]     <= look_q.key;
-        mshr_format_q[mshr_alloc_index]  <= look_q.format;
-        mshr_waiters_q[mshr_alloc_index] <= NumSlot'(1) << look_q.slot;
+        mshr_key_q[mshr_alloc_index]     <= lookup_q.key;
+        mshr_sb_fmt_q[mshr_alloc_index]  <= lookup_q.sb_fmt;
+        mshr_waiters_q[mshr_alloc_index] <= NumSlot'(1) << lookup_q.slot;
       end
-      if (look_merge) begin
+      if (lookup_merge) begin
         mshr_waiters_q[mshr_hit_index] <= mshr_waiters_q[mshr_hit_index] |
-            (NumSlot'(1) << look_q.slot);
+            (NumSlot'(1) << lookup_q.slot);
       end
       if (hdr_r_valid_i) begin
         mshr_filled_q[fill_index] <= 1'b1;
         mshr_err_q[fill_index]    <= hdr_r_i.resp[1];
       end
-      if (gen_valid && fill_ready_i) begin
-        mshr_waiters_q[gen_index] <= mshr_waiters_q[gen_index] & ~gen_waiter;
-        if (gen_last) mshr_valid_q[gen_index] <= 1'b0;
+      if (wake_valid && fill_ready_i) begin
+        mshr_waiters_q[wake_index] <= mshr_waiters_q[wake_index] & ~wake_waiter;
+        if (wake_last) mshr_valid_q[wake_index] <= 1'b0;
       end
     end
   end
@@ -310,7 +313,7 @@ module skf_hdr_cache_tags #(
       if (update_hit[way]) update_way = WayW'(way);
     end
 
-    install_set = set_of(mshr_key_q[gen_index]);
+    install_set = set_of(mshr_key_q[wake_index]);
     install_way = victim_q[install_set];
     for (int way = 0; way < NumWays; way++) begin
       install_free[way] = !tag_valid_q[install_set][way];
@@ -323,7 +326,7 @@ module skf_hdr_cache_tags #(
   always_comb begin
     ram_wr_en   = 1'b0;
     ram_wr_line = {install_set, install_way};
-    ram_wr_data = mshr_hdr_q[gen_index];
+    ram_wr_data = mshr_hdr_q[wake_index];
     if (hdr_update_valid_i && !hdr_update_i.drop && (update_hit != '0)) begin
       ram_wr_en   = 1'b1;
       ram_wr_line = {update_set, update_way};
@@ -360,7 +363,7 @@ module skf_hdr_cache_tags #(
     end else begin
       if (install) begin
         tag_valid_q[install_set][install_way] <= 1'b1;
-        tag_key_q[install_set][install_way]   <= mshr_key_q[gen_index];
+        tag_key_q[install_set][install_way]   <= mshr_key_q[wake_index];
         victim_q[install_set]                 <= install_way + 1'b1;
       end
       if (hdr_update_valid_i && hdr_update_i.drop && (update_hit != '0)) begin
@@ -377,7 +380,7 @@ module skf_hdr_cache_tags #(
   end
 
   // STATUS
-  assign idle_o = !look_valid_q && !hit_valid_q && (mshr_valid_q == '0) && !hdr_ar_valid_o;
+  assign idle_o = !lookup_valid_q && !hit_valid_q && (mshr_valid_q == '0) && !hdr_ar_valid_o;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -394,7 +397,7 @@ module skf_hdr_cache_tags #(
                      mshr_key_q[entry] != hdr_update_i.key);
   end
   a_unique_tags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) look_valid_q |-> $onehot0(way_hit));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_q |-> $onehot0(way_hit));
 `endif
 
 endmodule

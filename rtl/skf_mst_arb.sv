@@ -457,7 +457,8 @@ module skf_mst_arb #(
   a_no_stray_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> out_aw_q != '0);
   a_b_class :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> commit_b_valid_o || pt_b_push);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   b_valid_q |-> commit_b_valid_o || pt_b_push);
   a_pt_b_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pt_b_push |-> pt_b_space);
   a_ar_stable :

@@ -83,18 +83,18 @@ module skf_rd_buf #(
   logic [SLV_ID_W-1:0] open_id_q;
 
   // RETURN STATE
-  logic cur_valid_q;
-  logic cur_have_q;  // cur_entry_q holds the burst's next piece
-  logic [SLV_ID_W-1:0] cur_id_q;
-  logic [EntryW-1:0] cur_entry_q;
-  entry_t cur_piece_q;  // copy of entry_q[cur_entry_q]
-  logic [SB_OFS_W-1:0] cur_offset_q;
-  logic [8:0] cur_left_q;
-  logic cur_last_q;  // cur_left_q is one
+  logic current_valid_q;
+  logic current_have_q;  // current_entry_q holds the burst's next piece
+  logic [SLV_ID_W-1:0] current_id_q;
+  logic [EntryW-1:0] current_entry_q;
+  entry_t current_piece_q;  // copy of entry_q[current_entry_q]
+  logic [SB_OFS_W-1:0] current_offset_q;
+  logic [8:0] current_left_q;
+  logic current_last_q;  // current_left_q is one
   logic [BEAT_W-1:0] ram_row_q;  // slot RAM read row
-  logic sel_valid_q;
-  logic [SLV_ID_W-1:0] sel_id_q;
-  logic [EntryW-1:0] sel_entry_q;
+  logic selected_valid_q;
+  logic [SLV_ID_W-1:0] selected_id_q;
+  logic [EntryW-1:0] selected_entry_q;
 
   // SLOTS AND PASS-THROUGH QUEUE
   skf_rd_slot_pick_t slot_pick;
@@ -145,7 +145,8 @@ module skf_rd_buf #(
     end
   end
 
-  assign piece_ready_o = (entry_free_q != '0) && (!piece_surface || slot_pick.hit || slot_pick.free);
+  assign piece_ready_o = (entry_free_q != '0) &&
+      (!piece_surface || slot_pick.hit || slot_pick.free);
   assign take = piece_valid_i && piece_ready_o;
 
   always_comb begin
@@ -168,11 +169,11 @@ module skf_rd_buf #(
   logic [NumId-1:0] id_grant;
   logic id_grant_valid;
   logic [SLV_ID_W-1:0] grant_id;
-  logic sel_load;
+  logic selected_load;
 
   always_comb begin
     for (int k = 0; k < NumId; k++) begin
-      id_request[k] = nonempty_q[k] && !(cur_valid_q && (cur_id_q == SLV_ID_W'(k)));
+      id_request[k] = nonempty_q[k] && !(current_valid_q && (current_id_q == SLV_ID_W'(k)));
       if (open_valid_q && (open_id_q == SLV_ID_W'(k)) && (id_bursts_q[k] == CountW'(1)) &&
           (total_bursts_q != CountW'(1))) begin
         id_request[k] = 1'b0;
@@ -193,13 +194,13 @@ module skf_rd_buf #(
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (id_request),
-      .accept_i(sel_load),
+      .accept_i(selected_load),
       .grant_o (id_grant),
       .grant_index_o(),
       .valid_o (id_grant_valid)
   );
 
-  assign sel_load = !sel_valid_q && id_grant_valid;
+  assign selected_load = !selected_valid_q && id_grant_valid;
 
   // BEAT ISSUE
   logic [BEAT_W-1:0] beat_row;
@@ -211,71 +212,71 @@ module skf_rd_buf #(
   logic burst_end;
   logic [SB_OFS_W-1:0] step;
   logic [SB_OFS_W-1:0] next_offset;
-  logic [EntryW-1:0] cur_next_entry;
+  logic [EntryW-1:0] current_next_entry;
   entry_t next_piece;
-  entry_t sel_piece;
-  logic cur_load;
+  entry_t selected_piece;
+  logic current_load;
   logic [EntryW-1:0] load_entry;
   entry_t load_piece;
   logic has_next_piece;
-  logic append_cur;
+  logic append_current;
   logic next_burst_ready;
   logic continue_id;
   logic detach;
   source_e issue_source;
   logic [1:0] issue_resp;
 
-  assign beat_row = cur_offset_q[SB_OFS_W-1:BEAT_SHIFT];
-  assign step = SB_OFS_W'(1) << cur_piece_q.size;
-  assign next_offset = (cur_offset_q & ~cur_piece_q.wrap_mask) |
-      ((cur_offset_q + step) & cur_piece_q.wrap_mask);
+  assign beat_row = current_offset_q[SB_OFS_W-1:BEAT_SHIFT];
+  assign step = SB_OFS_W'(1) << current_piece_q.size;
+  assign next_offset = (current_offset_q & ~current_piece_q.wrap_mask) |
+      ((current_offset_q + step) & current_piece_q.wrap_mask);
 
   always_comb begin
-    if (cur_piece_q.err) beat_avail = 1'b1;
-    else if (cur_piece_q.pt) beat_avail = pt_head.beat_valid;
-    else beat_avail = (slot_status[cur_piece_q.slot].written > BEATS_W'(beat_row));
+    if (current_piece_q.err) beat_avail = 1'b1;
+    else if (current_piece_q.pt) beat_avail = pt_head.beat_valid;
+    else beat_avail = (slot_status[current_piece_q.slot].written > BEATS_W'(beat_row));
   end
 
   // Issue needs room for every beat already in the RAM read stage, so the output never
   // overflows and r_ready_i does not reach the RAM address.
   assign out_room = (SkidCountW'(out_valid_q) + skid_count + SkidCountW'(s1_valid_q)) <
       SkidCountW'(OutDepth);
-  assign issue = cur_valid_q && cur_have_q && beat_avail && out_room;
-  assign issue_pt = issue && cur_piece_q.pt;
-  assign piece_end = issue && cur_last_q;
-  assign burst_end = piece_end && cur_piece_q.burst_last;
-  assign detach = piece_end && !cur_piece_q.pt && !cur_piece_q.err;
+  assign issue = current_valid_q && current_have_q && beat_avail && out_room;
+  assign issue_pt = issue && current_piece_q.pt;
+  assign piece_end = issue && current_last_q;
+  assign burst_end = piece_end && current_piece_q.burst_last;
+  assign detach = piece_end && !current_piece_q.pt && !current_piece_q.err;
 
-  assign cur_next_entry = next_q[cur_entry_q];
-  assign next_piece = entry_q[cur_next_entry];
-  assign sel_piece = entry_q[sel_entry_q];
-  assign has_next_piece = (tail_q[cur_id_q] != cur_entry_q);
-  assign append_cur = take && (piece_i.id == cur_id_q);
+  assign current_next_entry = next_q[current_entry_q];
+  assign next_piece = entry_q[current_next_entry];
+  assign selected_piece = entry_q[selected_entry_q];
+  assign has_next_piece = (tail_q[current_id_q] != current_entry_q);
+  assign append_current = take && (piece_i.id == current_id_q);
 
   // The same ID goes on to its next burst without a bubble when no other ID is waiting.
-  assign next_burst_ready = !(open_valid_q && (open_id_q == cur_id_q) &&
-                              (id_bursts_q[cur_id_q] == CountW'(2))) ||
+  assign next_burst_ready = !(open_valid_q && (open_id_q == current_id_q) &&
+                              (id_bursts_q[current_id_q] == CountW'(2))) ||
       (total_bursts_q == CountW'(2));
-  assign continue_id = !sel_valid_q && (id_bursts_q[cur_id_q] >= CountW'(2)) &&
+  assign continue_id = !selected_valid_q && (id_bursts_q[current_id_q] >= CountW'(2)) &&
       next_burst_ready &&
-      (!next_piece.pt || (pt_head.next_valid && (pt_head.next_id == cur_id_q)));
+      (!next_piece.pt || (pt_head.next_valid && (pt_head.next_id == current_id_q)));
 
   // A pass-through burst leaves the pass-through order once it is selected, so the next one can
   // be selected while it returns.
-  assign pt_pop_select = sel_load && entry_q[head_q[grant_id]].pt;
-  assign pt_pop_continue = burst_end && !sel_valid_q && continue_id && next_piece.pt;
+  assign pt_pop_select = selected_load && entry_q[head_q[grant_id]].pt;
+  assign pt_pop_continue = burst_end && !selected_valid_q && continue_id && next_piece.pt;
   assign pt_order_pop = pt_pop_select || pt_pop_continue;
 
   always_comb begin
     issue_source = SrcSlot;
     issue_resp   = RESP_OKAY;
-    if (cur_piece_q.err) begin
+    if (current_piece_q.err) begin
       issue_source = SrcZero;
       issue_resp   = RESP_SLVERR;
-    end else if (cur_piece_q.pt) begin
+    end else if (current_piece_q.pt) begin
       issue_source = SrcPt;
       issue_resp   = pt_head.resp;
-    end else if (slot_status[cur_piece_q.slot].err) begin
+    end else if (slot_status[current_piece_q.slot].err) begin
       issue_source = SrcZero;
       issue_resp   = RESP_SLVERR;
     end
@@ -285,96 +286,96 @@ module skf_rd_buf #(
   // The piece is copied out of the table together with its entry number, so the table read
   // stays off the issue and piece-end path. Table entries never change while allocated.
   always_comb begin
-    cur_load   = 1'b0;
-    load_entry = cur_next_entry;
-    load_piece = next_piece;
+    current_load = 1'b0;
+    load_entry   = current_next_entry;
+    load_piece   = next_piece;
     if (piece_end) begin
       if (burst_end) begin
-        if (sel_valid_q) begin
-          cur_load   = 1'b1;
-          load_entry = sel_entry_q;
-          load_piece = sel_piece;
+        if (selected_valid_q) begin
+          current_load = 1'b1;
+          load_entry   = selected_entry_q;
+          load_piece   = selected_piece;
         end else begin
-          cur_load = continue_id;
+          current_load = continue_id;
         end
       end else if (has_next_piece) begin
-        cur_load = 1'b1;
-      end else if (append_cur) begin
-        cur_load   = 1'b1;
-        load_entry = new_entry;
-        load_piece = new_piece;
+        current_load = 1'b1;
+      end else if (append_current) begin
+        current_load = 1'b1;
+        load_entry   = new_entry;
+        load_piece   = new_piece;
       end
-    end else if (!cur_valid_q && sel_valid_q) begin
-      cur_load   = 1'b1;
-      load_entry = sel_entry_q;
-      load_piece = sel_piece;
-    end else if (cur_valid_q && !cur_have_q && append_cur) begin
-      cur_load   = 1'b1;
-      load_entry = new_entry;
-      load_piece = new_piece;
+    end else if (!current_valid_q && selected_valid_q) begin
+      current_load = 1'b1;
+      load_entry   = selected_entry_q;
+      load_piece   = selected_piece;
+    end else if (current_valid_q && !current_have_q && append_current) begin
+      current_load = 1'b1;
+      load_entry   = new_entry;
+      load_piece   = new_piece;
     end
   end
 
   // RETURN CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q  <= 1'b0;
-      cur_have_q   <= 1'b0;
-      cur_id_q     <= '0;
-      cur_entry_q  <= '0;
-      cur_piece_q  <= '0;
-      cur_offset_q <= '0;
-      cur_left_q   <= '0;
-      cur_last_q   <= 1'b0;
-      ram_row_q    <= '0;
-      sel_valid_q  <= 1'b0;
-      sel_id_q     <= '0;
-      sel_entry_q  <= '0;
+      current_valid_q  <= 1'b0;
+      current_have_q   <= 1'b0;
+      current_id_q     <= '0;
+      current_entry_q  <= '0;
+      current_piece_q  <= '0;
+      current_offset_q <= '0;
+      current_left_q   <= '0;
+      current_last_q   <= 1'b0;
+      ram_row_q        <= '0;
+      selected_valid_q <= 1'b0;
+      selected_id_q    <= '0;
+      selected_entry_q <= '0;
     end else begin
-      if (sel_load) begin
-        sel_valid_q <= 1'b1;
-        sel_id_q    <= grant_id;
-        sel_entry_q <= head_q[grant_id];
+      if (selected_load) begin
+        selected_valid_q <= 1'b1;
+        selected_id_q    <= grant_id;
+        selected_entry_q <= head_q[grant_id];
       end
 
       if (issue) begin
-        cur_offset_q <= next_offset;
-        cur_left_q   <= cur_left_q - 9'd1;
-        cur_last_q   <= (cur_left_q == 9'd2);
+        current_offset_q <= next_offset;
+        current_left_q   <= current_left_q - 9'd1;
+        current_last_q   <= (current_left_q == 9'd2);
         if (burst_end) begin
-          if (sel_valid_q) begin
-            cur_id_q    <= sel_id_q;
-            sel_valid_q <= 1'b0;
+          if (selected_valid_q) begin
+            current_id_q    <= selected_id_q;
+            selected_valid_q <= 1'b0;
           end else if (!continue_id) begin
-            cur_valid_q <= 1'b0;
-            cur_have_q  <= 1'b0;
+            current_valid_q <= 1'b0;
+            current_have_q  <= 1'b0;
           end
-        end else if (piece_end && !has_next_piece && !append_cur) begin
-          cur_have_q <= 1'b0;
+        end else if (piece_end && !has_next_piece && !append_current) begin
+          current_have_q <= 1'b0;
         end
-      end else if (!cur_valid_q && sel_valid_q) begin
-        cur_valid_q <= 1'b1;
-        cur_have_q  <= 1'b1;
-        cur_id_q    <= sel_id_q;
-        sel_valid_q <= 1'b0;
-      end else if (cur_valid_q && !cur_have_q && append_cur) begin
-        cur_have_q <= 1'b1;
+      end else if (!current_valid_q && selected_valid_q) begin
+        current_valid_q <= 1'b1;
+        current_have_q  <= 1'b1;
+        current_id_q    <= selected_id_q;
+        selected_valid_q <= 1'b0;
+      end else if (current_valid_q && !current_have_q && append_current) begin
+        current_have_q <= 1'b1;
       end
 
-      if (cur_load) begin
-        cur_entry_q  <= load_entry;
-        cur_piece_q  <= load_piece;
-        cur_offset_q <= load_piece.offset;
-        cur_left_q   <= load_piece.beats;
-        cur_last_q   <= (load_piece.beats == 9'd1);
+      if (current_load) begin
+        current_entry_q  <= load_entry;
+        current_piece_q  <= load_piece;
+        current_offset_q <= load_piece.offset;
+        current_left_q   <= load_piece.beats;
+        current_last_q   <= (load_piece.beats == 9'd1);
       end
 
       // The slot RAM row is a register of its own, so the read addresses of the 32 slot macros do
       // not load the issue logic. Pass-through pieces leave it alone, which also keeps synthesis
-      // from merging it with cur_offset_q.
-      if (cur_load && !load_piece.pt) begin
+      // from merging it with current_offset_q.
+      if (current_load && !load_piece.pt) begin
         ram_row_q <= load_piece.offset[SB_OFS_W-1:BEAT_SHIFT];
-      end else if (issue && !cur_piece_q.pt) begin
+      end else if (issue && !current_piece_q.pt) begin
         ram_row_q <= next_offset[SB_OFS_W-1:BEAT_SHIFT];
       end
     end
@@ -395,9 +396,9 @@ module skf_rd_buf #(
       open_id_q      <= '0;
     end else begin
       if (piece_end) begin
-        entry_free_q[cur_entry_q] <= 1'b1;
-        if (head_q[cur_id_q] == tail_q[cur_id_q]) nonempty_q[cur_id_q] <= 1'b0;
-        else head_q[cur_id_q] <= next_q[head_q[cur_id_q]];
+        entry_free_q[current_entry_q] <= 1'b1;
+        if (head_q[current_id_q] == tail_q[current_id_q]) nonempty_q[current_id_q] <= 1'b0;
+        else head_q[current_id_q] <= next_q[head_q[current_id_q]];
       end
 
       if (take) begin
@@ -406,7 +407,8 @@ module skf_rd_buf #(
         tail_q[piece_i.id]      <= new_entry;
         nonempty_q[piece_i.id]  <= 1'b1;
         if (!nonempty_q[piece_i.id] ||
-            (piece_end && (piece_i.id == cur_id_q) && (head_q[cur_id_q] == tail_q[cur_id_q])))
+            (piece_end && (piece_i.id == current_id_q) &&
+             (head_q[current_id_q] == tail_q[current_id_q])))
         begin
           head_q[piece_i.id] <= new_entry;
         end else begin
@@ -422,8 +424,9 @@ module skf_rd_buf #(
 
       for (int k = 0; k < NumId; k++) begin
         if (take && piece_i.burst_first && (piece_i.id == SLV_ID_W'(k))) begin
-          if (!(burst_end && (cur_id_q == SLV_ID_W'(k)))) id_bursts_q[k] <= id_bursts_q[k] + 1'b1;
-        end else if (burst_end && (cur_id_q == SLV_ID_W'(k))) begin
+          if (!(burst_end && (current_id_q == SLV_ID_W'(k))))
+            id_bursts_q[k] <= id_bursts_q[k] + 1'b1;
+        end else if (burst_end && (current_id_q == SLV_ID_W'(k))) begin
           id_bursts_q[k] <= id_bursts_q[k] - 1'b1;
         end
       end
@@ -434,7 +437,7 @@ module skf_rd_buf #(
 
   // SLOTS
   assign slot_read_valid = issue && (issue_source == SrcSlot);
-  assign slot_read.slot  = cur_piece_q.slot;
+  assign slot_read.slot  = current_piece_q.slot;
   assign slot_read.row   = ram_row_q;
 
   skf_rd_buf_slot #(
@@ -449,7 +452,7 @@ module skf_rd_buf #(
       .take_i           (take && piece_surface),
       .pick_o           (slot_pick),
       .detach_i         (detach),
-      .detach_slot_i    (cur_piece_q.slot),
+      .detach_slot_i    (current_piece_q.slot),
       .lookup_o         (lookup_o),
       .lookup_valid_o   (lookup_valid_o),
       .lookup_ready_i   (lookup_ready_i),
@@ -499,7 +502,7 @@ module skf_rd_buf #(
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      s1_id_q     <= cur_id_q;
+      s1_id_q     <= current_id_q;
       s1_last_q   <= burst_end;
       s1_resp_q   <= issue_resp;
       s1_source_q <= issue_source;
@@ -565,8 +568,8 @@ module skf_rd_buf #(
   assign burst_done_id_o = burst_done_id_q;
 
   // IDLE
-  assign idle_o = (entry_free_q == '1) && !cur_valid_q && !sel_valid_q && slot_idle && pt_idle &&
-      !s1_valid_q && !out_valid_q && !skid_valid;
+  assign idle_o = (entry_free_q == '1) && !current_valid_q && !selected_valid_q && slot_idle &&
+      pt_idle && !s1_valid_q && !out_valid_q && !skid_valid;
 
   // verilator lint_off UNUSED
   logic unused_ok;
@@ -596,19 +599,19 @@ module skf_rd_buf #(
                    pt_pop_select |-> !pt_pop_continue && pt_head.next_id == grant_id);
   a_pt_order_continue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pt_pop_continue |-> pt_head.next_id == cur_id_q);
+                   pt_pop_continue |-> pt_head.next_id == current_id_q);
   a_burst_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_end |-> total_bursts_q != '0);
   a_flush_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> idle_o);
   a_cur_piece_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cur_valid_q && cur_have_q |-> !entry_free_q[cur_entry_q] &&
-                   (cur_piece_q == entry_q[cur_entry_q]));
+                   current_valid_q && current_have_q |-> !entry_free_q[current_entry_q] &&
+                   (current_piece_q == entry_q[current_entry_q]));
   a_cur_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cur_valid_q && cur_have_q |-> cur_left_q != '0 &&
-                   (cur_last_q == (cur_left_q == 9'd1)));
+                   current_valid_q && current_have_q |-> current_left_q != '0 &&
+                   (current_last_q == (current_left_q == 9'd1)));
   a_ram_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue && (issue_source == SrcSlot) |-> ram_row_q == beat_row);

@@ -111,7 +111,7 @@ module skf_rd_buf_slot #(
     lookup_push        = '0;
     lookup_push.slot   = lru_slot;
     lookup_push.key    = piece_i.key;
-    lookup_push.format = piece_i.format;
+    lookup_push.sb_fmt = piece_i.sb_fmt;
   end
 
   skf_fifo #(
@@ -258,7 +258,7 @@ module skf_rd_buf_slot #(
   // fields the slots do not use
   // verilator lint_off UNUSED
   logic unused_ok;
-  assign unused_ok = ^{ab_alloc_i.ab, ab_alloc_i.format, lookup_room, lookup_count, piece_i.id,
+  assign unused_ok = ^{ab_alloc_i.ab, ab_alloc_i.sb_fmt, lookup_room, lookup_count, piece_i.id,
                        piece_i.pt, piece_i.err, piece_i.offset, piece_i.size, piece_i.wrap_mask,
                        piece_i.beats, piece_i.burst_first, piece_i.burst_last};
   // verilator lint_on UNUSED

@@ -48,7 +48,7 @@ module skf_sig_cache #(
   // Descriptor view captured at prefetch start
   typedef struct packed {
     skf_key_t key;
-    skf_fmt_e format;
+    skf_sb_fmt_t sb_fmt;
     logic elim_en;
     logic [EPOCH_W-1:0] epoch;
     logic [PAGE_W-1:0] body_page;
@@ -69,7 +69,7 @@ module skf_sig_cache #(
   logic [NumAb-1:0] sig_done_q;
   logic [NumAb-1:0] hdr_done_q;
   logic [NumAb-1:0] hdr_retry_q;  // first header read failed, retry issued or pending
-  logic [NumAb-1:0] pf_err_q;
+  logic [NumAb-1:0] prefetch_err_q;
   logic [NumAb-1:0] hdr_err_q;
   logic [NumAb-1:0] closed_q;
   logic [NumAb-1:0] partial_q;
@@ -84,13 +84,13 @@ module skf_sig_cache #(
   logic [NumAb-1:0][CRC_W-1:0] old_crc_q;  // running CRC after beat 0, digest after beat 1
   skf_hdr_t [NumAb-1:0] old_hdr_q;
   logic [NumAb-1:0] hdr_corrupt_q;  // check code or mode bad: live half unknown
-  logic [NumAb-1:0] hdr_match_q;  // good, sig_valid, format, epoch and body_page current
+  logic [NumAb-1:0] hdr_match_q;  // good, sig_valid, SB format, epoch and body_page current
   logic [NumAb-1:0][SIG_BEATS-1:0][DATA_W-1:0] new_crc_q;
   skf_enc_result_t [NumAb-1:0] enc_q;
 
   // EVENT DECODE
-  logic [NumAb-1:0] pf_hit;
-  logic [NumAb-1:0] pf_fill;  // slot info written, addresses usable next cycle
+  logic [NumAb-1:0] start_hit;
+  logic [NumAb-1:0] start_fill;  // slot info written, addresses usable next cycle
   logic [NumAb-1:0] close_hit;
   logic [NumAb-1:0] r_sig_hit;
   logic [NumAb-1:0] r_hdr_hit;
@@ -131,12 +131,13 @@ module skf_sig_cache #(
   logic rd_err_q;
 
   // CAPTURE
-  skf_desc_t pf_desc;
-  logic pf_valid_q;
-  ab_index_t pf_ab_q;
-  skf_key_t pf_key_q;
-  skf_desc_t pf_desc_q;
-  slot_info_t pf_info;
+  skf_desc_t start_desc;
+  logic capture_valid_q;
+  ab_index_t capture_ab_q;
+  skf_key_t capture_key_q;
+  skf_sb_fmt_t capture_sb_fmt_q;
+  skf_desc_t capture_desc_q;
+  slot_info_t capture_info;
 
   // MERGE
   logic [NumAb-1:0] merge_ready_slots;
@@ -154,35 +155,35 @@ module skf_sig_cache #(
   logic [OrderCountW-1:0] order_count;
   logic head_ready;
   logic issue;
-  logic p1_free;
-  logic p1_advance;
-  logic p2_free;
+  logic decision_free;
+  logic decision_advance;
+  logic commit_free;
   logic [CRC_W-1:0] new_digest_raw;
   logic crc_equal;
   logic digest_equal;
   logic head_eliminate;
   logic head_half;
-  logic p1_valid_q;
-  ab_index_t p1_ab_q;
-  logic p1_eliminate_q;
-  logic p1_half_q;
-  logic [CRC_W-1:0] p1_digest_q;
+  logic decision_valid_q;
+  ab_index_t decision_ab_q;
+  logic decision_eliminate_q;
+  logic decision_half_q;
+  logic [CRC_W-1:0] decision_digest_q;
   skf_hdr_t new_fields;
   logic [15:0] new_check;
-  logic p2_valid_q;
-  ab_index_t p2_ab_q;
-  logic p2_eliminate_q;
-  skf_hdr_t p2_hdr_q;
+  logic commit_valid_q;
+  ab_index_t commit_ab_q;
+  logic commit_eliminate_q;
+  skf_hdr_t commit_hdr_q;
   logic commit_done;
 
   // EVENT DECODE
   assign r_kind_hdr = r_i.id[AB_IDX_W];
   assign r_ab = r_i.id[AB_IDX_W-1:0];
   assign r_err = r_i.resp[1];
-  assign commit_done = p2_valid_q && commit_req_ready_i;
+  assign commit_done = commit_valid_q && commit_req_ready_i;
 
-  assign pf_hit = pf_start_valid_i ? ab_onehot(pf_start_i.ab) : '0;
-  assign pf_fill = pf_valid_q ? ab_onehot(pf_ab_q) : '0;
+  assign start_hit = pf_start_valid_i ? ab_onehot(pf_start_i.ab) : '0;
+  assign start_fill = capture_valid_q ? ab_onehot(capture_ab_q) : '0;
   assign close_hit = ab_close_valid_i ? ab_onehot(ab_close_i.ab) : '0;
   assign r_sig_hit = (r_valid_i && !r_kind_hdr) ? ab_onehot(r_ab) : '0;
   assign r_hdr_hit = (r_valid_i && r_kind_hdr) ? ab_onehot(r_ab) : '0;
@@ -194,41 +195,41 @@ module skf_sig_cache #(
   assign ar_sig_clear = (ar_load && !ar_pick_hdr) ? ab_onehot(ar_pick_ab) : '0;
   assign ar_hdr_clear = (ar_load && ar_pick_hdr) ? ab_onehot(ar_pick_ab) : '0;
   assign merge_clear = merge_load ? ab_onehot(merge_pick) : '0;
-  assign commit_hit = commit_done ? ab_onehot(p2_ab_q) : '0;
+  assign commit_hit = commit_done ? ab_onehot(commit_ab_q) : '0;
 
   // SLOT CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q      <= '0;
-      sig_ar_pend_q <= '0;
-      hdr_ar_pend_q <= '0;
-      sig_beat_q    <= '0;
-      sig_done_q    <= '0;
-      hdr_done_q    <= '0;
-      hdr_retry_q   <= '0;
-      pf_err_q      <= '0;
-      hdr_err_q     <= '0;
-      closed_q      <= '0;
-      partial_q     <= '0;
-      merge_pend_q  <= '0;
-      sig_res_q     <= '0;
-      enc_res_q     <= '0;
+      active_q       <= '0;
+      sig_ar_pend_q  <= '0;
+      hdr_ar_pend_q  <= '0;
+      sig_beat_q     <= '0;
+      sig_done_q     <= '0;
+      hdr_done_q     <= '0;
+      hdr_retry_q    <= '0;
+      prefetch_err_q <= '0;
+      hdr_err_q      <= '0;
+      closed_q       <= '0;
+      partial_q      <= '0;
+      merge_pend_q   <= '0;
+      sig_res_q      <= '0;
+      enc_res_q      <= '0;
     end else begin
-      active_q <= (active_q | pf_hit) & ~commit_hit;
-      sig_ar_pend_q <= (sig_ar_pend_q | pf_fill) & ~ar_sig_clear;
-      hdr_ar_pend_q <= (hdr_ar_pend_q | pf_fill | r_hdr_retry) & ~ar_hdr_clear;
-      sig_beat_q <= (sig_beat_q & ~pf_hit) ^ r_sig_hit;
-      sig_done_q <= (sig_done_q & ~pf_hit) | (r_i.last ? r_sig_hit : '0);
-      hdr_done_q <= (hdr_done_q & ~pf_hit) | r_hdr_final;
-      hdr_retry_q <= (hdr_retry_q & ~pf_hit) | r_hdr_retry;
-      pf_err_q <= (pf_err_q & ~pf_hit) | (r_err ? r_sig_hit : '0) | r_hdr_fail;
-      hdr_err_q <= (hdr_err_q & ~pf_hit) | r_hdr_fail;
-      closed_q <= (closed_q & ~pf_hit) | close_hit;
-      partial_q <= (partial_q & ~pf_hit) | (ab_close_i.partial ? close_hit : '0);
-      merge_pend_q  <= ((merge_pend_q & ~pf_hit) | (ab_close_i.partial ? close_hit : '0)) &
+      active_q <= (active_q | start_hit) & ~commit_hit;
+      sig_ar_pend_q <= (sig_ar_pend_q | start_fill) & ~ar_sig_clear;
+      hdr_ar_pend_q <= (hdr_ar_pend_q | start_fill | r_hdr_retry) & ~ar_hdr_clear;
+      sig_beat_q <= (sig_beat_q & ~start_hit) ^ r_sig_hit;
+      sig_done_q <= (sig_done_q & ~start_hit) | (r_i.last ? r_sig_hit : '0);
+      hdr_done_q <= (hdr_done_q & ~start_hit) | r_hdr_final;
+      hdr_retry_q <= (hdr_retry_q & ~start_hit) | r_hdr_retry;
+      prefetch_err_q <= (prefetch_err_q & ~start_hit) | (r_err ? r_sig_hit : '0) | r_hdr_fail;
+      hdr_err_q <= (hdr_err_q & ~start_hit) | r_hdr_fail;
+      closed_q <= (closed_q & ~start_hit) | close_hit;
+      partial_q <= (partial_q & ~start_hit) | (ab_close_i.partial ? close_hit : '0);
+      merge_pend_q  <= ((merge_pend_q & ~start_hit) | (ab_close_i.partial ? close_hit : '0)) &
           ~merge_clear;
-      sig_res_q <= (sig_res_q & ~pf_hit) | sig_res_hit;
-      enc_res_q <= (enc_res_q & ~pf_hit) | enc_res_hit;
+      sig_res_q <= (sig_res_q & ~start_hit) | sig_res_hit;
+      enc_res_q <= (enc_res_q & ~start_hit) | enc_res_hit;
     end
   end
 
@@ -236,41 +237,44 @@ module skf_sig_cache #(
   // Addresses are taken from the active descriptor once, because it cannot change while a buffer
   // of the surface is in use. The descriptor is registered first and the addresses are summed a
   // cycle later, so the slot's prefetch reads are requested one cycle after the start.
-  assign pf_desc = desc_i[pf_start_i.key.surf];
+  assign start_desc = desc_i[pf_start_i.key.surf];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf_valid_q <= 1'b0;
-      pf_ab_q    <= '0;
+      capture_valid_q <= 1'b0;
+      capture_ab_q    <= '0;
     end else begin
-      pf_valid_q <= pf_start_valid_i;
-      if (pf_start_valid_i) pf_ab_q <= pf_start_i.ab;
+      capture_valid_q <= pf_start_valid_i;
+      if (pf_start_valid_i) capture_ab_q <= pf_start_i.ab;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pf_start_valid_i) begin
-      pf_key_q  <= pf_start_i.key;
-      pf_desc_q <= pf_desc;
+      capture_key_q    <= pf_start_i.key;
+      capture_sb_fmt_q <= pf_start_i.sb_fmt;
+      capture_desc_q   <= start_desc;
     end
   end
 
   always_comb begin
-    pf_info                 = '0;
-    pf_info.key             = pf_key_q;
-    pf_info.format          = pf_desc_q.format;
-    pf_info.elim_en         = pf_desc_q.elim_en;
-    pf_info.epoch           = pf_desc_q.epoch;
-    pf_info.body_page       = pf_desc_q.body_page;
-    pf_info.hdr_address     = skf_pkg::hdr_addr(pf_desc_q, pf_key_q.sb);
-    pf_info.sig_address     = skf_pkg::sig_addr(pf_desc_q, pf_key_q.sb);
-    pf_info.body_address[0] = skf_pkg::body_addr(pf_desc_q, pf_key_q.sb, 1'b0);
-    pf_info.body_address[1] = skf_pkg::body_addr(pf_desc_q, pf_key_q.sb, 1'b1);
+    capture_info = '0;
+    capture_info.key = capture_key_q;
+    capture_info.sb_fmt = capture_sb_fmt_q;
+    capture_info.elim_en = capture_desc_q.elim_en;
+    capture_info.epoch = capture_desc_q.epoch;
+    capture_info.body_page = capture_desc_q.body_page;
+    capture_info.hdr_address = skf_pkg::hdr_addr(capture_desc_q, capture_key_q.sb);
+    capture_info.sig_address = skf_pkg::sig_addr(capture_desc_q, capture_key_q.sb);
+    capture_info.body_address[0] =
+        skf_pkg::body_addr(capture_desc_q, capture_sb_fmt_q, capture_key_q.sb, 1'b0);
+    capture_info.body_address[1] =
+        skf_pkg::body_addr(capture_desc_q, capture_sb_fmt_q, capture_key_q.sb, 1'b1);
   end
 
   always_ff @(posedge clk_i) begin
-    if (pf_valid_q) begin
-      info_q[pf_ab_q] <= pf_info;
+    if (capture_valid_q) begin
+      info_q[capture_ab_q] <= capture_info;
     end
   end
 
@@ -340,7 +344,7 @@ module skf_sig_cache #(
   // old header check
   assign r_hdr = skf_hdr_t'(r_i.data);
   assign r_check = hdr_check_code(r_hdr);
-  assign r_tile_bytes = fmt_tile_bytes(info_q[r_ab].format);
+  assign r_tile_bytes = sb_tile_bytes(info_q[r_ab].sb_fmt);
 
   assign r_lens = r_hdr.len;
 
@@ -355,10 +359,13 @@ module skf_sig_cache #(
 
   // A format or length fault keeps the old live half, because its body may be the only good one.
   assign r_corrupt = (r_hdr.check != r_check) || r_hdr.mode[1];
-  assign r_faulty = r_corrupt ||
-      ((r_hdr.mode == MODE_COMP) && ((r_hdr.format != info_q[r_ab].format) || r_len_fault));
-  assign r_match = !r_faulty && r_hdr.sig_valid && (r_hdr.format == info_q[r_ab].format) &&
-      (r_hdr.epoch == info_q[r_ab].epoch) && (r_hdr.body_page == info_q[r_ab].body_page);
+  assign r_faulty = r_corrupt || ((r_hdr.mode == MODE_COMP) && ((hdr_sb_fmt(
+      r_hdr
+  ) != info_q[r_ab].sb_fmt) || r_len_fault));
+  assign r_match = !r_faulty && r_hdr.sig_valid && (hdr_sb_fmt(
+      r_hdr
+  ) == info_q[r_ab].sb_fmt) && (r_hdr.epoch == info_q[r_ab].epoch) &&
+      (r_hdr.body_page == info_q[r_ab].body_page);
 
   always_ff @(posedge clk_i) begin
     if (r_valid_i && !r_kind_hdr) begin
@@ -430,7 +437,7 @@ module skf_sig_cache #(
     merge_req_o = '0;
     merge_req_o.ab = merge_ab_q;
     merge_req_o.key = info_q[merge_ab_q].key;
-    merge_req_o.format = info_q[merge_ab_q].format;
+    merge_req_o.sb_fmt = info_q[merge_ab_q].sb_fmt;
     merge_req_o.hdr_err = hdr_err_q[merge_ab_q];
     merge_req_o.body_addr = merge_old_half ? info_q[merge_ab_q].body_address[1] :
         info_q[merge_ab_q].body_address[0];
@@ -458,12 +465,12 @@ module skf_sig_cache #(
   );
 
   // DECISION
-  assign p2_free = !p2_valid_q || commit_req_ready_i;
-  assign p1_advance = p1_valid_q && p2_free;
-  assign p1_free = !p1_valid_q || p1_advance;
+  assign commit_free = !commit_valid_q || commit_req_ready_i;
+  assign decision_advance = decision_valid_q && commit_free;
+  assign decision_free = !decision_valid_q || decision_advance;
   assign head_ready = order_valid && enc_res_q[order_head] && sig_done_q[order_head] &&
       hdr_done_q[order_head];
-  assign issue = head_ready && p1_free;
+  assign issue = head_ready && decision_free;
 
   skf_crc32 #(
       .Bytes(SigBytes)
@@ -477,42 +484,43 @@ module skf_sig_cache #(
                       {old_sig_high_q[order_head], old_sig_low_q[order_head]});
   assign digest_equal = (old_crc_q[order_head] == hdr_digest(old_hdr_q[order_head]));
   assign head_eliminate = !partial_q[order_head] && info_q[order_head].elim_en &&
-      !pf_err_q[order_head] && hdr_match_q[order_head] && crc_equal && digest_equal;
+      !prefetch_err_q[order_head] && hdr_match_q[order_head] && crc_equal && digest_equal;
   assign head_half = (hdr_corrupt_q[order_head] || hdr_err_q[order_head]) ? 1'b0 :
       !old_hdr_q[order_head].half;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
-    end else if (p1_free) begin
-      p1_valid_q <= issue;
+      decision_valid_q <= 1'b0;
+    end else if (decision_free) begin
+      decision_valid_q <= issue;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      p1_ab_q        <= order_head;
-      p1_eliminate_q <= head_eliminate;
-      p1_half_q      <= head_half;
-      p1_digest_q    <= ~new_digest_raw;
+      decision_ab_q        <= order_head;
+      decision_eliminate_q <= head_eliminate;
+      decision_half_q      <= head_half;
+      decision_digest_q    <= ~new_digest_raw;
     end
   end
 
   // HEADER COMPLETION
   always_comb begin
     new_fields           = '0;
-    new_fields.mode      = enc_q[p1_ab_q].solid ? MODE_SOLID : MODE_COMP;
-    new_fields.format    = info_q[p1_ab_q].format;
+    new_fields.mode      = enc_q[decision_ab_q].solid ? MODE_SOLID : MODE_COMP;
+    new_fields.format    = info_q[decision_ab_q].sb_fmt.format;
+    new_fields.plane     = info_q[decision_ab_q].sb_fmt.plane;
     new_fields.sig_valid = 1'b1;
-    new_fields.half      = p1_half_q;
-    new_fields.epoch     = info_q[p1_ab_q].epoch;
-    new_fields.body_page = info_q[p1_ab_q].body_page;
-    if (enc_q[p1_ab_q].solid) begin
-      new_fields.len[3:0] = p1_digest_q;
-      new_fields.colour   = enc_q[p1_ab_q].colour;
+    new_fields.half      = decision_half_q;
+    new_fields.epoch     = info_q[decision_ab_q].epoch;
+    new_fields.body_page = info_q[decision_ab_q].body_page;
+    if (enc_q[decision_ab_q].solid) begin
+      new_fields.len[3:0] = decision_digest_q;
+      new_fields.colour   = enc_q[decision_ab_q].colour;
     end else begin
-      new_fields.len               = enc_q[p1_ab_q].len;
-      new_fields.colour[CRC_W-1:0] = p1_digest_q;
+      new_fields.len               = enc_q[decision_ab_q].len;
+      new_fields.colour[CRC_W-1:0] = decision_digest_q;
     end
   end
 
@@ -520,18 +528,18 @@ module skf_sig_cache #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p2_valid_q <= 1'b0;
-    end else if (p2_free) begin
-      p2_valid_q <= p1_valid_q;
+      commit_valid_q <= 1'b0;
+    end else if (commit_free) begin
+      commit_valid_q <= decision_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (p1_advance) begin
-      p2_ab_q        <= p1_ab_q;
-      p2_eliminate_q <= p1_eliminate_q;
-      p2_hdr_q       <= new_fields;
-      p2_hdr_q.check <= new_check;
+    if (decision_advance) begin
+      commit_ab_q        <= decision_ab_q;
+      commit_eliminate_q <= decision_eliminate_q;
+      commit_hdr_q       <= new_fields;
+      commit_hdr_q.check <= new_check;
     end
   end
 
@@ -540,22 +548,22 @@ module skf_sig_cache #(
   // cannot start a new prefetch before the commit engine has taken it.
   always_comb begin
     commit_req_o = '0;
-    commit_req_o.ab = p2_ab_q;
-    commit_req_o.key = info_q[p2_ab_q].key;
-    commit_req_o.eliminate = p2_eliminate_q;
-    commit_req_o.merged = partial_q[p2_ab_q];
-    commit_req_o.poison = hdr_err_q[p2_ab_q];
-    commit_req_o.hdr_addr = info_q[p2_ab_q].hdr_address;
-    commit_req_o.sig_addr = info_q[p2_ab_q].sig_address;
-    commit_req_o.body_addr  = p2_hdr_q.half ? info_q[p2_ab_q].body_address[1] :
-        info_q[p2_ab_q].body_address[0];
-    commit_req_o.body_beats = enc_q[p2_ab_q].solid ? '0 : enc_q[p2_ab_q].body_beats;
-    commit_req_o.sb_bytes = (SB_OFS_W + 1)'(1) << fmt_sb_shift(info_q[p2_ab_q].format);
-    commit_req_o.hdr = p2_hdr_q;
-    commit_req_o.sig = new_crc_q[p2_ab_q];
+    commit_req_o.ab = commit_ab_q;
+    commit_req_o.key = info_q[commit_ab_q].key;
+    commit_req_o.eliminate = commit_eliminate_q;
+    commit_req_o.merged = partial_q[commit_ab_q];
+    commit_req_o.poison = hdr_err_q[commit_ab_q];
+    commit_req_o.hdr_addr = info_q[commit_ab_q].hdr_address;
+    commit_req_o.sig_addr = info_q[commit_ab_q].sig_address;
+    commit_req_o.body_addr  = commit_hdr_q.half ? info_q[commit_ab_q].body_address[1] :
+        info_q[commit_ab_q].body_address[0];
+    commit_req_o.body_beats = enc_q[commit_ab_q].solid ? '0 : enc_q[commit_ab_q].body_beats;
+    commit_req_o.sb_bytes = (SB_OFS_W + 1)'(1) << sb_shift(info_q[commit_ab_q].sb_fmt);
+    commit_req_o.hdr = commit_hdr_q;
+    commit_req_o.sig = new_crc_q[commit_ab_q];
   end
 
-  assign commit_req_valid_o = p2_valid_q;
+  assign commit_req_valid_o = commit_valid_q;
 
   // STATUS
   assign idle_o = (active_q == '0);
@@ -567,7 +575,12 @@ module skf_sig_cache #(
                    pf_start_valid_i |-> !active_q[pf_start_i.ab]);
   a_pf_start_format :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pf_start_valid_i |-> pf_start_i.format == pf_desc.format);
+                   pf_start_valid_i |-> pf_start_i.sb_fmt.format == start_desc.format);
+  a_pf_start_plane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pf_start_valid_i && pf_start_i.sb_fmt.plane |-> fmt_video(
+      start_desc.format
+  ));
   a_close_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ab_close_valid_i |-> active_q[ab_close_i.ab] && !closed_q[ab_close_i.ab]);
@@ -622,22 +635,22 @@ module skf_sig_cache #(
   ));
   a_commit_prefetched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_req_valid_o |-> active_q[p2_ab_q] && sig_done_q[p2_ab_q] &&
-                   hdr_done_q[p2_ab_q] && enc_res_q[p2_ab_q]);
+                   commit_req_valid_o |-> active_q[commit_ab_q] && sig_done_q[commit_ab_q] &&
+                   hdr_done_q[commit_ab_q] && enc_res_q[commit_ab_q]);
   a_no_elim_merged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_req_valid_o && commit_req_o.merged |-> !commit_req_o.eliminate);
   a_no_elim_failed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_req_valid_o && pf_err_q[p2_ab_q] |-> !commit_req_o.eliminate);
+                   commit_req_valid_o && prefetch_err_q[commit_ab_q] |-> !commit_req_o.eliminate);
   a_order_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= OrderCountW'(NumAb));
   a_pf_fill_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pf_valid_q |-> active_q[pf_ab_q] && !pf_hit[pf_ab_q]);
+                   capture_valid_q |-> active_q[capture_ab_q] && !start_hit[capture_ab_q]);
   a_ar_after_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ar_load |-> !pf_fill[ar_pick_ab] && !pf_hit[ar_pick_ab]);
+                   ar_load |-> !start_fill[ar_pick_ab] && !start_hit[ar_pick_ab]);
 `endif
 
 endmodule

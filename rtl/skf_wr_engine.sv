@@ -412,7 +412,8 @@ module skf_wr_engine #(
   assign b_data_done_after = (!has_body_q[b_entry] || body_b_q[b_entry] || b_is_body) &&
       (sig_b_q[b_entry] || b_is_sig);
   assign poison_fail = b_valid_i && b_is_poison && b_err;
-  assign retire_now = (b_valid_i && (b_is_hdr || (b_err_after && b_data_done_after))) || poison_fail;
+  assign retire_now = (b_valid_i && (b_is_hdr || (b_err_after && b_data_done_after))) ||
+      poison_fail;
   assign b_hit = b_valid_i ? entry_onehot(b_entry) : '0;
   assign retire_hit = retire_now ? entry_onehot(b_entry) : '0;
 

@@ -51,20 +51,20 @@ module skf_wr_engine_bus #(
   logic room;
 
   // W GENERATION
-  skf_wr_burst_t wq_item;
-  logic wq_valid;
-  logic wq_push_ready;
-  logic [WriteQueueCountW-1:0] wq_count;
-  logic gen;
-  logic gen_last;
-  logic gen_room;
-  logic [BEAT_W-1:0] gen_beat_q;
-  logic g1_valid_q;
-  logic g1_body_q;
-  logic g1_last_q;
-  logic g1_release_q;
-  ab_index_t g1_ab_q;
-  logic [DATA_W-1:0] g1_data_q;
+  skf_wr_burst_t queue_head;
+  logic queue_valid;
+  logic queue_push_ready;
+  logic [WriteQueueCountW-1:0] queue_count;
+  logic beat_go;
+  logic beat_last;
+  logic beat_room;
+  logic [BEAT_W-1:0] beat_index_q;
+  logic fetch_valid_q;
+  logic fetch_body_q;
+  logic fetch_last_q;
+  logic fetch_release_q;
+  ab_index_t fetch_ab_q;
+  logic [DATA_W-1:0] fetch_data_q;
   skf_axi_w_t skid_in;
   logic skid_push_ready;
   logic [SkidCountW-1:0] skid_count;
@@ -83,7 +83,7 @@ module skf_wr_engine_bus #(
 
   // AW
   // A burst is taken only when the write queue has room for it behind the AW in flight.
-  assign room = ({1'b0, wq_count} + {{WriteQueueCountW{1'b0}}, aw_valid_q}) < WriteQueueLimit;
+  assign room = ({1'b0, queue_count} + {{WriteQueueCountW{1'b0}}, aw_valid_q}) < WriteQueueLimit;
   assign burst_ready_o = (!aw_valid_q || aw_ready_i) && room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,56 +128,56 @@ module skf_wr_engine_bus #(
       .flush_i    (1'b0),
       .in_data_i  (aw_item_q),
       .in_valid_i (aw_done),
-      .in_ready_o (wq_push_ready),
-      .out_data_o (wq_item),
-      .out_valid_o(wq_valid),
-      .out_ready_i(gen && gen_last),
-      .count_o    (wq_count)
+      .in_ready_o (queue_push_ready),
+      .out_data_o (queue_head),
+      .out_valid_o(queue_valid),
+      .out_ready_i(beat_go && beat_last),
+      .count_o    (queue_count)
   );
 
   // BEAT GENERATION
-  assign gen_room = ({1'b0, skid_count} + {{SkidCountW{1'b0}}, g1_valid_q}) < SkidLimit;
-  assign gen = wq_valid && gen_room;
-  assign gen_last = ({1'b0, gen_beat_q} == (wq_item.beats - 1'b1));
+  assign beat_room = ({1'b0, skid_count} + {{SkidCountW{1'b0}}, fetch_valid_q}) < SkidLimit;
+  assign beat_go = queue_valid && beat_room;
+  assign beat_last = ({1'b0, beat_index_q} == (queue_head.beats - 1'b1));
 
-  assign beat_o.entry = wq_item.entry;
-  assign beat_o.kind = wq_item.kind;
-  assign beat_o.beat = gen_beat_q;
+  assign beat_o.entry = queue_head.entry;
+  assign beat_o.kind = queue_head.kind;
+  assign beat_o.beat = beat_index_q;
 
-  assign ab_read_valid_o = gen && (wq_item.kind == WR_BODY);
-  assign ab_read_o.ab = wq_item.ab;
-  assign ab_read_o.beat = gen_beat_q;
+  assign ab_read_valid_o = beat_go && (queue_head.kind == WR_BODY);
+  assign ab_read_o.ab = queue_head.ab;
+  assign ab_read_o.beat = beat_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gen_beat_q   <= '0;
-      g1_valid_q   <= 1'b0;
-      g1_body_q    <= 1'b0;
-      g1_last_q    <= 1'b0;
-      g1_release_q <= 1'b0;
-      g1_ab_q      <= '0;
+      beat_index_q    <= '0;
+      fetch_valid_q   <= 1'b0;
+      fetch_body_q    <= 1'b0;
+      fetch_last_q    <= 1'b0;
+      fetch_release_q <= 1'b0;
+      fetch_ab_q      <= '0;
     end else begin
-      if (gen) begin
-        gen_beat_q <= gen_last ? '0 : gen_beat_q + 1'b1;
+      if (beat_go) begin
+        beat_index_q <= beat_last ? '0 : beat_index_q + 1'b1;
       end
-      g1_valid_q   <= gen;
-      g1_body_q    <= (wq_item.kind == WR_BODY);
-      g1_last_q    <= gen_last;
-      g1_release_q <= gen && gen_last && (wq_item.kind == WR_BODY);
-      g1_ab_q      <= wq_item.ab;
+      fetch_valid_q   <= beat_go;
+      fetch_body_q    <= (queue_head.kind == WR_BODY);
+      fetch_last_q    <= beat_last;
+      fetch_release_q <= beat_go && beat_last && (queue_head.kind == WR_BODY);
+      fetch_ab_q      <= queue_head.ab;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (gen) begin
-      g1_data_q <= beat_data_i;
+    if (beat_go) begin
+      fetch_data_q <= beat_data_i;
     end
   end
 
   // SKID FIFO
-  assign skid_in.data = g1_body_q ? ab_read_data_i : g1_data_q;
+  assign skid_in.data = fetch_body_q ? ab_read_data_i : fetch_data_q;
   assign skid_in.strb = '1;
-  assign skid_in.last = g1_last_q;
+  assign skid_in.last = fetch_last_q;
 
   skf_fifo #(
       .data_t(skf_axi_w_t),
@@ -187,7 +187,7 @@ module skf_wr_engine_bus #(
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_data_i  (skid_in),
-      .in_valid_i (g1_valid_q),
+      .in_valid_i (fetch_valid_q),
       .in_ready_o (skid_push_ready),
       .out_data_o (w_o),
       .out_valid_o(w_valid_o),
@@ -199,7 +199,7 @@ module skf_wr_engine_bus #(
   // A buffer is handed back once its last body beat has been read, at acceptance when nothing is
   // read from it, or at retirement when a failed poisoned header left its body unread. Requests
   // from both sources queue in a mask, one release a cycle.
-  assign release_set  = release_i | (g1_release_q ? ab_onehot(g1_ab_q) : '0);
+  assign release_set  = release_i | (fetch_release_q ? ab_onehot(fetch_ab_q) : '0);
   assign release_pick = release_pend_q & (~release_pend_q + 1'b1);
 
   always_comb begin
@@ -244,18 +244,19 @@ module skf_wr_engine_bus #(
   a_release_set_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (release_pend_q & release_set) == '0);
   a_release_sources_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) g1_release_q |-> !release_i[g1_ab_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fetch_release_q |-> !release_i[fetch_ab_q]);
   a_burst_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_valid_i |-> burst_ready_o);
   a_write_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_done |-> wq_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_done |-> queue_push_ready);
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
       aw_o
   ));
   a_skid_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) g1_valid_q |-> skid_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid_q |-> skid_push_ready);
   a_w_after_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    w_valid_o && w_ready_i |-> w_bursts_q != '0);

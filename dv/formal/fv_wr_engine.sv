@@ -425,8 +425,9 @@ module fv_wr_engine (
   f_alloc_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ce_alloc_valid == alloc_pend_q &&
-                   (!ce_alloc_valid || (!live_q[alloc_entry] && ce_alloc.entry[CE_IDX_W-1:1] == '0 &&
-                                        ce_alloc.ab == AB_IDX_W'(alloc_ab_q))));
+                   (!ce_alloc_valid ||
+                    (!live_q[alloc_entry] && ce_alloc.entry[CE_IDX_W-1:1] == '0 &&
+                     ce_alloc.ab == AB_IDX_W'(alloc_ab_q))));
   f_retire_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ce_retire & (ce_retire - 1'b1)) == '0 &&
                    (ce_retire == '0 || retire_clean));

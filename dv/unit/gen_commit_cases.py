@@ -10,37 +10,57 @@ import skf_model as model  # noqa: E402
 BEAT = 32
 MAX_BODY_BEATS = 64
 
-# surface -> (format code, elimination enabled)
-SURFACES = [(0, 1), (1, 1), (2, 1), (3, 1), (4, 1), (5, 1), (3, 0)]
+# surface -> (surface format code, elimination enabled, chroma plane offset in pages)
+SURFACES = [(0, 1, 0), (1, 1, 0), (2, 1, 0), (3, 1, 0), (4, 1, 0), (5, 1, 0), (3, 0, 0),
+            (6, 1, 2), (7, 1, 2), (6, 1, 0)]
+YUV8, YUV10, YUV8_NO_Y = 7, 8, 9
 
 WR_NONE, WR_BODY, WR_SIG, WR_HDR, WR_POISON = 0, 1, 2, 3, 4
 
+PAGE_MASK = (1 << 28) - 1
+
 
 class Desc:
-    def __init__(self, surf, fmt, elim):
+    def __init__(self, surf, code, elim, plane):
         self.surf = surf
-        self.fmt = model.fmt_of(fmt)
+        self.code = code
         self.elim = elim
         self.hdr_page = 0x10 + surf
         self.sig_page = 0x20 + surf
         self.body_page = 0x40 + 0x10 * surf
         self.base_page = 0x1000 + 0x100 * surf
         self.size_pages = 0x10
+        self.plane_pages = plane
         self.epoch = (0x31 + 7 * surf) & 0xFF
+        self.model = model.Descriptor(fmt=code, elim=elim, base=self.base_page << 12, pages=self.size_pages,
+                                      hdr=self.hdr_page << 12, body=self.body_page << 12,
+                                      sig=self.sig_page << 12, plane=plane)
+
+    def plane(self, sb):
+        return self.model.sb_plane(sb)
+
+    def fmt(self, sb):
+        return self.model.sb_format(sb)
 
     def hdr_addr(self, sb):
-        return (self.hdr_page << 12) + 32 * sb
+        return self.model.hdr_addr(sb)
 
     def sig_addr(self, sb):
-        return (self.sig_page << 12) + 64 * sb
+        return self.model.sig_addr(sb)
 
     def body_addr(self, sb, half):
-        size = self.fmt.sb_bytes
-        return (self.body_page << 12) + 2 * size * sb + half * size
+        return self.model.body_addr(sb, half)
 
     def packed(self):
-        fields = [(1, 1), (self.elim, 1), (self.fmt.code, 3), (self.base_page, 28), (self.size_pages, 16),
-                  (self.hdr_page, 28), (self.body_page, 28), (self.sig_page, 28), (self.epoch, 8)]
+        # the fields that the registers derive when FRAME applies a descriptor
+        video = model.is_video(self.code)
+        offset = self.plane_pages if video else 0
+        split_page = self.base_page + (offset if video else self.size_pages)
+        uv_base_page = (self.base_page - offset) & PAGE_MASK
+        uv_body_page = (self.body_page - 2 * offset) & PAGE_MASK
+        fields = [(1, 1), (self.elim, 1), (self.code, 3), (self.base_page, 28), (self.size_pages, 16),
+                  (self.hdr_page, 28), (self.body_page, 28), (self.sig_page, 28), (self.plane_pages, 16),
+                  (self.epoch, 8), (split_page, 29), (uv_base_page, 28), (uv_body_page, 28)]
         value = 0
         for field, width in fields:
             value = value << width | (field & ((1 << width) - 1))
@@ -66,7 +86,7 @@ def crc_words(block):
 class Generator:
     def __init__(self, seed):
         self.rng = random.Random(seed)
-        self.desc = [Desc(s, f, e) for s, (f, e) in enumerate(SURFACES)]
+        self.desc = [Desc(s, f, e, p) for s, (f, e, p) in enumerate(SURFACES)]
         self.mem = Memory()
         self.initial = {}
         self.cases = []
@@ -85,15 +105,16 @@ class Generator:
     def old_image(self, surf, sb, crcs, **change):
         """Old signatures and a good old header that eliminate crcs, then apply the changes."""
         d = self.desc[surf]
+        fmt = d.fmt(sb)
         sigs = model.sig_block(crcs)
-        header = model.Header(mode=model.MODE_COMPRESSED, format=d.fmt.code, sig_valid=1,
-                              half=self.rng.randint(0, 1), epoch=d.epoch, lens=self.random_lens(d.fmt),
+        header = model.Header(mode=model.MODE_COMPRESSED, format=d.code, plane=d.plane(sb), sig_valid=1,
+                              half=self.rng.randint(0, 1), epoch=d.epoch, lens=self.random_lens(fmt),
                               digest=model.digest(sigs), body_page=d.body_page)
         if change.get("solid"):
             header.mode = model.MODE_SOLID
             header.lens = (0,) * 16
-            header.colour = self.rng.getrandbits(8 * d.fmt.bpp)
-        for name in ("format", "epoch", "body_page", "sig_valid", "digest", "lens"):
+            header.colour = self.rng.getrandbits(8 * fmt.bpp)
+        for name in ("format", "plane", "epoch", "body_page", "sig_valid", "digest", "lens"):
             if name in change:
                 setattr(header, name, change[name])
         raw = bytearray(model.build_header(header))
@@ -108,7 +129,8 @@ class Generator:
                wr_err=WR_NONE, war=0):
         """hdr_rd_err: failed old header reads, 1 retried with success, 2 both failed."""
         d = self.desc[surf]
-        fmt = d.fmt
+        fmt = d.fmt(sb)
+        plane = d.plane(sb)
         if crcs is None:
             crcs = [self.rng.getrandbits(32) for _ in range(16)]
         if solid:
@@ -124,17 +146,19 @@ class Generator:
         old_raw = self.mem.read(d.hdr_addr(sb), 32)
         old_sig = self.mem.read(d.sig_addr(sb), 64)
         old = model.parse_header(old_raw)
-        faulty = bool(model.header_faults(old_raw, fmt))
+        faults = set(model.header_faults(old_raw, d.code, plane))
+        faulty = bool(faults)
         poison = hdr_rd_err >= 2
 
         eliminate = (not partial and d.elim and not poison and not sig_rd_err and not faulty
-                     and old.sig_valid and old.format == fmt.code and old.epoch == d.epoch
+                     and old.sig_valid and old.format == d.code and old.plane == plane and old.epoch == d.epoch
                      and old.body_page == d.body_page and crc_words(old_sig) == crcs
                      and model.digest(old_sig) == old.digest)
-        half = 0 if (faulty or poison) else 1 - old.half
+        # only a corrupt header (faults 1 and 2) loses its live half
+        half = 0 if ({1, 2} & faults or poison) else 1 - old.half
         sigs = model.sig_block(crcs)
-        new = model.Header(mode=model.MODE_SOLID if solid else model.MODE_COMPRESSED, format=fmt.code,
-                           sig_valid=1, half=half, epoch=d.epoch, lens=lens, colour=colour,
+        new = model.Header(mode=model.MODE_SOLID if solid else model.MODE_COMPRESSED, format=d.code,
+                           plane=plane, sig_valid=1, half=half, epoch=d.epoch, lens=lens, colour=colour,
                            digest=model.digest(sigs), body_page=d.body_page)
         new_raw = model.build_header(new)
         if new_raw[30:32] != model.check_code(new_raw).to_bytes(2, "little"):
@@ -154,10 +178,10 @@ class Generator:
                 self.mem.write(d.hdr_addr(sb), new_raw)
 
         self.cases.append(dict(
-            surf=surf, sb=sb, partial=int(partial), solid=int(solid), body_beats=body_beats,
+            surf=surf, sb=sb, plane=plane, partial=int(partial), solid=int(solid), body_beats=body_beats,
             hdr_rd_err=hdr_rd_err, sig_rd_err=sig_rd_err, wr_err=wr_err, eliminate=int(eliminate),
             drop=int(not eliminate and wr_err != WR_NONE), war=war, lens=lens, colour=colour,
-            saved=fmt.sb_bytes if eliminate else fmt.sb_bytes - BEAT * body_beats,
+            saved=fmt.sb_bytes if eliminate else fmt.sb_bytes - BEAT * body_beats, sb_bytes=fmt.sb_bytes,
             counted=int(eliminate or wr_err == WR_NONE),
             hdr_addr=d.hdr_addr(sb), sig_addr=d.sig_addr(sb), body_addr=d.body_addr(sb, half),
             merge_body_addr=d.body_addr(sb, old.half), old_hdr=old_raw, crcs=crcs, new_hdr=new_raw,
@@ -259,6 +283,45 @@ class Generator:
             self.commit(surf, sb, crcs, solid=self.rng.random() < 0.2, partial=self.rng.random() < 0.15,
                         war=self.rng.choice([0] * 8 + [5, 17]), hdr_rd_err=self.rng.choice([0] * 16 + [1, 2]))
 
+        # VIDEO PLANES
+        # Y and UV SBs of both video formats, coded and solid, each rewritten once with the same data
+        for surf, sbs in ((YUV8, (1, 32 + 1)), (YUV10, (2, 16 + 3)), (YUV8_NO_Y, (0, 5))):
+            for sb in sbs:
+                for solid in (False, True):
+                    crcs = [self.rng.getrandbits(32) for _ in range(16)]
+                    self.commit(surf, sb + 8 * solid, crcs, solid=solid)
+                    if not self.commit(surf, sb + 8 * solid, crcs, solid=solid):
+                        raise AssertionError(f"video rewrite on surface {surf} SB {sb + 8 * solid}")
+
+        # The old header matches in all but the plane bit. A compressed one is a format fault,
+        # a solid one only fails the elimination compare.
+        for surf, sb, change, expect in ((YUV8, 34, {}, True), (YUV8, 35, {"plane": 0}, False),
+                                         (YUV8, 3, {"plane": 1}, False),
+                                         (YUV10, 20, {"plane": 0, "solid": True}, False),
+                                         (YUV10, 4, {"plane": 1, "solid": True}, False),
+                                         (YUV10, 21, {}, True), (YUV8, 36, {"format": 7}, False)):
+            crcs = [self.rng.getrandbits(32) for _ in range(16)]
+            self.old_image(surf, sb, crcs, **change)
+            if self.commit(surf, sb, crcs) != expect:
+                raise AssertionError(f"plane rule case on surface {surf} SB {sb}")
+
+        # merges of UV SBs take the old body from the UV plane's slot
+        for surf, sb in ((YUV8, 37), (YUV10, 22), (YUV8_NO_Y, 12)):
+            crcs = [self.rng.getrandbits(32) for _ in range(16)]
+            self.old_image(surf, sb, crcs)
+            self.commit(surf, sb, crcs, partial=True)
+
+        # random mix over both planes
+        for _ in range(random_count // 2):
+            surf = self.rng.choice((YUV8, YUV10, YUV8_NO_Y))
+            first_uv = self.desc[surf].model.first_j(1)
+            sb = self.rng.choice((self.rng.randrange(first_uv + 8, first_uv + 12),
+                                  self.rng.randrange(first_uv - 4, first_uv) if first_uv else 28))
+            key = (surf, sb)
+            crcs = self.last_crcs[key] if key in self.last_crcs and self.rng.random() < 0.5 else None
+            self.commit(surf, sb, crcs, solid=self.rng.random() < 0.2, partial=self.rng.random() < 0.15,
+                        war=self.rng.choice([0] * 8 + [5, 17]), hdr_rd_err=self.rng.choice([0] * 16 + [1, 2]))
+
     # FILES
 
     def write(self, out):
@@ -279,18 +342,19 @@ class Generator:
             word = (c["surf"] | c["sb"] << 4 | c["partial"] << 24 | c["solid"] << 25 | c["body_beats"] << 26
                     | int(c["hdr_rd_err"] >= 1) << 33 | c["sig_rd_err"] << 34 | wr_err << 35 | c["eliminate"] << 37
                     | c["drop"] << 38 | int(c["hdr_rd_err"] >= 2) << 39 | c["war"] << 40 | c["saved"] << 48
-                    | c["counted"] << 60 | poison_err << 61)
+                    | c["counted"] << 60 | poison_err << 61 | c["plane"] << 62)
             word |= le(c["lens"]) << 64 | c["colour"] << 192
             ctrl.append(word)
-            addr.append(c["hdr_addr"] | c["sig_addr"] << 40 | c["body_addr"] << 80 | c["merge_body_addr"] << 120)
+            addr.append(c["hdr_addr"] | c["sig_addr"] << 40 | c["body_addr"] << 80 | c["merge_body_addr"] << 120
+                        | c["sb_bytes"] << 160)
             body += c["body"] + [0] * (MAX_BODY_BEATS - len(c["body"]))
         lines("ctrl.hex", ctrl, 64)
-        lines("addr.hex", addr, 40)
+        lines("addr.hex", addr, 44)
         lines("old_hdr.hex", [le(c["old_hdr"]) for c in self.cases], 64)
         lines("crc.hex", [le(model.sig_block(c["crcs"])) for c in self.cases], 128)
         lines("exp_hdr.hex", [le(c["new_hdr"]) for c in self.cases], 64)
         lines("body.hex", body, 64)
-        lines("desc.hex", [d.packed() for d in self.desc] + [0] * (16 - len(self.desc)), 36)
+        lines("desc.hex", [d.packed() for d in self.desc] + [0] * (16 - len(self.desc)), 64)
 
         initial = sorted(self.initial)
         final = sorted(set(self.mem.beats) | set(self.initial))

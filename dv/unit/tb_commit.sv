@@ -156,12 +156,12 @@ module tb_commit;
   // VECTORS
   string vec_dir;
   logic [255:0] ctrl_mem[MaxCases];
-  logic [159:0] addr_mem[MaxCases];
+  logic [175:0] addr_mem[MaxCases];
   logic [255:0] old_hdr_mem[MaxCases];
   logic [511:0] crc_mem[MaxCases];
   logic [255:0] exp_hdr_mem[MaxCases];
   logic [255:0] body_mem[MaxCases*MaxBodyBeats];
-  logic [143:0] desc_mem[NUM_SURF];
+  logic [255:0] desc_mem[NUM_SURF];
   logic [31:0] count_mem[3];
   logic [31:0] init_addr_mem[MaxInit];
   logic [255:0] init_data_mem[MaxInit];
@@ -249,8 +249,15 @@ module tb_commit;
     return addr_mem[index][159:120];
   endfunction
 
-  function automatic skf_fmt_e case_format(int index);
-    return skf_fmt_e'(desc[ctrl_mem[index][3:0]].format);
+  function automatic int case_sb_bytes(int index);
+    return int'(addr_mem[index][171:160]);
+  endfunction
+
+  function automatic skf_sb_fmt_t case_sb_fmt(int index);
+    skf_sb_fmt_t sb_fmt;
+    sb_fmt.plane  = ctrl_mem[index][62];
+    sb_fmt.format = desc[ctrl_mem[index][3:0]].format;
+    return sb_fmt;
   endfunction
 
   function automatic logic [ID_CLASS_W-1:0] id_class(logic [MST_ID_W-1:0] id);
@@ -330,33 +337,33 @@ module tb_commit;
   logic [DATA_W-1:0] mem[MemBeats];
 
   // read bursts waiting for their data phase
-  logic [MST_ID_W-1:0] rq_id[QueueDepth];
-  logic [ADDR_W-1:0] rq_addr[QueueDepth];
-  int rq_len[QueueDepth];
-  logic rq_err[QueueDepth];
-  int rq_time[QueueDepth];
-  int rq_head = 0;
-  int rq_tail = 0;
+  logic [MST_ID_W-1:0] read_id[QueueDepth];
+  logic [ADDR_W-1:0] read_addr[QueueDepth];
+  int read_len[QueueDepth];
+  logic read_err[QueueDepth];
+  int read_time[QueueDepth];
+  int read_head = 0;
+  int read_tail = 0;
   int r_beat = 0;
 
   // write bursts in AW order
-  logic [MST_ID_W-1:0] wq_id[QueueDepth];
-  logic [ADDR_W-1:0] wq_addr[QueueDepth];
-  int wq_len[QueueDepth];
-  logic wq_err[QueueDepth];
-  logic wq_poison[QueueDepth];
-  int wq_head = 0;
-  int wq_tail = 0;
+  logic [MST_ID_W-1:0] write_id[QueueDepth];
+  logic [ADDR_W-1:0] write_addr[QueueDepth];
+  int write_len[QueueDepth];
+  logic write_err[QueueDepth];
+  logic write_poison[QueueDepth];
+  int write_head = 0;
+  int write_tail = 0;
   int w_beat = 0;
 
   // responses in completion order
-  logic [MST_ID_W-1:0] bq_id[QueueDepth];
-  logic [ADDR_W-1:0] bq_addr[QueueDepth];
-  logic bq_err[QueueDepth];
-  logic bq_poison[QueueDepth];
-  int bq_time[QueueDepth];
-  int bq_head = 0;
-  int bq_tail = 0;
+  logic [MST_ID_W-1:0] resp_id[QueueDepth];
+  logic [ADDR_W-1:0] resp_addr[QueueDepth];
+  logic resp_err[QueueDepth];
+  logic resp_poison[QueueDepth];
+  int resp_time[QueueDepth];
+  int resp_head = 0;
+  int resp_tail = 0;
 
   // The first header reads of a case fail as many times as the case asks.
   function automatic logic read_fails(logic [ADDR_W-1:0] addr);
@@ -392,26 +399,26 @@ module tb_commit;
       if (ar_valid && ar_ready) begin
         if (id_class(ar.id) != ID_WRP) fail("prefetch AR with a wrong ID class");
         if (ar.size != 3'd5 || ar.burst != BURST_INCR) fail("prefetch AR size or burst");
-        rq_id[rq_tail%QueueDepth]   = ar.id;
-        rq_addr[rq_tail%QueueDepth] = ar.addr;
-        rq_len[rq_tail%QueueDepth]  = int'(ar.len);
-        rq_err[rq_tail%QueueDepth]  = read_fails(ar.addr);
-        rq_time[rq_tail%QueueDepth] = cycle + Latency;
-        rq_tail++;
+        read_id[read_tail%QueueDepth]   = ar.id;
+        read_addr[read_tail%QueueDepth] = ar.addr;
+        read_len[read_tail%QueueDepth]  = int'(ar.len);
+        read_err[read_tail%QueueDepth]  = read_fails(ar.addr);
+        read_time[read_tail%QueueDepth] = cycle + Latency;
+        read_tail++;
       end
       r_valid <= 1'b0;
-      if (rq_head != rq_tail && rq_time[rq_head%QueueDepth] <= cycle && $urandom_range(
+      if (read_head != read_tail && read_time[read_head%QueueDepth] <= cycle && $urandom_range(
               0, 9
           ) < 8) begin
-        r.id <= rq_id[rq_head%QueueDepth];
+        r.id <= read_id[read_head%QueueDepth];
         // failed reads still carry the stored data, so only the response marks them
-        r.data <= mem[16'((rq_addr[rq_head%QueueDepth]>>5)+ADDR_W'(r_beat))];
-        r.resp <= rq_err[rq_head%QueueDepth] ? RESP_SLVERR : RESP_OKAY;
-        r.last <= (r_beat == rq_len[rq_head%QueueDepth]);
+        r.data <= mem[16'((read_addr[read_head%QueueDepth]>>5)+ADDR_W'(r_beat))];
+        r.resp <= read_err[read_head%QueueDepth] ? RESP_SLVERR : RESP_OKAY;
+        r.last <= (r_beat == read_len[read_head%QueueDepth]);
         r_valid <= 1'b1;
-        if (r_beat == rq_len[rq_head%QueueDepth]) begin
+        if (r_beat == read_len[read_head%QueueDepth]) begin
           r_beat = 0;
-          rq_head++;
+          read_head++;
         end else begin
           r_beat++;
         end
@@ -445,8 +452,8 @@ module tb_commit;
       if (aw_valid && aw_ready) begin
         if (id_class(aw.id) != ID_BODY) fail("commit AW with a wrong ID class");
         if (aw.size != 3'd5 || aw.burst != BURST_INCR) fail("commit AW size or burst");
-        wq_poison[wq_tail%QueueDepth] = 1'b0;
-        wq_err[wq_tail%QueueDepth] = write_fails(aw.addr);
+        write_poison[write_tail%QueueDepth] = 1'b0;
+        write_err[write_tail%QueueDepth] = write_fails(aw.addr);
         index = case_at(aw.addr, WrHdr);
         if (index >= 0 && state[index] == CaseCommitted) begin
           if (aw.len != 8'd0) fail("header AW length");
@@ -454,8 +461,8 @@ module tb_commit;
             if (sig_ok_seen[index] || body_ok_seen[index])
               fail($sformatf("case %0d poisoned header after its data", index));
             poison_aw_seen[index] = 1'b1;
-            wq_poison[wq_tail%QueueDepth] = 1'b1;
-            wq_err[wq_tail%QueueDepth] = case_poison_err(index);
+            write_poison[write_tail%QueueDepth] = 1'b1;
+            write_err[write_tail%QueueDepth] = case_poison_err(index);
           end else if (!sig_ok_seen[index] || (!case_solid(index) && !body_ok_seen[index])) begin
             fail($sformatf("case %0d header AW before its body and signature B", index));
           end
@@ -466,28 +473,29 @@ module tb_commit;
         if (index >= 0 && state[index] == CaseCommitted && case_hdr_rd_twice(index) &&
             !poison_ok_seen[index])
           fail($sformatf("case %0d data AW before the poisoned header B", index));
-        wq_id[wq_tail%QueueDepth]   = aw.id;
-        wq_addr[wq_tail%QueueDepth] = aw.addr;
-        wq_len[wq_tail%QueueDepth]  = int'(aw.len);
-        wq_tail++;
+        write_id[write_tail%QueueDepth]   = aw.id;
+        write_addr[write_tail%QueueDepth] = aw.addr;
+        write_len[write_tail%QueueDepth]  = int'(aw.len);
+        write_tail++;
       end
 
       if (w_valid && w_ready) begin
-        if (wq_head == wq_tail) fail("W beat without an AW");
+        if (write_head == write_tail) fail("W beat without an AW");
         if (w.strb != '1) fail("W strobe not all ones");
-        if (w.last != (w_beat == wq_len[wq_head%QueueDepth])) fail("W last misplaced");
-        if (wq_poison[wq_head%QueueDepth] && w.data != HDR_POISON) fail("poisoned header data");
-        if (!wq_err[wq_head%QueueDepth]) begin
-          mem[16'((wq_addr[wq_head%QueueDepth]>>5)+ADDR_W'(w_beat))] = w.data;
+        if (w.last != (w_beat == write_len[write_head%QueueDepth])) fail("W last misplaced");
+        if (write_poison[write_head%QueueDepth] && w.data != HDR_POISON)
+          fail("poisoned header data");
+        if (!write_err[write_head%QueueDepth]) begin
+          mem[16'((write_addr[write_head%QueueDepth]>>5)+ADDR_W'(w_beat))] = w.data;
         end
         if (w.last) begin
-          bq_id[bq_tail%QueueDepth]   = wq_id[wq_head%QueueDepth];
-          bq_addr[bq_tail%QueueDepth] = wq_addr[wq_head%QueueDepth];
-          bq_err[bq_tail%QueueDepth]  = wq_err[wq_head%QueueDepth];
-          bq_poison[bq_tail%QueueDepth] = wq_poison[wq_head%QueueDepth];
-          bq_time[bq_tail%QueueDepth] = cycle + Latency + $urandom_range(0, 3);
-          bq_tail++;
-          wq_head++;
+          resp_id[resp_tail%QueueDepth]   = write_id[write_head%QueueDepth];
+          resp_addr[resp_tail%QueueDepth] = write_addr[write_head%QueueDepth];
+          resp_err[resp_tail%QueueDepth]  = write_err[write_head%QueueDepth];
+          resp_poison[resp_tail%QueueDepth] = write_poison[write_head%QueueDepth];
+          resp_time[resp_tail%QueueDepth] = cycle + Latency + $urandom_range(0, 3);
+          resp_tail++;
+          write_head++;
           w_beat = 0;
         end else begin
           w_beat++;
@@ -495,22 +503,22 @@ module tb_commit;
       end
 
       b_valid <= 1'b0;
-      if (bq_head != bq_tail && bq_time[bq_head%QueueDepth] <= cycle && $urandom_range(
+      if (resp_head != resp_tail && resp_time[resp_head%QueueDepth] <= cycle && $urandom_range(
               0, 9
           ) < 8) begin
-        b.id <= bq_id[bq_head%QueueDepth];
-        b.resp <= bq_err[bq_head%QueueDepth] ? RESP_SLVERR : RESP_OKAY;
+        b.id <= resp_id[resp_head%QueueDepth];
+        b.resp <= resp_err[resp_head%QueueDepth] ? RESP_SLVERR : RESP_OKAY;
         b_valid <= 1'b1;
-        if (!bq_err[bq_head%QueueDepth]) begin
-          index = case_at(bq_addr[bq_head%QueueDepth], WrBody);
+        if (!resp_err[resp_head%QueueDepth]) begin
+          index = case_at(resp_addr[resp_head%QueueDepth], WrBody);
           if (index >= 0) body_ok_seen[index] = 1'b1;
-          index = case_at(bq_addr[bq_head%QueueDepth], WrSig);
+          index = case_at(resp_addr[resp_head%QueueDepth], WrSig);
           if (index >= 0) sig_ok_seen[index] = 1'b1;
-          index = case_at(bq_addr[bq_head%QueueDepth], WrHdr);
-          if (index >= 0 && bq_poison[bq_head%QueueDepth]) poison_ok_seen[index] = 1'b1;
+          index = case_at(resp_addr[resp_head%QueueDepth], WrHdr);
+          if (index >= 0 && resp_poison[resp_head%QueueDepth]) poison_ok_seen[index] = 1'b1;
           else if (index >= 0) hdr_ok_seen[index] = 1'b1;
         end
-        bq_head++;
+        resp_head++;
       end
     end
   end
@@ -564,7 +572,7 @@ module tb_commit;
       state[index] = CaseStarted;
       pf_start.ab <= AB_IDX_W'(ab);
       pf_start.key <= case_key(index);
-      pf_start.format <= case_format(index);
+      pf_start.sb_fmt <= case_sb_fmt(index);
       pf_start_valid <= 1'b1;
       @(posedge clk);
       pf_start_valid <= 1'b0;
@@ -657,7 +665,7 @@ module tb_commit;
         if (index < 0 || !case_partial(index) || merged_seen[index])
           fail("merge request for a buffer that needs none");
         if (merge_req.key != case_key(index)) fail("merge key");
-        if (merge_req.format != case_format(index)) fail("merge format");
+        if (merge_req.sb_fmt != case_sb_fmt(index)) fail("merge SB format");
         if (merge_req.hdr_err != case_hdr_rd_twice(index)) fail("merge header error flag");
         if (!case_hdr_rd_twice(index)) begin
           if (merge_req.hdr != old_hdr_mem[index]) fail("merge old header");
@@ -730,8 +738,7 @@ module tb_commit;
         if (commit_req.sig != crc_mem[index]) fail("commit signatures");
         if (commit_req.poison != case_hdr_rd_twice(index)) fail("commit poison flag");
       end
-      if (commit_req.sb_bytes != ((SB_OFS_W + 1)'(1) << fmt_sb_shift(case_format(index))))
-        fail("commit SB size");
+      if (int'(commit_req.sb_bytes) != case_sb_bytes(index)) fail("commit SB size");
       committed_elim[index] = commit_req.eliminate;
       state[index] = CaseCommitted;
     end
@@ -771,7 +778,8 @@ module tb_commit;
           end
           if (case_wr_err(index) == WrNone && !case_poison_err(index) && !hdr_ok_seen[index])
             fail("header never written");
-          if (case_hdr_rd_twice(index) && !poison_aw_seen[index]) fail("poisoned header never written");
+          if (case_hdr_rd_twice(index) && !poison_aw_seen[index])
+            fail("poisoned header never written");
           // a failed poisoned header hands back its unread buffer just after the retirement
           entry_case[entry] = -1;
           if (ab_owner[case_ab[index]] != index) begin

@@ -109,13 +109,17 @@ module tb_rd_buf;
   endfunction
 
   // REFERENCE PATTERNS
-  function automatic skf_fmt_e surf_format(input int surf);
+  // Surface 1 stands for the UV plane of an 8-bit video surface, whose SBs are the size of RG8.
+  function automatic skf_sb_fmt_t surf_sb_fmt(input int surf);
+    skf_sb_fmt_t sb_fmt;
+    sb_fmt.plane = (surf == 1);
     case (surf)
-      0: return FMT_R8;
-      1: return FMT_RG8;
-      2: return FMT_RGBA8;
-      default: return FMT_RGBA16F;
+      0: sb_fmt.format = FMT_R8;
+      1: sb_fmt.format = FMT_YUV420_8;
+      2: sb_fmt.format = FMT_RGBA8;
+      default: sb_fmt.format = FMT_RGBA16F;
     endcase
+    return sb_fmt;
   endfunction
 
   function automatic int sb_bytes(input int surf);
@@ -222,7 +226,7 @@ module tb_rd_buf;
     fields.id              = SLV_ID_W'(burst_id[burst]);
     fields.key.surf        = SURF_W'(surf);
     fields.key.sb          = SB_IDX_W'(sb);
-    fields.format          = surf_format(surf);
+    fields.sb_fmt          = surf_sb_fmt(surf);
     fields.pt              = (kind == KindPt);
     fields.err             = (kind == KindErr);
     fields.offset          = SB_OFS_W'(offset);
@@ -588,7 +592,7 @@ module tb_rd_buf;
         job_ready_cycle[job_tail%MaxJobs] = cycle + rnd(job_delay_max + 1);
         job_tail++;
         lookups_seen++;
-        if (lookup.format != surf_format(int'(lookup.key.surf))) fail("lookup format");
+        if (lookup.sb_fmt != surf_sb_fmt(int'(lookup.key.surf))) fail("lookup SB format");
       end
       if (pt_pop) pt_popped++;
       if (done_expected) begin
@@ -636,7 +640,7 @@ module tb_rd_buf;
                 ab_alloc_valid <= 1'b1;
                 ab_alloc.ab <= AB_IDX_W'(buffer);
                 ab_alloc.key <= make_key(key);
-                ab_alloc.format <= surf_format(key / NumSb);
+                ab_alloc.sb_fmt <= surf_sb_fmt(key / NumSb);
               end
             end
           end
