@@ -2,7 +2,8 @@ Compressed surface format
 =========================
 
 A surface is compressed in superblocks (SBs) of 16 tiles of 4x4 pixels. Each SB is stored as a 32-byte header, a
-body slot and 64 bytes of signatures, in three separate buffers. This document fixes every bit of those three
+body slot and 64 bytes of signatures, in three separate buffers. A video surface holds two planes, luma (Y) and
+interleaved chroma (UV), and each plane is cut into SBs of its own. This document fixes every bit of those three
 buffers. Byte order is little-endian throughout, and bit 0 is the least significant bit of a byte or field.
 
 Pixel formats
@@ -54,14 +55,83 @@ Pixel formats
      - 128
      - Y (16), Co (17), Cg (17), A (16)
 
-Codes 6 and 7 are reserved. The channel number c used below is the position in the last column, starting at 0.
+   * - 6
+     - YUV420_8
+     - 1 (Y), 2 (UV)
+     - per plane
+     - per plane
+     - per plane
+   * - 7
+     - YUV420_10
+     - 2 (Y), 4 (UV)
+     - per plane
+     - per plane
+     - per plane
+
+Every SB is coded in one coding format. For codes 0 to 5 it is the surface format itself. The two video formats
+hold 4:2:0 frames with the samples of NV12 (YUV420_8, 8 bits) and of P010 (YUV420_10, each sample in a 16-bit
+word), and each of their planes is block-linear on its own. The planes are coded as follows:
+
+.. list-table:: Video planes
+   :header-rows: 1
+
+   * - surface format
+     - plane
+     - SB size S
+     - tile size T
+     - coding format
+     - coded channels (bits)
+     - solid pixel bytes
+   * - YUV420_8
+     - 0 (Y)
+     - 256
+     - 16
+     - R8 (code 0)
+     - Y (8)
+     - 1
+   * - YUV420_8
+     - 1 (UV)
+     - 512
+     - 32
+     - RG8 (code 1)
+     - U (8), V (8)
+     - 2
+   * - YUV420_10
+     - 0 (Y)
+     - 512
+     - 32
+     - Y10 (code 6)
+     - Y (10)
+     - 2
+   * - YUV420_10
+     - 1 (UV)
+     - 1024
+     - 64
+     - UV10 (code 7)
+     - U (10), V (10)
+     - 4
+
+Y10 and UV10 are coding formats only. Their codes are never written to a header or a register. The UV plane
+interleaves the samples with U (Cb) first, so a UV pixel is U then V. The channel number c used below is the
+position in the coded channel list, starting at 0.
 
 Client layout
 -------------
 
 SB k of a surface covers the client bytes ``[base + k*S, base + (k+1)*S)``. Tile t of the SB (t = 0 to 15, raster
 order over the 4x4 tiles of the SB) covers SB bytes ``[t*T, (t+1)*T)``. Pixel p of a tile (p = 4*y + x, raster
-order) covers tile bytes ``[p*B, (p+1)*B)`` for B bytes per pixel.
+order) covers tile bytes ``[p*B, (p+1)*B)`` for B bytes per pixel. The SB's header index j, which places its
+header, body slot and signatures, is k.
+
+A video surface of ``pages`` 4 KB pages with a plane offset of ``plane`` pages (SURF_PLANE) is split at
+``P = min(plane, pages)``. The Y plane is the client range ``[base, base + 4096*P)`` and the UV plane the range
+``[base + 4096*P, base + 4096*pages)``. Each plane is laid out in SBs of its own S as above, counted from the start
+of the plane. With ``N0 = 4096*P / S_Y`` Y SBs and ``N1 = 4096*(pages - P) / S_UV`` UV SBs, Y SB k has header
+index ``j = k`` and UV SB k has ``j = N0 + k``. A plane offset of 0 leaves no Y plane, and an offset of ``pages``
+or more leaves no UV plane. Both are legal.
+
+The client offset of an SB is the offset of its first byte from ``base``. It is ``k*S`` for a single-plane surface
+and for the Y plane, and ``4096*P + k*S_UV`` for UV SB k.
 
 Pixel unpacking:
 
@@ -74,6 +144,12 @@ Pixel unpacking:
 * RGBA16F: R, G, B and A are the 16-bit words at bytes 0, 2, 4 and 6. Each half-float h is first mapped to the
   order-preserving integer ``m = h[15] ? ~h : (h | 0x8000)`` (16 bits). The map is a bijection on all 65,536
   codes, so NaN payloads, both zeros and subnormals are kept exactly.
+* Y10: Y is bits 15:6 of the 16-bit word.
+* UV10: U is bits 15:6 of the word at byte 0, V is bits 15:6 of the word at byte 2.
+
+The YUV420_8 planes are unpacked as R8 (Y is byte 0) and RG8 (U is byte 0, V is byte 1). When a coded Y10 or UV10
+tile is decoded, each value is packed back into bits 15:6 of its word with bits 5:0 zero. The raw rule below keeps
+every tile whose bits 5:0 are not all zero out of the coded path.
 
 Colour transform
 ----------------
@@ -87,7 +163,8 @@ YCoCg-R transform. Shifts are arithmetic on signed values::
     Y  = t + (Cg >> 1)         (N bits, unsigned)
 
 The inverse is ``t = Y - (Cg >> 1)``, ``G = Cg + t``, ``B = t - (Co >> 1)``, ``R = B + Co``. Co and Cg are coded
-as unsigned (N+1)-bit patterns. A is coded as it is. R8 and RG8 are not transformed.
+as unsigned (N+1)-bit patterns. A is coded as it is. R8, RG8, Y10 and UV10 are not transformed, so no plane of a
+video surface is.
 
 Prediction and residuals
 ------------------------
@@ -122,54 +199,75 @@ written least significant bit first. With C coded channels, the stream holds, in
    each w bits of that channel wide;
 #. zero bits up to the next byte boundary.
 
-The coded length L is the number of bytes of this stream. When L is T or more, the tile is stored raw: its record
-is the T client bytes of the tile, unchanged, and its length field is T. A length field of exactly T therefore
-always means raw. A coded record is never longer than T - 1 bytes.
+The coded length L is the number of bytes of this stream. When L is T or more, the tile is stored raw. Its record
+is then the T client bytes of the tile, unchanged, and its length field is T. A Y10 or UV10 tile is also stored raw
+when any of its 16-bit words has a nonzero bit in 5:0, whatever its L, because the coded record carries bits 15:6
+only. A length field of exactly T therefore always means raw, and a coded record is never longer than T - 1 bytes.
 
 .. list-table:: Record length limits in bytes
    :header-rows: 1
 
-   * - format
+   * - coding format
      - shortest coded record
+     - longest coded record
      - T (raw)
    * - R8
      - 2
+     - 15
      - 16
    * - RG8
      - 3
+     - 30
      - 32
    * - RGB565
      - 4
+     - 31
      - 32
    * - RGBA8
      - 7
+     - 63
      - 64
    * - RGB10A2
      - 7
+     - 63
      - 64
    * - RGBA16F
      - 11
+     - 127
      - 128
+   * - Y10
+     - 2
+     - 21
+     - 32
+   * - UV10
+     - 4
+     - 41
+     - 64
+
+Y10 and UV10 never reach T by their coded length, so their raw records come from the low-bit rule alone.
 
 Body slot
 ---------
 
-Each SB owns a body slot of 2S bytes at ``body_base + 2*S*k``, made of half 0 and half 1 of S bytes each. The
-header names the live half. Tile records are packed back to back in tile order from byte 0 of the live half, with
-no gap. The body is ``ceil(sum(len) / 32)`` beats of 32 bytes, written and fetched as one burst, and the bytes
-after the last record up to the end of the last beat are zero. A solid SB has no body.
+Each SB owns a body slot of 2S bytes at ``body_base + 2*c`` for the client offset c of the SB, which is
+``body_base + 2*S*k`` for a single-plane surface. The slot is made of half 0 and half 1 of S bytes each, and the
+header names the live half. The body buffer of any surface is therefore ``2*4096*pages`` bytes. Tile records are
+packed back to back in tile order from byte 0 of the live half, with no gap. The body is ``ceil(sum(len) / 32)``
+beats of 32 bytes, written and fetched as one burst, and the bytes after the last record up to the end of the last
+beat are zero. A solid SB has no body.
 
 Signatures
 ----------
 
-The signature slot of SB k is the 64 bytes at ``sig_base + 64*k``. Word t (bytes 4t to 4t+3) is the CRC-32 of the
-T client bytes of tile t, in address order. CRC-32 is the one of zlib: reflected polynomial 0xEDB88320, initial
-value 0xFFFFFFFF, final XOR 0xFFFFFFFF. The signature digest is the CRC-32 of the 64 signature bytes.
+The signature slot of the SB with header index j is the 64 bytes at ``sig_base + 64*j``. Word t (bytes 4t to 4t+3)
+is the CRC-32 of the T client bytes of tile t, in address order. CRC-32 is the one of zlib: reflected polynomial
+0xEDB88320, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF. The signature digest is the CRC-32 of the 64 signature
+bytes.
 
 Header
 ------
 
-The header of SB k is the 32 bytes at ``hdr_base + 32*k``.
+The header of the SB with header index j is the 32 bytes at ``hdr_base + 32*j``.
 
 .. list-table:: Header fields
    :header-rows: 1
@@ -185,7 +283,7 @@ The header of SB k is the 32 bytes at ``hdr_base + 32*k``.
    * - 4:2
      - 0
      - format
-     - format code of the surface that wrote it
+     - surface format code of the surface that wrote it (6 or 7 for both planes of a video surface)
    * - 5
      - 0
      - sig_valid
@@ -196,8 +294,8 @@ The header of SB k is the 32 bytes at ``hdr_base + 32*k``.
      - live body half
    * - 7
      - 0
-     - reserved
-     - written as zero, ignored
+     - plane
+     - 1 for an SB of the UV plane, 0 for the Y plane and for single-plane surfaces
    * - 15:8
      - 1
      - epoch
@@ -214,7 +312,8 @@ The header of SB k is the 32 bytes at ``hdr_base + 32*k``.
    * - 235:208
      - 26 to 29
      - body_page
-     - bits 39:12 of the body base of the surface that wrote it
+     - bits 39:12 of the body base of the surface that wrote it, less twice the plane offset in pages (modulo
+       2^28) for an SB of the UV plane
    * - 239:236
      - 29
      - reserved
@@ -229,8 +328,9 @@ bytes 0 to 29 in order, each byte most significant bit first (the XMODEM variant
 ``binascii.crc_hqx(data, 0)`` computes it). An all-zero header is therefore valid. It reads as a solid SB of zero
 bytes in every format, so a zero-filled header buffer is a cleared surface.
 
-A solid SB is one whose 256 pixels have identical bytes. Its header has mode solid and the pixel in colour, and no
-body is written. The half field of a solid header is the half that the commit would have written.
+A solid SB is one whose 256 pixels have identical bytes, the low bits of Y10 and UV10 words included. Its header
+has mode solid and the pixel in colour (as many bytes as the solid pixel bytes of its plane), and no body is
+written. The half field of a solid header is the half that the commit would have written.
 
 Poisoned header
 ~~~~~~~~~~~~~~~
@@ -249,11 +349,13 @@ A header read for a display read or for a merge is faulty when any of the follow
 
 #. the check code differs from the CRC-16 of bytes 0 to 29;
 #. mode is 2 or 3;
-#. mode is compressed and format differs from the format of the surface's active descriptor;
-#. mode is compressed and a tile length is 0 or greater than T.
+#. mode is compressed, and format differs from the format of the surface's active descriptor or the plane bit
+   differs from the plane of the SB;
+#. mode is compressed and a tile length is 0 or greater than T of the SB's plane.
 
 The poisoned header is faulty by rule 1 only.
 
-Reserved bits, sig_valid, epoch and body_page never make a header faulty. A body that disagrees with a good header
-(a width code above n, or records that do not fill their lengths) decodes to unspecified bytes with an OKAY
-response, and never hangs the block.
+Reserved bits, sig_valid, epoch and body_page never make a header faulty, and neither does the plane bit of a solid
+header. Headers of single-plane surfaces carry a zero plane bit, so a compressed header with bit 7 set is faulty for
+them by rule 3. A body that disagrees with a good header (a width code above n, or records that do not fill their
+lengths) decodes to unspecified bytes with an OKAY response, and never hangs the block.

@@ -118,11 +118,14 @@ Ports
 Surfaces
 --------
 
-Surface s is enabled when ``SURF_CFG(s).enable`` is set in the active descriptor and its format code is 0 to 5. It
-covers the client bytes from ``base`` to ``base + 4096 * pages``, where ``base`` is ``SURF_BASE(s)`` shifted left
-by 12 and ``pages`` is ``SURF_SIZE(s)``. SB k of the surface is the client range ``[base + k*S, base + (k+1)*S)``.
-Because each surface starts and ends on a 4 KB boundary, an AXI burst is either wholly inside one surface or
-wholly outside all of them.
+Surface s is enabled when ``SURF_CFG(s).enable`` is set in the active descriptor. All eight format codes are
+legal. The surface covers the client bytes from ``base`` to ``base + 4096 * pages``, where ``base`` is
+``SURF_BASE(s)`` shifted left by 12 and ``pages`` is ``SURF_SIZE(s)``. SB k of a single-plane surface is the
+client range ``[base + k*S, base + (k+1)*S)``. A video surface (YUV420_8 or YUV420_10) holds its Y plane and then
+its UV plane, split ``SURF_PLANE(s)`` pages after ``base``, and its SBs and header indices are those of "Compressed
+surface format", section "Client layout". Because each surface starts and ends on a 4 KB boundary, an AXI burst
+is either wholly inside one surface or wholly outside all of them. The plane split is 4 KB aligned as well, so a
+burst never touches both planes.
 
 Each enabled surface needs three buffers in memory. Their sizes follow from the format.
 
@@ -155,8 +158,11 @@ Each enabled surface needs three buffers in memory. Their sizes follow from the 
      - 8192
      - 128
 
-A surface whose format field holds a reserved code (6 or 7) is treated as disabled, so its client range passes
-through. So is a surface whose index is ``num_surf`` or more.
+A video surface split into N0 Y SBs and N1 UV SBs needs a header buffer of ``32*(N0 + N1)`` bytes, a signature
+buffer of ``64*(N0 + N1)`` bytes and a body buffer of ``2*4096*pages`` bytes. For example, a 256x256 NV12 frame
+with its Y plane in 16 pages and its UV plane in 8 pages has N0 = 256 and N1 = 64.
+
+A surface whose index is ``num_surf`` or more is treated as disabled, so its client range passes through.
 
 Slave port
 ----------
@@ -301,12 +307,12 @@ Commit order
 
 A written SB is committed as follows:
 
-#. only when both attempts of the old header read failed, the poisoned header, one beat at ``hdr_base + 32*k``,
+#. only when both attempts of the old header read failed, the poisoned header, one beat at ``hdr_base + 32*j``,
    and the next step waits until its B has returned OKAY;
 #. the body burst to the half that the old header does not name, or to half 0 when the old header is corrupt (bad
    check code or reserved mode) or both attempts of its read failed (a solid SB has no body);
-#. the signature burst, two beats at ``sig_base + 64*k``, issued after the body AW;
-#. the header, one beat at ``hdr_base + 32*k``, issued only after the body and signature B have both returned
+#. the signature burst, two beats at ``sig_base + 64*j``, issued after the body AW;
+#. the header, one beat at ``hdr_base + 32*j``, issued only after the body and signature B have both returned
    OKAY.
 
 The half field of the new header names the half chosen in step 2, also for a solid SB. An old header that is not
@@ -386,7 +392,7 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - ERR_LOG
      - RO
      - 0
-     - [19:0] SB index, [27:24] surface, bit 31 valid
+     - [19:0] header index j of the SB, [27:24] surface, bit 31 valid
    * - 0x01C
      - QOS
      - RW
@@ -437,6 +443,11 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - RO
      - 0
      - [7:0] active epoch
+   * - 0x11C + 0x20*s
+     - SURF_PLANE(s)
+     - RW shadow
+     - 0
+     - [15:0] start of the UV plane in 4 KB pages from the client base
    * - 0x400 + 0x10*s
      - SAVED_LO(s)
      - RO
@@ -453,8 +464,8 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - 0
      - SBs eliminated
 
-The surface index s runs from 0 to ``num_surf - 1`` (15 by default). Offsets 0x11C + 0x20*s and 0x40C + 0x10*s are
-not mapped, and neither are the offsets of surfaces ``num_surf`` to 15. Unlisted bits read as 0 and ignore writes.
+The surface index s runs from 0 to ``num_surf - 1`` (15 by default). Offsets 0x40C + 0x10*s are not mapped, and
+neither are the offsets of surfaces ``num_surf`` to 15. Unlisted bits read as 0 and ignore writes.
 
 Descriptors
 ~~~~~~~~~~~
@@ -463,7 +474,10 @@ Each surface has a shadow descriptor, which software writes and reads back, and 
 block uses. Shadow writes take effect only through FRAME (see "Frame and invalidate"). SURF_EPOCH(s) reads the
 active epoch, which is 0 after reset and increments, wrapping at 8 bits, each time a FRAME changes the surface's
 active descriptor. The format codes are those of "Compressed surface format" (R8 0, RG8 1, RGB565 2, RGBA8 3,
-RGB10A2 4, RGBA16F 5).
+RGB10A2 4, RGBA16F 5, YUV420_8 6, YUV420_10 7).
+
+SURF_PLANE(s) is used by the two video formats only. For the six single-plane formats it is stored and read back
+but has no effect, and a change of it alone is no descriptor change (see "Frame and invalidate").
 
 The QOS reset value gives display ARQOS 8, commit AWQOS 0, urgent AWQOS 12 and write-side ARQOS 4. FETCH_LEAD paces
 body fetches so that bodies arrive just before the decoder needs them. It affects only timing.
@@ -500,16 +514,18 @@ cycle later.
      - FRAME_DONE
      - a FRAME or INVALIDATE drain completes
 
-ERR_LOG holds the surface and SB index of the first RD_HDR_ERR since RD_HDR_ERR was last cleared, with bit 31 set.
-Clearing RD_HDR_ERR clears ERR_LOG. A read header error in the same cycle as that clear sets RD_HDR_ERR again but
-is not logged.
+ERR_LOG holds the surface and header index of the first RD_HDR_ERR since RD_HDR_ERR was last cleared, with bit 31
+set. Clearing RD_HDR_ERR clears ERR_LOG. A read header error in the same cycle as that clear sets RD_HDR_ERR again
+but is not logged.
 
 Counters
 ~~~~~~~~
 
 Per surface, SAVED counts body bytes saved (48 bits) and ELIM counts eliminated SBs (32 bits). Both wrap and are
 cleared only by reset. An eliminated SB adds S to SAVED and 1 to ELIM. A written SB adds ``S - 32 * body beats``
-to SAVED (S for a solid SB) when its header B returns OKAY. A commit that ends in a master error counts nothing.
+to SAVED (S for a solid SB) when its header B returns OKAY. S is the SB size of the SB's plane, so on a YUV420_8
+surface a Y SB counts from 256 bytes and a UV SB from 512. Both planes of a video surface count into the same pair
+of counters. A commit that ends in a master error counts nothing.
 A read of SAVED_LO(s) copies bits 47:32 into the register that SAVED_HI(s) reads, so software reads SAVED_LO first.
 
 Frame and invalidate
@@ -521,18 +537,21 @@ Writing 1 to CTRL.FRAME or CTRL.INVALIDATE starts a global drain. INVAL_MASK is 
    accepted go on. Their W beats are taken, and their R and B are returned.
 #. All open assembly buffers are closed, including buffers that the accepted bursts go on to fill, and partial
    ones are merged and committed.
-#. When no transaction is in flight on either port and all assembly buffers, commit entries, reads and decodes
-   are finished, the drain completes. A FRAME copies each shadow descriptor that differs from its active descriptor
-   into the active set and increments that surface's epoch. INVALIDATE copies no descriptor and changes no epoch.
-   The cached headers and decoded SBs of the changed surfaces (FRAME) or of the masked surfaces (INVALIDATE) are
-   dropped. HOLD then drops and FRAME_DONE is set in the same cycle.
+#. The drain completes when no transaction is in flight on either port and no assembly buffer, commit entry, read
+   piece, decoder job or busy decompressed SB buffer remains. A FRAME copies each shadow descriptor that differs
+   from its active descriptor into the active set and increments that surface's epoch. SURF_PLANE takes part in
+   the comparison for video surfaces only. INVALIDATE copies no descriptor and changes no epoch. The cached
+   headers and decoded SBs of the changed surfaces (FRAME) or of the masked surfaces (INVALIDATE) are dropped.
+   HOLD then drops and FRAME_DONE is set in the same cycle.
 
-Each request is therefore served under one active descriptor from acceptance to completion. Requests accepted before
-HOLD rose use the old one, and requests accepted after HOLD drops use the new one and see every write accepted
-before the drain. A FRAME that changes no descriptor still drains, closes the open buffers and sets FRAME_DONE. The
-shadow values copied are those held when the drain completes. A command written while HOLD is set is kept and starts
-another drain once the current one has completed, and FRAME and INVALIDATE pending together run as one drain. The
-drain cannot complete while a client withholds the W beats of an accepted burst or the memory withholds a response.
+Each request is therefore served under one active descriptor from acceptance to completion. This matters because
+after a change of format, base or plane split the same header index can name another SB, and a request of the old
+descriptor must never meet one of the new. Requests accepted before HOLD rose use the old one, and requests accepted
+after HOLD drops use the new one and see every write accepted before the drain. A FRAME that changes no descriptor
+still drains, closes the open buffers and sets FRAME_DONE. The shadow values copied are those held when the drain
+completes. A command written while HOLD is set is kept and starts another drain once the current one has completed,
+and FRAME and INVALIDATE pending together run as one drain. The drain cannot complete while a client withholds the W
+beats of an accepted burst or the memory withholds a response.
 
 Requests that meet
 ------------------
@@ -588,13 +607,15 @@ A written SB is eliminated, with no master write at all, exactly when all of the
 * ``SURF_CFG.elim_en`` of the surface is set;
 * the old header and old signature reads returned OKAY;
 * the old header is not faulty (see "Compressed surface format", section "Header faults");
-* the old header has sig_valid set, and its format, epoch and body_page equal the active descriptor's format,
-  SURF_EPOCH and SURF_BODY;
+* the old header has sig_valid set, its format and plane bit equal the active descriptor's format and the SB's
+  plane, its epoch equals SURF_EPOCH, and its body_page equals SURF_BODY (for a UV SB, SURF_BODY less twice
+  SURF_PLANE, modulo 2^28);
 * the CRC-32 of the 64 old signature bytes equals the digest field of the old header;
 * the sixteen tile CRC-32 values of the new data equal the sixteen old signatures.
 
-The body_page rule keeps an SB from being eliminated after the body buffer has moved, even when the epoch repeats
-after a reset or wraps. The digest rule catches signatures that were written without their header.
+The body_page rule keeps an SB from being eliminated after its body slot has moved, even when the epoch repeats
+after a reset or wraps. The slot of a UV SB moves with the plane offset as well as with the body base, which is why
+its header keeps the difference. The digest rule catches signatures that were written without their header.
 
 Errors
 ~~~~~~
@@ -686,7 +707,6 @@ Software rules
 * Every client, header, body and signature base is 4 KB aligned, and surface sizes are given in 4 KB pages.
 * The client ranges of the enabled surfaces and all their header, body and signature buffers must not overlap each
   other.
-* Format codes 6 and 7 are reserved and must not be programmed.
 * Shadow descriptors take effect only at FRAME. After reset all surfaces are disabled, so software programs the
   descriptors and writes FRAME before the first surface access.
 * After a surface's header, body or signature memory has been changed by any other path (for example by
@@ -694,8 +714,9 @@ Software rules
   surface in INVAL_MASK before the next access to the surface. The change is made while no request to the surface
   is in flight.
 * Software writes FRAME and waits for IDLE before a controlled reset.
-* A FRAME that changes the format of a surface whose body buffer stays where it was gives up the surface's image
-  under the old format, because SB k of the new format can overlap the body slots of other SBs of the old one. An
-  old-format SB is then neither old nor new after a reset that cuts a new-format commit. Software that must keep
-  the old image moves the surface to new buffers when it changes the format.
+* A FRAME that changes the format of a surface, or moves the plane split of a video surface, while its body
+  buffer stays where it was gives up the surface's image under the old descriptor. The SB with header index j
+  under the new descriptor can overlap the body slots of other SBs of the old one, so an old SB is then neither old
+  nor new after a reset that cuts a new commit. Software that must keep the old image moves the surface to new
+  buffers when it makes such a change.
 * Clients do not use FIXED bursts or exclusive accesses on surfaces.
