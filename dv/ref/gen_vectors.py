@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # Record layout of the vector file, all numbers in hex without prefix:
 #
-#   fmt F COUNT                      first line, format code and record count
+#   fmt F COUNT                      first line, coding format code and record count
 #   then COUNT records of:
 #     S/32 lines of 64 digits        client bytes of the SB, byte 0 rightmost
 #     hdr MODE L0 .. L15 COLOUR BB   mode, 16 tile lengths, 16-digit colour, body beats
@@ -25,7 +25,8 @@ FP16_SPECIALS = np.array(
     np.uint16,
 )
 
-UNTRANSFORMED = {0: [0], 1: [0, 1], 2: [], 3: [3], 4: [3], 5: [3]}
+UNTRANSFORMED = {0: [0], 1: [0, 1], 2: [], 3: [3], 4: [3], 5: [3], 6: [0], 7: [0, 1]}
+TEN_BIT = (model.CODE_Y10, model.CODE_UV10)
 
 
 # PIXEL SOURCES
@@ -52,6 +53,10 @@ def from_float(fmt, rgba):
     elif fmt.code == 4:
         words = [scale(r, 1023) | scale(g, 1023) << 10 | scale(b, 1023) << 20 | scale(a, 3) << 30]
         sizes = [4]
+    elif fmt.code == model.CODE_Y10:
+        words, sizes = [scale(0.299 * r + 0.587 * g + 0.114 * b, 1023) << 6], [2]
+    elif fmt.code == model.CODE_UV10:
+        words, sizes = [scale(r, 1023) << 6, scale(b, 1023) << 6], [2, 2]
     else:
         words = [x.astype(np.float16).view(np.uint16).astype(np.uint32) for x in (r, g, b, a)]
         sizes = [2, 2, 2, 2]
@@ -69,7 +74,13 @@ def smooth_sb(fmt, rng):
 
 
 def random_sb(fmt, rng):
-    return rng.integers(0, 256, model.fmt_of(fmt).sb_bytes, dtype=np.uint8)
+    fmt = model.fmt_of(fmt)
+    data = rng.integers(0, 256, fmt.sb_bytes, dtype=np.uint8)
+    if fmt.code in TEN_BIT:
+        # Clear the low bits of every other tile, or every tile would be raw by the low-bit rule.
+        tiles = data.reshape(16, fmt.tile_bytes)
+        tiles[0::2, 0::2] &= ~np.uint8(model.LOW_BITS)
+    return data
 
 
 def solid_sb(fmt, rng):
@@ -91,6 +102,9 @@ def extreme_sb(fmt, rng):
     if fmt.code == 5:
         words = rng.choice(FP16_SPECIALS, 256 * 4)
         return words.astype("<u2").view(np.uint8).copy()
+    if fmt.code in TEN_BIT:
+        words = rng.choice(np.array([0x0000, 0xFFC0], np.uint16), (256, fmt.bpp // 2))
+        return words.astype("<u2").view(np.uint8).reshape(-1).copy()
     choice = rng.integers(0, 2, 256).astype(bool)
     pixels = np.where(choice[:, None], np.uint8(0xFF), np.uint8(0x00))
     return np.broadcast_to(pixels, (256, fmt.bpp)).reshape(-1).copy()
@@ -106,13 +120,18 @@ def coded_lengths(fmt):
 
 
 def boundary_lengths(fmt):
-    """Longest coded length below T, T when reachable, and shortest above T."""
+    """Longest coded length below T, T when reachable, and shortest above T.
+
+    Y10 and UV10 never reach T, so for them the longest and the shortest coded lengths are returned.
+    """
     fmt = model.fmt_of(fmt)
     reachable = coded_lengths(fmt)
     size = fmt.tile_bytes
     below = max(x for x in reachable if x < size)
-    above = min(x for x in reachable if x > size)
-    return [below] + ([size] if size in reachable else []) + [above]
+    above = [x for x in reachable if x > size]
+    if not above:
+        return [below, reachable[0]]
+    return [below] + ([size] if size in reachable else []) + [min(above)]
 
 
 def channel_with_width(rng, n, w):
@@ -185,7 +204,24 @@ def mixed_sb(fmt, rng):
     return np.concatenate([donors[pick[t]][t] for t in range(16)])
 
 
+def low_bits_sb(fmt, rng):
+    """Coded-looking tiles, some with one low bit set so that they go raw."""
+    fmt = model.fmt_of(fmt)
+    lengths = boundary_lengths(fmt)
+    tiles = [tuned_tile(fmt, lengths[t % len(lengths)], rng) for t in range(8)]
+    tiles += list(smooth_sb(fmt, rng).reshape(16, fmt.tile_bytes)[8:])
+    for t in rng.permutation(16)[:8]:
+        word = 2 * int(rng.integers(0, fmt.tile_bytes // 2))
+        tiles[t][word] |= np.uint8(1 << int(rng.integers(0, 6)))
+    return np.concatenate(tiles)
+
+
 KINDS = (random_sb, smooth_sb, solid_sb, boundary_sb, flat_tiles_sb, extreme_sb, mixed_sb)
+TEN_BIT_KINDS = KINDS + (low_bits_sb,)
+
+
+def kinds_of(fmt):
+    return TEN_BIT_KINDS if model.fmt_of(fmt).code in TEN_BIT else KINDS
 
 
 # FILE OUTPUT
@@ -209,7 +245,8 @@ def record_lines(fmt, data):
 def generate(mode, fmt, count, seed):
     fmt = model.fmt_of(fmt)
     rng = np.random.default_rng([seed, fmt.code, 0 if mode == "enc" else 1])
-    kinds = list(KINDS) + [KINDS[i] for i in rng.integers(0, len(KINDS), max(0, count - len(KINDS)))]
+    choices = kinds_of(fmt)
+    kinds = list(choices) + [choices[i] for i in rng.integers(0, len(choices), max(0, count - len(choices)))]
     lines = [f"fmt {fmt.code:x} {count:x}"]
     for kind in kinds[:count]:
         lines += record_lines(fmt, kind(fmt, rng))
@@ -219,7 +256,8 @@ def generate(mode, fmt, count, seed):
 def main():
     parser = argparse.ArgumentParser(description="Encoder and decoder unit test vectors.")
     parser.add_argument("mode", choices=["enc", "dec"])
-    parser.add_argument("--format", required=True, help="R8, RG8, RGB565, RGBA8, RGB10A2, RGBA16F or a code")
+    parser.add_argument("--format", required=True,
+                        help="coding format: R8, RG8, RGB565, RGBA8, RGB10A2, RGBA16F, Y10, UV10 or a code 0 to 7")
     parser.add_argument("--count", type=int, default=32)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)

@@ -1,6 +1,8 @@
 import binascii
+import shutil
+import subprocess
 import zlib
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import numpy as np
 
@@ -36,8 +38,20 @@ FORMATS = (
     Format(3, "RGBA8", 4, (8, 9, 9, 8), 8, 4),
     Format(4, "RGB10A2", 4, (10, 11, 11, 2), 10, 4),
     Format(5, "RGBA16F", 8, (16, 17, 17, 16), 16, 5),
+    Format(6, "Y10", 2, (10,), 0, 4),
+    Format(7, "UV10", 4, (10, 10), 0, 4),
 )
 BY_NAME = {f.name: f for f in FORMATS}
+CODE_Y10 = 6
+CODE_UV10 = 7
+
+# Surface formats share codes 0 to 5 with the coding formats. Codes 6 and 7 are video surfaces, whose Y and UV
+# planes are coded in the formats that sb_code() picks.
+FMT_YUV420_8 = 6
+FMT_YUV420_10 = 7
+SURFACE_NAMES = ("R8", "RG8", "RGB565", "RGBA8", "RGB10A2", "RGBA16F", "YUV420_8", "YUV420_10")
+PLANE_CODES = {FMT_YUV420_8: (0, 1), FMT_YUV420_10: (CODE_Y10, CODE_UV10)}
+LOW_BITS = 0x3F
 
 MODE_SOLID = 0
 MODE_COMPRESSED = 1
@@ -56,11 +70,39 @@ SIG_BYTES = 64
 
 
 def fmt_of(value):
+    """Coding format from a code, a name or a Format."""
     if isinstance(value, Format):
         return value
     if isinstance(value, str):
         return BY_NAME[value]
     return FORMATS[value]
+
+
+def surface_code(value):
+    """Surface format code from a code, a surface name or a single-plane coding Format."""
+    if isinstance(value, Format):
+        if value.code in PLANE_CODES:
+            raise ValueError(f"{value.name} is a coding format, not a surface format")
+        return value.code
+    if isinstance(value, str):
+        return SURFACE_NAMES.index(value)
+    if not 0 <= value < len(SURFACE_NAMES):
+        raise ValueError(f"surface format {value} is out of range")
+    return int(value)
+
+
+def is_video(fmt):
+    return surface_code(fmt) in PLANE_CODES
+
+
+def sb_code(fmt, plane=0):
+    """Coding format of one plane of a surface format."""
+    fmt = surface_code(fmt)
+    if fmt in PLANE_CODES:
+        return FORMATS[PLANE_CODES[fmt][plane]]
+    if plane:
+        raise ValueError(f"{SURFACE_NAMES[fmt]} has no plane {plane}")
+    return FORMATS[fmt]
 
 
 def raster_to_block_linear(frame):
@@ -111,6 +153,8 @@ def unpack_channels(fmt, tiles):
         word = px[..., 0] | px[..., 1] << 8 | px[..., 2] << 16 | px[..., 3] << 24
         red, green, blue = word & 0x3FF, (word >> 10) & 0x3FF, (word >> 20) & 0x3FF
         channels = list(ycocg_forward(red, green, blue, 10)) + [word >> 30]
+    elif fmt.code in (CODE_Y10, CODE_UV10):
+        channels = [(px[..., 2 * c] | px[..., 2 * c + 1] << 8) >> 6 for c in range(len(fmt.widths))]
     else:
         mapped = fp16_to_ordered(px[..., 0::2] | px[..., 1::2] << 8)
         channels = list(ycocg_forward(mapped[..., 0], mapped[..., 1], mapped[..., 2], 16)) + [mapped[..., 3]]
@@ -146,6 +190,15 @@ def tile_codes(fmt, tiles):
     return values, z, bit_length(z.max(axis=-2))
 
 
+def low_bits(fmt, tiles):
+    """Per tile, whether a Y10 or UV10 word has a nonzero bit in 5:0, which forces the raw escape."""
+    fmt = fmt_of(fmt)
+    tiles = np.asarray(tiles, np.uint8)
+    if fmt.code not in (CODE_Y10, CODE_UV10):
+        return np.zeros(tiles.shape[:-1], bool)
+    return (tiles[..., 0::2] & LOW_BITS).any(axis=-1)
+
+
 def coded_length(fmt, tiles):
     """Coded record length L in bytes, before the raw escape."""
     fmt = fmt_of(fmt)
@@ -154,10 +207,11 @@ def coded_length(fmt, tiles):
 
 
 def encode_tiles(fmt, tiles):
-    """Tile records of (N, T) client bytes, raw where L >= T."""
+    """Tile records of (N, T) client bytes, raw where L >= T or where a low bit is set."""
     fmt = fmt_of(fmt)
     tiles = np.asarray(tiles, np.uint8).reshape(-1, fmt.tile_bytes)
     values, z, widths = tile_codes(fmt, tiles)
+    forced = low_bits(fmt, tiles)
     records = []
     for i in range(len(tiles)):
         stream = 0
@@ -174,7 +228,7 @@ def encode_tiles(fmt, tiles):
                 stream |= int(residual) << pos
                 pos += w
         length = (pos + 7) // 8
-        if length >= fmt.tile_bytes:
+        if length >= fmt.tile_bytes or forced[i]:
             records.append(tiles[i].tobytes())
         else:
             records.append(stream.to_bytes(length, "little"))
@@ -246,6 +300,9 @@ def pack_channels(fmt, channels):
         red, green, blue = ycocg_inverse(*ch[:3], 10)
         word = red | green << 10 | blue << 20 | (ch[3] & 3) << 30
         parts = [(word >> shift) & 0xFF for shift in (0, 8, 16, 24)]
+    elif fmt.code in (CODE_Y10, CODE_UV10):
+        words = [(x & 0x3FF) << 6 for x in ch]
+        parts = [p for word in words for p in (word & 0xFF, word >> 8)]
     else:
         halves = [ordered_to_fp16(x) for x in list(ycocg_inverse(*ch[:3], 16)) + [ch[3]]]
         parts = [p for h in halves for p in (h & 0xFF, h >> 8)]
@@ -347,8 +404,9 @@ class Header:
     colour: int = 0
     digest: int = 0
     body_page: int = 0
-    reserved: int = 0  # byte 0 bit 7 and byte 29 bits 7:4, placed as given
+    reserved: int = 0  # byte 29 bits 7:4 in bits 4:1, bit 0 unused
     check: int = 0
+    plane: int = 0  # byte 0 bit 7, set for a UV plane
 
 
 def check_code(raw):
@@ -357,7 +415,7 @@ def check_code(raw):
 
 def build_header(header):
     raw = bytearray(32)
-    raw[0] = header.mode | header.format << 2 | header.sig_valid << 5 | header.half << 6 | (header.reserved & 1) << 7
+    raw[0] = header.mode | header.format << 2 | header.sig_valid << 5 | header.half << 6 | (header.plane & 1) << 7
     raw[1] = header.epoch & 0xFF
     if header.mode == MODE_SOLID:
         raw[2:6] = header.digest.to_bytes(4, "little")
@@ -381,8 +439,9 @@ def parse_header(raw):
         half=raw[0] >> 6 & 1,
         epoch=raw[1],
         body_page=page & 0xFFFFFFF,
-        reserved=(raw[0] >> 7) | (page >> 28) << 1,
+        reserved=(page >> 28) << 1,
         check=int.from_bytes(raw[30:32], "little"),
+        plane=raw[0] >> 7,
     )
     if header.mode == MODE_SOLID:
         header.digest = int.from_bytes(raw[2:6], "little")
@@ -393,9 +452,10 @@ def parse_header(raw):
     return header
 
 
-def header_faults(raw, fmt):
-    """Fault numbers of a header read for a display read or a merge, [] when valid."""
-    fmt = fmt_of(fmt)
+def header_faults(raw, fmt, plane=0):
+    """Fault numbers of a header read for a display read or a merge of an SB of surface format fmt, [] when valid."""
+    fmt = surface_code(fmt)
+    tile = sb_code(fmt, plane).tile_bytes
     header = parse_header(raw)
     faults = []
     if header.check != check_code(raw):
@@ -403,9 +463,9 @@ def header_faults(raw, fmt):
     if header.mode >= 2:
         faults.append(2)
     if header.mode == MODE_COMPRESSED:
-        if header.format != fmt.code:
+        if header.format != fmt or header.plane != plane:
             faults.append(3)
-        if any(length == 0 or length > fmt.tile_bytes for length in header.lens):
+        if any(length == 0 or length > tile for length in header.lens):
             faults.append(4)
     return faults
 
@@ -415,7 +475,7 @@ def header_faults(raw, fmt):
 
 @dataclass(frozen=True)
 class Descriptor:
-    fmt: int
+    fmt: int  # surface format code
     elim: int
     base: int
     pages: int
@@ -423,18 +483,89 @@ class Descriptor:
     body: int
     sig: int
     enable: int = 1
+    plane: int = 0  # SURF_PLANE, first UV page counted from base
+
+    @property
+    def video(self):
+        return is_video(self.fmt)
+
+    @property
+    def split(self):
+        """Pages of the Y plane. An offset at or past the size leaves no UV plane."""
+        return min(self.plane, self.pages) if self.video else self.pages
+
+    def coding(self, plane=0):
+        return sb_code(self.fmt, plane)
 
     @property
     def format(self):
+        if self.video:
+            raise ValueError("a video surface codes each plane in its own format, use coding(plane)")
         return FORMATS[self.fmt]
+
+    def plane_base(self, plane):
+        return self.base + 4096 * (self.split if plane else 0)
+
+    def plane_bytes(self, plane):
+        return 4096 * (self.pages - self.split if plane else self.split)
+
+    def plane_sbs(self, plane):
+        size = self.plane_bytes(plane)
+        return size // self.coding(plane).sb_bytes if size else 0
+
+    def first_j(self, plane):
+        return self.plane_sbs(0) if plane else 0
 
     @property
     def sb_count(self):
-        return self.pages * 4096 // self.format.sb_bytes
+        return self.plane_sbs(0) + self.plane_sbs(1)
+
+    def sb_plane(self, j):
+        return int(j >= self.plane_sbs(0))
+
+    def sb_format(self, j):
+        return self.coding(self.sb_plane(j))
+
+    def sb_offset(self, j):
+        """Client offset of the first byte of SB j."""
+        plane = self.sb_plane(j)
+        size = self.coding(plane).sb_bytes
+        return self.plane_base(plane) - self.base + (j - self.first_j(plane)) * size
+
+    def resolve(self, addr):
+        """Plane, header index j and offset in the SB of a client address."""
+        if not self.base <= addr < self.base + 4096 * self.pages:
+            raise ValueError(f"address {addr:#x} is outside the surface")
+        plane = int(addr >= self.plane_base(1))
+        index, offset = divmod(addr - self.plane_base(plane), self.coding(plane).sb_bytes)
+        return plane, self.first_j(plane) + index, offset
+
+    def hdr_addr(self, j):
+        return self.hdr + HEADER_BYTES * j
+
+    def sig_addr(self, j):
+        return self.sig + SIG_BYTES * j
+
+    def body_addr(self, j, half):
+        return self.body + 2 * self.sb_offset(j) + half * self.sb_format(j).sb_bytes
+
+    def buffer_sizes(self):
+        """Bytes of the header, body and signature buffers."""
+        return HEADER_BYTES * self.sb_count, 2 * 4096 * self.pages, SIG_BYTES * self.sb_count
+
+    def key(self):
+        """The fields whose change FRAME counts. SURF_PLANE counts only for video surfaces."""
+        return self if self.video else replace(self, plane=0)
 
     @property
     def body_page(self):
         return self.body >> 12 & 0xFFFFFFF
+
+    def plane_body_page(self, plane):
+        """Body page kept in a header: the UV slots move with the plane offset, so UV keeps body - 2*P."""
+        if plane and self.video:
+            return (self.body_page - 2 * self.plane) & 0xFFFFFFF
+        return self.body_page
 
 
 class Dram:
@@ -472,6 +603,10 @@ class Dram:
         return lines
 
 
+def key_of(descriptor):
+    return None if descriptor is None else descriptor.key()
+
+
 class Fbc:
     def __init__(self):
         self.shadow = [None] * 16
@@ -501,8 +636,9 @@ class Fbc:
 
     def frame(self):
         for s in range(16):
-            if self.shadow[s] != self.active[s]:
-                self.active[s] = self.shadow[s]
+            changed = key_of(self.shadow[s]) != key_of(self.active[s])
+            self.active[s] = self.shadow[s]
+            if changed:
                 self.epoch[s] = (self.epoch[s] + 1) & 0xFF
 
     def counters(self, s):
@@ -518,6 +654,11 @@ class Fbc:
             if d is not None and d.enable and d.base <= addr < d.base + d.pages * 4096:
                 return s, d
         raise ValueError(f"address {addr:#x} is outside every surface")
+
+    def resolve(self, addr):
+        """Surface, plane, header index j and offset in the SB of a client address."""
+        s, d = self.locate(addr)
+        return (s, *d.resolve(addr))
 
     # SB ACCESS
 
@@ -542,64 +683,68 @@ class Fbc:
                 return None
         return self.dram.read(addr, size)
 
-    def old_header(self, s, k):
+    def old_header(self, s, j):
         """The old header of a commit, read once more after an error. None when both reads fail."""
         for _ in range(2):
-            raw = self.master_read(self.header_addr(s, k), HEADER_BYTES)
+            raw = self.master_read(self.header_addr(s, j), HEADER_BYTES)
             if raw is not None:
                 return raw
         return None
 
-    def header_addr(self, s, k):
-        return self.active[s].hdr + HEADER_BYTES * k
+    def header_addr(self, s, j):
+        return self.active[s].hdr_addr(j)
 
-    def sig_addr(self, s, k):
-        return self.active[s].sig + SIG_BYTES * k
+    def sig_addr(self, s, j):
+        return self.active[s].sig_addr(j)
 
-    def body_addr(self, s, k, half):
-        size = self.active[s].format.sb_bytes
-        return self.active[s].body + 2 * size * k + half * size
+    def body_addr(self, s, j, half):
+        return self.active[s].body_addr(j, half)
 
-    def load_sb(self, s, k):
+    def load_sb(self, s, j):
         """Decoded SB bytes from memory, or None when its header is faulty."""
-        fmt = self.active[s].format
-        raw = self.dram.read(self.header_addr(s, k), HEADER_BYTES)
-        if header_faults(raw, fmt):
+        d = self.active[s]
+        plane = d.sb_plane(j)
+        fmt = d.coding(plane)
+        raw = self.dram.read(self.header_addr(s, j), HEADER_BYTES)
+        if header_faults(raw, d.fmt, plane):
             return None
         header = parse_header(raw)
         if header.mode == MODE_SOLID:
             return decode_solid(fmt, header.colour)
         size = sum(header.lens)
-        body = self.dram.read(self.body_addr(s, k, header.half), (size + BEAT - 1) // BEAT * BEAT)
+        body = self.dram.read(self.body_addr(s, j, header.half), (size + BEAT - 1) // BEAT * BEAT)
         return decode_body(fmt, header.lens, body)
 
-    def write_sb(self, s, k, data, mask=None):
+    def write_sb(self, s, j, data, mask=None):
         """Commit one SB. mask is a per-byte valid array for a partial write. Returns the outcome."""
         d = self.active[s]
-        fmt = d.format
+        plane = d.sb_plane(j)
+        fmt = d.coding(plane)
         data = np.frombuffer(bytes(data), np.uint8).copy()
-        raw = self.old_header(s, k)
+        raw = self.old_header(s, j)
         lost = raw is None
         if lost:
             # Both reads failed, so the live half is unknown. The poisoned header goes out first and leaves the
             # SB faulty until the new header lands. An error on it ends the commit.
             raw = bytes(HEADER_BYTES)
-            if not self.master_write(self.header_addr(s, k), POISONED_HEADER):
+            if not self.master_write(self.header_addr(s, j), POISONED_HEADER):
                 return "error"
-        faulty = lost or bool(header_faults(raw, fmt))
+        faults = header_faults(raw, d.fmt, plane)
+        faulty = lost or bool(faults)
         old = parse_header(raw)
         full = mask is None or bool(np.all(mask))
 
         # elimination
         crcs = tile_crcs(fmt, data)
         if full and d.elim and not faulty and old.sig_valid:
-            old_sig = self.dram.read(self.sig_addr(s, k), SIG_BYTES)
+            old_sig = self.dram.read(self.sig_addr(s, j), SIG_BYTES)
             if (
                 crcs == [int.from_bytes(old_sig[4 * t:4 * t + 4], "little") for t in range(16)]
                 and digest(old_sig) == old.digest
-                and old.format == fmt.code
+                and old.format == d.fmt
+                and old.plane == plane
                 and old.epoch == self.epoch[s]
-                and old.body_page == d.body_page
+                and old.body_page == d.plane_body_page(plane)
             ):
                 self.eliminated[s] += 1
                 self.saved[s] += fmt.sb_bytes
@@ -609,7 +754,7 @@ class Fbc:
         outcome = "written"
         if not full:
             outcome = "merged"
-            old_data = None if lost else self.load_sb(s, k)
+            old_data = None if lost else self.load_sb(s, j)
             if old_data is None:
                 self.irq |= 0 if lost else IRQ_MERGE_HDR_ERR
                 old_data = bytes(fmt.sb_bytes)
@@ -621,14 +766,14 @@ class Fbc:
         code = encode_sb(fmt, data)
         # Only a corrupt header (faults 1 and 2) loses its live half; a format or length fault
         # still names the half that may hold the only good body.
-        corrupt = lost or bool({1, 2} & set(header_faults(raw, fmt)))
+        corrupt = lost or bool({1, 2} & set(faults))
         half = 0 if corrupt else 1 - old.half
         body_ok = True
         if code.mode == MODE_COMPRESSED:
-            body_ok = self.master_write(self.body_addr(s, k, half), code.body)
+            body_ok = self.master_write(self.body_addr(s, j, half), code.body)
         sigs = sig_block(crcs)
         # The signatures go out after the body AW, not after its B, so they land even when the body fails.
-        sig_ok = self.master_write(self.sig_addr(s, k), sigs)
+        sig_ok = self.master_write(self.sig_addr(s, j), sigs)
         if not (body_ok and sig_ok):
             return "error"
         if self.cut_before_header:
@@ -636,60 +781,60 @@ class Fbc:
             return "cut"
         header = Header(
             mode=code.mode,
-            format=fmt.code,
+            format=d.fmt,
             sig_valid=1,
             half=half,
             epoch=self.epoch[s],
             lens=code.lens,
             colour=code.colour,
             digest=digest(sigs),
-            body_page=d.body_page,
+            body_page=d.plane_body_page(plane),
+            plane=plane,
         )
-        self.dram.write(self.header_addr(s, k), build_header(header))
+        self.dram.write(self.header_addr(s, j), build_header(header))
         self.saved[s] += fmt.sb_bytes - code.body_beats * BEAT
 
-        if self.load_sb(s, k) != data.tobytes():
-            raise AssertionError(f"surface {s} SB {k}: decode of the committed SB differs")
+        if self.load_sb(s, j) != data.tobytes():
+            raise AssertionError(f"surface {s} SB {j}: decode of the committed SB differs")
         return outcome
 
     # CLIENT ACCESS
 
     def pieces(self, addr, size):
+        """(surface, j, offset, length) per SB that a client access touches."""
         s, d = self.locate(addr)
-        sb = d.format.sb_bytes
         end = addr + size
         if end > d.base + d.pages * 4096:
             raise ValueError("access runs past the surface end")
         while addr < end:
-            k = (addr - d.base) // sb
-            lo = d.base + k * sb
-            stop = min(end, lo + sb)
-            yield s, k, addr - lo, stop - addr
+            plane, j, offset = d.resolve(addr)
+            stop = min(end, addr - offset + d.coding(plane).sb_bytes)
+            yield s, j, offset, stop - addr
             addr = stop
 
     def write(self, addr, data):
         outcomes = []
         done = 0
-        for s, k, offset, length in self.pieces(addr, len(data)):
-            size = self.active[s].format.sb_bytes
+        for s, j, offset, length in self.pieces(addr, len(data)):
+            size = self.active[s].sb_format(j).sb_bytes
             chunk = bytes(data[done:done + length])
             done += length
             if length == size:
-                outcomes.append(self.write_sb(s, k, chunk))
+                outcomes.append(self.write_sb(s, j, chunk))
             else:
                 sb = bytearray(size)
                 sb[offset:offset + length] = chunk
                 mask = np.zeros(size, bool)
                 mask[offset:offset + length] = True
-                outcomes.append(self.write_sb(s, k, sb, mask))
+                outcomes.append(self.write_sb(s, j, sb, mask))
         return outcomes
 
     def read(self, addr, size):
         """Client bytes and the response (0 OKAY, 2 SLVERR) of a read."""
         out = bytearray()
         resp = 0
-        for s, k, offset, length in self.pieces(addr, size):
-            data = self.load_sb(s, k)
+        for s, j, offset, length in self.pieces(addr, size):
+            data = self.load_sb(s, j)
             if data is None:
                 self.irq |= IRQ_RD_HDR_ERR
                 resp = 2
@@ -697,3 +842,65 @@ class Fbc:
             else:
                 out += data[offset:offset + length]
         return bytes(out), resp
+
+
+def frame_image(descriptor, client, surface=0):
+    """A block with one surface programmed, applied by FRAME and written in full, for its memory image."""
+    fbc = Fbc()
+    fbc.program(surface, descriptor)
+    fbc.frame()
+    fbc.write(descriptor.base, client)
+    return fbc
+
+
+# VIDEO FRAMES
+
+PIX_FMT = {FMT_YUV420_8: "nv12", FMT_YUV420_10: "p010le"}
+
+
+def lavfi_video(source, size, fmt, zero_low_bits=False):
+    """One size x size frame of an ffmpeg lavfi source, as raw NV12 or P010 bytes.
+
+    A direct conversion of an 8-bit source to p010le copies the top bits of each sample into bits 5:0, so every
+    such tile is raw. zero_low_bits goes through yuv420p10le first, which leaves bits 5:0 clear as a video
+    decoder does.
+    """
+    fmt = surface_code(fmt)
+    if shutil.which("ffmpeg") is None:
+        raise RuntimeError("ffmpeg is not installed, and the video test frames need it")
+    command = ["ffmpeg", "-v", "error", "-f", "lavfi", "-i", f"{source}=size={size}x{size}:rate=1", "-frames:v", "1"]
+    if zero_low_bits:
+        command += ["-vf", "format=yuv420p10le"]
+    command += ["-pix_fmt", PIX_FMT[fmt], "-f", "rawvideo", "-"]
+    raw = subprocess.run(command, check=True, capture_output=True).stdout
+    expected = size * size * 3 // 2 * sb_code(fmt, 0).bpp
+    if len(raw) != expected:
+        raise RuntimeError(f"ffmpeg returned {len(raw)} bytes for {source}, not {expected}")
+    return raw
+
+
+def split_video(raw, width, height, fmt):
+    """Raw NV12 or P010 bytes to the Y raster (H, W, bpp) and the UV raster (H/2, W/2, 2 bpp)."""
+    sample = sb_code(fmt, 0).bpp
+    data = np.frombuffer(bytes(raw), np.uint8)
+    luma = width * height * sample
+    y = data[:luma].reshape(height, width, sample)
+    uv = data[luma:luma + luma // 2].reshape(height // 2, width // 2, 2 * sample)
+    return y, uv
+
+
+def video_client(fmt, y, uv, plane=None):
+    """Client bytes of a video surface, its SURF_PLANE and its size in pages.
+
+    The Y plane is zero padded up to plane pages (by default the fewest that hold it) and the UV plane up to the
+    next 4 KB boundary.
+    """
+    luma = raster_to_block_linear(y).tobytes()
+    chroma = raster_to_block_linear(uv).tobytes()
+    least = -(-len(luma) // 4096)
+    plane = least if plane is None else plane
+    if plane < least:
+        raise ValueError(f"the Y plane needs {least} pages")
+    luma += bytes(4096 * plane - len(luma))
+    chroma += bytes(-len(chroma) % 4096)
+    return luma + chroma, plane, plane + len(chroma) // 4096

@@ -29,7 +29,7 @@ def round_trip(fmt, data):
 @pytest.mark.parametrize("fmt", model.FORMATS, ids=lambda f: f.name)
 def test_round_trip_kinds(fmt):
     rng = np.random.default_rng(fmt.code)
-    for kind in vectors.KINDS:
+    for kind in vectors.kinds_of(fmt):
         for _ in range(2):
             data = kind(fmt, rng).tobytes()
             assert round_trip(fmt, data) == data, kind.__name__
@@ -124,7 +124,7 @@ def test_known_fp16_map():
 
 
 def test_known_shortest_records():
-    table = {"R8": 2, "RG8": 3, "RGB565": 4, "RGBA8": 7, "RGB10A2": 7, "RGBA16F": 11}
+    table = {"R8": 2, "RG8": 3, "RGB565": 4, "RGBA8": 7, "RGB10A2": 7, "RGBA16F": 11, "Y10": 2, "UV10": 4}
     for name, shortest in table.items():
         fmt = model.BY_NAME[name]
         tile = np.zeros((1, fmt.tile_bytes), np.uint8)
@@ -202,10 +202,16 @@ def test_header_bytes():
     assert model.parse_header(raw) == replace(compressed_header(), check=int.from_bytes(raw[30:], "little"))
 
 
+def surface_planes():
+    """Every (surface format, plane) pair that an SB can have."""
+    return [(fmt, plane) for fmt in range(8) for plane in ((0, 1) if model.is_video(fmt) else (0,))]
+
+
 def test_zero_header_is_cleared_sb():
-    for fmt in model.FORMATS:
-        assert model.header_faults(bytes(32), fmt) == []
-        assert model.decode_solid(fmt, model.parse_header(bytes(32)).colour) == bytes(fmt.sb_bytes)
+    for fmt, plane in surface_planes():
+        assert model.header_faults(bytes(32), fmt, plane) == []
+        coding = model.sb_code(fmt, plane)
+        assert model.decode_solid(coding, model.parse_header(bytes(32)).colour) == bytes(coding.sb_bytes)
 
 
 def test_header_faults():
@@ -224,9 +230,27 @@ def test_header_faults():
     assert model.header_faults(model.build_header(compressed_header(lens=(64,) * 16)), 3) == []
     harmless = compressed_header(reserved=0x1F, sig_valid=0, epoch=200, body_page=1)
     assert model.header_faults(model.build_header(harmless), 3) == []
-    solid = model.Header(mode=0, format=5, colour=0xFFFF_FFFF_FFFF_FFFF)
-    for fmt in model.FORMATS:
-        assert model.header_faults(model.build_header(solid), fmt) == []
+    solid = model.Header(mode=0, format=5, colour=0xFFFF_FFFF_FFFF_FFFF, plane=1)
+    for fmt, plane in surface_planes():
+        assert model.header_faults(model.build_header(solid), fmt, plane) == []
+
+
+def test_plane_bit():
+    raw = model.build_header(compressed_header(plane=1))
+    assert raw[0] & 0x80 and model.parse_header(raw).plane == 1
+    assert model.header_faults(raw, 3) == [3]
+    assert model.build_header(compressed_header(reserved=0x01)) == model.build_header(compressed_header())
+
+    uv = compressed_header(format=7, plane=1, lens=(41,) * 15 + (64,))
+    y = compressed_header(format=7, plane=0, lens=(21,) * 15 + (32,))
+    assert model.header_faults(model.build_header(uv), 7, 1) == []
+    assert model.header_faults(model.build_header(uv), 7, 0) == [3, 4]
+    assert model.header_faults(model.build_header(y), 7, 0) == []
+    assert model.header_faults(model.build_header(y), 7, 1) == [3]
+    assert model.header_faults(model.build_header(y), 6, 0) == [3, 4]
+    assert model.header_faults(model.build_header(replace(y, format=6, lens=(16,) * 16)), 6, 0) == []
+    with pytest.raises(ValueError):
+        model.header_faults(model.build_header(y), 3, 1)
 
 
 # MEMORY MAP
@@ -461,6 +485,272 @@ def test_old_header_read_errors():
     assert fbc.read(SURFACE, 1024) == (bytes(256) + fill + bytes(512), 0)
 
 
+# VIDEO PLANES
+
+
+def test_sb_code():
+    names = {(6, 0): "R8", (6, 1): "RG8", (7, 0): "Y10", (7, 1): "UV10"}
+    for (fmt, plane), name in names.items():
+        assert model.sb_code(fmt, plane).name == name
+    for fmt in range(6):
+        assert model.sb_code(fmt) is model.FORMATS[fmt]
+    assert [model.sb_code(7, p).sb_bytes for p in (0, 1)] == [512, 1024]
+    assert [model.sb_code(7, p).tile_bytes for p in (0, 1)] == [32, 64]
+    assert model.fmt_of("Y10").code == 6 and model.fmt_of(7).name == "UV10"
+    assert model.surface_code("YUV420_10") == 7
+
+
+def word_tile(words):
+    return np.asarray(words, "<u2").view(np.uint8).reshape(1, -1)
+
+
+def test_known_y10_uv10():
+    assert model.encode_tiles("Y10", word_tile([0x5A << 6] * 16)) == [bytes([0xA0, 0x05])]
+    assert model.encode_tiles("UV10", word_tile([0x155 << 6, 0x2AA << 6] * 16)) == [bytes([0x00, 0x55, 0xA9, 0x0A])]
+    ramp = word_tile([(100 + p % 4) << 6 for p in range(16)])
+    record = model.encode_tiles("Y10", ramp)[0]
+    assert record[0] & 0xF == 2 and (int.from_bytes(record, "little") >> 4) & 0x3FF == 100
+    assert model.decode_body("Y10", (len(record),) + (32,) * 15, record + bytes(480))[:32] == ramp.tobytes()
+
+
+def channel_values(rng, fmt, widths):
+    values = np.stack([vectors.channel_with_width(rng, n, w) for n, w in zip(fmt.widths, widths)], axis=-1)
+    return values[None]
+
+
+@pytest.mark.parametrize("name", ["R8", "RG8", "Y10", "UV10"])
+def test_round_trip_every_width(name):
+    fmt = model.BY_NAME[name]
+    rng = np.random.default_rng(200 + fmt.code)
+    for c, n in enumerate(fmt.widths):
+        for w in range(n + 1):
+            for _ in range(3):
+                widths = [w if i == c else int(rng.integers(0, m + 1)) for i, m in enumerate(fmt.widths)]
+                tile = model.pack_channels(fmt, channel_values(rng, fmt, widths))
+                assert list(model.tile_codes(fmt, tile)[2][0]) == widths
+                length = (fmt.fixed_bits + 15 * sum(widths) + 7) // 8
+                record = model.encode_tiles(fmt, tile)[0]
+                assert len(record) == (length if length < fmt.tile_bytes else fmt.tile_bytes)
+                lens = (len(record),) + (fmt.tile_bytes,) * 15
+                body = record + bytes(15 * fmt.tile_bytes)
+                assert model.decode_body(fmt, lens, body)[:fmt.tile_bytes] == tile.tobytes()
+
+
+def test_ten_bit_length_limits():
+    rng = np.random.default_rng(17)
+    for name, longest, size in (("Y10", 21, 32), ("UV10", 41, 64)):
+        fmt = model.BY_NAME[name]
+        tiles = (rng.integers(0, 1024, (200, size // 2)) << 6).astype("<u2").view(np.uint8)
+        lengths = [len(r) for r in model.encode_tiles(fmt, tiles)]
+        assert max(lengths) == longest < size
+        assert max(vectors.coded_lengths(fmt)) == longest
+
+
+@pytest.mark.parametrize("name", ["Y10", "UV10"])
+def test_low_bit_raw_rule(name):
+    fmt = model.BY_NAME[name]
+    flat = word_tile([0x200 << 6] * (fmt.tile_bytes // 2))[0]
+    assert len(model.encode_tiles(fmt, flat[None])[0]) in (2, 4)
+    for word in range(fmt.tile_bytes // 2):
+        for bit in range(16):
+            tile = flat.copy()
+            tile[2 * word + bit // 8] ^= np.uint8(1 << bit % 8)
+            record = model.encode_tiles(fmt, tile[None])[0]
+            if bit < 6:
+                assert record == tile.tobytes()
+            else:
+                assert len(record) < fmt.tile_bytes
+            lens = (len(record),) + (fmt.tile_bytes,) * 15
+            assert model.decode_body(fmt, lens, record + bytes(15 * fmt.tile_bytes))[:fmt.tile_bytes] == tile.tobytes()
+
+
+def test_low_bit_solid_sb():
+    fmt = model.BY_NAME["UV10"]
+    data = bytes([0x41, 0x80, 0x00, 0xFF]) * 256
+    code = model.encode_sb(fmt, data)
+    assert code.mode == model.MODE_SOLID and code.colour == 0xFF008041
+    assert model.decode_solid(fmt, code.colour) == data
+    data = bytearray(data)
+    data[4] ^= 1
+    code = model.encode_sb(fmt, bytes(data))
+    assert code.mode == model.MODE_COMPRESSED and code.lens[0] == 64
+    assert model.decode_body(fmt, code.lens, code.body) == bytes(data)
+
+
+def video(fmt=6, pages=4, plane=1, elim=1):
+    return model.Descriptor(fmt, elim, SURFACE, pages, 0x8000_0000, 0x9000_0000, 0xA000_0000, plane=plane)
+
+
+def package_form(d, addr):
+    """Header index and body slot as the precomputed plane pages give them."""
+    page = addr >> 12
+    uv = d.video and page >= (d.base >> 12) + d.plane
+    shift = d.coding(int(uv)).sb_bytes.bit_length() - 1
+    if uv:
+        j = (addr - 4096 * ((d.base >> 12) - d.plane)) >> shift
+        return j, 4096 * ((d.body >> 12) - 2 * d.plane) + (2 << shift) * j
+    j = (addr - d.base) >> shift
+    return j, d.body + (2 << shift) * j
+
+
+@pytest.mark.parametrize("fmt", [6, 7])
+def test_video_memory_map(fmt):
+    luma, chroma = model.sb_code(fmt, 0).sb_bytes, model.sb_code(fmt, 1).sb_bytes
+    d = video(fmt, pages=5, plane=2)
+    n0, n1 = 2 * 4096 // luma, 3 * 4096 // chroma
+    assert (d.plane_sbs(0), d.plane_sbs(1), d.first_j(1), d.sb_count) == (n0, n1, n0, n0 + n1)
+    assert d.buffer_sizes() == (32 * (n0 + n1), 2 * 4096 * 5, 64 * (n0 + n1))
+    assert d.resolve(SURFACE + luma + 3) == (0, 1, 3)
+    assert d.resolve(SURFACE + 8192) == (1, n0, 0)
+    assert d.resolve(SURFACE + 8192 + chroma + 5) == (1, n0 + 1, 5)
+    assert d.body_addr(n0 + 1, 1) == d.body + 2 * (8192 + chroma) + chroma
+
+    slots = []
+    for j in range(d.sb_count):
+        addr = d.base + d.sb_offset(j)
+        plane, index, offset = d.resolve(addr)
+        assert (index, offset, plane) == (j, 0, int(j >= n0))
+        assert package_form(d, addr) == (j, d.body_addr(j, 0))
+        size = d.sb_format(j).sb_bytes
+        slots.append((d.body_addr(j, 0), d.body_addr(j, 1) + size))
+    slots.sort()
+    assert slots[0][0] == d.body and slots[-1][1] == d.body + d.buffer_sizes()[1]
+    assert all(a[1] == b[0] for a, b in zip(slots, slots[1:]))
+
+    rng = np.random.default_rng(fmt)
+    for addr in rng.integers(d.base, d.base + 5 * 4096, 200):
+        plane, j, offset = d.resolve(int(addr))
+        assert package_form(d, int(addr)) == (j, d.body_addr(j, 0))
+        assert d.base + d.sb_offset(j) + offset == addr
+
+
+def test_empty_planes():
+    for plane, n0, n1 in ((0, 0, 32), (4, 64, 0), (9, 64, 0)):
+        d = video(6, pages=4, plane=plane)
+        assert (d.plane_sbs(0), d.plane_sbs(1)) == (n0, n1)
+        assert d.buffer_sizes() == (32 * (n0 + n1), 32768, 64 * (n0 + n1))
+        assert d.resolve(SURFACE)[:2] == ((1, 0) if plane == 0 else (0, 0))
+        assert d.resolve(SURFACE + 4 * 4096 - 1)[1] == n0 + n1 - 1
+    single = video(3, pages=4, plane=2)
+    assert single.split == 4 and single.sb_count == 16 and single.resolve(SURFACE + 3 * 4096) == (0, 12, 0)
+
+
+def test_video_writes_and_counters():
+    fbc = model.Fbc()
+    d = video(6, pages=2, plane=1)
+    fbc.program(0, d)
+    fbc.frame()
+    y = vectors.smooth_sb(model.BY_NAME["R8"], np.random.default_rng(1)).tobytes()
+    uv = vectors.smooth_sb(model.BY_NAME["RG8"], np.random.default_rng(2)).tobytes()
+    assert fbc.write(SURFACE + 256, y) == ["written"]
+    assert fbc.write(SURFACE + 4096 + 512, uv) == ["written"]
+    beats = model.encode_sb("R8", y).body_beats + model.encode_sb("RG8", uv).body_beats
+    assert fbc.counters(0) == (768 - 32 * beats, 0)
+    header = model.parse_header(fbc.dram.read(d.hdr_addr(17), 32))
+    assert (header.format, header.plane, header.epoch) == (6, 1, 1)
+    assert model.parse_header(fbc.dram.read(d.hdr_addr(1), 32)).plane == 0
+    assert fbc.dram.read(d.sig_addr(17), 64) == model.sig_block([zlib.crc32(uv[32 * t:32 * t + 32]) for t in range(16)])
+
+    assert fbc.write(SURFACE + 256, y) == ["eliminated"]
+    assert fbc.write(SURFACE + 4096 + 512, uv) == ["eliminated"]
+    assert fbc.counters(0) == (1536 - 32 * beats, 2)
+    assert fbc.read(SURFACE + 4096 + 512, 512) == (uv, 0)
+
+    assert fbc.write(SURFACE + 4096 + 512 + 64, uv[:32]) == ["merged"]
+    assert fbc.read(SURFACE + 4096 + 512, 512) == (uv[:64] + uv[:32] + uv[96:], 0)
+
+    # a solid header whose plane bit is flipped is valid but no longer eliminates
+    solid = bytes([3, 4]) * 256
+    fbc.write(SURFACE + 4096, solid)
+    header = model.parse_header(fbc.dram.read(d.hdr_addr(16), 32))
+    header.plane = 0
+    fbc.dram.write(d.hdr_addr(16), model.build_header(header), poke=True)
+    assert fbc.read(SURFACE + 4096, 512) == (solid, 0)
+    assert fbc.write(SURFACE + 4096, solid) == ["written"]
+
+
+def test_plane_change_frames():
+    fbc = model.Fbc()
+    fbc.program(0, video(3, plane=1))
+    fbc.frame()
+    fbc.program(0, video(3, plane=3))
+    fbc.frame()
+    assert fbc.epoch[0] == 1 and fbc.active[0].plane == 3
+    fbc.program(0, video(6, plane=3))
+    fbc.frame()
+    fbc.program(0, video(6, plane=2))
+    fbc.frame()
+    assert fbc.epoch[0] == 3
+
+
+def test_r8_image_read_as_yuv420_8():
+    fbc = make_fbc("R8", pages=1)
+    data = sb_data(50, "R8") + bytes([7]) * 256 + bytes(3584 - 256)
+    fbc.write(SURFACE, data)
+    fbc.program(0, video(6, pages=1, plane=1))
+    fbc.frame()
+    assert fbc.read(SURFACE, 256) == (bytes(256), 2)
+    assert fbc.read(SURFACE + 256, 256) == (bytes([7]) * 256, 0)
+    assert fbc.irq == model.IRQ_RD_HDR_ERR
+
+
+def raster_tile_crcs(raster, s_rows, s_cols):
+    """CRC-32 of every tile of a raster plane, in SB order, straight from the raster."""
+    crcs = []
+    for row in range(s_rows):
+        for col in range(s_cols):
+            for tile in range(16):
+                y, x = 16 * row + 4 * (tile // 4), 16 * col + 4 * (tile % 4)
+                crcs.append(zlib.crc32(raster[y:y + 4, x:x + 4].tobytes()))
+    return crcs
+
+
+@pytest.mark.parametrize("fmt, zero_low_bits", [(6, False), (7, False), (7, True)],
+                         ids=["nv12", "p010", "p010_zero_low_bits"])
+def test_testsrc2_video_frame(fmt, zero_low_bits):
+    raw = model.lavfi_video("testsrc2", 256, fmt, zero_low_bits)
+    y, uv = model.split_video(raw, 256, 256, fmt)
+    client, plane, pages = model.video_client(fmt, y, uv)
+    assert (plane, pages) == ((16, 24) if fmt == 6 else (32, 48))
+    d = video(fmt, pages=pages, plane=plane)
+    fbc = model.frame_image(d, client)
+    assert d.sb_count == 320 and d.buffer_sizes() == (10240, 2 * 4096 * pages, 20480)
+
+    # signatures and headers against zlib over the raster planes
+    expected = raster_tile_crcs(y, 16, 16) + raster_tile_crcs(uv, 8, 8)
+    lens = []
+    for j in range(d.sb_count):
+        plane_bit = int(j >= 256)
+        block = fbc.dram.read(d.sig_addr(j), 64)
+        assert [int.from_bytes(block[4 * t:4 * t + 4], "little") for t in range(16)] == expected[16 * j:16 * j + 16]
+        raw_header = fbc.dram.read(d.hdr_addr(j), 32)
+        header = model.parse_header(raw_header)
+        assert model.header_faults(raw_header, fmt, plane_bit) == []
+        assert (header.format, header.plane, header.sig_valid, header.epoch) == (fmt, plane_bit, 1, 1)
+        assert header.digest == zlib.crc32(block)
+        if header.mode == model.MODE_COMPRESSED:
+            size = d.sb_format(j).tile_bytes
+            first = d.base + d.sb_offset(j) - SURFACE
+            for t, length in enumerate(header.lens):
+                tile = np.frombuffer(client[first + t * size:first + (t + 1) * size], "<u2")
+                lens.append((length == size, fmt == 7 and bool((tile & 0x3F).any())))
+    assert fbc.read(d.base, len(client)) == (client, 0)
+
+    # 8-bit to P010 conversion fills the low bits, so nearly every coded tile goes raw
+    assert all(stored_raw for stored_raw, low in lens if low)
+    forced = sum(low for _, low in lens)
+    if fmt == 7 and not zero_low_bits:
+        assert forced > 0.99 * len(lens)
+    else:
+        assert forced == 0 and sum(stored_raw for stored_raw, _ in lens) < len(lens) // 4
+
+    mark = len(fbc.dram.log)
+    saved = fbc.counters(0)[0]
+    assert set(fbc.write(d.base, client)) == {"eliminated"}
+    assert len(fbc.dram.log) == mark
+    assert fbc.counters(0) == (saved + len(client), 320)
+
+
 # VECTOR FILES
 
 
@@ -483,6 +773,19 @@ def test_vector_file():
             else:
                 assert model.decode_body(fmt, lens, body) == data
         assert pos == len(lines)
+
+
+@pytest.mark.parametrize("name", ["Y10", "UV10"])
+def test_ten_bit_vectors_hold_low_bit_tiles(name):
+    fmt = model.BY_NAME[name]
+    rng = np.random.default_rng(5)
+    data = vectors.low_bits_sb(fmt, rng).reshape(16, fmt.tile_bytes)
+    forced = model.low_bits(fmt, data)
+    assert forced.sum() >= 4
+    assert (model.coded_length(fmt, data)[forced] < fmt.tile_bytes).all()
+    assert all(len(record) == fmt.tile_bytes for record, low in zip(model.encode_tiles(fmt, data), forced) if low)
+    lines = vectors.generate("dec", fmt, 24, 7)
+    assert lines[0] == f"fmt {fmt.code:x} 18"
 
 
 def test_tuned_lengths():
