@@ -1,4 +1,4 @@
-// Streaming decoder: record unpack, inverse prediction and transform, format pack at 32 bytes a cycle.
+// Streaming decoder of SB bodies into client bytes at 32 bytes a cycle.
 module skf_dec #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
 ) (
@@ -31,31 +31,43 @@ module skf_dec #(
   localparam int unsigned SecondW = 128;
   localparam int unsigned TagW = 1 + DEST_IDX_W + BEAT_W + 2;
 
+  // job with its coding format in place of the SB format
   typedef struct packed {
-    skf_dec_job_t job;
+    logic to_ab;
+    logic [DEST_IDX_W-1:0] destination;
+    skf_code_e code;
+    logic solid;
+    logic error;
+    logic [NUM_TILES-1:0][LEN_W-1:0] length;
+    logic [COLOUR_W-1:0] colour;
+    logic [BEATS_W-1:0] body_beats;
+  } job_t;
+
+  typedef struct packed {
+    job_t job;
     logic [NUM_TILES-1:0][OffsetW-1:0] tile_end;  // body byte after each record
   } job_entry_t;
 
   typedef struct packed {
     logic to_ab;
-    logic [DEST_IDX_W-1:0] dest;
+    logic [DEST_IDX_W-1:0] destination;
     logic [BEAT_W-1:0] beat;
     logic last;
-    logic err;
+    logic error;
   } tag_t;
 
-  function automatic logic [2:0] group_beats(skf_fmt_e format);
-    unique case (format)
-      FMT_RGBA8, FMT_RGB10A2: return 3'd2;
-      FMT_RGBA16F: return 3'd4;
+  function automatic logic [2:0] group_beats(skf_code_e code);
+    unique case (code)
+      CODE_RGBA8, CODE_RGB10A2, CODE_UV10: return 3'd2;
+      CODE_RGBA16F: return 3'd4;
       default: return 3'd1;
     endcase
   endfunction
 
-  function automatic logic [1:0] group_shift(skf_fmt_e format);
-    unique case (format)
-      FMT_RGBA8, FMT_RGB10A2: return 2'd1;
-      FMT_RGBA16F: return 2'd2;
+  function automatic logic [1:0] group_shift(skf_code_e code);
+    unique case (code)
+      CODE_RGBA8, CODE_RGB10A2, CODE_UV10: return 2'd1;
+      CODE_RGBA16F: return 2'd2;
       default: return 2'd0;
     endcase
   endfunction
@@ -79,19 +91,19 @@ module skf_dec #(
   // PREFIX SUMS, STAGE 1
   // From here on body_beats holds the beats that the job takes, zero without a body.
   logic j1_valid_q;
-  skf_dec_job_t j1_job_q;
+  job_t j1_job_q;
   logic [NUM_TILES-1:0][PrefixW-1:0] j1_prefix_q;  // inclusive sum inside each group of four
   logic [NUM_TILES-1:0][PrefixW-1:0] prefix;
-  logic [NUM_TILES-1:0][LEN_W-1:0] job_len;
+  logic [NUM_TILES-1:0][LEN_W-1:0] job_length;
 
-  assign job_len = job_i.len;
+  assign job_length = job_i.len;
 
   always_comb begin
     for (int unsigned group = 0; group < NUM_TILES / 4; group++) begin
       logic [PrefixW-1:0] sum;
       sum = '0;
       for (int unsigned index = 0; index < 4; index++) begin
-        sum += PrefixW'(job_len[4*group+index]);
+        sum += PrefixW'(job_length[4*group+index]);
         prefix[4*group+index] = sum;
       end
     end
@@ -104,7 +116,13 @@ module skf_dec #(
 
   always_ff @(posedge clk_i) begin
     if (job_accept) begin
-      j1_job_q <= job_i;
+      j1_job_q.to_ab <= job_i.to_ab;
+      j1_job_q.destination <= job_i.dest;
+      j1_job_q.code <= sb_code(job_i.sb_fmt);
+      j1_job_q.solid <= job_i.solid;
+      j1_job_q.error <= job_i.err;
+      j1_job_q.length <= job_i.len;
+      j1_job_q.colour <= job_i.colour;
       j1_job_q.body_beats <= job_beats;
       j1_prefix_q <= prefix;
     end
@@ -166,7 +184,7 @@ module skf_dec #(
   logic [CountW-1:0] head_q;
   logic [CountW-1:0] tail;
   logic [WindowBeats-1:0][DATA_W-1:0] window;
-  logic [WindowBeats-1:0] window_err;
+  logic [WindowBeats-1:0] window_error;
   logic body_empty;
 
   skf_dec_body #(
@@ -184,19 +202,19 @@ module skf_dec #(
       .head_i        (head_q),
       .tail_o        (tail),
       .window_o      (window),
-      .window_err_o  (window_err),
+      .window_error_o(window_error),
       .empty_o       (body_empty)
   );
 
   // CURRENT JOB
-  logic cur_valid_q;
-  skf_dec_job_t cur_job_q;
-  logic [NUM_TILES-1:0][OffsetW-1:0] cur_end_q;
-  logic [NUM_TILES-1:0][BEATS_W-1:0] cur_need_q;  // body beats loaded before the tile can go
+  logic current_valid_q;
+  job_t current_job_q;
+  logic [NUM_TILES-1:0][OffsetW-1:0] current_end_q;
+  logic [NUM_TILES-1:0][BEATS_W-1:0] current_need_q;  // body beats loaded before the tile can go
   logic [GroupW-1:0] group_q;
   logic [1:0] spacing_q;  // cycles until the output stage takes another group
   logic [CountW-1:0] base_q;  // first body beat of the current job
-  logic err_sticky_q;
+  logic error_sticky_q;
 
   logic [NUM_TILES-1:0][BEATS_W-1:0] need;
   logic [NUM_TILES-1:0][OffsetW-1:0] queue_end;
@@ -232,38 +250,38 @@ module skf_dec #(
   logic body_ready;
   logic issue;
   logic [WindowBeats-1:0] group_slots;
-  logic body_err;
+  logic body_error;
   logic [Lanes-1:0] raw;
   logic [LEN_W:0] tile_bytes;
-  logic [NUM_TILES-1:0][LEN_W-1:0] cur_len;
-  logic [COLOUR_W-1:0] cur_colour;
+  logic [NUM_TILES-1:0][LEN_W-1:0] current_length;
+  logic [COLOUR_W-1:0] current_colour;
 
-  assign cur_len = cur_job_q.len;
-  assign cur_colour = cur_job_q.colour;
-  assign pair = (cur_job_q.format == FMT_R8);
-  assign no_body = cur_job_q.solid || cur_job_q.err;
+  assign current_length = current_job_q.length;
+  assign current_colour = current_job_q.colour;
+  assign pair = (current_job_q.code == CODE_R8);
+  assign no_body = current_job_q.solid || current_job_q.error;
   assign last_group = pair ? (group_q == GroupW'(7)) : (group_q == GroupW'(15));
   assign tile_first = pair ? {group_q[2:0], 1'b0} : group_q;
   assign tile_last = pair ? {group_q[2:0], 1'b1} : group_q;
-  assign start_offset = (tile_first == '0) ? '0 : cur_end_q[tile_first-1'b1];
-  assign second_offset = 8'(cur_end_q[tile_first]);
-  assign end_offset = cur_end_q[tile_last];
-  assign group_need = cur_need_q[tile_last];
-  assign tile_bytes = fmt_tile_bytes(cur_job_q.format);
+  assign start_offset = (tile_first == '0) ? '0 : current_end_q[tile_first-1'b1];
+  assign second_offset = 8'(current_end_q[tile_first]);
+  assign end_offset = current_end_q[tile_last];
+  assign group_need = current_need_q[tile_last];
+  assign tile_bytes = code_tile_bytes(current_job_q.code);
 
   always_comb begin
     logic [BEATS_W-1:0] start_floor;
     logic [BEATS_W-1:0] end_floor;
     start_floor = BEATS_W'(start_offset >> BEAT_SHIFT);
     end_floor   = BEATS_W'(end_offset >> BEAT_SHIFT);
-    start_beat  = (start_floor < cur_job_q.body_beats) ? start_floor : cur_job_q.body_beats;
-    next_beat   = (end_floor < cur_job_q.body_beats) ? end_floor : cur_job_q.body_beats;
+    start_beat  = (start_floor < current_job_q.body_beats) ? start_floor : current_job_q.body_beats;
+    next_beat   = (end_floor < current_job_q.body_beats) ? end_floor : current_job_q.body_beats;
   end
 
   assign loaded = tail - base_q;
   assign body_ready = no_body || ($signed(loaded) >= $signed(CountW'(group_need)));
-  assign issue = cur_valid_q && (spacing_q == '0) && body_ready;
-  assign job_pop = queue_valid && (!cur_valid_q || (issue && last_group));
+  assign issue = current_valid_q && (spacing_q == '0) && body_ready;
+  assign job_pop = queue_valid && (!current_valid_q || (issue && last_group));
 
   // body error on any beat that the group reads
   always_comb begin
@@ -276,7 +294,7 @@ module skf_dec #(
       distance = SlotW'(slot) - first;
       group_slots[slot] = (count >= BEATS_W'(WindowBeats)) || (BEATS_W'(distance) < count);
     end
-    body_err = !no_body && (err_sticky_q || |(group_slots & window_err));
+    body_error = !no_body && (error_sticky_q || |(group_slots & window_error));
   end
 
   always_comb begin
@@ -284,30 +302,32 @@ module skf_dec #(
       raw = '1;
     end else if (pair) begin
       raw = {
-        2'b11, {1'b0, cur_len[tile_last]} == tile_bytes, {1'b0, cur_len[tile_first]} == tile_bytes
+        2'b11,
+        {1'b0, current_length[tile_last]} == tile_bytes,
+        {1'b0, current_length[tile_first]} == tile_bytes
       };
     end else begin
-      raw = {Lanes{{1'b0, cur_len[tile_first]} == tile_bytes}};
+      raw = {Lanes{{1'b0, current_length[tile_first]} == tile_bytes}};
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q <= 1'b0;
-      cur_job_q <= '0;
+      current_valid_q <= 1'b0;
+      current_job_q <= '0;
       group_q <= '0;
       spacing_q <= '0;
       base_q <= '0;
       head_q <= '0;
-      err_sticky_q <= 1'b0;
+      error_sticky_q <= 1'b0;
     end else begin
       if (issue) begin
-        spacing_q <= 2'(group_beats(cur_job_q.format) - 3'd1);
+        spacing_q <= 2'(group_beats(current_job_q.code) - 3'd1);
         group_q <= last_group ? '0 : group_q + 1'b1;
-        err_sticky_q <= err_sticky_q || body_err;
+        error_sticky_q <= error_sticky_q || body_error;
         if (last_group) begin
-          base_q <= base_q + CountW'(cur_job_q.body_beats);
-          head_q <= base_q + CountW'(cur_job_q.body_beats);
+          base_q <= base_q + CountW'(current_job_q.body_beats);
+          head_q <= base_q + CountW'(current_job_q.body_beats);
         end else begin
           head_q <= base_q + CountW'(next_beat);
         end
@@ -316,20 +336,20 @@ module skf_dec #(
       end
 
       if (job_pop) begin
-        cur_valid_q <= 1'b1;
-        cur_job_q <= queue_entry.job;
+        current_valid_q <= 1'b1;
+        current_job_q <= queue_entry.job;
         group_q <= '0;
-        err_sticky_q <= 1'b0;
+        error_sticky_q <= 1'b0;
       end else if (issue && last_group) begin
-        cur_valid_q <= 1'b0;
+        current_valid_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (job_pop) begin
-      cur_end_q  <= queue_entry.tile_end;
-      cur_need_q <= need;
+      current_end_q  <= queue_entry.tile_end;
+      current_need_q <= need;
     end
   end
 
@@ -359,22 +379,22 @@ module skf_dec #(
   end
 
   always_comb begin
-    unique case (fmt_pix_shift(
-        cur_job_q.format
+    unique case (code_pix_shift(
+        current_job_q.code
     ))
-      2'd0: pattern = {(RecordW / 8) {cur_colour[7:0]}};
-      2'd1: pattern = {(RecordW / 16) {cur_colour[15:0]}};
-      2'd2: pattern = {(RecordW / 32) {cur_colour[31:0]}};
-      default: pattern = {(RecordW / 64) {cur_colour}};
+      2'd0: pattern = {(RecordW / 8) {current_colour[7:0]}};
+      2'd1: pattern = {(RecordW / 16) {current_colour[15:0]}};
+      2'd2: pattern = {(RecordW / 32) {current_colour[31:0]}};
+      default: pattern = {(RecordW / 64) {current_colour}};
     endcase
   end
 
-  assign record = cur_job_q.solid ? pattern : RecordW'(first_span >> {first_rotate[4:0], 3'd0});
-  assign second = cur_job_q.solid ? pattern[SecondW-1:0] :
+  assign record = current_job_q.solid ? pattern : RecordW'(first_span >> {first_rotate[4:0], 3'd0});
+  assign second = current_job_q.solid ? pattern[SecondW-1:0] :
       SecondW'(second_span >> {second_rotate[4:0], 3'd0});
 
   logic x1_valid_q;
-  skf_fmt_e x1_format_q;
+  skf_code_e x1_code_q;
   logic [Lanes-1:0] x1_raw_q;
   tag_t x1_tag_q;
   logic [RecordW-1:0] x1_record_q;
@@ -387,13 +407,13 @@ module skf_dec #(
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      x1_format_q <= cur_job_q.format;
+      x1_code_q <= current_job_q.code;
       x1_raw_q <= raw;
-      x1_tag_q.to_ab <= cur_job_q.to_ab;
-      x1_tag_q.dest <= cur_job_q.dest;
-      x1_tag_q.beat <= BEAT_W'(group_q) << group_shift(cur_job_q.format);
+      x1_tag_q.to_ab <= current_job_q.to_ab;
+      x1_tag_q.destination <= current_job_q.destination;
+      x1_tag_q.beat <= BEAT_W'(group_q) << group_shift(current_job_q.code);
       x1_tag_q.last <= last_group;
-      x1_tag_q.err <= cur_job_q.err || body_err;
+      x1_tag_q.error <= current_job_q.error || body_error;
       x1_record_q <= record;
       x1_second_q <= second;
     end
@@ -401,7 +421,7 @@ module skf_dec #(
 
   // X2 TO X4: FIELD EXTRACTION
   logic unpack_valid;
-  skf_fmt_e unpack_format;
+  skf_code_e unpack_code;
   logic [Lanes-1:0] unpack_raw;
   logic [TagW-1:0] unpack_tag;
   logic [Lanes-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] sample;
@@ -413,13 +433,13 @@ module skf_dec #(
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (x1_valid_q),
-      .format_i(x1_format_q),
+      .code_i  (x1_code_q),
       .raw_i   (x1_raw_q),
       .tag_i   (x1_tag_q),
       .record_i(x1_record_q),
       .second_i(x1_second_q),
       .valid_o (unpack_valid),
-      .format_o(unpack_format),
+      .code_o  (unpack_code),
       .raw_o   (unpack_raw),
       .tag_o   (unpack_tag),
       .sample_o(sample),
@@ -428,7 +448,7 @@ module skf_dec #(
 
   // P1 TO P3: INVERSE PREDICTION
   logic predict_valid;
-  skf_fmt_e predict_format;
+  skf_code_e predict_code;
   logic [Lanes-1:0] predict_raw;
   tag_t predict_tag;
   logic [Lanes-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] value;
@@ -440,12 +460,12 @@ module skf_dec #(
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (unpack_valid),
-      .format_i(unpack_format),
+      .code_i  (unpack_code),
       .raw_i   (unpack_raw),
       .tag_i   (unpack_tag),
       .sample_i(sample),
       .valid_o (predict_valid),
-      .format_o(predict_format),
+      .code_o  (predict_code),
       .raw_o   (predict_raw),
       .tag_o   (predict_tag),
       .value_o (value),
@@ -459,20 +479,20 @@ module skf_dec #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (predict_valid),
-      .format_i     (predict_format),
+      .code_i       (predict_code),
       .raw_i        (predict_raw),
       .to_ab_i      (predict_tag.to_ab),
-      .dest_i       (predict_tag.dest),
+      .destination_i(predict_tag.destination),
       .beat_i       (predict_tag.beat),
       .last_i       (predict_tag.last),
-      .err_i        (predict_tag.err),
+      .error_i      (predict_tag.error),
       .value_i      (value),
       .write_o      (write_o),
       .write_valid_o(write_valid_o),
       .busy_o       (pack_busy)
   );
 
-  assign idle_o = !j1_valid_q && !j2_valid_q && !queue_valid && !cur_valid_q && !x1_valid_q &&
+  assign idle_o = !j1_valid_q && !j2_valid_q && !queue_valid && !current_valid_q && !x1_valid_q &&
       !unpack_busy && !predict_busy && !pack_busy && body_empty;
 
 `ifndef SKF_NO_ASSERT
@@ -490,10 +510,8 @@ module skf_dec #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) jobs_pending_q <= JobCountW'(JobDepth));
   a_job_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> !$isunknown(
-      {job_i.format, job_i.solid, job_i.err, job_i.body_beats}
+      {job_i.sb_fmt, job_i.solid, job_i.err, job_i.body_beats}
   ));
-  a_job_format :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> fmt_valid(job_i.format));
   a_issue_loaded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue && !no_body |-> $signed(
       tail - base_q

@@ -20,23 +20,23 @@ module skf_dec_body #(
     input  logic                    [          CountW-1:0]                      head_i,
     output logic                    [          CountW-1:0]                      tail_o,
     output logic                    [     WindowBeats-1:0][skf_pkg::DATA_W-1:0] window_o,
-    output logic                    [     WindowBeats-1:0]                      window_err_o,
+    output logic                    [     WindowBeats-1:0]                      window_error_o,
     output logic                                                                empty_o
 );
 
   import skf_pkg::*;
 
-  localparam int unsigned PtrW = $clog2(FifoBeats);
+  localparam int unsigned PointerW = $clog2(FifoBeats);
   localparam int unsigned FillW = $clog2(FifoBeats + 1);
   localparam int unsigned OwedW = 10;
 
   // FIFO STATE
-  logic [PtrW-1:0] write_ptr_q;
-  logic [PtrW-1:0] read_ptr_q;
+  logic [PointerW-1:0] write_pointer_q;
+  logic [PointerW-1:0] read_pointer_q;
   logic [FillW-1:0] fill_q;
-  logic [FifoBeats-1:0] err_q;  // error flag per stored beat
+  logic [FifoBeats-1:0] error_q;  // error flag per stored beat
   logic read_pending_q;  // RAM read issued last cycle
-  logic read_err_q;
+  logic read_error_q;
   logic [DATA_W-1:0] read_data;
   logic [OwedW-1:0] owed_q;  // beats of accepted jobs not yet taken
   logic [CountW-1:0] tail_q;
@@ -70,25 +70,25 @@ module skf_dec_body #(
   ) u_ram (
       .clk_i    (clk_i),
       .wr_en_i  (fifo_write),
-      .wr_addr_i(write_ptr_q),
+      .wr_addr_i(write_pointer_q),
       .wr_data_i(body_i.data),
       .wr_strb_i({STRB_W{1'b1}}),
       .rd_en_i  (fifo_read),
-      .rd_addr_i(read_ptr_q),
+      .rd_addr_i(read_pointer_q),
       .rd_data_o(read_data)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
+      write_pointer_q <= '0;
+      read_pointer_q <= '0;
       fill_q <= '0;
       read_pending_q <= 1'b0;
       owed_q <= '0;
       tail_q <= '0;
     end else begin
-      if (fifo_write) write_ptr_q <= write_ptr_q + 1'b1;
-      if (fifo_read) read_ptr_q <= read_ptr_q + 1'b1;
+      if (fifo_write) write_pointer_q <= write_pointer_q + 1'b1;
+      if (fifo_read) read_pointer_q <= read_pointer_q + 1'b1;
       fill_q <= fill_q + FillW'(fifo_write) - FillW'(fifo_read);
       read_pending_q <= fifo_read;
       owed_q <= owed_q + (assign_valid_i ? OwedW'(assign_beats_i) : '0) - OwedW'(body_pop_o);
@@ -98,8 +98,8 @@ module skf_dec_body #(
 
   // ERROR FLAGS
   always_ff @(posedge clk_i) begin
-    if (fifo_write) err_q[write_ptr_q] <= body_i.err;
-    if (fifo_read) read_err_q <= err_q[read_ptr_q];
+    if (fifo_write) error_q[write_pointer_q] <= body_i.err;
+    if (fifo_read) read_error_q <= error_q[read_pointer_q];
   end
 
   // WINDOW
@@ -107,7 +107,7 @@ module skf_dec_body #(
   always_ff @(posedge clk_i) begin
     if (load) begin
       window_o[tail_q[SlotW-1:0]] <= read_pending_q ? read_data : body_i.data;
-      window_err_o[tail_q[SlotW-1:0]] <= read_pending_q ? read_err_q : body_i.err;
+      window_error_o[tail_q[SlotW-1:0]] <= read_pending_q ? read_error_q : body_i.err;
     end
   end
 

@@ -3,13 +3,13 @@ module skf_dec_pack (
     input logic clk_i,
     input logic rst_ni,
     input logic valid_i,
-    input skf_pkg::skf_fmt_e format_i,
+    input skf_pkg::skf_code_e code_i,
     input logic [3:0] raw_i,
     input logic to_ab_i,
-    input logic [skf_pkg::DEST_IDX_W-1:0] dest_i,
+    input logic [skf_pkg::DEST_IDX_W-1:0] destination_i,
     input logic [skf_pkg::BEAT_W-1:0] beat_i,  // first beat of the group
     input logic last_i,  // last group of the job
-    input logic err_i,
+    input logic error_i,
     input logic [3:0][skf_pkg::TILE_PIX-1:0][skf_pkg::SAMPLE_W-1:0] value_i,
     output skf_pkg::skf_dec_write_t write_o,
     output logic write_valid_o,
@@ -25,30 +25,29 @@ module skf_dec_pack (
 
   typedef logic [Lanes-1:0][TILE_PIX-1:0][WordW-1:0] word_grid_t;
 
-  function automatic logic [2:0] group_beats(skf_fmt_e format);
-    unique case (format)
-      FMT_RGBA8, FMT_RGB10A2: return 3'd2;
-      FMT_RGBA16F: return 3'd4;
+  function automatic logic [2:0] group_beats(skf_code_e code);
+    unique case (code)
+      CODE_RGBA8, CODE_RGB10A2, CODE_UV10: return 3'd2;
+      CODE_RGBA16F: return 3'd4;
       default: return 3'd1;
     endcase
   endfunction
 
   // (N+1)-bit chroma pattern as a signed number
-  function automatic logic signed [SignedW-1:0] chroma(logic [SAMPLE_W-1:0] value,
-                                                       skf_fmt_e format);
-    unique case (format)
-      FMT_RGB565: return SignedW'($signed(value[6:0]));
-      FMT_RGBA8: return SignedW'($signed(value[8:0]));
-      FMT_RGB10A2: return SignedW'($signed(value[10:0]));
+  function automatic logic signed [SignedW-1:0] chroma(logic [SAMPLE_W-1:0] value, skf_code_e code);
+    unique case (code)
+      CODE_RGB565: return SignedW'($signed(value[6:0]));
+      CODE_RGBA8: return SignedW'($signed(value[8:0]));
+      CODE_RGB10A2: return SignedW'($signed(value[10:0]));
       default: return SignedW'($signed(value[16:0]));
     endcase
   endfunction
 
-  function automatic logic [WordW-1:0] rgb_mask(skf_fmt_e format);
-    unique case (format)
-      FMT_RGB565: return 16'h003f;
-      FMT_RGBA8: return 16'h00ff;
-      FMT_RGB10A2: return 16'h03ff;
+  function automatic logic [WordW-1:0] rgb_mask(skf_code_e code);
+    unique case (code)
+      CODE_RGB565: return 16'h003f;
+      CODE_RGBA8: return 16'h00ff;
+      CODE_RGB10A2: return 16'h03ff;
       default: return 16'hffff;
     endcase
   endfunction
@@ -65,37 +64,38 @@ module skf_dec_pack (
   logic transform;
   logic [WordW-1:0] rgb_limit;
 
-  assign transform = !raw_i[0] && (format_i != FMT_R8) && (format_i != FMT_RG8);
-  assign rgb_limit = rgb_mask(format_i);
+  assign transform = !raw_i[0] && (code_i == CODE_RGB565 || code_i == CODE_RGBA8 ||
+      code_i == CODE_RGB10A2 || code_i == CODE_RGBA16F);
+  assign rgb_limit = rgb_mask(code_i);
 
   for (genvar pixel = 0; pixel < TILE_PIX; pixel++) begin : g_transform
     logic signed [SignedW-1:0] luma;
     logic signed [SignedW-1:0] co;
     logic signed [SignedW-1:0] cg;
-    logic signed [SignedW-1:0] temp;
+    logic signed [SignedW-1:0] t_value;
     logic signed [SignedW-1:0] co_rest;
     assign luma = SignedW'(value_i[0][pixel]);
-    assign co = chroma(value_i[1][pixel], format_i);
-    assign cg = chroma(value_i[2][pixel], format_i);
-    assign temp = luma - (cg >>> 1);
+    assign co = chroma(value_i[1][pixel], code_i);
+    assign cg = chroma(value_i[2][pixel], code_i);
+    assign t_value = luma - (cg >>> 1);
     assign co_rest = co - (co >>> 1);
-    assign word[0][pixel] = transform ? WordW'(temp + co_rest) & rgb_limit :
+    assign word[0][pixel] = transform ? WordW'(t_value + co_rest) & rgb_limit :
         value_i[0][pixel][WordW-1:0];
-    assign word[1][pixel] = transform ? WordW'(cg + temp) & rgb_limit :
+    assign word[1][pixel] = transform ? WordW'(cg + t_value) & rgb_limit :
         value_i[1][pixel][WordW-1:0];
-    assign word[2][pixel] = transform ? WordW'(temp - (co >>> 1)) & rgb_limit :
+    assign word[2][pixel] = transform ? WordW'(t_value - (co >>> 1)) & rgb_limit :
         value_i[2][pixel][WordW-1:0];
     assign word[3][pixel] = value_i[3][pixel][WordW-1:0];
   end
 
   logic t1_valid_q;
-  skf_fmt_e t1_format_q;
+  skf_code_e t1_code_q;
   logic [Lanes-1:0] t1_raw_q;
   logic t1_to_ab_q;
-  logic [DEST_IDX_W-1:0] t1_dest_q;
+  logic [DEST_IDX_W-1:0] t1_destination_q;
   logic [BEAT_W-1:0] t1_beat_q;
   logic t1_last_q;
-  logic t1_err_q;
+  logic t1_error_q;
   word_grid_t t1_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,13 +105,13 @@ module skf_dec_pack (
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      t1_format_q <= format_i;
+      t1_code_q <= code_i;
       t1_raw_q <= raw_i;
       t1_to_ab_q <= to_ab_i;
-      t1_dest_q <= dest_i;
+      t1_destination_q <= destination_i;
       t1_beat_q <= beat_i;
       t1_last_q <= last_i;
-      t1_err_q <= err_i;
+      t1_error_q <= error_i;
       t1_word_q <= word;
     end
   end
@@ -122,6 +122,8 @@ module skf_dec_pack (
   logic [GroupBeats*DATA_W-1:0] pixel_bytes;
   logic [DATA_W-1:0] r8_bytes;
   logic [DATA_W-1:0] rg8_bytes;
+  logic [DATA_W-1:0] y10_bytes;
+  logic [2*DATA_W-1:0] uv10_bytes;
   logic [DATA_W-1:0] rgb565_bytes;
   logic [2*DATA_W-1:0] rgba8_bytes;
   logic [2*DATA_W-1:0] rgb10a2_bytes;
@@ -137,6 +139,10 @@ module skf_dec_pack (
           t1_word_q[tile][pixel/2][8*(pixel%2)+:8] : t1_word_q[tile][pixel][7:0];
     end
     assign rg8_bytes[16*pixel+:16] = {t1_word_q[1][pixel][7:0], t1_word_q[0][pixel][7:0]};
+    assign y10_bytes[16*pixel+:16] = {t1_word_q[0][pixel][9:0], 6'd0};
+    assign uv10_bytes[32*pixel+:32] = {
+      t1_word_q[1][pixel][9:0], 6'd0, t1_word_q[0][pixel][9:0], 6'd0
+    };
     assign rgb565_bytes[16*pixel+:16] = {
       t1_word_q[0][pixel][5:1], t1_word_q[1][pixel][5:0], t1_word_q[2][pixel][5:1]
     };
@@ -155,16 +161,18 @@ module skf_dec_pack (
   end
 
   always_comb begin
-    unique case (t1_format_q)
-      FMT_R8: pixel_bytes = (GroupBeats * DATA_W)'(r8_bytes);
-      FMT_RG8: pixel_bytes = (GroupBeats * DATA_W)'(rg8_bytes);
-      FMT_RGB565: pixel_bytes = (GroupBeats * DATA_W)'(rgb565_bytes);
-      FMT_RGBA8: pixel_bytes = (GroupBeats * DATA_W)'(rgba8_bytes);
-      FMT_RGB10A2: pixel_bytes = (GroupBeats * DATA_W)'(rgb10a2_bytes);
+    unique case (t1_code_q)
+      CODE_R8: pixel_bytes = (GroupBeats * DATA_W)'(r8_bytes);
+      CODE_RG8: pixel_bytes = (GroupBeats * DATA_W)'(rg8_bytes);
+      CODE_Y10: pixel_bytes = (GroupBeats * DATA_W)'(y10_bytes);
+      CODE_UV10: pixel_bytes = (GroupBeats * DATA_W)'(uv10_bytes);
+      CODE_RGB565: pixel_bytes = (GroupBeats * DATA_W)'(rgb565_bytes);
+      CODE_RGBA8: pixel_bytes = (GroupBeats * DATA_W)'(rgba8_bytes);
+      CODE_RGB10A2: pixel_bytes = (GroupBeats * DATA_W)'(rgb10a2_bytes);
       default: pixel_bytes = rgba16f_bytes;
     endcase
-    if (t1_err_q) packed_group = '0;
-    else if (t1_raw_q[0] && (t1_format_q != FMT_R8)) packed_group = raw_bytes;
+    if (t1_error_q) packed_group = '0;
+    else if (t1_raw_q[0] && (t1_code_q != CODE_R8)) packed_group = raw_bytes;
     else packed_group = pixel_bytes;
   end
 
@@ -177,30 +185,30 @@ module skf_dec_pack (
   logic job_last_q;
   logic out_valid_q;
   logic out_to_ab_q;
-  logic [DEST_IDX_W-1:0] out_dest_q;
+  logic [DEST_IDX_W-1:0] out_destination_q;
   logic [BEAT_W-1:0] out_beat_q;
   logic out_last_q;
-  logic out_err_q;
+  logic out_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       remaining_q <= '0;
-      job_last_q  <= 1'b0;
+      job_last_q <= 1'b0;
       out_to_ab_q <= 1'b0;
-      out_dest_q  <= '0;
-      out_beat_q  <= '0;
-      out_last_q  <= 1'b0;
-      out_err_q   <= 1'b0;
+      out_destination_q <= '0;
+      out_beat_q <= '0;
+      out_last_q <= 1'b0;
+      out_error_q <= 1'b0;
     end else if (t1_valid_q) begin
       out_valid_q <= 1'b1;
-      remaining_q <= 2'(group_beats(t1_format_q) - 3'd1);
-      job_last_q  <= t1_last_q;
+      remaining_q <= 2'(group_beats(t1_code_q) - 3'd1);
+      job_last_q <= t1_last_q;
       out_to_ab_q <= t1_to_ab_q;
-      out_dest_q  <= t1_dest_q;
-      out_beat_q  <= t1_beat_q;
-      out_last_q  <= t1_last_q && (group_beats(t1_format_q) == 3'd1);
-      out_err_q   <= t1_err_q;
+      out_destination_q <= t1_destination_q;
+      out_beat_q <= t1_beat_q;
+      out_last_q <= t1_last_q && (group_beats(t1_code_q) == 3'd1);
+      out_error_q <= t1_error_q;
     end else if (remaining_q != '0) begin
       out_valid_q <= 1'b1;
       remaining_q <= remaining_q - 1'b1;
@@ -224,25 +232,25 @@ module skf_dec_pack (
 
   assign write_valid_o = out_valid_q;
   assign write_o.to_ab = out_to_ab_q;
-  assign write_o.dest = out_dest_q;
+  assign write_o.dest = out_destination_q;
   assign write_o.beat = out_beat_q;
   assign write_o.last = out_last_q;
-  assign write_o.err = out_err_q;
+  assign write_o.err = out_error_q;
   assign write_o.data = data_q;
 
   assign busy_o = t1_valid_q || out_valid_q || (remaining_q != '0);
 
   // BEAT COUNT PER JOB
   logic [BEATS_W-1:0] job_beats_q;
-  skf_fmt_e job_format_q;
+  skf_code_e job_code_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_beats_q  <= '0;
-      job_format_q <= FMT_R8;
+      job_beats_q <= '0;
+      job_code_q  <= CODE_R8;
     end else begin
       if (write_valid_o) job_beats_q <= write_o.last ? '0 : job_beats_q + 1'b1;
-      if (t1_valid_q) job_format_q <= t1_format_q;
+      if (t1_valid_q) job_code_q <= t1_code_q;
     end
   end
 
@@ -250,7 +258,7 @@ module skf_dec_pack (
   // ASSERTIONS
   a_raw_whole_tile :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   t1_valid_q && (t1_format_q != FMT_R8) |-> t1_raw_q == {Lanes{t1_raw_q[0]}});
+                   t1_valid_q && (t1_code_q != CODE_R8) |-> t1_raw_q == {Lanes{t1_raw_q[0]}});
   a_group_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) t1_valid_q |-> remaining_q == '0);
   a_beat_in_order :
@@ -259,14 +267,14 @@ module skf_dec_pack (
   a_beat_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    write_valid_o |->
-                   (write_o.last == (BEATS_W'(write_o.beat) == fmt_sb_beats(
-      job_format_q
+                   (write_o.last == (BEATS_W'(write_o.beat) == code_sb_beats(
+      job_code_q
   ) - 1'b1)));
   a_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_o |-> !$isunknown(write_o));
   a_input_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(
-      {format_i, raw_i, to_ab_i, dest_i, beat_i, last_i, err_i}
+      {code_i, raw_i, to_ab_i, destination_i, beat_i, last_i, error_i}
   ));
 `endif
 

@@ -3,19 +3,19 @@ module skf_dec_predict #(
     parameter  int unsigned TagW  = 1,
     localparam int unsigned Lanes = 4
 ) (
-    input  logic                                                                        clk_i,
-    input  logic                                                                        rst_ni,
-    input  logic                                                                        valid_i,
-    input  skf_pkg::skf_fmt_e                                                           format_i,
-    input  logic              [Lanes-1:0]                                               raw_i,
-    input  logic              [ TagW-1:0]                                               tag_i,
-    input  logic              [Lanes-1:0][skf_pkg::TILE_PIX-1:0][skf_pkg::SAMPLE_W-1:0] sample_i,
-    output logic                                                                        valid_o,
-    output skf_pkg::skf_fmt_e                                                           format_o,
-    output logic              [Lanes-1:0]                                               raw_o,
-    output logic              [ TagW-1:0]                                               tag_o,
-    output logic              [Lanes-1:0][skf_pkg::TILE_PIX-1:0][skf_pkg::SAMPLE_W-1:0] value_o,
-    output logic                                                                        busy_o
+    input  logic                                                                         clk_i,
+    input  logic                                                                         rst_ni,
+    input  logic                                                                         valid_i,
+    input  skf_pkg::skf_code_e                                                           code_i,
+    input  logic               [Lanes-1:0]                                               raw_i,
+    input  logic               [ TagW-1:0]                                               tag_i,
+    input  logic               [Lanes-1:0][skf_pkg::TILE_PIX-1:0][skf_pkg::SAMPLE_W-1:0] sample_i,
+    output logic                                                                         valid_o,
+    output skf_pkg::skf_code_e                                                           code_o,
+    output logic               [Lanes-1:0]                                               raw_o,
+    output logic               [ TagW-1:0]                                               tag_o,
+    output logic               [Lanes-1:0][skf_pkg::TILE_PIX-1:0][skf_pkg::SAMPLE_W-1:0] value_o,
+    output logic                                                                         busy_o
 );
 
   import skf_pkg::*;
@@ -25,12 +25,13 @@ module skf_dec_predict #(
 
   typedef logic [Lanes-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] grid_t;
 
-  function automatic int unsigned channel_bits(skf_fmt_e format, int unsigned lane);
-    unique case (format)
-      FMT_RGB565: return (lane == 0) ? 6 : 7;
-      FMT_RGBA8: return (lane == 1 || lane == 2) ? 9 : 8;
-      FMT_RGB10A2: return (lane == 3) ? 2 : ((lane == 0) ? 10 : 11);
-      FMT_RGBA16F: return (lane == 1 || lane == 2) ? 17 : 16;
+  function automatic int unsigned channel_bits(skf_code_e code, int unsigned lane);
+    unique case (code)
+      CODE_RGB565: return (lane == 0) ? 6 : 7;
+      CODE_RGBA8: return (lane == 1 || lane == 2) ? 9 : 8;
+      CODE_RGB10A2: return (lane == 3) ? 2 : ((lane == 0) ? 10 : 11);
+      CODE_RGBA16F: return (lane == 1 || lane == 2) ? 17 : 16;
+      CODE_Y10, CODE_UV10: return 10;
       default: return 8;
     endcase
   endfunction
@@ -39,28 +40,28 @@ module skf_dec_predict #(
   // Stage s rebuilds anti-diagonals 2s+1 and 2s+2. A pixel on those diagonals takes its left and
   // above neighbours from the same stage output, so the two adds chain inside the stage.
   logic [Stages-1:0] valid_q;
-  skf_fmt_e format_q[Stages];
+  skf_code_e code_q[Stages];
   logic [Lanes-1:0] raw_q[Stages];
   logic [TagW-1:0] tag_q[Stages];
   grid_t grid_q[Stages];
   grid_t stage_in[Stages];
   grid_t stage_out[Stages];
-  skf_fmt_e stage_format[Stages];
+  skf_code_e stage_code[Stages];
   logic [Lanes-1:0] stage_raw[Stages];
 
-  assign stage_in[0] = sample_i;
-  assign stage_format[0] = format_i;
-  assign stage_raw[0] = raw_i;
+  assign stage_in[0]   = sample_i;
+  assign stage_code[0] = code_i;
+  assign stage_raw[0]  = raw_i;
 
   for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
     if (stage > 0) begin : g_chain
-      assign stage_in[stage] = grid_q[stage-1];
-      assign stage_format[stage] = format_q[stage-1];
-      assign stage_raw[stage] = raw_q[stage-1];
+      assign stage_in[stage]   = grid_q[stage-1];
+      assign stage_code[stage] = code_q[stage-1];
+      assign stage_raw[stage]  = raw_q[stage-1];
     end
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       logic [SAMPLE_W-1:0] mask;
-      assign mask = SAMPLE_W'((1 << channel_bits(stage_format[stage], lane)) - 1);
+      assign mask = SAMPLE_W'((1 << channel_bits(stage_code[stage], lane)) - 1);
       for (genvar pixel = 0; pixel < TILE_PIX; pixel++) begin : g_pixel
         localparam int unsigned X = pixel % 4;
         localparam int unsigned Y = pixel / 4;
@@ -96,8 +97,8 @@ module skf_dec_predict #(
   always_ff @(posedge clk_i) begin
     for (int unsigned stage = 0; stage < Stages; stage++) begin
       if ((stage == 0) ? valid_i : valid_q[stage-1]) begin
-        format_q[stage] <= stage_format[stage];
-        raw_q[stage] <= stage_raw[stage];
+        code_q[stage] <= stage_code[stage];
+        raw_q[stage]  <= stage_raw[stage];
         grid_q[stage] <= stage_out[stage];
       end
     end
@@ -108,17 +109,17 @@ module skf_dec_predict #(
   end
 
   assign valid_o = valid_q[Stages-1];
-  assign format_o = format_q[Stages-1];
-  assign raw_o = raw_q[Stages-1];
-  assign tag_o = tag_q[Stages-1];
+  assign code_o  = code_q[Stages-1];
+  assign raw_o   = raw_q[Stages-1];
+  assign tag_o   = tag_q[Stages-1];
   assign value_o = grid_q[Stages-1];
-  assign busy_o = |valid_q;
+  assign busy_o  = |valid_q;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
   a_input_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(
-      {format_i, raw_i, tag_i}
+      {code_i, raw_i, tag_i}
   ));
 `endif
 

@@ -8,13 +8,13 @@ module skf_dec_unpack #(
     input logic clk_i,
     input logic rst_ni,
     input logic valid_i,
-    input skf_pkg::skf_fmt_e format_i,
+    input skf_pkg::skf_code_e code_i,
     input logic [Lanes-1:0] raw_i,
     input logic [TagW-1:0] tag_i,
     input logic [RecordW-1:0] record_i,  // record from byte 0
     input logic [SecondW-1:0] second_i,  // second R8 record
     output logic valid_o,
-    output skf_pkg::skf_fmt_e format_o,
+    output skf_pkg::skf_code_e code_o,
     output logic [Lanes-1:0] raw_o,
     output logic [TagW-1:0] tag_o,
     output logic [Lanes-1:0][skf_pkg::TILE_PIX-1:0][skf_pkg::SAMPLE_W-1:0] sample_o,
@@ -28,67 +28,69 @@ module skf_dec_unpack #(
   localparam int unsigned MaxWidth = SAMPLE_W;
 
   // FORMAT TABLES
-  function automatic int unsigned channel_bits(skf_fmt_e format, int unsigned lane);
-    unique case (format)
-      FMT_RGB565: return (lane == 0) ? 6 : 7;
-      FMT_RGBA8: return (lane == 1 || lane == 2) ? 9 : 8;
-      FMT_RGB10A2: return (lane == 3) ? 2 : ((lane == 0) ? 10 : 11);
-      FMT_RGBA16F: return (lane == 1 || lane == 2) ? 17 : 16;
+  function automatic int unsigned channel_bits(skf_code_e code, int unsigned lane);
+    unique case (code)
+      CODE_RGB565: return (lane == 0) ? 6 : 7;
+      CODE_RGBA8: return (lane == 1 || lane == 2) ? 9 : 8;
+      CODE_RGB10A2: return (lane == 3) ? 2 : ((lane == 0) ? 10 : 11);
+      CODE_RGBA16F: return (lane == 1 || lane == 2) ? 17 : 16;
+      CODE_Y10, CODE_UV10: return 10;
       default: return 8;
     endcase
   endfunction
 
-  function automatic int unsigned channel_count(skf_fmt_e format);
-    unique case (format)
-      FMT_R8: return 1;
-      FMT_RG8: return 2;
-      FMT_RGB565: return 3;
+  function automatic int unsigned channel_count(skf_code_e code);
+    unique case (code)
+      CODE_R8, CODE_Y10: return 1;
+      CODE_RG8, CODE_UV10: return 2;
+      CODE_RGB565: return 3;
       default: return 4;
     endcase
   endfunction
 
-  function automatic int unsigned code_bits(skf_fmt_e format);
-    return (format == FMT_RGBA16F) ? 5 : 4;
+  function automatic int unsigned width_code_bits(skf_code_e code);
+    return (code == CODE_RGBA16F) ? 5 : 4;
   endfunction
 
   // bit offset of the base of a lane, after the width codes
-  function automatic int unsigned base_offset(skf_fmt_e format, int unsigned lane);
+  function automatic int unsigned base_offset(skf_code_e code, int unsigned lane);
     int unsigned offset;
-    offset = channel_count(format) * code_bits(format);
-    for (int unsigned prior = 0; prior < lane; prior++) offset += channel_bits(format, prior);
+    offset = channel_count(code) * width_code_bits(code);
+    for (int unsigned prior = 0; prior < lane; prior++) offset += channel_bits(code, prior);
     return offset;
   endfunction
 
   // X2: WIDTH CODES, BASES AND FIELD OFFSETS
-  logic [Lanes-1:0][ WCODE_W-1:0] code;
+  logic [Lanes-1:0][ WCODE_W-1:0] width_code;
   logic [Lanes-1:0][SAMPLE_W-1:0] base;
   logic [Lanes-1:0][ OffsetW-1:0] field_offset;
 
   always_comb begin
     logic [OffsetW-1:0] header_bits;
-    logic [OffsetW-1:0] code_sum;
-    header_bits = OffsetW'(base_offset(format_i, channel_count(format_i)));
-    code_sum = '0;
+    logic [OffsetW-1:0] width_sum;
+    header_bits = OffsetW'(base_offset(code_i, channel_count(code_i)));
+    width_sum   = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      code[lane] = (format_i == FMT_RGBA16F) ? record_i[5*lane+:5] : {1'b0, record_i[4*lane+:4]};
-      base[lane] = SAMPLE_W'(record_i >> base_offset(format_i, lane)) &
-          SAMPLE_W'((1 << channel_bits(format_i, lane)) - 1);
-      field_offset[lane] = header_bits + (code_sum << 4) - code_sum;
-      code_sum += OffsetW'(code[lane]);
+      if (code_i == CODE_RGBA16F) width_code[lane] = record_i[5*lane+:5];
+      else width_code[lane] = {1'b0, record_i[4*lane+:4]};
+      base[lane] = SAMPLE_W'(record_i >> base_offset(code_i, lane)) &
+          SAMPLE_W'((1 << channel_bits(code_i, lane)) - 1);
+      field_offset[lane] = header_bits + (width_sum << 4) - width_sum;
+      width_sum += OffsetW'(width_code[lane]);
     end
 
     // the second R8 tile of the pair sits in lane 1
-    if (format_i == FMT_R8) begin
-      code[1] = {1'b0, second_i[3:0]};
+    if (code_i == CODE_R8) begin
+      width_code[1] = {1'b0, second_i[3:0]};
       base[1] = SAMPLE_W'(second_i[11:4]);
     end
   end
 
   logic x2_valid_q;
-  skf_fmt_e x2_format_q;
+  skf_code_e x2_code_q;
   logic [Lanes-1:0] x2_raw_q;
   logic [TagW-1:0] x2_tag_q;
-  logic [Lanes-1:0][WCODE_W-1:0] x2_code_q;
+  logic [Lanes-1:0][WCODE_W-1:0] x2_width_code_q;
   logic [Lanes-1:0][SAMPLE_W-1:0] x2_base_q;
   logic [Lanes-1:0][OffsetW-1:0] x2_offset_q;
   logic [RecordW-1:0] x2_record_q;
@@ -101,10 +103,10 @@ module skf_dec_unpack #(
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      x2_format_q <= format_i;
+      x2_code_q <= code_i;
       x2_raw_q <= raw_i;
       x2_tag_q <= tag_i;
-      x2_code_q <= code;
+      x2_width_code_q <= width_code;
       x2_base_q <= base;
       x2_offset_q <= field_offset;
       x2_record_q <= record_i;
@@ -122,16 +124,16 @@ module skf_dec_unpack #(
       if (x2_raw_q[lane]) field[lane] = x2_record_q[FieldW*lane+:FieldW];
       else field[lane] = FieldW'(x2_record_q >> x2_offset_q[lane]);
     end
-    if (x2_format_q == FMT_R8) begin
+    if (x2_code_q == CODE_R8) begin
       field[1] = x2_raw_q[1] ? FieldW'(x2_second_q) : FieldW'(x2_second_q >> 12);
     end
   end
 
   logic x3_valid_q;
-  skf_fmt_e x3_format_q;
+  skf_code_e x3_code_q;
   logic [Lanes-1:0] x3_raw_q;
   logic [TagW-1:0] x3_tag_q;
-  logic [Lanes-1:0][WCODE_W-1:0] x3_code_q;
+  logic [Lanes-1:0][WCODE_W-1:0] x3_width_code_q;
   logic [Lanes-1:0][SAMPLE_W-1:0] x3_base_q;
   logic [Lanes-1:0][FieldW-1:0] x3_field_q;
 
@@ -142,10 +144,10 @@ module skf_dec_unpack #(
 
   always_ff @(posedge clk_i) begin
     if (x2_valid_q) begin
-      x3_format_q <= x2_format_q;
+      x3_code_q <= x2_code_q;
       x3_raw_q <= x2_raw_q;
       x3_tag_q <= x2_tag_q;
-      x3_code_q <= x2_code_q;
+      x3_width_code_q <= x2_width_code_q;
       x3_base_q <= x2_base_q;
       x3_field_q <= field;
     end
@@ -158,7 +160,7 @@ module skf_dec_unpack #(
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     logic [SAMPLE_W-1:0] mask;
-    assign mask = SAMPLE_W'((1 << channel_bits(x3_format_q, lane)) - 1);
+    assign mask = SAMPLE_W'((1 << channel_bits(x3_code_q, lane)) - 1);
     assign sample[lane][0] = x3_raw_q[lane] ? SAMPLE_W'(x3_field_q[lane][15:0]) : x3_base_q[lane];
     for (genvar pixel = 1; pixel < TILE_PIX; pixel++) begin : g_pixel
       logic [MaxWidth:0][SAMPLE_W-1:0] candidate;
@@ -167,7 +169,8 @@ module skf_dec_unpack #(
       for (genvar width = 1; width <= MaxWidth; width++) begin : g_width
         assign candidate[width] = SAMPLE_W'(x3_field_q[lane][(pixel-1)*width+:width]);
       end
-      assign zigzag = (x3_code_q[lane] <= WCODE_W'(MaxWidth)) ? candidate[x3_code_q[lane]] : '0;
+      assign zigzag = (x3_width_code_q[lane] <= WCODE_W'(MaxWidth)) ?
+          candidate[x3_width_code_q[lane]] : '0;
       assign sample[lane][pixel] = x3_raw_q[lane] ? SAMPLE_W'(x3_field_q[lane][16*pixel+:16]) :
           (({1'b0, zigzag[SAMPLE_W-1:1]} ^ {SAMPLE_W{zigzag[0]}}) & mask);
     end
@@ -180,7 +183,7 @@ module skf_dec_unpack #(
 
   always_ff @(posedge clk_i) begin
     if (x3_valid_q) begin
-      format_o <= x3_format_q;
+      code_o <= x3_code_q;
       raw_o <= x3_raw_q;
       tag_o <= x3_tag_q;
       sample_o <= sample;
@@ -191,12 +194,10 @@ module skf_dec_unpack #(
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
-  a_format_known :
+  a_code_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(
-      {format_i, raw_i, tag_i}
+      {code_i, raw_i, tag_i}
   ));
-  a_format_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> fmt_valid(format_i));
 `endif
 
 endmodule

@@ -216,8 +216,18 @@ def low_bits_sb(fmt, rng):
     return np.concatenate(tiles)
 
 
+def width_sweep_sb(fmt, rng):
+    """Every residual width 0 to n on every channel, tile t of channel c at width (t + 5c) mod (n + 1)."""
+    fmt = model.fmt_of(fmt)
+    values = np.zeros((16, 16, len(fmt.widths)), np.int64)
+    for t in range(16):
+        for c, n in enumerate(fmt.widths):
+            values[t, :, c] = channel_with_width(rng, n, (t + 5 * c) % (n + 1))
+    return model.pack_channels(fmt, values).reshape(-1)
+
+
 KINDS = (random_sb, smooth_sb, solid_sb, boundary_sb, flat_tiles_sb, extreme_sb, mixed_sb)
-TEN_BIT_KINDS = KINDS + (low_bits_sb,)
+TEN_BIT_KINDS = KINDS + (low_bits_sb, width_sweep_sb)
 
 
 def kinds_of(fmt):

@@ -1,9 +1,9 @@
-// Unit testbench of the decoder against reference-model vectors in all six formats.
+// Unit testbench of the decoder against reference-model vectors in every coding format.
 module tb_dec;
 
   import skf_pkg::*;
 
-  localparam int unsigned Formats = 6;
+  localparam int unsigned Formats = 8;
   localparam int unsigned MaxRecords = 512;
   localparam int unsigned MaxBeats = 16384;
   localparam int unsigned MaxJobs = 1024;
@@ -12,8 +12,8 @@ module tb_dec;
 
   typedef enum int unsigned {
     KindData,
-    KindJobErr,
-    KindBodyErr
+    KindJobError,
+    KindBodyError
   } kind_e;
 
   // DUT
@@ -68,28 +68,50 @@ module tb_dec;
       3'd2: return "RGB565";
       3'd3: return "RGBA8";
       3'd4: return "RGB10A2";
-      default: return "RGBA16F";
+      3'd5: return "RGBA16F";
+      3'd6: return "Y10";
+      default: return "UV10";
     endcase
+  endfunction
+
+  // SB format of a coding format. R8 and RG8 are also the Y and UV planes of YUV420_8.
+  function automatic skf_sb_fmt_t sb_format(logic [2:0] code, logic video);
+    skf_sb_fmt_t sb_fmt;
+    sb_fmt.plane  = 1'b0;
+    sb_fmt.format = skf_fmt_e'(code);
+    unique case (skf_code_e'(code))
+      CODE_Y10: sb_fmt.format = FMT_YUV420_10;
+      CODE_UV10: begin
+        sb_fmt.plane  = 1'b1;
+        sb_fmt.format = FMT_YUV420_10;
+      end
+      CODE_R8, CODE_RG8: begin
+        sb_fmt.plane = video && (code == 3'(CODE_RG8));
+        if (video) sb_fmt.format = FMT_YUV420_8;
+      end
+      default:  ;
+    endcase
+    return sb_fmt;
   endfunction
 
   // VECTORS
   int unsigned record_count;
   int unsigned client_used;
   int unsigned body_used;
-  logic [2:0] rec_format[MaxRecords];
-  logic rec_solid[MaxRecords];
-  logic [NUM_TILES*LEN_W-1:0] rec_len[MaxRecords];
-  logic [COLOUR_W-1:0] rec_colour[MaxRecords];
-  int unsigned rec_body_beats[MaxRecords];
-  int unsigned rec_client[MaxRecords];
-  int unsigned rec_body[MaxRecords];
-  logic [DATA_W-1:0] client_mem[MaxBeats];
-  logic [DATA_W-1:0] body_mem[MaxBeats];
+  logic [2:0] record_format[MaxRecords];
+  logic record_solid[MaxRecords];
+  logic [NUM_TILES*LEN_W-1:0] record_length[MaxRecords];
+  logic [COLOUR_W-1:0] record_colour[MaxRecords];
+  int unsigned record_body_beats[MaxRecords];
+  int unsigned record_client[MaxRecords];
+  int unsigned record_body[MaxRecords];
+  logic [DATA_W-1:0] client_memory[MaxBeats];
+  logic [DATA_W-1:0] body_memory[MaxBeats];
   int unsigned format_first[Formats];
   int unsigned format_count[Formats];
 
   task automatic load_vectors(input string path, input int unsigned code);
-    int fd;
+    int file;
     int status;
     int unsigned file_format;
     int unsigned count;
@@ -98,74 +120,77 @@ module tb_dec;
     int unsigned beats;
     logic [DATA_W-1:0] data;
     logic [COLOUR_W-1:0] colour;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "FAIL tb_dec cannot open %s", path);
-    status = $fscanf(fd, "fmt %h %h", file_format, count);
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "FAIL tb_dec cannot open %s", path);
+    status = $fscanf(file, "fmt %h %h", file_format, count);
     if (status != 2 || file_format != code) $fatal(1, "FAIL tb_dec bad header in %s", path);
     format_first[code] = record_count;
     format_count[code] = count;
     for (int unsigned index = 0; index < count; index++) begin
-      rec_format[record_count] = 3'(code);
-      rec_client[record_count] = client_used;
-      for (int unsigned beat = 0; beat < 32'(fmt_sb_beats(skf_fmt_e'(code))); beat++) begin
-        status = $fscanf(fd, "%h", data);
+      record_format[record_count] = 3'(code);
+      record_client[record_count] = client_used;
+      for (int unsigned beat = 0; beat < 32'(code_sb_beats(skf_code_e'(code))); beat++) begin
+        status = $fscanf(file, "%h", data);
         if (status != 1) $fatal(1, "FAIL tb_dec short client data in %s", path);
-        client_mem[client_used] = data;
+        client_memory[client_used] = data;
         client_used++;
       end
-      status = $fscanf(fd, " hdr %h", mode);
+      status = $fscanf(file, " hdr %h", mode);
       if (status != 1) $fatal(1, "FAIL tb_dec missing hdr line in %s", path);
-      rec_solid[record_count] = (mode == 0);
+      record_solid[record_count] = (mode == 0);
       for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
-        status = $fscanf(fd, "%h", length);
-        rec_len[record_count][LEN_W*tile+:LEN_W] = LEN_W'(length);
+        status = $fscanf(file, "%h", length);
+        record_length[record_count][LEN_W*tile+:LEN_W] = LEN_W'(length);
       end
-      status = $fscanf(fd, "%h %h", colour, beats);
+      status = $fscanf(file, "%h %h", colour, beats);
       if (status != 2) $fatal(1, "FAIL tb_dec bad hdr line in %s", path);
-      rec_colour[record_count] = colour;
-      rec_body_beats[record_count] = beats;
-      rec_body[record_count] = body_used;
+      record_colour[record_count] = colour;
+      record_body_beats[record_count] = beats;
+      record_body[record_count] = body_used;
       for (int unsigned beat = 0; beat < beats; beat++) begin
-        status = $fscanf(fd, "%h", data);
+        status = $fscanf(file, "%h", data);
         if (status != 1) $fatal(1, "FAIL tb_dec short body in %s", path);
-        body_mem[body_used] = data;
+        body_memory[body_used] = data;
         body_used++;
       end
       record_count++;
     end
-    $fclose(fd);
+    $fclose(file);
   endtask
 
   // JOB LIST OF A PHASE
   int unsigned job_total;
-  int unsigned job_rec[MaxJobs];
+  int unsigned job_record[MaxJobs];
   kind_e job_kind[MaxJobs];
-  int unsigned job_err_beat[MaxJobs];
-  logic [DEST_IDX_W-1:0] job_dest[MaxJobs];
+  int unsigned job_error_beat[MaxJobs];
+  logic [DEST_IDX_W-1:0] job_destination[MaxJobs];
   logic job_to_ab[MaxJobs];
+  skf_sb_fmt_t job_sb_fmt[MaxJobs];
   int job_first_write[MaxJobs];
   int job_body_first[MaxJobs];
   int job_body_last[MaxJobs];
   int body_cycle[SB_BEATS_MAX];  // when each body beat of the first job was taken
 
   function automatic logic has_body(int unsigned index);
-    return !rec_solid[job_rec[index]] && (job_kind[index] != KindJobErr) &&
-        (rec_body_beats[job_rec[index]] != 0);
+    return !record_solid[job_record[index]] && (job_kind[index] != KindJobError) &&
+        (record_body_beats[job_record[index]] != 0);
   endfunction
 
-  task automatic add_job(input int unsigned record, input int unsigned err_percent);
+  task automatic add_job(input int unsigned record, input int unsigned error_percent);
     int unsigned roll;
-    job_rec[job_total] = record;
+    job_record[job_total] = record;
     job_kind[job_total] = KindData;
-    job_err_beat[job_total] = 0;
-    job_dest[job_total] = DEST_IDX_W'(next_random());
+    job_error_beat[job_total] = 0;
+    job_destination[job_total] = DEST_IDX_W'(next_random());
     job_to_ab[job_total] = next_random() % 4 == 0;
+    job_sb_fmt[job_total] = sb_format(record_format[record], next_random() % 2 == 0);
     roll = next_random() % 100;
-    if (roll < err_percent) begin
-      job_kind[job_total] = KindJobErr;
-    end else if (roll < 2 * err_percent && !rec_solid[record] && rec_body_beats[record] != 0) begin
-      job_kind[job_total] = KindBodyErr;
-      job_err_beat[job_total] = next_random() % rec_body_beats[record];
+    if (roll < error_percent) begin
+      job_kind[job_total] = KindJobError;
+    end else if (roll < 2 * error_percent && !record_solid[record] &&
+                 record_body_beats[record] != 0) begin
+      job_kind[job_total] = KindBodyError;
+      job_error_beat[job_total] = next_random() % record_body_beats[record];
     end
     job_first_write[job_total] = -1;
     job_total++;
@@ -190,13 +215,13 @@ module tb_dec;
       if ((!job_valid || job_ready) && jobs_presented < job_total &&
           next_random() % 100 >= job_gap) begin
         job.to_ab <= job_to_ab[jobs_presented];
-        job.dest <= job_dest[jobs_presented];
-        job.format <= skf_fmt_e'(rec_format[job_rec[jobs_presented]]);
-        job.solid <= rec_solid[job_rec[jobs_presented]];
-        job.err <= job_kind[jobs_presented] == KindJobErr;
-        job.len <= rec_len[job_rec[jobs_presented]];
-        job.colour <= rec_colour[job_rec[jobs_presented]];
-        job.body_beats <= BEATS_W'(rec_body_beats[job_rec[jobs_presented]]);
+        job.dest <= job_destination[jobs_presented];
+        job.sb_fmt <= job_sb_fmt[jobs_presented];
+        job.solid <= record_solid[job_record[jobs_presented]];
+        job.err <= job_kind[jobs_presented] == KindJobError;
+        job.len <= record_length[job_record[jobs_presented]];
+        job.colour <= record_colour[job_record[jobs_presented]];
+        job.body_beats <= BEATS_W'(record_body_beats[job_record[jobs_presented]]);
         job_valid <= 1'b1;
         jobs_presented++;
       end
@@ -211,16 +236,17 @@ module tb_dec;
       if (body_job < jobs_presented && body_sent - body_popped < FifoBeats &&
           next_random() % 100 >= body_gap) begin
         body_valid <= 1'b1;
-        body.data  <= body_mem[rec_body[job_rec[body_job]]+body_beat];
-        body.err   <= (job_kind[body_job] == KindBodyErr) && (body_beat == job_err_beat[body_job]);
-        body.last  <= body_beat + 1 == rec_body_beats[job_rec[body_job]];
+        body.data <= body_memory[record_body[job_record[body_job]]+body_beat];
+        body.err <= (job_kind[body_job] == KindBodyError) &&
+            (body_beat == job_error_beat[body_job]);
+        body.last <= body_beat + 1 == record_body_beats[job_record[body_job]];
         // the DUT takes the beat at the next edge
         if (body_beat == 0) job_body_first[body_job] = cycle + 1;
         job_body_last[body_job] = cycle + 1;
         if (body_job == 0) body_cycle[body_beat] = cycle + 1;
         body_sent++;
         body_beat++;
-        if (body_beat == rec_body_beats[job_rec[body_job]]) begin
+        if (body_beat == record_body_beats[job_record[body_job]]) begin
           body_beat = 0;
           body_job++;
         end
@@ -230,14 +256,14 @@ module tb_dec;
 
   // MONITOR
   int unsigned failures;
-  int unsigned mon_job;
-  int unsigned mon_beat;
-  logic mon_err_seen;
+  int unsigned monitor_job;
+  int unsigned monitor_beat;
+  logic monitor_error_seen;
   int unsigned beats_seen;
   int first_write_cycle;
   int last_write_cycle;
 
-  // true when output beat `beat` of the record holds a tile whose bytes lie in body beat `body_beat`
+  // true when output beat `beat` of the record holds a tile with bytes in body beat `body_beat`
   function automatic logic touches(int unsigned record, int unsigned beat, int unsigned body_beat);
     int unsigned tile_bytes;
     int unsigned first_tile;
@@ -245,7 +271,7 @@ module tb_dec;
     int unsigned offset;
     int unsigned length;
     logic hit;
-    tile_bytes = 32'(fmt_tile_bytes(skf_fmt_e'(rec_format[record])));
+    tile_bytes = 32'(code_tile_bytes(skf_code_e'(record_format[record])));
     if (tile_bytes < 32) begin
       first_tile = 2 * beat;
       last_tile  = 2 * beat + 1;
@@ -256,7 +282,7 @@ module tb_dec;
     offset = 0;
     hit = 1'b0;
     for (int unsigned tile = 0; tile <= last_tile; tile++) begin
-      length = 32'(rec_len[record][LEN_W*tile+:LEN_W]);
+      length = 32'(record_length[record][LEN_W*tile+:LEN_W]);
       if (tile >= first_tile && offset < 32 * (body_beat + 1) && offset + length > 32 * body_beat)
         hit = 1'b1;
       offset += length;
@@ -267,8 +293,8 @@ module tb_dec;
   // last body beat that the first output beat of the record reads
   function automatic int unsigned tile_beat(int unsigned record);
     int unsigned bytes;
-    bytes = 32'(rec_len[record][LEN_W-1:0]);
-    if (rec_format[record] == 3'(FMT_R8)) bytes += 32'(rec_len[record][2*LEN_W-1:LEN_W]);
+    bytes = 32'(record_length[record][LEN_W-1:0]);
+    if (record_format[record] == 3'(CODE_R8)) bytes += 32'(record_length[record][2*LEN_W-1:LEN_W]);
     return (bytes + 31) / 32 - 1;
   endfunction
 
@@ -282,68 +308,120 @@ module tb_dec;
       int unsigned record;
       int unsigned beats;
       logic [DATA_W-1:0] expected;
-      logic expected_err;
-      if (mon_job >= job_total) begin
+      logic expected_error;
+      if (monitor_job >= job_total) begin
         fail("write beyond the job list");
       end else begin
-        record = job_rec[mon_job];
-        beats = 32'(fmt_sb_beats(skf_fmt_e'(rec_format[record])));
-        expected = client_mem[rec_client[record]+mon_beat];
-        expected_err = 1'b0;
-        if (job_kind[mon_job] == KindJobErr) begin
-          expected_err = 1'b1;
-        end else if (job_kind[mon_job] == KindBodyErr) begin
+        record = job_record[monitor_job];
+        beats = 32'(code_sb_beats(skf_code_e'(record_format[record])));
+        expected = client_memory[record_client[record]+monitor_beat];
+        expected_error = 1'b0;
+        if (job_kind[monitor_job] == KindJobError) begin
+          expected_error = 1'b1;
+        end else if (job_kind[monitor_job] == KindBodyError) begin
           // Beats ahead of the faulty body beat may still be good, every later one is faulty.
-          if (mon_err_seen || write.err || touches(
-                  record, mon_beat, job_err_beat[mon_job]
-              ) || mon_beat + 1 == beats) begin
-            expected_err = 1'b1;
+          if (monitor_error_seen || write.err || touches(
+                  record, monitor_beat, job_error_beat[monitor_job]
+              ) || monitor_beat + 1 == beats) begin
+            expected_error = 1'b1;
           end
         end
-        if (expected_err) expected = '0;
-        if (write.err) mon_err_seen = 1'b1;
-        if (write.beat != BEAT_W'(mon_beat))
-          fail($sformatf("job %0d beat %0d written as beat %0d", mon_job, mon_beat, write.beat));
-        if (write.last != (mon_beat + 1 == beats))
-          fail($sformatf("job %0d beat %0d last %0b", mon_job, mon_beat, write.last));
-        if (write.dest != job_dest[mon_job] || write.to_ab != job_to_ab[mon_job])
-          fail($sformatf("job %0d beat %0d destination", mon_job, mon_beat));
-        if (write.err != expected_err)
+        if (expected_error) expected = '0;
+        if (write.err) monitor_error_seen = 1'b1;
+        if (write.beat != BEAT_W'(monitor_beat))
+          fail($sformatf(
+               "job %0d beat %0d written as beat %0d", monitor_job, monitor_beat, write.beat));
+        if (write.last != (monitor_beat + 1 == beats))
+          fail($sformatf("job %0d beat %0d last %0b", monitor_job, monitor_beat, write.last));
+        if (write.dest != job_destination[monitor_job] || write.to_ab != job_to_ab[monitor_job])
+          fail($sformatf("job %0d beat %0d destination", monitor_job, monitor_beat));
+        if (write.err != expected_error)
           fail($sformatf(
                "job %0d (%s, kind %0d) beat %0d err %0b",
-               mon_job,
+               monitor_job,
                format_name(
-                   rec_format[record]
+                   record_format[record]
                ),
-               job_kind[mon_job],
-               mon_beat,
+               job_kind[monitor_job],
+               monitor_beat,
                write.err
                ));
         if (write.data !== expected)
           fail($sformatf(
                "job %0d (%s record %0d) beat %0d data\n  got  %h\n  want %h",
-               mon_job,
+               monitor_job,
                format_name(
-                   rec_format[record]
+                   record_format[record]
                ),
-               record - format_first[rec_format[record]],
-               mon_beat,
+               record - format_first[record_format[record]],
+               monitor_beat,
                write.data,
                expected
                ));
-        if (mon_beat == 0) job_first_write[mon_job] = cycle;
+        if (monitor_beat == 0) job_first_write[monitor_job] = cycle;
         if (beats_seen == 0) first_write_cycle = cycle;
         last_write_cycle = cycle;
         beats_seen++;
-        mon_beat++;
-        if (mon_beat == beats) begin
-          mon_beat = 0;
-          mon_job++;
-          mon_err_seen = 1'b0;
+        monitor_beat++;
+        if (monitor_beat == beats) begin
+          monitor_beat = 0;
+          monitor_job++;
+          monitor_error_seen = 1'b0;
         end
       end
     end
   end
+
+  // STIMULUS COVERAGE
+  // The Y10 and UV10 vectors must hold every residual width, raw tiles and solid SBs. Width codes
+  // are read from the model's records.
+  function automatic logic [7:0] body_byte(int unsigned record, int unsigned offset);
+    return body_memory[record_body[record]+offset/32][8*(offset%32)+:8];
+  endfunction
+
+  task automatic check_yuv_coverage();
+    for (int unsigned code = 32'(CODE_Y10); code <= 32'(CODE_UV10); code++) begin
+      logic [15:0] widths;
+      int unsigned raw_tiles;
+      int unsigned solid_sbs;
+      int unsigned tile_bytes;
+      int unsigned channels;
+      widths = '0;
+      raw_tiles = 0;
+      solid_sbs = 0;
+      tile_bytes = 32'(code_tile_bytes(skf_code_e'(code)));
+      channels = (code == 32'(CODE_Y10)) ? 1 : 2;
+      for (
+          int unsigned record = format_first[code];
+          record < format_first[code] + format_count[code];
+          record++
+      ) begin
+        int unsigned offset;
+        offset = 0;
+        if (record_solid[record]) solid_sbs++;
+        for (int unsigned tile = 0; tile < NUM_TILES && !record_solid[record]; tile++) begin
+          int unsigned length;
+          logic [7:0] first;
+          length = 32'(record_length[record][LEN_W*tile+:LEN_W]);
+          first  = body_byte(record, offset);
+          if (length == tile_bytes) begin
+            raw_tiles++;
+          end else begin
+            for (int unsigned channel = 0; channel < channels; channel++) begin
+              widths[first[4*channel+:4]] = 1'b1;
+            end
+          end
+          offset += length;
+        end
+      end
+      if (widths[10:0] != '1)
+        fail($sformatf("%s vectors miss residual widths: %b", format_name(3'(code)), widths));
+      if (widths[15:11] != '0)
+        fail($sformatf("%s vectors hold width codes above 10", format_name(3'(code))));
+      if (raw_tiles == 0) fail($sformatf("%s vectors hold no raw tile", format_name(3'(code))));
+      if (solid_sbs == 0) fail($sformatf("%s vectors hold no solid SB", format_name(3'(code))));
+    end
+  endtask
 
   // PHASES
   task automatic start_phase();
@@ -351,9 +429,9 @@ module tb_dec;
     jobs_presented = 0;
     body_job = 0;
     body_beat = 0;
-    mon_job = 0;
-    mon_beat = 0;
-    mon_err_seen = 1'b0;
+    monitor_job = 0;
+    monitor_beat = 0;
+    monitor_error_seen = 1'b0;
     beats_seen = 0;
   endtask
 
@@ -363,7 +441,7 @@ module tb_dec;
     running = 1'b1;
     last_progress = 0;
     last_count = 0;
-    while (!(mon_job == job_total && idle && jobs_presented == job_total)) begin
+    while (!(monitor_job == job_total && idle && jobs_presented == job_total)) begin
       @(posedge clk);
       if (beats_seen != last_count) begin
         last_count = beats_seen;
@@ -373,7 +451,7 @@ module tb_dec;
       end
       if (last_progress > Watchdog) begin
         $display("ERROR tb_dec %s hangs: job %0d of %0d, beat %0d, %0d beats sent, %0d popped",
-                 name, mon_job, job_total, mon_beat, body_sent, body_popped);
+                 name, monitor_job, job_total, monitor_beat, body_sent, body_popped);
         $fatal(1, "FAIL tb_dec %s hangs", name);
       end
     end
@@ -406,6 +484,7 @@ module tb_dec;
     for (int unsigned code = 0; code < Formats; code++) begin
       load_vectors($sformatf("%s/dec_%0d.txt", path, code), code);
     end
+    check_yuv_coverage();
 
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -451,7 +530,7 @@ module tb_dec;
     for (int unsigned code = 0; code < Formats; code++) begin
       int unsigned record;
       record = format_first[code];
-      while (rec_solid[record] || rec_body_beats[record] == 0) record++;
+      while (record_solid[record] || record_body_beats[record] == 0) record++;
       start_phase();
       job_gap  = 0;
       body_gap = 0;
@@ -465,7 +544,7 @@ module tb_dec;
       latency_tile[code]  = job_first_write[0] - body_cycle[tile_beat(record)];
       latency_last[code]  = job_first_write[0] - job_body_last[0];
       $display("latency %-8s %2d body beats: first write %0d cycles after the first body beat,",
-               format_name(3'(code)), rec_body_beats[record], latency_first[code],
+               format_name(3'(code)), record_body_beats[record], latency_first[code],
                " %0d after the last beat of tile 0, %0d after the last body beat",
                latency_tile[code], latency_last[code]);
       if (latency_tile[code] > 10)

@@ -12,7 +12,7 @@ $(UNIT_DIR)/vec_commit/done:
 
 $(UNIT_DIR)/vec_dec/done:
 	mkdir -p $(UNIT_DIR)/vec_dec
-	for format in 0 1 2 3 4 5; do \
+	for format in 0 1 2 3 4 5 6 7; do \
 	  python3 dv/ref/gen_vectors.py dec --format $$format --count 24 --seed 7 \
 	    --out $(UNIT_DIR)/vec_dec/dec_$$format.txt || exit 1; \
 	done
