@@ -1,10 +1,14 @@
 module fv_tile_round_trip #(
-    parameter int unsigned Width = 4
+    parameter int unsigned Width = 4,
+    parameter int unsigned Channels = 1,  // planar channels of a video tile, 2 for UV10
+    parameter int unsigned LowW = 2,  // word bits below the sample, 6 in Y10 and UV10
+    localparam int unsigned WordW = Width + LowW
 ) (
 `ifdef FORMAL
-    input logic                              clk_i,
-    input logic [15:0][Width-1:0]            tile_i,
-    input logic [ 2:0][     15:0][Width-1:0] rgb_i
+    input logic                                 clk_i,
+    input logic [15:0][   Width-1:0]            tile_i,
+    input logic [ 2:0][        15:0][Width-1:0] rgb_i,
+    input logic [15:0][Channels-1:0][WordW-1:0] video_i
 `endif
 );
 
@@ -12,6 +16,7 @@ module fv_tile_round_trip #(
   logic clk_i = 1'b0;
   logic [15:0][Width-1:0] tile_i = '0;
   logic [2:0][15:0][Width-1:0] rgb_i = '0;
+  logic [15:0][Channels-1:0][WordW-1:0] video_i = '0;
   always #5 clk_i = !clk_i;
 `endif
 
@@ -32,7 +37,8 @@ module fv_tile_round_trip #(
       sample_t residual;
       logic sign;
       logic [Width:0] neighbour_sum;
-      neighbour_sum = {1'b0, value[(pixel+Pixels-1)%Pixels]} + {1'b0, value[(pixel+Pixels-4)%Pixels]};
+      neighbour_sum = {1'b0, value[(pixel+Pixels-1)%Pixels]} +
+          {1'b0, value[(pixel+Pixels-4)%Pixels]};
       if (pixel < 4) prediction = value[pixel-1];
       else if ((pixel & 3) == 0) prediction = value[pixel-4];
       else prediction = Width'(neighbour_sum >> 1);
@@ -125,10 +131,38 @@ module fv_tile_round_trip #(
     end
   end
 
+  // VIDEO PLANES
+  // Samples sit above LowW zero bits of each word, channel 0 in the lower word of a pixel. A tile
+  // with any low bit set is stored raw, so only the coded path can lose bits.
+  logic [15:0][Channels-1:0][WordW-1:0] video_back;
+  logic video_raw;
+
+  always_comb begin
+    video_raw = 1'b0;
+    for (int pixel = 0; pixel < Pixels; pixel++) begin
+      for (int channel = 0; channel < Channels; channel++) begin
+        video_raw = video_raw || (video_i[pixel][channel][LowW-1:0] != '0);
+      end
+    end
+  end
+
+  for (genvar channel = 0; channel < Channels; channel++) begin : g_video
+    tile_t samples;
+    tile_t rebuilt;
+    for (genvar pixel = 0; pixel < Pixels; pixel++) begin : g_sample
+      assign samples[pixel] = video_i[pixel][channel][WordW-1:LowW];
+      assign video_back[pixel][channel] = video_raw ? video_i[pixel][channel] :
+          {rebuilt[pixel], {LowW{1'b0}}};
+    end
+    assign rebuilt = decode(encode(samples));
+  end
+
   f_tile_round_trip :
   assert property (@(posedge clk_i) decoded == tile_i);
   f_ycocg_round_trip :
   assert property (@(posedge clk_i) rgb_back == rgb_i);
+  f_video_round_trip :
+  assert property (@(posedge clk_i) video_back == video_i);
 
 `ifndef SKF_NO_ASSERT
   // CONCURRENT ASSERTIONS
@@ -136,6 +170,8 @@ module fv_tile_round_trip #(
   assert property (@(posedge clk_i) !$isunknown(tile_i) |-> decoded == tile_i);
   a_ycocg_round_trip :
   assert property (@(posedge clk_i) !$isunknown(rgb_i) |-> rgb_back == rgb_i);
+  a_video_round_trip :
+  assert property (@(posedge clk_i) !$isunknown(video_i) |-> video_back == video_i);
 `endif
 
 `ifndef FORMAL
@@ -149,6 +185,9 @@ module fv_tile_round_trip #(
       for (int pixel = 0; pixel < Pixels; pixel++) begin
         tile_i[pixel] = Width'($urandom);
         for (int channel = 0; channel < 3; channel++) rgb_i[channel][pixel] = Width'($urandom);
+        for (int channel = 0; channel < Channels; channel++) begin
+          video_i[pixel][channel] = {Width'($urandom), LowW'(count % 2 == 0 ? 0 : $urandom)};
+        end
         if (count % 4 == 3) begin
           tile_i[pixel]   = ($urandom % 2) ? '1 : '0;
           rgb_i[0][pixel] = ($urandom % 2) ? '1 : '0;

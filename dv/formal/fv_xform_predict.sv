@@ -19,10 +19,10 @@ module fv_xform_predict #(
 
   localparam skf_fmt_e Format = skf_fmt_e'(FormatCode);
   localparam int unsigned Lanes = 4;
-  localparam int unsigned Latency = 6;  // three encoder stages, three decoder stages
+  localparam int unsigned Latency = 7;  // four encoder stages, three decoder stages
   localparam bit TwoBeats = (Format == FMT_RGB10A2);
   localparam int unsigned Bits = TwoBeats ? 2 : 8;  // RGB10A2 alpha or R8
-  localparam logic [BEATS_W-1:0] SbBeats = fmt_sb_beats(Format);
+  localparam logic [BEATS_W-1:0] SbBeats = code_sb_beats(skf_code_e'(FormatCode));
 
   typedef logic [Lanes-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] grid_t;
 
@@ -69,7 +69,7 @@ module fv_xform_predict #(
 
   always_comb begin
     beat = '0;
-    beat.format = Format;
+    beat.sb_fmt = '{plane: 1'b0, format: Format};
     beat.beat = beat_index_q;
     beat.first = (beat_index_q == '0);
     beat.last = (BEATS_W'(beat_index_q) == SbBeats - 1'b1);
@@ -87,9 +87,9 @@ module fv_xform_predict #(
   // ENCODER
   skf_enc_tile_t tile;
   logic tile_valid;
-  logic enc_idle;
+  logic encoder_idle;
 
-  skf_enc_xform u_enc (
+  skf_enc_xform u_encoder (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .beat_i      (beat),
@@ -97,7 +97,7 @@ module fv_xform_predict #(
       .beat_ready_o(beat_ready),
       .tile_o      (tile),
       .tile_valid_o(tile_valid),
-      .idle_o      (enc_idle)
+      .idle_o      (encoder_idle)
   );
 
   // INVERSE ZIGZAG
@@ -127,32 +127,32 @@ module fv_xform_predict #(
   end
 
   // DECODER
-  logic dec_valid;
-  skf_fmt_e dec_format;
-  logic [Lanes-1:0] dec_raw;
-  logic dec_tag;
-  grid_t dec_value;
-  logic dec_busy;
+  logic decoder_valid;
+  skf_code_e decoder_code;
+  logic [Lanes-1:0] decoder_raw;
+  logic decoder_tag;
+  grid_t decoder_value;
+  logic decoder_busy;
 
-  skf_dec_predict u_dec (
+  skf_dec_predict u_decoder (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (tile_valid),
-      .format_i(tile.format),
+      .code_i  (sb_code(tile.sb_fmt)),
       .raw_i   ('0),
       .tag_i   (1'b0),
       .sample_i(residual),
-      .valid_o (dec_valid),
-      .format_o(dec_format),
-      .raw_o   (dec_raw),
-      .tag_o   (dec_tag),
-      .value_o (dec_value),
-      .busy_o  (dec_busy)
+      .valid_o (decoder_valid),
+      .code_o  (decoder_code),
+      .raw_o   (decoder_raw),
+      .tag_o   (decoder_tag),
+      .value_o (decoder_value),
+      .busy_o  (decoder_busy)
   );
 
   // EXPECTED TILES
   // The tile values are cut from the client beats and delayed by the pipeline latency.
-  logic [DATA_W-1:0] prev_data_q;
+  logic [DATA_W-1:0] previous_data_q;
   grid_t expected;
   logic tile_end;
   logic [Latency-1:0] expect_valid_q;
@@ -162,7 +162,7 @@ module fv_xform_predict #(
     expected = '0;
     for (int pixel = 0; pixel < TILE_PIX; pixel++) begin
       if (TwoBeats) begin
-        expected[3][pixel] = SAMPLE_W'(pixel < 8 ? prev_data_q[32*pixel+30+:2] :
+        expected[3][pixel] = SAMPLE_W'(pixel < 8 ? previous_data_q[32*pixel+30+:2] :
                                                    beat_data[32*(pixel-8)+30+:2]);
       end else begin
         expected[0][pixel] = SAMPLE_W'(beat_data[8*pixel+:8]);
@@ -179,7 +179,7 @@ module fv_xform_predict #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_take) prev_data_q <= beat_data;
+    if (beat_take) previous_data_q <= beat_data;
     expect_q[0] <= expected;
     for (int stage = 1; stage < Latency; stage++) expect_q[stage] <= expect_q[stage-1];
   end
@@ -189,20 +189,21 @@ module fv_xform_predict #(
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     localparam bit Used = TwoBeats ? (lane == 3) : (lane < 2);
-    assign lane_match[lane] = !Used || dec_value[lane] == expect_q[Latency-1][lane];
+    assign lane_match[lane] = !Used || decoder_value[lane] == expect_q[Latency-1][lane];
   end
 
   f_tile_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid == expect_valid_q[Latency-1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decoder_valid == expect_valid_q[Latency-1]);
   f_round_trip :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !dec_valid || lane_match == '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !decoder_valid || lane_match == '1);
 
 `ifndef SKF_NO_ASSERT
   // CONCURRENT ASSERTIONS
   a_tile_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tile_end |-> ##Latency dec_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tile_end |-> ##Latency decoder_valid);
   a_round_trip :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid |-> lane_match == '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decoder_valid |-> lane_match == '1);
 `endif
 
 `ifndef FORMAL

@@ -20,6 +20,8 @@ PROOFS = [
     ("tile_round_trip_n4", "tile_round_trip.sby", "width4"),
     ("tile_round_trip_n5", "tile_round_trip.sby", "width5"),
     ("tile_round_trip_n8", "tile_round_trip.sby", "width8"),
+    ("tile_round_trip_y10", "tile_round_trip.sby", "y10"),
+    ("tile_round_trip_uv10", "tile_round_trip.sby", "uv10"),
     ("xform_predict_r8", "xform_predict.sby", "r8"),
     ("xform_predict_rgb10a2", "xform_predict.sby", "rgb10a2"),
     ("fifo_depth2", "fifo.sby", "depth2"),
