@@ -39,6 +39,9 @@ class Desc:
     def plane(self, sb):
         return self.model.sb_plane(sb)
 
+    def header_body_page(self, sb):
+        return self.model.plane_body_page(self.plane(sb))
+
     def fmt(self, sb):
         return self.model.sb_format(sb)
 
@@ -109,7 +112,7 @@ class Generator:
         sigs = model.sig_block(crcs)
         header = model.Header(mode=model.MODE_COMPRESSED, format=d.code, plane=d.plane(sb), sig_valid=1,
                               half=self.rng.randint(0, 1), epoch=d.epoch, lens=self.random_lens(fmt),
-                              digest=model.digest(sigs), body_page=d.body_page)
+                              digest=model.digest(sigs), body_page=d.header_body_page(sb))
         if change.get("solid"):
             header.mode = model.MODE_SOLID
             header.lens = (0,) * 16
@@ -152,14 +155,14 @@ class Generator:
 
         eliminate = (not partial and d.elim and not poison and not sig_rd_err and not faulty
                      and old.sig_valid and old.format == d.code and old.plane == plane and old.epoch == d.epoch
-                     and old.body_page == d.body_page and crc_words(old_sig) == crcs
+                     and old.body_page == d.header_body_page(sb) and crc_words(old_sig) == crcs
                      and model.digest(old_sig) == old.digest)
         # only a corrupt header (faults 1 and 2) loses its live half
         half = 0 if ({1, 2} & faults or poison) else 1 - old.half
         sigs = model.sig_block(crcs)
         new = model.Header(mode=model.MODE_SOLID if solid else model.MODE_COMPRESSED, format=d.code,
                            plane=plane, sig_valid=1, half=half, epoch=d.epoch, lens=lens, colour=colour,
-                           digest=model.digest(sigs), body_page=d.body_page)
+                           digest=model.digest(sigs), body_page=d.header_body_page(sb))
         new_raw = model.build_header(new)
         if new_raw[30:32] != model.check_code(new_raw).to_bytes(2, "little"):
             raise AssertionError("header check code")
@@ -294,12 +297,14 @@ class Generator:
                         raise AssertionError(f"video rewrite on surface {surf} SB {sb + 8 * solid}")
 
         # The old header matches in all but the plane bit. A compressed one is a format fault,
-        # a solid one only fails the elimination compare.
+        # a solid one only fails the elimination compare. The last old header keeps the body page
+        # of a surface whose UV plane started at its base, as one written before the plane moved.
         for surf, sb, change, expect in ((YUV8, 34, {}, True), (YUV8, 35, {"plane": 0}, False),
                                          (YUV8, 3, {"plane": 1}, False),
                                          (YUV10, 20, {"plane": 0, "solid": True}, False),
                                          (YUV10, 4, {"plane": 1, "solid": True}, False),
-                                         (YUV10, 21, {}, True), (YUV8, 36, {"format": 7}, False)):
+                                         (YUV10, 21, {}, True), (YUV8, 36, {"format": 7}, False),
+                                         (YUV8, 38, {"body_page": self.desc[YUV8].body_page}, False)):
             crcs = [self.rng.getrandbits(32) for _ in range(16)]
             self.old_image(surf, sb, crcs, **change)
             if self.commit(surf, sb, crcs) != expect:
