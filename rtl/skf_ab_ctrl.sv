@@ -9,7 +9,7 @@ module skf_ab_ctrl #(
     // fill beats from the write slave
     input  logic                                            fill_valid_i,
     input  skf_pkg::skf_key_t                               fill_key_i,
-    input  skf_pkg::skf_fmt_e                               fill_format_i,
+    input  skf_pkg::skf_sb_fmt_t                            fill_sb_fmt_i,
     input  logic                    [  skf_pkg::BEAT_W-1:0] fill_row_i,
     input  logic                    [  skf_pkg::DATA_W-1:0] fill_data_i,
     input  logic                    [  skf_pkg::STRB_W-1:0] fill_strb_i,
@@ -71,9 +71,9 @@ module skf_ab_ctrl #(
 
   ab_state_e [NumAb-1:0] state_q;
   skf_key_t [NumAb-1:0] key_q;
-  skf_fmt_e [NumAb-1:0] format_q;
-  logic [NumAb-1:0] pf_done_q;
-  logic [NumAb-1:0] close_pend_q;
+  skf_sb_fmt_t [NumAb-1:0] sb_fmt_q;
+  logic [NumAb-1:0] prefetch_done_q;
+  logic [NumAb-1:0] close_pending_q;
   logic [STRB_W-1:0] mask_q[NumAb][Rows];
   logic [NumAb-1:0] older_q[NumAb];  // [i][j]: i written less recently than j
   logic drain_q;
@@ -126,7 +126,7 @@ module skf_ab_ctrl #(
     for (int ab = 0; ab < NumAb; ab++) begin
       logic [Rows-1:0] row_full;
       logic [  Rows:0] used_rows;
-      used_rows = ((Rows + 1)'(1) << fmt_sb_beats(skf_fmt_e'(format_q[ab]))) - 1'b1;
+      used_rows = ((Rows + 1)'(1) << sb_beats(sb_fmt_q[ab])) - 1'b1;
       for (int row = 0; row < Rows; row++) begin
         row_full[row] = (&mask_q[ab][row]) || !used_rows[row];
       end
@@ -170,9 +170,9 @@ module skf_ab_ctrl #(
   logic [NumAb-1:0] closable;
   logic [NumAb-1:0] pinned;
   logic [NumAb-1:0] full_pick;
-  logic [NumAb-1:0] pend_pick;
+  logic [NumAb-1:0] pending_pick;
   logic [NumAb-1:0] spare;
-  logic [NumAb-1:0] lrw_pick;
+  logic [NumAb-1:0] oldest_pick;
   logic close_go;
   logic [AB_IDX_W-1:0] close_ab;
   logic close_full;
@@ -180,16 +180,16 @@ module skf_ab_ctrl #(
   always_comb begin
     for (int ab = 0; ab < NumAb; ab++) begin
       pinned[ab] = pin_valid_i && ((key_q[ab] == pin_lo_i) || (key_q[ab] == pin_hi_i));
-      closable[ab] = is_fill[ab] && pf_done_q[ab] && !(fill_valid_i && hit[ab]) &&
+      closable[ab] = is_fill[ab] && prefetch_done_q[ab] && !(fill_valid_i && hit[ab]) &&
           !(full[ab] && merge_done);
       full_pick[ab] = closable[ab] && full[ab];
-      pend_pick[ab] = closable[ab] && !pinned[ab] && (close_pend_q[ab] || drain_q);
+      pending_pick[ab] = closable[ab] && !pinned[ab] && (close_pending_q[ab] || drain_q);
       spare[ab] = closable[ab] && !pinned[ab];
     end
     for (int ab = 0; ab < NumAb; ab++) begin
-      lrw_pick[ab] = need_buffer && spare[ab];
+      oldest_pick[ab] = need_buffer && spare[ab];
       for (int other = 0; other < NumAb; other++) begin
-        if (other != ab && spare[other] && !older_q[ab][other]) lrw_pick[ab] = 1'b0;
+        if (other != ab && spare[other] && !older_q[ab][other]) oldest_pick[ab] = 1'b0;
       end
     end
   end
@@ -197,8 +197,8 @@ module skf_ab_ctrl #(
   always_comb begin
     close_go = 1'b1;
     if (full_pick != '0) close_ab = first_index(full_pick);
-    else if (pend_pick != '0) close_ab = first_index(pend_pick);
-    else if (lrw_pick != '0) close_ab = first_index(lrw_pick);
+    else if (pending_pick != '0) close_ab = first_index(pending_pick);
+    else if (oldest_pick != '0) close_ab = first_index(oldest_pick);
     else begin
       close_ab = '0;
       close_go = 1'b0;
@@ -208,9 +208,9 @@ module skf_ab_ctrl #(
 
   // PREFETCH START
   // A buffer waits while another buffer or a commit entry holds its key.
-  logic [NumAb-1:0] pf_ready;
-  logic pf_go;
-  logic [AB_IDX_W-1:0] pf_ab;
+  logic [NumAb-1:0] prefetch_ready;
+  logic prefetch_go;
+  logic [AB_IDX_W-1:0] prefetch_ab;
 
   always_comb begin
     for (int ab = 0; ab < NumAb; ab++) begin
@@ -222,12 +222,12 @@ module skf_ab_ctrl #(
       for (int entry = 0; entry < NumCommit; entry++) begin
         if (ce_valid_i[entry] && ce_key_i[entry] == key_q[ab]) conflict = 1'b1;
       end
-      pf_ready[ab] = is_fill[ab] && !pf_done_q[ab] && !conflict;
+      prefetch_ready[ab] = is_fill[ab] && !prefetch_done_q[ab] && !conflict;
     end
   end
 
-  assign pf_go = (pf_ready != '0);
-  assign pf_ab = first_index(pf_ready);
+  assign prefetch_go = (prefetch_ready != '0);
+  assign prefetch_ab = first_index(prefetch_ready);
 
   // ENCODE PASS
   logic enc_push;
@@ -252,7 +252,7 @@ module skf_ab_ctrl #(
       .rst_ni       (rst_ni),
       .push_valid_i (enc_push),
       .push_ab_i    (enc_push_ab),
-      .ab_format_i  (format_q),
+      .ab_sb_fmt_i  (sb_fmt_q),
       .start_valid_o(enc_start),
       .start_ab_o   (enc_start_ab),
       .done_valid_o (enc_done),
@@ -270,24 +270,24 @@ module skf_ab_ctrl #(
   // BUFFER STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= {NumAb{AbFree}};
-      key_q        <= '0;
-      format_q     <= {NumAb{FMT_R8}};
-      pf_done_q    <= '0;
-      close_pend_q <= '0;
+      state_q         <= {NumAb{AbFree}};
+      key_q           <= '0;
+      sb_fmt_q        <= '0;
+      prefetch_done_q <= '0;
+      close_pending_q <= '0;
     end else begin
       for (int ab = 0; ab < NumAb; ab++) begin
         if (fill_alloc && alloc_ab == AB_IDX_W'(ab)) begin
-          state_q[ab]      <= AbFill;
-          key_q[ab]        <= fill_key_i;
-          format_q[ab]     <= fill_format_i;
-          pf_done_q[ab]    <= 1'b0;
-          close_pend_q[ab] <= 1'b0;
+          state_q[ab]         <= AbFill;
+          key_q[ab]           <= fill_key_i;
+          sb_fmt_q[ab]        <= fill_sb_fmt_i;
+          prefetch_done_q[ab] <= 1'b0;
+          close_pending_q[ab] <= 1'b0;
         end
         if (close_req_valid_i && is_fill[ab] && key_q[ab] == close_req_i) begin
-          close_pend_q[ab] <= 1'b1;
+          close_pending_q[ab] <= 1'b1;
         end
-        if (pf_go && pf_ab == AB_IDX_W'(ab)) pf_done_q[ab] <= 1'b1;
+        if (prefetch_go && prefetch_ab == AB_IDX_W'(ab)) prefetch_done_q[ab] <= 1'b1;
         if (close_go && close_ab == AB_IDX_W'(ab)) state_q[ab] <= close_full ? AbQueued : AbMerge;
         if (merge_done && dec_ab_q == AB_IDX_W'(ab)) state_q[ab] <= AbQueued;
         if (enc_start && enc_start_ab == AB_IDX_W'(ab)) state_q[ab] <= AbEncode;
@@ -402,13 +402,13 @@ module skf_ab_ctrl #(
   logic [AB_IDX_W-1:0] read_ab_q;
 
   for (genvar ab = 0; ab < NumAb; ab++) begin : g_ram
-    logic eng_rd;
+    logic engine_read;
     logic rd_en;
     logic [BEAT_W-1:0] rd_addr;
 
-    assign eng_rd  = ab_read_valid_i && (ab_read_i.ab == AB_IDX_W'(ab));
-    assign rd_en   = eng_rd || (enc_rd_en && enc_rd_ab == AB_IDX_W'(ab));
-    assign rd_addr = eng_rd ? ab_read_i.beat : enc_rd_beat;
+    assign engine_read = ab_read_valid_i && (ab_read_i.ab == AB_IDX_W'(ab));
+    assign rd_en = engine_read || (enc_rd_en && enc_rd_ab == AB_IDX_W'(ab));
+    assign rd_addr = engine_read ? ab_read_i.beat : enc_rd_beat;
 
     skf_ram_1r1w #(
         .Depth(Rows),
@@ -451,13 +451,13 @@ module skf_ab_ctrl #(
       if (fill_alloc) begin
         ab_alloc_o.ab     <= alloc_ab;
         ab_alloc_o.key    <= fill_key_i;
-        ab_alloc_o.format <= fill_format_i;
+        ab_alloc_o.sb_fmt <= fill_sb_fmt_i;
       end
-      pf_start_valid_o <= pf_go;
-      if (pf_go) begin
-        pf_start_o.ab     <= pf_ab;
-        pf_start_o.key    <= key_q[pf_ab];
-        pf_start_o.format <= skf_fmt_e'(format_q[pf_ab]);
+      pf_start_valid_o <= prefetch_go;
+      if (prefetch_go) begin
+        pf_start_o.ab     <= prefetch_ab;
+        pf_start_o.key    <= key_q[prefetch_ab];
+        pf_start_o.sb_fmt <= sb_fmt_q[prefetch_ab];
       end
       ab_close_valid_o <= close_go;
       if (close_go) begin
@@ -503,8 +503,8 @@ module skf_ab_ctrl #(
   a_read_port_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(ab_read_valid_i && enc_rd_en && ab_read_i.ab == enc_rd_ab));
-  a_close_after_pf :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) close_go |-> pf_done_q[close_ab]);
+  a_close_after_prefetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_go |-> prefetch_done_q[close_ab]);
   a_close_from_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_go |-> is_fill[close_ab]);
   a_enc_push_single :
@@ -512,11 +512,20 @@ module skf_ab_ctrl #(
   a_enc_start_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    enc_start |-> state_q[enc_start_ab] == AbQueued);
-  a_pf_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_go |-> !pf_done_q[pf_ab]);
+  a_prefetch_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   prefetch_go |-> !prefetch_done_q[prefetch_ab]);
   a_fill_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid_i |-> !$isunknown(
       {fill_key_i, fill_row_i, fill_strb_i}
+  ));
+  a_fill_same_sb_fmt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fill_valid_i && fill_hit |-> sb_fmt_q[fill_ab] == fill_sb_fmt_i);
+  a_uv_video :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fill_valid_i && fill_sb_fmt_i.plane |-> fmt_video(
+      fill_sb_fmt_i.format
   ));
 `endif
 

@@ -7,7 +7,7 @@ module skf_ab_enc #(
     // closed buffers ready to encode
     input  logic                                                                push_valid_i,
     input  logic                   [skf_pkg::AB_IDX_W-1:0]                      push_ab_i,
-    input  skf_pkg::skf_fmt_e      [            NumAb-1:0]                      ab_format_i,
+    input  skf_pkg::skf_sb_fmt_t   [            NumAb-1:0]                      ab_sb_fmt_i,
     // buffer state changes
     output logic                                                                start_valid_o,
     output logic                   [skf_pkg::AB_IDX_W-1:0]                      start_ab_o,
@@ -64,7 +64,7 @@ module skf_ab_enc #(
   logic [OutCountW-1:0] out_count;
   logic inflight_q;
 
-  assign last_beat = BEAT_W'(fmt_sb_beats(skf_fmt_e'(ab_format_i[ab_q])) - 1'b1);
+  assign last_beat = BEAT_W'(sb_beats(ab_sb_fmt_i[ab_q]) - 1'b1);
   assign issue = active_q && ((OutCountW + 1)'(out_count) + (OutCountW + 1)'(inflight_q) <
                               (OutCountW + 1)'(OutDepth));
   assign issue_last = issue && (beat_q == last_beat);
@@ -110,7 +110,7 @@ module skf_ab_enc #(
   always_ff @(posedge clk_i) begin
     if (issue) begin
       read_beat_q.ab     <= ab_q;
-      read_beat_q.format <= skf_fmt_e'(ab_format_i[ab_q]);
+      read_beat_q.sb_fmt <= ab_sb_fmt_i[ab_q];
       read_beat_q.beat   <= beat_q;
       read_beat_q.first  <= (beat_q == '0);
       read_beat_q.last   <= (beat_q == last_beat);

@@ -68,7 +68,7 @@ module skf_rd_front #(
   logic [ADDR_W-1:0] dec_addr;
   logic dec_hit;
   logic [SURF_W-1:0] dec_surf;
-  skf_fmt_e dec_format;
+  skf_sb_fmt_t dec_sb_fmt;
   logic [SB_IDX_W-1:0] dec_sb;
   logic [SB_OFS_W-1:0] dec_offset;
   logic [1:0] dec_count_q;  // requests inside the decoder
@@ -92,7 +92,7 @@ module skf_rd_front #(
       .out_addr_o  (dec_addr),
       .out_hit_o   (dec_hit),
       .out_surf_o  (dec_surf),
-      .out_format_o(dec_format),
+      .out_sb_fmt_o(dec_sb_fmt),
       .out_sb_o    (dec_sb),
       .out_offset_o(dec_offset)
   );
@@ -166,12 +166,12 @@ module skf_rd_front #(
 
   // SB SPLIT
   // One piece leaves per cycle. A WRAP whose container fits in the SB is one piece with a wrap
-  // mask, and a larger one (R8 only) walks the two SBs of its container as plain runs.
+  // mask, and a larger one (256-byte SBs only) walks the two SBs of its container as plain runs.
   logic walk_valid_q;
   kind_e walk_kind_q;
   logic [SLV_ID_W-1:0] walk_id_q;
   skf_key_t walk_key_q;
-  skf_fmt_e walk_format_q;
+  skf_sb_fmt_t walk_sb_fmt_q;
   logic [SB_OFS_W-1:0] walk_offset_q;
   logic [2:0] walk_size_q;
   logic [8:0] walk_left_q;
@@ -180,28 +180,32 @@ module skf_rd_front #(
   logic [SB_OFS_W-1:0] walk_mask_q;
   logic walk_first_q;
   logic [SB_OFS_W:0] sb_bytes;
+  logic [SB_OFS_W:0] dec_sb_bytes;
+  logic wrap_in_sb;  // WRAP container inside one SB of the plane
   logic [SB_OFS_W:0] bytes_to_end;
   logic [SB_OFS_W:0] beats_to_end;
   logic [8:0] piece_beats;
   logic piece_last;
   logic walk_emit;
-  logic hz_ready;
+  logic hazard_ready;
   skf_piece_t walk_piece;
 
-  assign sb_bytes = (SB_OFS_W + 1)'(1) << fmt_sb_shift(walk_format_q);
+  assign sb_bytes = (SB_OFS_W + 1)'(1) << sb_shift(walk_sb_fmt_q);
+  assign dec_sb_bytes = (SB_OFS_W + 1)'(1) << sb_shift(dec_sb_fmt);
+  assign wrap_in_sb = (dec_ar.burst == BURST_WRAP) && (wrap_bytes <= dec_sb_bytes);
   assign bytes_to_end = sb_bytes - (SB_OFS_W + 1)'(walk_offset_q);
   assign beats_to_end = bytes_to_end >> walk_size_q;
   assign piece_beats = (walk_single_q || ((SB_OFS_W + 1)'(walk_left_q) <= beats_to_end)) ?
       walk_left_q : 9'(beats_to_end);
   assign piece_last = (piece_beats == walk_left_q);
-  assign walk_emit = walk_valid_q && hz_ready;
+  assign walk_emit = walk_valid_q && hazard_ready;
   assign walk_ready = !walk_valid_q || (walk_emit && piece_last);
 
   always_comb begin
     walk_piece             = '0;
     walk_piece.id          = walk_id_q;
     walk_piece.key         = walk_key_q;
-    walk_piece.format      = walk_format_q;
+    walk_piece.sb_fmt      = walk_sb_fmt_q;
     walk_piece.pt          = (walk_kind_q == KindPt);
     walk_piece.err         = (walk_kind_q == KindErr);
     walk_piece.offset      = walk_offset_q;
@@ -213,7 +217,7 @@ module skf_rd_front #(
     if (walk_kind_q != KindSurface) walk_piece.offset = '0;
     if (walk_kind_q == KindPt) begin
       walk_piece.key    = '0;
-      walk_piece.format = FMT_R8;
+      walk_piece.sb_fmt = '0;
     end
   end
 
@@ -223,7 +227,7 @@ module skf_rd_front #(
       walk_kind_q  <= KindSurface;
       walk_id_q    <= '0;
       walk_key_q   <= '0;
-      walk_format_q <= FMT_R8;
+      walk_sb_fmt_q <= '0;
       walk_offset_q <= '0;
       walk_size_q  <= '0;
       walk_left_q  <= '0;
@@ -237,20 +241,13 @@ module skf_rd_front #(
       walk_id_q <= dec_ar.id;
       walk_key_q.surf <= dec_surf;
       walk_key_q.sb <= dec_sb;
-      walk_format_q <= dec_format;
+      walk_sb_fmt_q <= dec_sb_fmt;
       walk_offset_q <= dec_offset & ~((SB_OFS_W'(1) << dec_size) - 1'b1);
       walk_size_q <= dec_size;
       walk_left_q <= dec_beats;
-      walk_single_q <= (dec_kind != KindSurface) ||
-          ((dec_ar.burst == BURST_WRAP) && (wrap_bytes <= ((SB_OFS_W + 1)'(1) <<
-                                                           fmt_sb_shift(
-          dec_format
-      ))));
+      walk_single_q <= (dec_kind != KindSurface) || wrap_in_sb;
       walk_toggle_q <= (dec_ar.burst == BURST_WRAP);
-      walk_mask_q   <= ((dec_kind == KindSurface) && (dec_ar.burst == BURST_WRAP) &&
-                        (wrap_bytes <= ((SB_OFS_W + 1)'(1) << fmt_sb_shift(
-          dec_format
-      )))) ? SB_OFS_W'(wrap_bytes - 1'b1) : '1;
+      walk_mask_q <= ((dec_kind == KindSurface) && wrap_in_sb) ? SB_OFS_W'(wrap_bytes - 1'b1) : '1;
       walk_first_q <= 1'b1;
     end else if (walk_emit) begin
       if (piece_last) begin
@@ -267,35 +264,35 @@ module skf_rd_front #(
   // HAZARD CHECK
   // The first cycle in this stage takes a snapshot of the buffers and commit entries that hold
   // the key. The piece waits for those only, and later writes of the key do not extend the wait.
-  logic hz_valid_q;
-  skf_piece_t hz_piece_q;
-  logic hz_checked_q;
-  logic [NumAb-1:0] hz_ab_mask_q;
-  logic [NumCommit-1:0] hz_ce_mask_q;
-  logic hz_surface;
+  logic hazard_valid_q;
+  skf_piece_t hazard_piece_q;
+  logic hazard_checked_q;
+  logic [NumAb-1:0] hazard_ab_mask_q;
+  logic [NumCommit-1:0] hazard_ce_mask_q;
+  logic hazard_surface;
   logic [NumAb-1:0] ab_match;
   logic [NumCommit-1:0] ce_match;
   logic [NumAb-1:0] ab_wait;
   logic [NumCommit-1:0] ce_wait;
   logic [NumAb-1:0] ab_next;
   logic [NumCommit-1:0] ce_next;
-  logic hz_clear;
-  logic hz_pass;
+  logic hazard_clear;
+  logic hazard_pass;
   logic out_ready;
   logic close_valid_q;
   skf_key_t close_key_q;
 
-  assign hz_surface = !hz_piece_q.pt && !hz_piece_q.err;
+  assign hazard_surface = !hazard_piece_q.pt && !hazard_piece_q.err;
 
   always_comb begin
     for (int a = 0; a < NumAb; a++) begin
-      ab_match[a] = hz_surface && ab_busy_i[a] && (ab_key_i[a] == hz_piece_q.key);
+      ab_match[a] = hazard_surface && ab_busy_i[a] && (ab_key_i[a] == hazard_piece_q.key);
     end
     for (int c = 0; c < NumCommit; c++) begin
-      ce_match[c] = hz_surface && ce_valid_i[c] && (ce_key_i[c] == hz_piece_q.key);
+      ce_match[c] = hazard_surface && ce_valid_i[c] && (ce_key_i[c] == hazard_piece_q.key);
     end
-    ab_wait = hz_checked_q ? hz_ab_mask_q : ab_match;
-    ce_wait = hz_checked_q ? hz_ce_mask_q : ce_match;
+    ab_wait = hazard_checked_q ? hazard_ab_mask_q : ab_match;
+    ce_wait = hazard_checked_q ? hazard_ce_mask_q : ce_match;
     ab_next = ab_wait & ~ab_free_i;
     ce_next = ce_wait;
     if (ce_alloc_valid_i && ab_wait[ce_alloc_i.ab]) begin
@@ -304,34 +301,34 @@ module skf_rd_front #(
     ce_next = ce_next & ~ce_retire_i;
   end
 
-  assign hz_clear = (ab_next == '0) && (ce_next == '0);
-  assign hz_pass  = hz_valid_q && hz_clear && out_ready;
-  assign hz_ready = !hz_valid_q || hz_pass;
+  assign hazard_clear = (ab_next == '0) && (ce_next == '0);
+  assign hazard_pass  = hazard_valid_q && hazard_clear && out_ready;
+  assign hazard_ready = !hazard_valid_q || hazard_pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hz_valid_q    <= 1'b0;
-      hz_checked_q  <= 1'b0;
-      hz_ab_mask_q  <= '0;
-      hz_ce_mask_q  <= '0;
+      hazard_valid_q    <= 1'b0;
+      hazard_checked_q  <= 1'b0;
+      hazard_ab_mask_q  <= '0;
+      hazard_ce_mask_q  <= '0;
       close_valid_q <= 1'b0;
       close_key_q   <= '0;
     end else begin
-      close_valid_q <= hz_valid_q && !hz_checked_q && ((ab_match & ~ab_free_i) != '0);
-      if (hz_valid_q && !hz_checked_q) close_key_q <= hz_piece_q.key;
-      if (hz_ready) begin
-        hz_valid_q   <= walk_emit;
-        hz_checked_q <= 1'b0;
+      close_valid_q <= hazard_valid_q && !hazard_checked_q && ((ab_match & ~ab_free_i) != '0);
+      if (hazard_valid_q && !hazard_checked_q) close_key_q <= hazard_piece_q.key;
+      if (hazard_ready) begin
+        hazard_valid_q   <= walk_emit;
+        hazard_checked_q <= 1'b0;
       end else begin
-        hz_checked_q <= 1'b1;
-        hz_ab_mask_q <= ab_next;
-        hz_ce_mask_q <= ce_next;
+        hazard_checked_q <= 1'b1;
+        hazard_ab_mask_q <= ab_next;
+        hazard_ce_mask_q <= ce_next;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (hz_ready && walk_emit) hz_piece_q <= walk_piece;
+    if (hazard_ready && walk_emit) hazard_piece_q <= walk_piece;
   end
 
   assign close_req_valid_o = close_valid_q;
@@ -347,12 +344,12 @@ module skf_rd_front #(
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else if (out_ready) begin
-      out_valid_q <= hz_pass;
+      out_valid_q <= hazard_pass;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_ready && hz_pass) out_piece_q <= hz_piece_q;
+    if (out_ready && hazard_pass) out_piece_q <= hazard_piece_q;
   end
 
   assign piece_o = out_piece_q;
@@ -368,7 +365,7 @@ module skf_rd_front #(
     end else begin
       war_busy_q <= war_key_valid_i &&
           ((out_valid_q && !out_piece_q.pt && !out_piece_q.err && (out_piece_q.key == war_key_i)) ||
-           (hz_valid_q && hz_surface && hz_clear && (hz_piece_q.key == war_key_i)));
+           (hazard_valid_q && hazard_surface && hazard_clear && (hazard_piece_q.key == war_key_i)));
     end
   end
 
@@ -461,7 +458,7 @@ module skf_rd_front #(
   assign pt_ar_valid_o = pt_ar_valid_q;
 
   // IDLE
-  assign idle_o = (dec_count_q == '0) && !walk_valid_q && !hz_valid_q && !out_valid_q &&
+  assign idle_o = (dec_count_q == '0) && !walk_valid_q && !hazard_valid_q && !out_valid_q &&
       !part_head_valid && !part_active_q && !pt_ar_valid_q && (credit_q == CreditW'(PtDepth)) &&
       (outstanding_q == '0) && !close_valid_q;
 
@@ -503,6 +500,12 @@ module skf_rd_front #(
                    id_pt_q[dec_ar.id] == (dec_kind == KindPt));
   a_close_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(close_req_valid_o));
+  a_uv_piece :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   piece_valid_o && piece_o.sb_fmt.plane |->
+                   !piece_o.pt && fmt_video(
+      piece_o.sb_fmt.format
+  ));
 `endif
 
 endmodule

@@ -115,8 +115,7 @@ module skf_regs #(
   logic [SURF_W-1:0] count_sel;
   logic [1:0] count_reg;
 
-  assign surf_hit = (address >= SurfBlock) && (address < SurfBlock + 12'(NumSurf * 32)) &&
-      (address[4:2] != 3'd7);
+  assign surf_hit = (address >= SurfBlock) && (address < SurfBlock + 12'(NumSurf * 32));
   assign surf_offset = address - SurfBlock;
   assign surf_sel = surf_offset[5+:SURF_W];
   assign surf_reg = address[4:2];
@@ -135,12 +134,12 @@ module skf_regs #(
   skf_qos_t qos_q;
   logic [7:0] fetch_lead_q;
   logic ctrl_frame;
-  logic ctrl_inval;
+  logic ctrl_invalidate;
   logic [IrqW-1:0] irq_clear;
 
   assign ctrl_frame = write_access && (address == RegCtrl) && write_data[0];
-  assign ctrl_inval = write_access && (address == RegCtrl) && write_data[1];
-  assign irq_clear  = (write_access && (address == RegIrqStatus)) ? write_data[IrqW-1:0] : '0;
+  assign ctrl_invalidate = write_access && (address == RegCtrl) && write_data[1];
+  assign irq_clear = (write_access && (address == RegIrqStatus)) ? write_data[IrqW-1:0] : '0;
 
   // Register images are wider than some fields, and the epoch is read from the active copy.
   // verilator lint_off UNUSEDSIGNAL
@@ -165,6 +164,7 @@ module skf_regs #(
       3'd4: return {4'd0, desc.body_page};
       3'd5: return {4'd0, desc.sig_page};
       3'd6: return {24'd0, epoch};
+      3'd7: return {16'd0, desc.plane_pages};
       default: return '0;
     endcase
   endfunction
@@ -186,6 +186,7 @@ module skf_regs #(
       3'd3: updated.hdr_page = merged[PAGE_W-1:0];
       3'd4: updated.body_page = merged[PAGE_W-1:0];
       3'd5: updated.sig_page = merged[PAGE_W-1:0];
+      3'd7: updated.plane_pages = merged[SIZE_W-1:0];
       default: ;
     endcase
     return updated;
@@ -197,7 +198,7 @@ module skf_regs #(
   // accepted in the cycle HOLD rose has reached a unit's idle flag.
   drain_state_e drain_state_q;
   logic pending_frame_q;
-  logic pending_inval_q;
+  logic pending_invalidate_q;
   logic [NUM_SURF-1:0] pending_mask_q;
   logic op_frame_q;
   logic [NUM_SURF-1:0] op_mask_q;
@@ -209,39 +210,39 @@ module skf_regs #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drain_state_q   <= DrainIdle;
-      pending_frame_q <= 1'b0;
-      pending_inval_q <= 1'b0;
-      pending_mask_q  <= '0;
-      op_frame_q      <= 1'b0;
-      op_mask_q       <= '0;
-      idle_count_q    <= '0;
-      hold_o          <= 1'b0;
-      close_all_o     <= 1'b0;
-      flush_o         <= 1'b0;
-      flush_mask_o    <= '0;
+      drain_state_q        <= DrainIdle;
+      pending_frame_q      <= 1'b0;
+      pending_invalidate_q <= 1'b0;
+      pending_mask_q       <= '0;
+      op_frame_q           <= 1'b0;
+      op_mask_q            <= '0;
+      idle_count_q         <= '0;
+      hold_o               <= 1'b0;
+      close_all_o          <= 1'b0;
+      flush_o              <= 1'b0;
+      flush_mask_o         <= '0;
     end else begin
       close_all_o <= 1'b0;
       flush_o     <= 1'b0;
       if (ctrl_frame) pending_frame_q <= 1'b1;
-      if (ctrl_inval) begin
-        pending_inval_q <= 1'b1;
-        pending_mask_q  <= pending_mask_q | inval_mask_q;
+      if (ctrl_invalidate) begin
+        pending_invalidate_q <= 1'b1;
+        pending_mask_q <= pending_mask_q | inval_mask_q;
       end
 
       unique case (drain_state_q)
         DrainIdle: begin
           idle_count_q <= '0;
           // Both commands close the FILL buffers, or a partial buffer would keep the drain open.
-          if (pending_frame_q || pending_inval_q || ctrl_frame || ctrl_inval) begin
-            drain_state_q   <= DrainWait;
-            hold_o          <= 1'b1;
-            op_frame_q      <= pending_frame_q || ctrl_frame;
-            op_mask_q       <= pending_mask_q | (ctrl_inval ? inval_mask_q : '0);
-            close_all_o     <= 1'b1;
-            pending_frame_q <= 1'b0;
-            pending_inval_q <= 1'b0;
-            pending_mask_q  <= '0;
+          if (pending_frame_q || pending_invalidate_q || ctrl_frame || ctrl_invalidate) begin
+            drain_state_q        <= DrainWait;
+            hold_o               <= 1'b1;
+            op_frame_q           <= pending_frame_q || ctrl_frame;
+            op_mask_q            <= pending_mask_q | (ctrl_invalidate ? inval_mask_q : '0);
+            close_all_o          <= 1'b1;
+            pending_frame_q      <= 1'b0;
+            pending_invalidate_q <= 1'b0;
+            pending_mask_q       <= '0;
           end
         end
         DrainWait: begin
@@ -264,18 +265,42 @@ module skf_regs #(
   skf_desc_t [NUM_SURF-1:0] applied;
   logic [NUM_SURF-1:0][EPOCH_W-1:0] active_epoch;
 
-  // A surface has changed when its shadow differs from the active copy in any field but the epoch.
+  // Fields that software programs. The plane offset of a single-plane surface has no effect, so it
+  // is left out with the epoch and the derived fields.
+  function automatic skf_desc_t programmed(skf_desc_t desc);
+    skf_desc_t fields;
+    fields = desc;
+    fields.epoch = '0;
+    fields.split_page = '0;
+    fields.uv_base_page = '0;
+    fields.uv_body_page = '0;
+    if (!fmt_video(desc.format)) fields.plane_pages = '0;
+    return fields;
+  endfunction
+
+  // Plane bases of the active copy. A single-plane surface splits at its end page, so no address
+  // of it reaches the UV plane.
+  function automatic skf_desc_t derive(skf_desc_t desc);
+    skf_desc_t result;
+    logic [PAGE_W-1:0] plane_offset;
+    result = desc;
+    plane_offset = PAGE_W'(desc.plane_pages);
+    result.split_page = {1'b0, desc.base_page} +
+        (PAGE_W + 1)'(fmt_video(desc.format) ? desc.plane_pages : desc.size_pages);
+    result.uv_base_page = desc.base_page - plane_offset;
+    result.uv_body_page = desc.body_page - (plane_offset << 1);
+    return result;
+  endfunction
+
+  // A surface has changed when its programmed fields differ from those of the active copy.
   always_comb begin
     skf_desc_t shadow;
-    skf_desc_t active;
     for (int surf = 0; surf < NUM_SURF; surf++) begin
       shadow = shadow_q[surf];
-      active = active_q[surf];
-      active_epoch[surf] = active.epoch;
-      shadow.epoch = active.epoch;
-      changed[surf] = (shadow != active);
-      shadow.epoch = active.epoch + 1'b1;
-      applied[surf] = shadow;
+      active_epoch[surf] = active_q[surf].epoch;
+      changed[surf] = (programmed(shadow) != programmed(active_q[surf]));
+      shadow.epoch = active_q[surf].epoch + 1'b1;
+      applied[surf] = derive(shadow);
     end
   end
 
@@ -300,7 +325,7 @@ module skf_regs #(
     skf_desc_t desc;
     for (int surf = 0; surf < NUM_SURF; surf++) begin
       desc = active_q[surf];
-      desc.enable = desc.enable && fmt_valid(desc.format) && (surf < NumSurf);
+      desc.enable = desc.enable && (surf < NumSurf);
       desc_o[surf] = desc;
     end
   end
@@ -455,6 +480,22 @@ module skf_regs #(
   a_apb_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable);
+
+  logic [NUM_SURF-1:0] active_derived;
+  logic [NUM_SURF-1:0] shadow_plain;
+
+  always_comb begin
+    for (int surf = 0; surf < NUM_SURF; surf++) begin
+      active_derived[surf] = (active_q[surf] == derive(active_q[surf]));
+      shadow_plain[surf] = (shadow_q[surf].split_page == '0) &&
+          (shadow_q[surf].uv_base_page == '0) && (shadow_q[surf].uv_body_page == '0);
+    end
+  end
+
+  a_active_derived :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_derived == '1);
+  a_shadow_plain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_plain == '1);
 `endif
 
 endmodule

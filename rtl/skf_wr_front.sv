@@ -70,7 +70,7 @@ module skf_wr_front #(
   localparam int unsigned BurstW = $clog2(MaxBursts + 1);
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned NumIds = 1 << SLV_ID_W;
-  localparam int unsigned PosW = SB_IDX_W + SB_OFS_W;  // byte offset inside the surface
+  localparam int unsigned PositionW = SB_IDX_W + SB_OFS_W;  // byte offset from the plane base
   localparam int unsigned ExpectW = $clog2(MaxBursts * 256 + 1);
 
   typedef struct packed {
@@ -78,9 +78,9 @@ module skf_wr_front #(
     logic surface;
     logic err;  // FIXED burst to a surface
     logic [SURF_W-1:0] surf;
-    skf_fmt_e format;
-    logic [PosW-1:0] pos;
-    logic [PosW-1:0] wrap_mask;
+    skf_sb_fmt_t sb_fmt;
+    logic [PositionW-1:0] position;
+    logic [PositionW-1:0] wrap_mask;
     logic [SB_IDX_W-1:0] pin_lo;
     logic [SB_IDX_W-1:0] pin_hi;
   } burst_t;
@@ -122,7 +122,7 @@ module skf_wr_front #(
   // verilator lint_on UNUSEDSIGNAL
   logic dec_hit;
   logic [SURF_W-1:0] dec_surf;
-  skf_fmt_e dec_format;
+  skf_sb_fmt_t dec_sb_fmt;
   logic [SB_IDX_W-1:0] dec_sb;
   logic [SB_OFS_W-1:0] dec_offset;
 
@@ -142,7 +142,7 @@ module skf_wr_front #(
       .out_addr_o  (dec_addr),
       .out_hit_o   (dec_hit),
       .out_surf_o  (dec_surf),
-      .out_format_o(dec_format),
+      .out_sb_fmt_o(dec_sb_fmt),
       .out_sb_o    (dec_sb),
       .out_offset_o(dec_offset)
   );
@@ -157,11 +157,11 @@ module skf_wr_front #(
   logic cmd_push;
   logic class_ok;
   logic [3:0] dec_shift;
-  logic [PosW-1:0] wrap_bytes;
+  logic [PositionW-1:0] wrap_bytes;
   logic wrap_len_ok;  // AXI allows WRAP bursts of 2, 4, 8 or 16 beats
 
-  assign dec_shift = fmt_sb_shift(dec_format);
-  assign wrap_bytes = PosW'({1'b0, dec_ax.len} + 1'b1) << dec_ax.size;
+  assign dec_shift = sb_shift(dec_sb_fmt);
+  assign wrap_bytes = PositionW'({1'b0, dec_ax.len} + 1'b1) << dec_ax.size;
   assign wrap_len_ok = (dec_ax.len == 8'd1) || (dec_ax.len == 8'd3) || (dec_ax.len == 8'd7) ||
       (dec_ax.len == 8'd15);
 
@@ -171,11 +171,11 @@ module skf_wr_front #(
     cmd_in.err = dec_hit && ((dec_ax.burst == BURST_FIXED) ||
                              ((dec_ax.burst == BURST_WRAP) && !wrap_len_ok));
     cmd_in.surf = dec_surf;
-    cmd_in.format = dec_format;
-    cmd_in.pos = (PosW'(dec_sb) << dec_shift) | PosW'(dec_offset);
+    cmd_in.sb_fmt = dec_sb_fmt;
+    cmd_in.position = (PositionW'(dec_sb) << dec_shift) | PositionW'(dec_offset);
     cmd_in.wrap_mask = (dec_ax.burst == BURST_WRAP) ? wrap_bytes - 1'b1 : '0;
-    cmd_in.pin_lo = SB_IDX_W'((cmd_in.pos & ~cmd_in.wrap_mask) >> dec_shift);
-    cmd_in.pin_hi = SB_IDX_W'((cmd_in.pos | cmd_in.wrap_mask) >> dec_shift);
+    cmd_in.pin_lo = SB_IDX_W'((cmd_in.position & ~cmd_in.wrap_mask) >> dec_shift);
+    cmd_in.pin_hi = SB_IDX_W'((cmd_in.position | cmd_in.wrap_mask) >> dec_shift);
   end
 
   assign class_ok = (id_count_q[dec_ax.id] == '0) || (id_surface_q[dec_ax.id] == dec_hit);
@@ -248,11 +248,13 @@ module skf_wr_front #(
 
   // BEAT DISPATCH
   logic started_q;
-  logic [PosW-1:0] pos_q;
+  logic [PositionW-1:0] position_q;
   logic [7:0] left_q;
-  logic [PosW-1:0] pos;
-  logic [PosW-1:0] pos_next;
-  logic [PosW-1:0] step;
+  logic [PositionW-1:0] position;
+  logic [PositionW-1:0] position_next;
+  logic [PositionW-1:0] wrap_next;
+  logic [PositionW-1:0] incr_next;
+  logic [PositionW-1:0] step;
   logic [7:0] left;
   logic [2:0] size;
   logic [3:0] cmd_shift;
@@ -267,15 +269,16 @@ module skf_wr_front #(
 
   assign beat_valid = skid_valid && cmd_valid;
   assign beat_first = !started_q;
-  assign pos = beat_first ? cmd.pos : pos_q;
+  assign position = beat_first ? cmd.position : position_q;
   assign left = beat_first ? cmd.ax.len : left_q;
   assign beat_last = (left == '0);
   assign size = (cmd.ax.size > 3'(BEAT_SHIFT)) ? 3'(BEAT_SHIFT) : cmd.ax.size;
-  assign step = PosW'(1) << size;
-  assign pos_next = (cmd.ax.burst == BURST_WRAP) ?
-      ((pos & ~cmd.wrap_mask) | ((pos + step) & cmd.wrap_mask)) : ((pos & ~(step - 1'b1)) + step);
-  assign cmd_shift = fmt_sb_shift(cmd.format);
-  assign beat_strb = skid.strb & lane_mask(pos[BEAT_SHIFT-1:0], size);
+  assign step = PositionW'(1) << size;
+  assign wrap_next = (position & ~cmd.wrap_mask) | ((position + step) & cmd.wrap_mask);
+  assign incr_next = (position & ~(step - 1'b1)) + step;
+  assign position_next = (cmd.ax.burst == BURST_WRAP) ? wrap_next : incr_next;
+  assign cmd_shift = sb_shift(cmd.sb_fmt);
+  assign beat_strb = skid.strb & lane_mask(position[BEAT_SHIFT-1:0], size);
 
   assign dispatch_ready = cmd.surface ? stage_ready : pt_beat_ready;
   assign beat_go = beat_valid && dispatch_ready;
@@ -284,13 +287,13 @@ module skf_wr_front #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q <= 1'b0;
-      pos_q     <= '0;
-      left_q    <= '0;
+      started_q  <= 1'b0;
+      position_q <= '0;
+      left_q     <= '0;
     end else if (beat_go) begin
-      started_q <= !beat_last;
-      pos_q     <= pos_next;
-      left_q    <= left - 1'b1;
+      started_q  <= !beat_last;
+      position_q <= position_next;
+      left_q     <= left - 1'b1;
     end
   end
 
@@ -304,7 +307,7 @@ module skf_wr_front #(
   skf_key_t stage_key_q;
   skf_key_t stage_pin_lo_q;
   skf_key_t stage_pin_hi_q;
-  skf_fmt_e stage_format_q;
+  skf_sb_fmt_t stage_sb_fmt_q;
   logic [BEAT_W-1:0] stage_row_q;
   logic [DATA_W-1:0] stage_data_q;
   logic [STRB_W-1:0] stage_strb_q;
@@ -327,7 +330,7 @@ module skf_wr_front #(
       stage_key_q    <= '0;
       stage_pin_lo_q <= '0;
       stage_pin_hi_q <= '0;
-      stage_format_q <= FMT_R8;
+      stage_sb_fmt_q <= '0;
       stage_row_q    <= '0;
       stage_strb_q   <= '0;
     end else if (stage_load) begin
@@ -338,13 +341,13 @@ module skf_wr_front #(
       stage_wrap_q        <= (cmd.ax.burst == BURST_WRAP);
       stage_id_q          <= cmd.ax.id;
       stage_key_q.surf    <= cmd.surf;
-      stage_key_q.sb      <= SB_IDX_W'(pos >> cmd_shift);
+      stage_key_q.sb      <= SB_IDX_W'(position >> cmd_shift);
       stage_pin_lo_q.surf <= cmd.surf;
       stage_pin_lo_q.sb   <= cmd.pin_lo;
       stage_pin_hi_q.surf <= cmd.surf;
       stage_pin_hi_q.sb   <= cmd.pin_hi;
-      stage_format_q      <= cmd.format;
-      stage_row_q         <= BEAT_W'(pos >> BEAT_SHIFT) & BEAT_W'(fmt_sb_beats(cmd.format) - 1'b1);
+      stage_sb_fmt_q      <= cmd.sb_fmt;
+      stage_row_q         <= BEAT_W'(position >> BEAT_SHIFT) & BEAT_W'(sb_beats(cmd.sb_fmt) - 1'b1);
       stage_strb_q        <= beat_strb;
     end else if (stage_done) begin
       stage_valid_q <= 1'b0;
@@ -356,8 +359,8 @@ module skf_wr_front #(
   end
 
   // WRAP PIN
-  // A WRAP burst in R8 can return to the SB it started in, so both SBs of its window stay open
-  // until its last beat.
+  // A WRAP burst in 256-byte SBs (R8 or a Y8 plane) can return to the SB it started in, so both
+  // SBs of its window stay open until its last beat.
   logic pin_q;
   skf_key_t pin_lo_q;
   skf_key_t pin_hi_q;
@@ -394,7 +397,7 @@ module skf_wr_front #(
       .rst_ni            (rst_ni),
       .fill_valid_i      (stage_valid_q && !stage_skip_q),
       .fill_key_i        (stage_key_q),
-      .fill_format_i     (stage_format_q),
+      .fill_sb_fmt_i     (stage_sb_fmt_q),
       .fill_row_i        (stage_row_q),
       .fill_data_i       (stage_data_q),
       .fill_strb_i       (stage_strb_q),
@@ -582,6 +585,11 @@ module skf_wr_front #(
   a_idle_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    idle_o |-> !stage_valid_q && !skid_valid && !cmd_valid);
+  a_uv_surface :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cmd_valid && cmd.sb_fmt.plane |-> cmd.surface && fmt_video(
+      cmd.sb_fmt.format
+  ));
 `endif
 
 endmodule

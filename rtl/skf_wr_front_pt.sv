@@ -68,7 +68,7 @@ module skf_wr_front_pt #(
   logic [NumTrack-1:0] oldest_complete;
   logic [NumTrack-1:0] oldest_match;
   logic [TrackW-1:0] free_track;
-  logic [TrackW-1:0] cur_track_q;
+  logic [TrackW-1:0] current_track_q;
   logic [TrackW-1:0] beat_track;
   logic [TrackW-1:0] b_track;
   logic [TrackW-1:0] pop_track;
@@ -147,7 +147,7 @@ module skf_wr_front_pt #(
   assign next_part_addr = (part_addr & ~((ADDR_W'(1) << burst_i.size) - 1'b1)) +
       (ADDR_W'(PartBeats) << burst_i.size);
   assign part_last = beat_last_i || (part_beat_q == PartW'(PartBeats - 1));
-  assign beat_track = beat_first_i ? free_track : cur_track_q;
+  assign beat_track = beat_first_i ? free_track : current_track_q;
   assign beat_ready_o = live_q && w_in_ready && (!part_last || aw_in_ready) &&
       (!beat_first_i || !(&track_valid_q));
   assign beat_go = beat_valid_i && beat_ready_o;
@@ -156,9 +156,9 @@ module skf_wr_front_pt #(
     if (!rst_ni) begin
       part_beat_q <= '0;
       part_addr_q <= '0;
-      cur_track_q <= '0;
+      current_track_q <= '0;
     end else if (beat_go) begin
-      cur_track_q <= beat_track;
+      current_track_q <= beat_track;
       if (part_last) begin
         part_beat_q <= '0;
         part_addr_q <= next_part_addr;

@@ -30,6 +30,7 @@
 #define SKF_REG_SURF_BODY(s) (SKF_SURF_BLOCK + SKF_SURF_STRIDE * (uint32_t)(s) + 0x10u)
 #define SKF_REG_SURF_SIG(s) (SKF_SURF_BLOCK + SKF_SURF_STRIDE * (uint32_t)(s) + 0x14u)
 #define SKF_REG_SURF_EPOCH(s) (SKF_SURF_BLOCK + SKF_SURF_STRIDE * (uint32_t)(s) + 0x18u)
+#define SKF_REG_SURF_PLANE(s) (SKF_SURF_BLOCK + SKF_SURF_STRIDE * (uint32_t)(s) + 0x1Cu)
 
 /* COUNTERS */
 #define SKF_COUNT_BLOCK 0x400u
@@ -104,6 +105,9 @@
 /* SURF_EPOCH */
 #define SKF_SURF_EPOCH_MASK UINT32_C(0x000000FF)
 
+/* SURF_PLANE: chroma plane start in 4 KB pages from the surface base */
+#define SKF_SURF_PLANE_MASK UINT32_C(0x0000FFFF)
+
 /* SAVED_HI */
 #define SKF_SAVED_HI_MASK UINT32_C(0x0000FFFF)
 
@@ -114,10 +118,23 @@
 #define SKF_FMT_RGBA8 3u
 #define SKF_FMT_RGB10A2 4u
 #define SKF_FMT_RGBA16F 5u
+#define SKF_FMT_YUV420_8 6u
+#define SKF_FMT_YUV420_10 7u
 
-/* SB size in bytes is 256 << SKF_FMT_SB_SHIFT(format) */
-#define SKF_FMT_SB_SHIFT(fmt) \
-  ((fmt) == SKF_FMT_R8 ? 0u : (fmt) == SKF_FMT_RGBA16F ? 3u : (fmt) <= SKF_FMT_RGB565 ? 1u : 2u)
-#define SKF_FMT_SB_BYTES(fmt) (UINT32_C(256) << SKF_FMT_SB_SHIFT(fmt))
+#define SKF_FMT_IS_VIDEO(fmt) ((fmt) >= SKF_FMT_YUV420_8)
+
+/* SB size in bytes is 256 << SKF_SB_SHIFT(format, plane), plane 1 being UV */
+#define SKF_SB_SHIFT(fmt, plane)                                                      \
+  ((fmt) == SKF_FMT_YUV420_8    ? ((plane) ? 1u : 0u)                                 \
+   : (fmt) == SKF_FMT_YUV420_10 ? ((plane) ? 2u : 1u)                                 \
+   : (fmt) == SKF_FMT_R8        ? 0u                                                  \
+   : (fmt) == SKF_FMT_RGBA16F   ? 3u                                                  \
+   : (fmt) <= SKF_FMT_RGB565    ? 1u                                                  \
+                                : 2u)
+#define SKF_SB_BYTES(fmt, plane) (UINT32_C(256) << SKF_SB_SHIFT(fmt, plane))
+
+/* single-plane formats */
+#define SKF_FMT_SB_SHIFT(fmt) SKF_SB_SHIFT(fmt, 0)
+#define SKF_FMT_SB_BYTES(fmt) SKF_SB_BYTES(fmt, 0)
 
 #endif

@@ -1,4 +1,4 @@
-// Unit testbench of skf_rd_front: SB split, pass-through parts and ID switches, class order and the hazard wait.
+// Unit testbench of skf_rd_front: SB split on both planes, pass-through parts, class order and hazards.
 `timescale 1ns / 1ps
 module tb_rd_front;
   import skf_pkg::*;
@@ -11,6 +11,7 @@ module tb_rd_front;
   localparam int MaxPieces = 65536;
   localparam int MaxParts = 16384;
   localparam int NumBursts = 3000;
+  localparam int NumVideoBursts = 2000;
   localparam int Watchdog = 3000;
 
   logic clk;
@@ -99,31 +100,96 @@ module tb_rd_front;
   endfunction
 
   // SURFACE MAP
-  // Surfaces 0 to 3 sit at pages 0x100, 0x200, 0x300 and 0x400, 16 pages each.
+  // Surface s sits at page 0x100 * (s + 1), 16 pages each. Surfaces 4 to 7 are video surfaces: two
+  // planes, UV plane only, and Y plane only (plane offset equal to the size).
+  localparam int NumSurfUsed = 8;
+  localparam int SurfPages = 16;
+
+  bit video_on;  // random bursts go to the video surfaces
+
   function automatic skf_fmt_e surf_format(input int surf);
     case (surf)
       0: return FMT_R8;
       1: return FMT_RG8;
       2: return FMT_RGBA8;
-      default: return FMT_RGBA16F;
+      3: return FMT_RGBA16F;
+      4, 6: return FMT_YUV420_8;
+      default: return FMT_YUV420_10;
     endcase
   endfunction
 
-  function automatic int sb_bytes(input int surf);
-    return 256 << int'(fmt_sb_shift(surf_format(surf)) - 4'd8);
+  function automatic int surf_plane(input int surf);
+    case (surf)
+      4: return 5;
+      5: return 7;
+      6: return 0;
+      7: return SurfPages;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit is_video(input int surf);
+    return (surf_format(surf) == FMT_YUV420_8) || (surf_format(surf) == FMT_YUV420_10);
+  endfunction
+
+  // SB size of a plane, from the format table of the specification
+  function automatic int plane_sb_bytes(input skf_fmt_e format, input bit uv);
+    case (format)
+      FMT_R8: return 256;
+      FMT_RG8, FMT_RGB565: return 512;
+      FMT_RGBA8, FMT_RGB10A2: return 1024;
+      FMT_RGBA16F: return 2048;
+      FMT_YUV420_8: return uv ? 512 : 256;
+      default: return uv ? 1024 : 512;
+    endcase
   endfunction
 
   function automatic int surf_base(input int surf);
     return (surf + 1) << 20;
   endfunction
 
+  // Y plane below the plane offset, UV plane from it; UV SB k has header index N0 + k
+  function automatic bit offset_uv(input int surf, input int offset);
+    return is_video(surf) && (offset >= surf_plane(surf) * 4096);
+  endfunction
+
+  function automatic int offset_sb_bytes(input int surf, input int offset);
+    return plane_sb_bytes(surf_format(surf), offset_uv(surf, offset));
+  endfunction
+
+  function automatic int offset_sb(input int surf, input int offset);
+    int y_sbs;
+    if (!offset_uv(surf, offset)) return offset / plane_sb_bytes(surf_format(surf), 1'b0);
+    y_sbs = surf_plane(surf) * 4096 / plane_sb_bytes(surf_format(surf), 1'b0);
+    return y_sbs + (offset - surf_plane(surf) * 4096) / plane_sb_bytes(surf_format(surf), 1'b1);
+  endfunction
+
+  function automatic int offset_in_sb(input int surf, input int offset);
+    int start;
+    start = offset_uv(surf, offset) ? surf_plane(surf) * 4096 : 0;
+    return (offset - start) % offset_sb_bytes(surf, offset);
+  endfunction
+
+  function automatic skf_sb_fmt_t offset_sb_fmt(input int surf, input int offset);
+    skf_sb_fmt_t value;
+    value.plane  = offset_uv(surf, offset);
+    value.format = surf_format(surf);
+    return value;
+  endfunction
+
+  // Derived fields as the registers set them at FRAME
   function automatic skf_desc_t make_desc(input int surf);
     skf_desc_t value;
-    value            = '0;
-    value.enable     = 1'b1;
-    value.format     = surf_format(surf);
-    value.base_page  = PAGE_W'(surf_base(surf) >> PAGE_SHIFT);
-    value.size_pages = SIZE_W'(16);
+    value = '0;
+    value.enable = 1'b1;
+    value.format = surf_format(surf);
+    value.base_page = PAGE_W'(surf_base(surf) >> PAGE_SHIFT);
+    value.size_pages = SIZE_W'(SurfPages);
+    value.plane_pages = SIZE_W'(surf_plane(surf));
+    value.split_page = (PAGE_W + 1)'(value.base_page) +
+        (PAGE_W + 1)'(is_video(surf) ? surf_plane(surf) : SurfPages);
+    value.uv_base_page = value.base_page - PAGE_W'(surf_plane(surf));
+    value.uv_body_page = PAGE_W'(0) - PAGE_W'(2 * surf_plane(surf));
     return value;
   endfunction
 
@@ -151,15 +217,17 @@ module tb_rd_front;
     if (failures > 10) $fatal(1, "FAIL tb_rd_front too many errors");
   endtask
 
+  // The SB format is the single-plane one, or that of the plane when uv is given (0 or 1).
   task automatic expect_piece(input int id, input int surf, input int sb, input int offset,
                               input int size, input int wrap_mask, input bit pt, input bit err,
-                              input bit first);
+                              input bit first, input int uv = -1);
     skf_piece_t fields;
     fields                = '0;
     fields.id             = SLV_ID_W'(id);
     fields.key.surf       = pt ? '0 : SURF_W'(surf);
     fields.key.sb         = pt ? '0 : SB_IDX_W'(sb);
-    fields.format         = pt ? FMT_R8 : surf_format(surf);
+    fields.sb_fmt.format  = pt ? FMT_R8 : surf_format(surf);
+    fields.sb_fmt.plane   = !pt && (uv == 1);
     fields.pt             = pt;
     fields.err            = err;
     fields.offset         = pt ? '0 : SB_OFS_W'(offset);
@@ -189,7 +257,6 @@ module tb_rd_front;
     int id;
     int kind;
     int surf;
-    int sb_size;
     int size;
     int step;
     int beats;
@@ -201,11 +268,11 @@ module tb_rd_front;
     int last_sb;
     int left;
     bit one_piece;
+    int sb;
     request = '0;
     id = chance(50) ? rnd(4) : rnd(16);
     kind = rnd(100);
-    surf = rnd(4);
-    sb_size = sb_bytes(surf);
+    surf = video_on ? 4 + rnd(4) : rnd(4);
     size = chance(60) ? 5 : rnd(6);
     step = 1 << size;
     request.id = SLV_ID_W'(id);
@@ -218,7 +285,8 @@ module tb_rd_front;
       request.addr = ADDR_W'(surf_base(surf) + addr);
       request.burst = BURST_FIXED;
       request.len = 8'(beats - 1);
-      expect_piece(id, surf, addr / sb_size, 0, size, (1 << SB_OFS_W) - 1, 1'b0, 1'b1, 1'b1);
+      expect_piece(id, surf, offset_sb(surf, addr), 0, size, (1 << SB_OFS_W) - 1, 1'b0, 1'b1, 1'b1,
+                   offset_uv(surf, addr));
       for (int index = 0; index < beats; index++) count_beat();
       illegal_expected++;
     end else if (kind < 25) begin
@@ -256,7 +324,7 @@ module tb_rd_front;
         container = beats * step;
         addr = rnd(65536) & ~(step - 1);
         base = addr & ~(container - 1);
-        one_piece = (container <= sb_size);
+        one_piece = (container <= offset_sb_bytes(surf, addr));
       end else begin
         request.burst = BURST_INCR;
         beats = 1 + rnd(96);
@@ -273,12 +341,13 @@ module tb_rd_front;
         if (request.burst == BURST_WRAP)
           beat_addr = base + ((addr - base + index * step) % container);
         else beat_addr = (index == 0) ? addr : (addr & ~(step - 1)) + index * step;
-        offset = (beat_addr % sb_size) & ~(step - 1);
-        if (index == 0 || (!one_piece && (beat_addr / sb_size != last_sb))) begin
-          expect_piece(id, surf, beat_addr / sb_size, offset, size,
-                       one_piece ? container - 1 : (1 << SB_OFS_W) - 1, 1'b0, 1'b0, index == 0);
+        offset = offset_in_sb(surf, beat_addr) & ~(step - 1);
+        sb = offset_sb(surf, beat_addr);
+        if (index == 0 || (!one_piece && (sb != last_sb))) begin
+          expect_piece(id, surf, sb, offset, size, one_piece ? container - 1 : (1 << SB_OFS_W) - 1,
+                       1'b0, 1'b0, index == 0, offset_uv(surf, beat_addr));
         end
-        last_sb = beat_addr / sb_size;
+        last_sb = sb;
         count_beat();
       end
     end
@@ -287,6 +356,7 @@ module tb_rd_front;
 
   // CYCLE PROCESS
   int bursts_sent;
+  int burst_limit;
   bit random_on;
   skf_axi_slv_ax_t next_request;
 
@@ -340,7 +410,7 @@ module tb_rd_front;
 
       if (random_on) begin
         if (!ar_valid || ar_ready) begin
-          if (bursts_sent + int'(ar_valid && ar_ready) < NumBursts && chance(70)) begin
+          if (bursts_sent + int'(ar_valid && ar_ready) < burst_limit && chance(70)) begin
             make_burst(next_request);
             ar <= next_request;
             ar_valid <= 1'b1;
@@ -479,10 +549,10 @@ module tb_rd_front;
     repeat (40) @(posedge clk);
     if (got_parts != parts_before + fit) begin
       fail($sformatf(
-           "%0d parts of alternating IDs issued with the queue full of requested beats, expected %0d",
-           got_parts - parts_before,
-           fit
+           "%0d parts of alternating IDs issued with the queue full of requested beats",
+           got_parts - parts_before
            ));
+      fail($sformatf("expected %0d parts", fit));
     end
     pop_on = 1'b1;
     waited = 0;
@@ -492,6 +562,84 @@ module tb_rd_front;
     end
     if (got_parts != exp_parts) fail("part not issued after beats left the queue");
     while (pt_outstanding > 0 || pending_done.size() > 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+  endtask
+
+  // VIDEO PLANE BOUNDARIES
+  // Header indices and offsets below are worked out by hand from the plane geometry.
+  task automatic send_burst(input int id, input int surf, input int offset, input int len,
+                            input int size, input logic [1:0] kind);
+    skf_axi_slv_ax_t request;
+    request       = '0;
+    request.id    = SLV_ID_W'(id);
+    request.addr  = ADDR_W'(surf_base(surf) + offset);
+    request.len   = 8'(len);
+    request.size  = 3'(size);
+    request.burst = kind;
+    request.cache = 4'h3;
+    @(negedge clk);
+    ar <= request;
+    ar_valid <= 1'b1;
+    @(negedge clk);
+    while (ar_valid) @(negedge clk);
+  endtask
+
+  task automatic expect_run(input int id, input int surf, input int sb, input int offset,
+                            input int beats, input int wrap_mask, input bit uv, input bit first,
+                            input bit last);
+    expect_piece(id, surf, sb, offset, 5, wrap_mask, 1'b0, 1'b0, first, uv);
+    for (int index = 0; index < beats; index++) count_beat();
+    if (last) close_burst();
+  endtask
+
+  task automatic video_boundary_test();
+    int all_ones;
+    int waited;
+    all_ones  = (1 << SB_OFS_W) - 1;
+    random_on = 1'b0;
+    piece_ready <= 1'b1;
+
+    // YUV420_8, plane offset 5: Y SBs of 256 bytes, then UV SBs of 512 from index 80
+    expect_run(1, 4, 79, 'hc0, 2, all_ones, 1'b0, 1'b1, 1'b1);
+    send_burst(1, 4, 'h4fc0, 1, 5, BURST_INCR);
+    expect_run(1, 4, 80, 0, 16, all_ones, 1'b1, 1'b1, 1'b0);
+    expect_run(1, 4, 81, 0, 16, all_ones, 1'b1, 1'b0, 1'b1);
+    send_burst(1, 4, 'h5000, 31, 5, BURST_INCR);
+    expect_run(2, 4, 80, 'h1e0, 1, all_ones, 1'b1, 1'b1, 1'b1);
+    send_burst(2, 4, 'h51e0, 0, 5, BURST_INCR);
+
+    // WRAP of 512 bytes: two Y SBs, or one UV SB with a wrap mask
+    expect_run(3, 4, 79, 0, 8, all_ones, 1'b0, 1'b1, 1'b0);
+    expect_run(3, 4, 78, 0, 8, all_ones, 1'b0, 1'b0, 1'b1);
+    send_burst(3, 4, 'h4f00, 15, 5, BURST_WRAP);
+    expect_run(3, 4, 81, 'h100, 16, 'h1ff, 1'b1, 1'b1, 1'b1);
+    send_burst(3, 4, 'h5300, 15, 5, BURST_WRAP);
+
+    // YUV420_10, plane offset 7: Y SBs of 512 bytes, then UV SBs of 1024 from index 56
+    expect_run(4, 5, 55, 'h1e0, 1, all_ones, 1'b0, 1'b1, 1'b1);
+    send_burst(4, 5, 'h6fe0, 0, 5, BURST_INCR);
+    expect_run(4, 5, 56, 0, 32, all_ones, 1'b1, 1'b1, 1'b0);
+    expect_run(4, 5, 57, 0, 32, all_ones, 1'b1, 1'b0, 1'b1);
+    send_burst(4, 5, 'h7000, 63, 5, BURST_INCR);
+    expect_run(4, 5, 91, 'h3e0, 1, all_ones, 1'b1, 1'b1, 1'b1);
+    send_burst(4, 5, 'hffe0, 0, 5, BURST_INCR);
+
+    // empty Y plane (offset 0) and empty UV plane (offset equal to the size)
+    expect_run(5, 6, 0, 0, 1, all_ones, 1'b1, 1'b1, 1'b1);
+    send_burst(5, 6, 'h0000, 0, 5, BURST_INCR);
+    expect_run(5, 6, 127, 'h1e0, 1, all_ones, 1'b1, 1'b1, 1'b1);
+    send_burst(5, 6, 'hffe0, 0, 5, BURST_INCR);
+    expect_run(6, 7, 0, 0, 1, all_ones, 1'b0, 1'b1, 1'b1);
+    send_burst(6, 7, 'h0000, 0, 5, BURST_INCR);
+    expect_run(6, 7, 127, 'h1e0, 1, all_ones, 1'b0, 1'b1, 1'b1);
+    send_burst(6, 7, 'hffe0, 0, 5, BURST_INCR);
+
+    waited = 0;
+    while ((got_pieces < exp_pieces || pending_done.size() > 0) && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (got_pieces != exp_pieces) fail("video boundary pieces missing");
     repeat (10) @(posedge clk);
   endtask
 
@@ -508,9 +656,11 @@ module tb_rd_front;
     illegal_expected = 0;
     illegal_seen = 0;
     bursts_sent = 0;
+    burst_limit = 0;
     random_on = 1'b0;
+    video_on = 1'b0;
     desc = '0;
-    for (int surf = 0; surf < 4; surf++) desc[surf] = make_desc(surf);
+    for (int surf = 0; surf < NumSurfUsed; surf++) desc[surf] = make_desc(surf);
     ar = '0;
     ar_valid = 1'b0;
     hold = 1'b0;
@@ -538,11 +688,25 @@ module tb_rd_front;
     bursts_sent = 1;
     pt_switch_test();
 
-    random_on = 1'b1;
-    while (bursts_sent < NumBursts || got_pieces < exp_pieces || got_parts < exp_parts ||
+    burst_limit = NumBursts;
+    random_on   = 1'b1;
+    while (bursts_sent < burst_limit || got_pieces < exp_pieces || got_parts < exp_parts ||
            pending_done.size() > 0 || pt_outstanding > 0) begin
       @(posedge clk);
       if (cycle > 2000000) $fatal(1, "FAIL tb_rd_front timeout");
+    end
+    random_on = 1'b0;
+    hold <= 1'b0;
+    repeat (10) @(posedge clk);
+
+    video_boundary_test();
+    burst_limit = bursts_sent + NumVideoBursts;
+    video_on = 1'b1;
+    random_on = 1'b1;
+    while (bursts_sent < burst_limit || got_pieces < exp_pieces || got_parts < exp_parts ||
+           pending_done.size() > 0 || pt_outstanding > 0) begin
+      @(posedge clk);
+      if (cycle > 4000000) $fatal(1, "FAIL tb_rd_front timeout");
     end
     random_on = 1'b0;
     hold <= 1'b0;

@@ -1,17 +1,28 @@
-// Unit testbench of skf_regs: interrupt status, enable and the irq_o output.
+// Unit testbench of skf_regs: interrupts, plane offsets, FRAME and the derived descriptor fields.
 `timescale 1ns / 1ps
 module tb_regs;
   import skf_pkg::*;
 
   localparam skf_cfg_t Cfg = SKF_CFG_DEFAULT;
+  localparam logic [11:0] RegCtrl = 12'h004;
   localparam logic [11:0] RegIrqStatus = 12'h010;
   localparam logic [11:0] RegIrqEnable = 12'h014;
+  localparam logic [11:0] RegSavedLo = 12'h400;
   localparam int Watchdog = 5000;
 
   // IRQ_STATUS bits
   localparam logic [31:0] MstWr = 32'h04;
   localparam logic [31:0] MstRd = 32'h08;
   localparam logic [31:0] Illegal = 32'h10;
+  localparam logic [31:0] FrameDone = 32'h20;
+
+  // surface registers
+  localparam int SurfCfg = 'h00;
+  localparam int SurfBase = 'h04;
+  localparam int SurfSize = 'h08;
+  localparam int SurfBody = 'h10;
+  localparam int SurfEpoch = 'h18;
+  localparam int SurfPlane = 'h1c;
 
   logic clk;
   logic rst_n;
@@ -30,6 +41,8 @@ module tb_regs;
   logic wr_err;
   logic rd_err;
   logic illegal;
+  skf_count_event_t count;
+  logic count_valid;
 
   skf_regs #(
       .Cfg(Cfg)
@@ -47,8 +60,8 @@ module tb_regs;
       .qos_o          (qos),
       .fetch_lead_o   (fetch_lead),
       .idle_i         (1'b1),
-      .count_i        ('0),
-      .count_valid_i  (1'b0),
+      .count_i        (count),
+      .count_valid_i  (count_valid),
       .hdr_err_i      ('0),
       .hdr_err_valid_i(1'b0),
       .wr_err_i       (wr_err),
@@ -74,15 +87,15 @@ module tb_regs;
   end
 
   // APB MASTER
-  task automatic apb_access(input logic write, input logic [11:0] address,
-                            input logic [31:0] data, output logic [31:0] read_data);
+  task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
+                            output logic [31:0] read_data);
     @(negedge clk);
-    apb_req         = '0;
-    apb_req.psel    = 1'b1;
-    apb_req.pwrite  = write;
-    apb_req.paddr   = address;
-    apb_req.pwdata  = data;
-    apb_req.pstrb   = 4'hf;
+    apb_req        = '0;
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = write;
+    apb_req.paddr  = address;
+    apb_req.pwdata = data;
+    apb_req.pstrb  = 4'hf;
     @(negedge clk);
     apb_req.penable = 1'b1;
     #0.5;
@@ -107,12 +120,59 @@ module tb_regs;
     if (value != want) fail($sformatf("%s: IRQ_STATUS %h, expected %h", step, value, want));
   endtask
 
+  function automatic logic [11:0] surf_reg(input int surf, input int offset);
+    return 12'('h100 + 'h20 * surf + offset);
+  endfunction
+
+  task automatic expect_read(input logic [11:0] address, input logic [31:0] want,
+                             input string step);
+    logic [31:0] value;
+    apb_access(1'b0, address, '0, value);
+    if (value != want)
+      fail($sformatf("%s: offset %h reads %h, expected %h", step, address, value, want));
+  endtask
+
+  // FRAME, then the flush that ends its drain
+  task automatic frame(output logic [NUM_SURF-1:0] mask);
+    int waited;
+    reg_write(RegCtrl, 32'h1);
+    waited = 0;
+    while (!flush && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!flush) fail("FRAME did not finish");
+    mask = flush_mask;
+    @(negedge clk);
+  endtask
+
+  task automatic expect_desc(input int surf, input logic [PAGE_W:0] split,
+                             input logic [PAGE_W-1:0] uv_base, input logic [PAGE_W-1:0] uv_body,
+                             input string step);
+    if (desc[surf].split_page !== split || desc[surf].uv_base_page !== uv_base ||
+        desc[surf].uv_body_page !== uv_body) begin
+      fail($sformatf(
+           "%s: surface %0d split %h, UV base %h, UV body %h, expected %h, %h, %h",
+           step,
+           surf,
+           desc[surf].split_page,
+           desc[surf].uv_base_page,
+           desc[surf].uv_body_page,
+           split,
+           uv_base,
+           uv_body
+           ));
+    end
+  endtask
+
   task automatic pulse(ref logic cause);
     @(negedge clk);
     cause = 1'b1;
     @(negedge clk);
     cause = 1'b0;
   endtask
+
+  logic [NUM_SURF-1:0] mask;
 
   initial begin
     failures = 0;
@@ -121,6 +181,8 @@ module tb_regs;
     wr_err = 1'b0;
     rd_err = 1'b0;
     illegal = 1'b0;
+    count = '0;
+    count_valid = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -154,6 +216,76 @@ module tb_regs;
     repeat (4) @(posedge clk);
     if (irq !== 1'b0) fail("irq_o high after MST_WR_ERR was cleared");
     expect_status(Illegal, "MST_WR_ERR cleared");
+    reg_write(RegIrqStatus, Illegal);
+
+    // SURF_PLANE: 16 bits, read from the shadow
+    reg_write(surf_reg(2, SurfPlane), 32'hffff_ffff);
+    expect_read(surf_reg(2, SurfPlane), 32'h0000_ffff, "SURF_PLANE upper bits");
+    if (desc[2].plane_pages !== '0) fail("SURF_PLANE reached the active copy before FRAME");
+
+    // a two-plane YUV420_8 surface and an R8 surface with a plane offset
+    reg_write(surf_reg(2, SurfCfg), 32'h0000_000d);
+    reg_write(surf_reg(2, SurfBase), 32'h0000_1000);
+    reg_write(surf_reg(2, SurfSize), 32'h0000_0020);
+    reg_write(surf_reg(2, SurfBody), 32'h0000_2000);
+    reg_write(surf_reg(2, SurfPlane), 32'h0000_000c);
+    reg_write(surf_reg(3, SurfCfg), 32'h0000_0001);
+    reg_write(surf_reg(3, SurfBase), 32'h0000_5000);
+    reg_write(surf_reg(3, SurfSize), 32'h0000_0010);
+    reg_write(surf_reg(3, SurfBody), 32'h0000_0300);
+    reg_write(surf_reg(3, SurfPlane), 32'h0000_0004);
+    // YUV420_10 whose plane bases wrap below page 0, plane offset above the size
+    reg_write(surf_reg(4, SurfCfg), 32'h0000_000f);
+    reg_write(surf_reg(4, SurfBase), 32'h0000_0002);
+    reg_write(surf_reg(4, SurfSize), 32'h0000_0004);
+    reg_write(surf_reg(4, SurfPlane), 32'h0000_0005);
+    if (desc[2].enable || desc[3].enable || desc[4].enable) fail("surface enabled before FRAME");
+    frame(mask);
+    if (mask[4:2] != 3'b111) fail($sformatf("first FRAME flush mask %h", mask));
+    if (!desc[2].enable || !desc[4].enable) fail("video surface not enabled");
+    if (desc[2].plane_pages !== 16'h000c) fail("SURF_PLANE not applied by FRAME");
+    expect_desc(2, 29'h0000_100c, 28'h000_0ff4, 28'h000_1fe8, "YUV420_8");
+    expect_desc(3, 29'h0000_5010, 28'h000_4ffc, 28'h000_02f8, "R8");
+    expect_desc(4, 29'h0000_0007, 28'hfff_fffd, 28'hfff_fff6, "YUV420_10");
+    expect_read(surf_reg(2, SurfEpoch), 32'd1, "epoch after the first FRAME");
+    expect_read(surf_reg(3, SurfEpoch), 32'd1, "R8 epoch after the first FRAME");
+    expect_read(RegIrqStatus, FrameDone, "FRAME_DONE");
+    reg_write(RegIrqStatus, FrameDone);
+
+    // a plane change is a descriptor change for the video surface only
+    reg_write(surf_reg(2, SurfPlane), 32'h0000_0010);
+    reg_write(surf_reg(3, SurfPlane), 32'h0000_0008);
+    expect_read(surf_reg(2, SurfPlane), 32'h0000_0010, "video shadow");
+    expect_read(surf_reg(3, SurfPlane), 32'h0000_0008, "R8 shadow");
+    if (desc[2].plane_pages !== 16'h000c) fail("shadow write changed the active plane offset");
+    frame(mask);
+    if (mask[4:2] != 3'b001) fail($sformatf("plane change flush mask %h", mask));
+    expect_read(surf_reg(2, SurfEpoch), 32'd2, "video epoch after a plane change");
+    expect_read(surf_reg(3, SurfEpoch), 32'd1, "R8 epoch after a plane change");
+    expect_read(surf_reg(4, SurfEpoch), 32'd1, "untouched surface epoch");
+    expect_desc(2, 29'h0000_1010, 28'h000_0ff0, 28'h000_1fe0, "moved plane");
+    expect_desc(3, 29'h0000_5010, 28'h000_4ffc, 28'h000_02f8, "R8 after a plane change");
+
+    // FRAME with no change leaves every epoch, and a format change counts
+    frame(mask);
+    if (mask != '0) fail($sformatf("FRAME without changes flushed %h", mask));
+    reg_write(surf_reg(2, SurfCfg), 32'h0000_0007);
+    frame(mask);
+    if (mask[4:2] != 3'b001) fail($sformatf("format change flush mask %h", mask));
+    expect_read(surf_reg(2, SurfEpoch), 32'd3, "epoch after a format change");
+    expect_desc(2, 29'h0000_1020, 28'h000_0ff0, 28'h000_1fe0, "RGBA8 with a plane offset");
+
+    // SAVED takes the bytes of the count event as given
+    @(negedge clk);
+    count = '{surf: SURF_W'(2), eliminated: 1'b1, bytes_saved: 12'd512};
+    count_valid = 1'b1;
+    @(negedge clk);
+    count = '{surf: SURF_W'(2), eliminated: 1'b1, bytes_saved: 12'd1024};
+    @(negedge clk);
+    count = '{surf: SURF_W'(2), eliminated: 1'b1, bytes_saved: 12'd256};
+    @(negedge clk);
+    count_valid = 1'b0;
+    expect_read(RegSavedLo + 12'h20, 32'd1792, "SAVED of three eliminations");
 
     if (failures != 0) $fatal(1, "FAIL tb_regs %0d errors", failures);
     $display("PASS tb_regs (%0d cycles)", cycle);

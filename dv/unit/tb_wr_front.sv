@@ -9,7 +9,8 @@ module tb_wr_front;
   localparam int NumAb = cfg_field(Cfg, CfgNumAb);
   localparam int NumCommit = cfg_field(Cfg, CfgNumCommit);
   localparam int PartBeats = cfg_field(Cfg, CfgPtPartBeats);
-  localparam int NumSurfUsed = 4;
+  localparam int NumSurfUsed = 8;
+  localparam int NumSurfPlain = 4;  // single-plane surfaces; 4 to 7 are video surfaces
   localparam int SbPerSurf = 64;
   localparam int NumKeys = NumSurfUsed * SbPerSurf;
   localparam int MemBytes = NumKeys * SB_BYTES_MAX;
@@ -149,28 +150,74 @@ module tb_wr_front;
   // SURFACES
   skf_fmt_e surf_format[NumSurfUsed];
   logic [ADDR_W-1:0] surf_base[NumSurfUsed];
+  int surf_pages[NumSurfUsed];
+  int surf_plane[NumSurfUsed];
 
-  function automatic int sb_bytes(input int surf);
-    return 1 << fmt_sb_shift(surf_format[surf]);
+  function automatic bit is_video(input skf_fmt_e format);
+    return (format == FMT_YUV420_8) || (format == FMT_YUV420_10);
   endfunction
 
-  // surface slot of an address, or -1 for pass-through
+  // SB size of a plane, from the format table of the specification
+  function automatic int plane_sb_bytes(input skf_fmt_e format, input bit uv);
+    case (format)
+      FMT_R8: return 256;
+      FMT_RG8, FMT_RGB565: return 512;
+      FMT_RGBA8, FMT_RGB10A2: return 1024;
+      FMT_RGBA16F: return 2048;
+      FMT_YUV420_8: return uv ? 512 : 256;
+      default: return uv ? 1024 : 512;
+    endcase
+  endfunction
+
+  function automatic int sb_bytes(input int surf);
+    return plane_sb_bytes(surf_format[surf], 1'b0);
+  endfunction
+
+  function automatic int fmt_bytes(input skf_sb_fmt_t sb_fmt);
+    return plane_sb_bytes(sb_fmt.format, sb_fmt.plane);
+  endfunction
+
+  // Derived fields as the registers set them at FRAME
   function automatic skf_desc_t make_desc(input int surf);
     skf_desc_t result;
     result = '0;
     result.enable = 1'b1;
     result.format = surf_format[surf];
     result.base_page = PAGE_W'(surf_base[surf] >> PAGE_SHIFT);
-    result.size_pages = SIZE_W'(sb_bytes(surf) * SbPerSurf / 4096);
+    result.size_pages = SIZE_W'(surf_pages[surf]);
+    result.plane_pages = SIZE_W'(surf_plane[surf]);
+    result.split_page = (PAGE_W + 1)'(result.base_page) +
+        (PAGE_W + 1)'(is_video(surf_format[surf]) ? surf_plane[surf] : surf_pages[surf]);
+    result.uv_base_page = result.base_page - PAGE_W'(surf_plane[surf]);
     return result;
   endfunction
 
+  // surface slot of an address, or -1 for pass-through
   function automatic int addr_surf(input logic [ADDR_W-1:0] addr);
     for (int surf = 0; surf < NumSurfUsed; surf++) begin
-      if (addr >= surf_base[surf] && addr < surf_base[surf] + ADDR_W'(sb_bytes(surf) * SbPerSurf))
+      if (addr >= surf_base[surf] && addr < surf_base[surf] + ADDR_W'(surf_pages[surf] * 4096))
         return surf;
     end
     return -1;
+  endfunction
+
+  // Y plane below the plane offset, UV plane from it; UV SB k has header index N0 + k
+  function automatic bit offset_uv(input int surf, input int offset);
+    return is_video(surf_format[surf]) && (offset >= surf_plane[surf] * 4096);
+  endfunction
+
+  function automatic int offset_sb(input int surf, input int offset);
+    int y_bytes;
+    int uv_bytes;
+    y_bytes  = plane_sb_bytes(surf_format[surf], 1'b0);
+    uv_bytes = plane_sb_bytes(surf_format[surf], 1'b1);
+    if (!offset_uv(surf, offset)) return offset / y_bytes;
+    return surf_plane[surf] * 4096 / y_bytes + (offset - surf_plane[surf] * 4096) / uv_bytes;
+  endfunction
+
+  function automatic int offset_in_sb(input int surf, input int offset);
+    if (!offset_uv(surf, offset)) return offset % plane_sb_bytes(surf_format[surf], 1'b0);
+    return (offset - surf_plane[surf] * 4096) % plane_sb_bytes(surf_format[surf], 1'b1);
   endfunction
 
   function automatic int mem_index(input logic [ADDR_W-1:0] addr);
@@ -178,7 +225,17 @@ module tb_wr_front;
     int offset;
     surf   = addr_surf(addr);
     offset = int'(addr - surf_base[surf]);
-    return (surf * SbPerSurf + offset / sb_bytes(surf)) * SB_BYTES_MAX + offset % sb_bytes(surf);
+    return (surf * SbPerSurf + offset_sb(surf, offset)) * SB_BYTES_MAX + offset_in_sb(surf, offset);
+  endfunction
+
+  // SB format a key must carry
+  function automatic skf_sb_fmt_t key_sb_fmt(input skf_key_t key);
+    skf_sb_fmt_t result;
+    int y_sbs;
+    y_sbs = surf_plane[key.surf] * 4096 / plane_sb_bytes(surf_format[key.surf], 1'b0);
+    result.format = surf_format[key.surf];
+    result.plane = is_video(surf_format[key.surf]) && (int'(key.sb) >= y_sbs);
+    return result;
   endfunction
 
   function automatic int key_index(input skf_key_t key);
@@ -516,7 +573,7 @@ module tb_wr_front;
   // BUFFER EVENTS
   int tb_state[NumAb];  // 0 free, 1 filling, 2 closed
   skf_key_t tb_key[NumAb];
-  skf_fmt_e tb_format[NumAb];
+  skf_sb_fmt_t tb_format[NumAb];
   logic tb_pf[NumAb];
   logic tb_partial[NumAb];
   logic tb_ce_valid[NumCommit];
@@ -529,6 +586,7 @@ module tb_wr_front;
   // Icarus has no queues of structs, so closed keys are kept as plain vectors.
   logic [$bits(skf_key_t)-1:0] closed_keys[$];
   skf_key_t pressure_key;  // key closed under buffer pressure
+  logic [$bits(skf_key_t)-1:0] alloc_keys[$];
 
   int merge_queue[64];
   int merge_head;
@@ -551,7 +609,11 @@ module tb_wr_front;
         end
         tb_state[ab_alloc.ab] = 1;
         tb_key[ab_alloc.ab] = ab_alloc.key;
-        tb_format[ab_alloc.ab] = ab_alloc.format;
+        tb_format[ab_alloc.ab] = ab_alloc.sb_fmt;
+        if (ab_alloc.sb_fmt != key_sb_fmt(ab_alloc.key)) begin
+          fail($sformatf("key %h allocated with SB format %h", ab_alloc.key, ab_alloc.sb_fmt));
+        end
+        alloc_keys.push_back(ab_alloc.key);
         tb_pf[ab_alloc.ab] = 1'b0;
       end
       if (ab_close_valid) begin
@@ -574,7 +636,7 @@ module tb_wr_front;
         if (tb_state[pf_start.ab] != 1 || tb_pf[pf_start.ab]) begin
           fail($sformatf("prefetch start for buffer %0d not filling or repeated", pf_start.ab));
         end
-        if (pf_start.key != tb_key[pf_start.ab] || pf_start.format != tb_format[pf_start.ab]) begin
+        if (pf_start.key != tb_key[pf_start.ab] || pf_start.sb_fmt != tb_format[pf_start.ab]) begin
           fail("prefetch start key or format differs from the allocation");
         end
         for (int ab = 0; ab < NumAb; ab++) begin
@@ -626,10 +688,10 @@ module tb_wr_front;
       int beats;
       int key;
       if (pass_beat == 0) pass_ab = enc_beat.ab;
-      beats = fmt_sb_beats(tb_format[pass_ab]);
+      beats = fmt_bytes(tb_format[pass_ab]) / 32;
       if (enc_beat.ab != AB_IDX_W'(pass_ab) || int'(enc_beat.beat) != pass_beat ||
           enc_beat.first != (pass_beat == 0) || enc_beat.last != (pass_beat == beats - 1) ||
-          enc_beat.format != tb_format[pass_ab]) begin
+          enc_beat.sb_fmt != tb_format[pass_ab]) begin
         fail($sformatf("encode beat ab %0d beat %0d out of sequence", enc_beat.ab, enc_beat.beat));
       end
       if (tb_state[pass_ab] != 2) fail($sformatf("encode pass of unclosed buffer %0d", pass_ab));
@@ -733,7 +795,7 @@ module tb_wr_front;
         eng_head++;
         eng_active = 1'b1;
         eng_beat   = 0;
-        eng_beats  = fmt_sb_beats(tb_format[eng_ab]);
+        eng_beats  = fmt_bytes(tb_format[eng_ab]) / 32;
         eng_wait   = eng_delay;
       end
       if (eng_active && eng_wait > 0) begin
@@ -765,7 +827,7 @@ module tb_wr_front;
       if (merge_head != merge_tail) begin
         ab = merge_queue[merge_head%64];
         merge_head++;
-        beats = fmt_sb_beats(tb_format[ab]);
+        beats = fmt_bytes(tb_format[ab]) / 32;
         key   = key_index(tb_key[ab]);
         repeat (merge_delay) @(posedge clk);
         #2;
@@ -886,7 +948,12 @@ module tb_wr_front;
 
   int first;
   int mark;
+  int full_mark;
   int hold_cycles;
+  int key_seen[SbPerSurf];
+  skf_key_t probe_key;
+  int boundary_surf[9];
+  int boundary_sb[9];
 
   initial begin
     rand_seed = 32'h5eed_0001;
@@ -937,7 +1004,7 @@ module tb_wr_front;
     for (int ab = 0; ab < NumAb; ab++) begin
       tb_state[ab] = 0;
       tb_key[ab] = '0;
-      tb_format[ab] = FMT_R8;
+      tb_format[ab] = '0;
       tb_pf[ab] = 1'b0;
       tb_partial[ab] = 1'b0;
     end
@@ -955,12 +1022,30 @@ module tb_wr_front;
     surf_format[1] = FMT_R8;
     surf_format[2] = FMT_RGBA16F;
     surf_format[3] = FMT_RG8;
+    for (int surf = 0; surf < NumSurfPlain; surf++) begin
+      surf_pages[surf] = sb_bytes(surf) * SbPerSurf / 4096;
+      surf_plane[surf] = 0;
+    end
+    // 64 SBs each: 48 Y and 16 UV, 32 and 32, UV only, Y only
+    surf_format[4] = FMT_YUV420_8;
+    surf_pages[4] = 5;
+    surf_plane[4] = 3;
+    surf_format[5] = FMT_YUV420_10;
+    surf_pages[5] = 12;
+    surf_plane[5] = 4;
+    surf_format[6] = FMT_YUV420_8;
+    surf_pages[6] = 8;
+    surf_plane[6] = 0;
+    surf_format[7] = FMT_YUV420_10;
+    surf_pages[7] = 8;
+    surf_plane[7] = 16'hffff;
+    // A plane offset on a single-plane surface has no effect.
+    surf_plane[1] = 2;
     desc = '0;
-    for (int surf = 0; surf < NumSurfUsed; surf++) surf_base[surf] = ADDR_W'(surf + 1) << 24;
-    desc[0] = make_desc(0);
-    desc[1] = make_desc(1);
-    desc[2] = make_desc(2);
-    desc[3] = make_desc(3);
+    for (int surf = 0; surf < NumSurfUsed; surf++) begin
+      surf_base[surf] = ADDR_W'(surf + 1) << 24;
+      desc[surf] = make_desc(surf);
+    end
 
     aw = '0;
     aw_valid = 1'b0;
@@ -1101,8 +1186,11 @@ module tb_wr_front;
     end else begin
       pressure_key = skf_key_t'(closed_keys[mark]);
       if (pressure_key.surf != SURF_W'(1) || pressure_key.sb != SB_IDX_W'(56)) begin
-        fail($sformatf("buffer pressure closed surface %0d SB %0d, expected surface 1 SB 56",
-                       pressure_key.surf, pressure_key.sb));
+        fail($sformatf(
+             "buffer pressure closed surface %0d SB %0d, expected surface 1 SB 56",
+             pressure_key.surf,
+             pressure_key.sb
+             ));
       end
     end
     drain();
@@ -1163,7 +1251,7 @@ module tb_wr_front;
       int len;
       logic [ADDR_W-1:0] addr;
       pick = ($random(rand_seed) & 32'h7fff_ffff) % 100;
-      surf = ($random(rand_seed) & 32'h7fff_ffff) % NumSurfUsed;
+      surf = ($random(rand_seed) & 32'h7fff_ffff) % NumSurfPlain;
       sb   = 8 + ($random(rand_seed) & 32'h7fff_ffff) % 6;
       if (pick < 10) begin
         add_burst(4'($random(rand_seed)), PtBase + 40'h10_0000 + ADDR_W'(index * 4096), ($random(
@@ -1190,6 +1278,91 @@ module tb_wr_front;
     wait_b(first, burst_count);
     drain();
     check_image("final");
+
+    // VIDEO SURFACES
+    // Every SB of the video surfaces is written whole in 1 KB bursts, so SBs of 256, 512 and 1024
+    // bytes must all close full, and each header index must be allocated once.
+    aw_gap = 0;
+    w_gap = 0;
+    b_ready_chance = 100;
+    pt_ready_chance = 100;
+    enc_ready_chance = 100;
+    eng_delay = 0;
+    merge_delay = 6;
+    pass_check = 1'b1;
+    mark = close_partial_count;
+    full_mark = close_full_count;
+    alloc_keys.delete();
+    first = burst_count;
+    for (int surf = NumSurfPlain; surf < NumSurfUsed; surf++) begin
+      for (int block = 0; block < surf_pages[surf] * 4; block++) begin
+        add_burst(4'(surf), surf_base[surf] + ADDR_W'(block * 1024), 31, 5, BURST_INCR, 1'b0, 0, 0);
+      end
+    end
+    run_bursts(first, burst_count);
+    wait_b(first, burst_count);
+    drain();
+    check_image("video surfaces");
+    if (close_partial_count != mark) fail("whole video SBs closed as partial buffers");
+    if (close_full_count - full_mark != (NumSurfUsed - NumSurfPlain) * SbPerSurf) begin
+      fail($sformatf(
+           "%0d full closes for %0d video SBs",
+           close_full_count - full_mark,
+           (NumSurfUsed - NumSurfPlain) * SbPerSurf
+           ));
+    end
+    for (int surf = NumSurfPlain; surf < NumSurfUsed; surf++) begin
+      for (int sb = 0; sb < SbPerSurf; sb++) key_seen[sb] = 0;
+      foreach (alloc_keys[index]) begin
+        probe_key = skf_key_t'(alloc_keys[index]);
+        if (int'(probe_key.surf) == surf) begin
+          if (int'(probe_key.sb) >= SbPerSurf) fail($sformatf("key %h out of range", probe_key));
+          else key_seen[probe_key.sb]++;
+        end
+      end
+      for (int sb = 0; sb < SbPerSurf; sb++) begin
+        if (key_seen[sb] != 1) begin
+          fail($sformatf("surface %0d SB %0d allocated %0d times", surf, sb, key_seen[sb]));
+        end
+      end
+    end
+
+    // single bytes on both sides of each plane boundary, header indices worked out by hand
+    alloc_keys.delete();
+    first = burst_count;
+    add_burst(4'(1), surf_base[4] + 40'h2fff, 0, 0, BURST_INCR, 1'b0, 0, 0);
+    add_burst(4'(1), surf_base[4] + 40'h3000, 0, 0, BURST_INCR, 1'b0, 0, 0);
+    add_burst(4'(1), surf_base[4] + 40'h33ff, 0, 0, BURST_INCR, 1'b0, 0, 0);
+    add_burst(4'(2), surf_base[5] + 40'h3ffe, 0, 1, BURST_INCR, 1'b0, 0, 0);
+    add_burst(4'(2), surf_base[5] + 40'h4000, 0, 1, BURST_INCR, 1'b0, 0, 0);
+    add_burst(4'(2), surf_base[5] + 40'hbffc, 0, 2, BURST_INCR, 1'b0, 0, 0);
+    add_burst(4'(3), surf_base[6] + 40'h0000, 0, 0, BURST_INCR, 1'b0, 0, 0);
+    add_burst(4'(3), surf_base[7] + 40'h7fff, 0, 0, BURST_INCR, 1'b0, 0, 0);
+    add_burst(4'(3), surf_base[1] + 40'h2f00, 0, 0, BURST_INCR, 1'b0, 0, 0);
+    run_bursts(first, burst_count);
+    wait_b(first, burst_count);
+    drain();
+    check_image("plane boundaries");
+    boundary_surf = '{4, 4, 4, 5, 5, 5, 6, 7, 1};
+    boundary_sb   = '{47, 48, 49, 31, 32, 63, 0, 63, 47};
+    if (alloc_keys.size() != 9) begin
+      fail($sformatf("%0d allocations for 9 boundary writes", alloc_keys.size()));
+    end else begin
+      for (int index = 0; index < 9; index++) begin
+        probe_key = skf_key_t'(alloc_keys[index]);
+        if (int'(probe_key.surf) != boundary_surf[index] ||
+            int'(probe_key.sb) != boundary_sb[index]) begin
+          fail($sformatf(
+               "boundary write %0d allocated surface %0d SB %0d, expected %0d SB %0d",
+               index,
+               probe_key.surf,
+               probe_key.sb,
+               boundary_surf[index],
+               boundary_sb[index]
+               ));
+        end
+      end
+    end
 
     if (pt_aw_next != part_count || pt_w_part != part_count) begin
       fail($sformatf("%0d of %0d pass-through parts issued", pt_aw_next, part_count));
