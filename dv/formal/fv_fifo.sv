@@ -110,7 +110,8 @@ module fv_fifo #(
 
   // PROOF PROPERTIES
   f_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count == held_q && held_q <= CountW'(Depth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   count == held_q && held_q <= CountW'(Depth));
   f_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_ready == (held_q != CountW'(Depth)) && out_valid == (held_q != '0));
