@@ -82,12 +82,13 @@ module skf_enc_pack #(
     for (int channel = 0; channel < CH_MAX; channel++) begin
       residuals0 |= place_field(group_fields[channel], group_steps[channel]);
     end
-    unique case (group.format)
-      FMT_R8:                 coded0 = RecW'(group.head0) | (residuals0 << 12);
-      FMT_RG8:                coded0 = RecW'(group.head0) | (residuals0 << 24);
-      FMT_RGB565:             coded0 = RecW'(group.head0) | (residuals0 << 32);
-      FMT_RGBA8, FMT_RGB10A2: coded0 = RecW'(group.head0) | (residuals0 << 50);
-      default:                coded0 = RecW'(group.head0) | (residuals0 << 86);
+    // Y10 and UV10 residuals arrive moved up by their extra head bits
+    unique case (group.code)
+      CODE_R8, CODE_Y10:        coded0 = RecW'(group.head0) | (residuals0 << 12);
+      CODE_RG8, CODE_UV10:      coded0 = RecW'(group.head0) | (residuals0 << 24);
+      CODE_RGB565:              coded0 = RecW'(group.head0) | (residuals0 << 32);
+      CODE_RGBA8, CODE_RGB10A2: coded0 = RecW'(group.head0) | (residuals0 << 50);
+      default:                  coded0 = RecW'(group.head0) | (residuals0 << 86);
     endcase
     if (!group.raw0) record0 = coded0;
     else if (group.pair) record0 = RecW'(group.raw[PairRecW-1:0]);
@@ -145,30 +146,30 @@ module skf_enc_pack #(
       .count_o    (result_count)
   );
 
-  // stage 3 registers
-  logic                 s3_valid_q;
-  logic                 s3_last_q;
-  logic [ AB_IDX_W-1:0] s3_ab_q;
-  logic [     RecW-1:0] s3_record_q;
-  logic [GroupLenW-1:0] s3_len_q;
-  logic [ SB_OFS_W-1:0] s3_offset_q;
+  // RECORD REGISTER
+  logic                 record_valid_q;
+  logic                 record_last_q;
+  logic [ AB_IDX_W-1:0] record_ab_q;
+  logic [     RecW-1:0] record_q;
+  logic [GroupLenW-1:0] record_len_q;
+  logic [ SB_OFS_W-1:0] record_offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-      s3_last_q  <= 1'b0;
+      record_valid_q <= 1'b0;
+      record_last_q  <= 1'b0;
     end else begin
-      s3_valid_q <= group_valid;
-      if (group_valid) s3_last_q <= group.last;
+      record_valid_q <= group_valid;
+      if (group_valid) record_last_q <= group.last;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (group_valid) begin
-      s3_ab_q     <= group.ab;
-      s3_record_q <= group_record;
-      s3_len_q    <= group_len;
-      s3_offset_q <= offset_q;
+      record_ab_q     <= group.ab;
+      record_q        <= group_record;
+      record_len_q    <= group_len;
+      record_offset_q <= offset_q;
     end
   end
 
@@ -197,14 +198,14 @@ module skf_enc_pack #(
   logic [     RingW-1:0]               tail;
   logic                                emit;
 
-  assign shift_bytes = s3_offset_q[ByteW-1:0];
-  assign first_beat  = s3_offset_q[SB_OFS_W-1:ByteW];
-  assign aligned     = AlignW'(s3_record_q) << {shift_bytes, 3'b0};
-  assign reach       = (GroupLenW + 1)'(shift_bytes) + (GroupLenW + 1)'(s3_len_q);
+  assign shift_bytes = record_offset_q[ByteW-1:0];
+  assign first_beat  = record_offset_q[SB_OFS_W-1:ByteW];
+  assign aligned     = AlignW'(record_q) << {shift_bytes, 3'b0};
+  assign reach       = (GroupLenW + 1)'(shift_bytes) + (GroupLenW + 1)'(record_len_q);
   assign full_beats  = (RingW + 1)'(reach >> ByteW);
   assign partial     = (reach[ByteW-1:0] != '0);
   assign span        = full_beats + (RingW + 1)'(partial);
-  assign closed      = full_beats + (RingW + 1)'(s3_last_q && partial);
+  assign closed      = full_beats + (RingW + 1)'(record_last_q && partial);
   assign emit        = (count_q != '0);
   assign tail        = head_q + RingW'(count_q);
 
@@ -222,8 +223,8 @@ module skf_enc_pack #(
     for (int slot = 0; slot < RingDepth; slot++) begin
       logic [RingW-1:0] distance;
       distance         = RingW'(slot) - tail;
-      slot_write[slot] = s3_valid_q && ((RingW + 1)'(distance) < span);
-      slot_last[slot]  = s3_last_q && ((RingW + 1)'(distance) + 1'b1 == closed);
+      slot_write[slot] = record_valid_q && ((RingW + 1)'(distance) < span);
+      slot_last[slot]  = record_last_q && ((RingW + 1)'(distance) + 1'b1 == closed);
       slot_beat[slot]  = first_beat + BEAT_W'(distance);
       slot_data[slot]  = (int'(distance) < ChunkCount) ? chunk[distance] : '0;
       if ((distance == '0) && (shift_bytes != '0)) slot_data[slot] |= ring_q[slot];
@@ -235,7 +236,7 @@ module skf_enc_pack #(
       if (slot_write[slot]) begin
         ring_q[slot]      <= slot_data[slot];
         ring_beat_q[slot] <= slot_beat[slot];
-        ring_ab_q[slot]   <= s3_ab_q;
+        ring_ab_q[slot]   <= record_ab_q;
       end
     end
   end
@@ -250,7 +251,7 @@ module skf_enc_pack #(
         if (slot_write[slot]) ring_last_q[slot] <= slot_last[slot];
       end
       head_q  <= head_q + RingW'(emit);
-      count_q <= count_q - RingCountW'(emit) + (s3_valid_q ? RingCountW'(closed) : '0);
+      count_q <= count_q - RingCountW'(emit) + (record_valid_q ? RingCountW'(closed) : '0);
     end
   end
 
@@ -282,7 +283,7 @@ module skf_enc_pack #(
   assign result_valid_o = result_valid_q;
 
   // IDLE
-  assign idle_o = width_idle && !s3_valid_q && (count_q == '0) && (result_count == '0) &&
+  assign idle_o = width_idle && !record_valid_q && (count_q == '0) && (result_count == '0) &&
                   !result_valid_q;
 
 `ifndef SKF_NO_ASSERT
@@ -295,13 +296,13 @@ module skf_enc_pack #(
 
   a_ring_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s3_valid_q |-> RingCountW'(count_q) - RingCountW'(emit) + RingCountW'(span)
+                   record_valid_q |-> RingCountW'(count_q) - RingCountW'(emit) + RingCountW'(span)
                                   <= RingCountW'(RingDepth));
   a_ring_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= RingCountW'(RingDepth));
   a_group_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s3_valid_q |-> span <= (RingW + 1)'(ChunkCount));
+                   record_valid_q |-> span <= (RingW + 1)'(ChunkCount));
   a_result_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_push |-> result_push_ready);
   a_result_ready :

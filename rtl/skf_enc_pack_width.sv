@@ -29,6 +29,7 @@ module skf_enc_pack_width #(
   localparam int unsigned TotalW = 7;  // widths of a tile, up to 66
   localparam int unsigned BitsW = 11;  // coded bits, up to 1076
   localparam int unsigned GroupLenW = ENC_GROUP_LEN_W;
+  localparam int unsigned LowW = 12;  // bits 5:0 of a UV10 pixel, V above U
 
   typedef logic [WidthW-1:0] width_t;
   typedef logic [CH_MAX-1:0][SAMPLE_W-1:0] bases_t;
@@ -43,13 +44,15 @@ module skf_enc_pack_width #(
   endfunction
 
   // width codes and bases ahead of the residuals
-  function automatic logic [BitsW-1:0] head_bits(skf_fmt_e format);
-    unique case (format)
-      FMT_R8:                 return BitsW'(12);
-      FMT_RG8:                return BitsW'(24);
-      FMT_RGB565:             return BitsW'(32);
-      FMT_RGBA8, FMT_RGB10A2: return BitsW'(50);
-      default:                return BitsW'(86);
+  function automatic logic [BitsW-1:0] head_bits(skf_code_e code);
+    unique case (code)
+      CODE_R8:                  return BitsW'(12);
+      CODE_Y10:                 return BitsW'(14);
+      CODE_RG8:                 return BitsW'(24);
+      CODE_UV10:                return BitsW'(28);
+      CODE_RGB565:              return BitsW'(32);
+      CODE_RGBA8, CODE_RGB10A2: return BitsW'(50);
+      default:                  return BitsW'(86);
     endcase
   endfunction
 
@@ -70,9 +73,11 @@ module skf_enc_pack_width #(
   endfunction
 
   // WIDTH SELECTION, STAGE 1
-  logic                                       s1_valid_q;
-  skf_enc_tile_t                              s1_tile_q;
-  width_t        [GroupTiles-1:0][CH_MAX-1:0] s1_width_q;
+  logic                                       tile_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  skf_enc_tile_t                              tile_q;  // SB format for coverage only
+  // verilator lint_on UNUSEDSIGNAL
+  width_t        [GroupTiles-1:0][CH_MAX-1:0] tile_width_q;
   width_t        [GroupTiles-1:0][CH_MAX-1:0] width_d;
 
   for (genvar tile = 0; tile < GroupTiles; tile++) begin : g_width_tile
@@ -95,48 +100,77 @@ module skf_enc_pack_width #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
+      tile_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= tile_valid_i;
+      tile_valid_q <= tile_valid_i;
+    end
+  end
+
+  // low bits of the 10-bit planes, for the solid compare
+  // Icarus Verilog 13 takes no variable index into a struct member, so the bytes are copied out.
+  logic [RecW-1:0] tile_raw;
+  logic [LowW-1:0] low_first_d;  // low bits of pixel 0
+  logic            low_flat_d;  // every pixel has the low bits of pixel 0
+  logic [LowW-1:0] tile_low_first_q;
+  logic            tile_low_flat_q;
+
+  assign tile_raw = tile_i.raw;
+
+  always_comb begin
+    low_first_d = '0;
+    low_flat_d  = 1'b1;
+    if (tile_i.code == CODE_Y10) begin
+      low_first_d = LowW'(tile_raw[5:0]);
+      for (int pixel = 1; pixel < TILE_PIX; pixel++) begin
+        low_flat_d &= (tile_raw[16*pixel+:6] == tile_raw[5:0]);
+      end
+    end
+    if (tile_i.code == CODE_UV10) begin
+      low_first_d = {tile_raw[21:16], tile_raw[5:0]};
+      for (int pixel = 1; pixel < TILE_PIX; pixel++) begin
+        low_flat_d &= ({tile_raw[32*pixel+16+:6], tile_raw[32*pixel+:6]} == low_first_d);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (tile_valid_i) begin
-      s1_tile_q  <= tile_i;
-      s1_width_q <= width_d;
+      tile_q           <= tile_i;
+      tile_width_q     <= width_d;
+      tile_low_first_q <= low_first_d;
+      tile_low_flat_q  <= low_flat_d;
     end
   end
 
   // WIDTH SELECTION, STAGE 2
-  skf_fmt_e                              s1_format;
-  logic                                  s1_pair;
-  logic                                  s1_first;
-  width_t   [    CH_MAX-1:0]             width0;
-  width_t                                width1;
-  logic     [    TotalW-1:0]             total0;
-  logic     [    CH_MAX-1:0][ StepW-1:0] steps0;
-  logic     [     BitsW-1:0]             bits0;
-  logic     [     BitsW-1:0]             bits1;
-  logic     [     BitsW-1:0]             coded_len0;
-  logic     [     BitsW-1:0]             coded_len1;
-  logic     [     BitsW-1:0]             tile_bytes;
-  logic                                  raw0;
-  logic                                  raw1;
-  logic     [ GroupLenW-1:0]             len0;
-  logic     [ GroupLenW-1:0]             len1;
-  logic     [    CH_MAX-1:0][FieldW-1:0] field0;
-  logic     [PairFieldW-1:0]             field1;
-  logic     [     HeadW-1:0]             head0;
-  logic     [ PairHeadW-1:0]             head1;
-  bases_t                                bases0;
-  bases_t                                bases1;
+  skf_code_e                              tile_code;
+  logic                                   tile_pair;
+  logic                                   tile_first;
+  width_t    [    CH_MAX-1:0]             width0;
+  width_t                                 width1;
+  logic      [    TotalW-1:0]             total0;
+  logic      [    CH_MAX-1:0][ StepW-1:0] steps0;
+  logic      [     BitsW-1:0]             bits0;
+  logic      [     BitsW-1:0]             bits1;
+  logic      [     BitsW-1:0]             coded_len0;
+  logic      [     BitsW-1:0]             coded_len1;
+  logic      [     BitsW-1:0]             tile_bytes;
+  logic                                   raw0;
+  logic                                   raw1;
+  logic      [ GroupLenW-1:0]             len0;
+  logic      [ GroupLenW-1:0]             len1;
+  logic      [    CH_MAX-1:0][FieldW-1:0] field0;
+  logic      [PairFieldW-1:0]             field1;
+  logic      [     HeadW-1:0]             head0;
+  logic      [ PairHeadW-1:0]             head1;
+  bases_t                                 bases0;
+  bases_t                                 bases1;
 
-  assign s1_format = s1_tile_q.format;
-  assign s1_pair   = s1_tile_q.pair;
-  assign s1_first  = (s1_tile_q.tile == '0);
-  assign width0    = s1_width_q[0];
-  assign width1    = s1_width_q[1][0];
+  assign tile_code  = tile_q.code;
+  assign tile_pair  = tile_q.pair;
+  assign tile_first = (tile_q.tile == '0);
+  assign width0     = tile_width_q[0];
+  assign width1     = tile_width_q[1][0];
 
   // bit count and raw escape
   always_comb begin
@@ -145,40 +179,52 @@ module skf_enc_pack_width #(
       steps0[channel] = StepW'(total0);
       total0 += TotalW'(width0[channel]);
     end
-    bits0 = head_bits(s1_format) + ((BitsW'(total0) << 4) - BitsW'(total0));
+    bits0 = head_bits(tile_code) + ((BitsW'(total0) << 4) - BitsW'(total0));
     bits1 = BitsW'(PairHeadW) + ((BitsW'(width1) << 4) - BitsW'(width1));
     coded_len0 = (bits0 + BitsW'(7)) >> 3;
     coded_len1 = (bits1 + BitsW'(7)) >> 3;
-    tile_bytes = BitsW'(fmt_tile_bytes(s1_format));
-    raw0 = (coded_len0 >= tile_bytes);
+    tile_bytes = BitsW'(code_tile_bytes(tile_code));
+    raw0 = (coded_len0 >= tile_bytes) || tile_q.low_bits;
     raw1 = (coded_len1 >= BitsW'(PairRecW / 8));
     len0 = raw0 ? GroupLenW'(tile_bytes) : GroupLenW'(coded_len0);
     len1 = '0;
-    if (s1_pair) len1 = raw1 ? GroupLenW'(PairRecW / 8) : GroupLenW'(coded_len1);
+    if (tile_pair) len1 = raw1 ? GroupLenW'(PairRecW / 8) : GroupLenW'(coded_len1);
   end
 
   // residual placement, stage 1
+  // Y10 and UV10 fields are moved up by the head bits they have beyond R8 and RG8 (2 and 4), so
+  // the packer places them at the R8 and RG8 head offsets and its record mux keeps five inputs.
   for (genvar channel = 0; channel < CH_MAX; channel++) begin : g_field
-    assign field0[channel] = residual_field(
-        s1_tile_q.sample[0][channel][TILE_PIX-1:1], width0[channel]
-    );
-    assign bases0[channel] = s1_tile_q.sample[0][channel][0];
+    logic [FieldW-1:0] field;
+
+    assign field = residual_field(tile_q.sample[0][channel][TILE_PIX-1:1], width0[channel]);
+    if (channel < 2) begin : g_field_shift
+      assign field0[channel] = (tile_code == CODE_Y10) ? field << 2 :
+          ((tile_code == CODE_UV10) ? field << 4 : field);
+    end else begin : g_field_plain
+      assign field0[channel] = field;
+    end
+    assign bases0[channel] = tile_q.sample[0][channel][0];
     if (channel == 0) begin : g_pair_base
-      assign bases1[channel] = s1_tile_q.sample[1][0][0];
+      assign bases1[channel] = tile_q.sample[1][0][0];
     end else begin : g_no_pair_base
       assign bases1[channel] = '0;
     end
   end
 
-  assign field1 = PairFieldW'(residual_field(s1_tile_q.sample[1][0][TILE_PIX-1:1], width1));
+  assign field1 = PairFieldW'(residual_field(tile_q.sample[1][0][TILE_PIX-1:1], width1));
 
   // width codes and bases
   always_comb begin
     head1 = {bases1[0][PairBits-1:0], width1[3:0]};
-    unique case (s1_format)
-      FMT_R8:  head0 = HeadW'({bases0[0][7:0], width0[0][3:0]});
-      FMT_RG8: head0 = HeadW'({bases0[1][7:0], bases0[0][7:0], width0[1][3:0], width0[0][3:0]});
-      FMT_RGB565: begin
+    unique case (tile_code)
+      CODE_R8:  head0 = HeadW'({bases0[0][7:0], width0[0][3:0]});
+      CODE_RG8: head0 = HeadW'({bases0[1][7:0], bases0[0][7:0], width0[1][3:0], width0[0][3:0]});
+      CODE_Y10: head0 = HeadW'({bases0[0][9:0], width0[0][3:0]});
+      CODE_UV10: begin
+        head0 = HeadW'({bases0[1][9:0], bases0[0][9:0], width0[1][3:0], width0[0][3:0]});
+      end
+      CODE_RGB565: begin
         head0 = HeadW'({
           bases0[2][6:0],
           bases0[1][6:0],
@@ -188,7 +234,7 @@ module skf_enc_pack_width #(
           width0[0][3:0]
         });
       end
-      FMT_RGBA8: begin
+      CODE_RGBA8: begin
         head0 = HeadW'({
           bases0[3][7:0],
           bases0[2][8:0],
@@ -200,7 +246,7 @@ module skf_enc_pack_width #(
           width0[0][3:0]
         });
       end
-      FMT_RGB10A2: begin
+      CODE_RGB10A2: begin
         head0 = HeadW'({
           bases0[3][1:0],
           bases0[2][10:0],
@@ -229,11 +275,14 @@ module skf_enc_pack_width #(
 
   // solid detection
   // Every width 0 leaves a tile flat at its base, so flat tiles with equal bases are 256 equal
-  // pixels. The transforms are bijections, so equal coded bases mean equal client bytes.
+  // pixels. The transforms are bijections, so equal coded bases mean equal client bytes. Y10 and
+  // UV10 code bits 15:6 only, and their bits 5:0 are compared beside the bases.
   logic                              flat0;
   logic                              flat1;
   bases_t                            reference;
   bases_t                            reference_q;
+  logic   [     LowW-1:0]            reference_low;
+  logic   [     LowW-1:0]            reference_low_q;
   logic                              solid_d;
   logic                              solid_q;
   logic   [ COLOUR_W-1:0]            colour;
@@ -244,14 +293,16 @@ module skf_enc_pack_width #(
   always_comb begin
     flat0 = (width0 == '0);
     flat1 = (width1 == '0);
-    reference = s1_first ? bases0 : reference_q;
-    solid_d   = (s1_first || solid_q) && flat0 && (bases0 == reference) &&
-                (!s1_pair || (flat1 && bases1 == reference));
+    reference = tile_first ? bases0 : reference_q;
+    reference_low = tile_first ? tile_low_first_q : reference_low_q;
+    solid_d = (tile_first || solid_q) && flat0 && (bases0 == reference) && tile_low_flat_q &&
+              (tile_low_first_q == reference_low) &&
+              (!tile_pair || (flat1 && bases1 == reference));
     colour = colour_q;
-    if (s1_first) begin
-      colour = s1_tile_q.raw[COLOUR_W-1:0];
-      unique case (fmt_pix_shift(
-          s1_format
+    if (tile_first) begin
+      colour = tile_q.raw[COLOUR_W-1:0];
+      unique case (code_pix_shift(
+          tile_code
       ))
         2'd0: colour[COLOUR_W-1:8] = '0;
         2'd1: colour[COLOUR_W-1:16] = '0;
@@ -260,8 +311,8 @@ module skf_enc_pack_width #(
       endcase
     end
     lens = lens_q;
-    lens[s1_tile_q.tile] = len0;
-    if (s1_pair) lens[s1_tile_q.tile+1'b1] = len1;
+    lens[tile_q.tile] = len0;
+    if (tile_pair) lens[tile_q.tile+1'b1] = len1;
   end
 
   typedef struct packed {
@@ -275,17 +326,18 @@ module skf_enc_pack_width #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       solid_q <= 1'b0;
-    end else if (s1_valid_q) begin
+    end else if (tile_valid_q) begin
       solid_q <= solid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      reference_q <= reference;
-      colour_q    <= colour;
-      lens_q      <= lens;
-      if (s1_tile_q.sb_last) begin
+    if (tile_valid_q) begin
+      reference_q     <= reference;
+      reference_low_q <= reference_low;
+      colour_q        <= colour;
+      lens_q          <= lens;
+      if (tile_q.sb_last) begin
         summary_q.solid  <= solid_d;
         summary_q.len    <= solid_d ? '0 : lens;
         summary_q.colour <= solid_d ? colour : '0;
@@ -293,66 +345,66 @@ module skf_enc_pack_width #(
     end
   end
 
-  // stage 2 registers
-  logic                                  s2_valid_q;
-  logic     [  AB_IDX_W-1:0]             s2_ab_q;
-  skf_fmt_e                              s2_format_q;
-  logic                                  s2_pair_q;
-  logic                                  s2_last_q;
-  logic     [    CH_MAX-1:0][ StepW-1:0] s2_steps_q;
-  logic                                  s2_raw0_q;
-  logic                                  s2_raw1_q;
-  logic     [ GroupLenW-1:0]             s2_len0_q;
-  logic     [ GroupLenW-1:0]             s2_len1_q;
-  logic     [    CH_MAX-1:0][FieldW-1:0] s2_field0_q;
-  logic     [PairFieldW-1:0]             s2_field1_q;
-  logic     [     HeadW-1:0]             s2_head0_q;
-  logic     [ PairHeadW-1:0]             s2_head1_q;
-  logic     [      RecW-1:0]             s2_raw_q;
+  // group registers
+  logic                                   group_valid_q;
+  logic      [  AB_IDX_W-1:0]             group_ab_q;
+  skf_code_e                              group_code_q;
+  logic                                   group_pair_q;
+  logic                                   group_last_q;
+  logic      [    CH_MAX-1:0][ StepW-1:0] group_steps_q;
+  logic                                   group_raw0_q;
+  logic                                   group_raw1_q;
+  logic      [ GroupLenW-1:0]             group_len0_q;
+  logic      [ GroupLenW-1:0]             group_len1_q;
+  logic      [    CH_MAX-1:0][FieldW-1:0] group_field0_q;
+  logic      [PairFieldW-1:0]             group_field1_q;
+  logic      [     HeadW-1:0]             group_head0_q;
+  logic      [ PairHeadW-1:0]             group_head1_q;
+  logic      [      RecW-1:0]             group_raw_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_last_q  <= 1'b0;
+      group_valid_q <= 1'b0;
+      group_last_q  <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
-      if (s1_valid_q) s2_last_q <= s1_tile_q.sb_last;
+      group_valid_q <= tile_valid_q;
+      if (tile_valid_q) group_last_q <= tile_q.sb_last;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_ab_q     <= s1_tile_q.ab;
-      s2_format_q <= s1_format;
-      s2_pair_q   <= s1_pair;
-      s2_steps_q  <= steps0;
-      s2_raw0_q   <= raw0;
-      s2_raw1_q   <= raw1;
-      s2_len0_q   <= len0;
-      s2_len1_q   <= len1;
-      s2_field0_q <= field0;
-      s2_field1_q <= field1;
-      s2_head0_q  <= head0;
-      s2_head1_q  <= head1;
-      s2_raw_q    <= s1_tile_q.raw;
+    if (tile_valid_q) begin
+      group_ab_q     <= tile_q.ab;
+      group_code_q   <= tile_code;
+      group_pair_q   <= tile_pair;
+      group_steps_q  <= steps0;
+      group_raw0_q   <= raw0;
+      group_raw1_q   <= raw1;
+      group_len0_q   <= len0;
+      group_len1_q   <= len1;
+      group_field0_q <= field0;
+      group_field1_q <= field1;
+      group_head0_q  <= head0;
+      group_head1_q  <= head1;
+      group_raw_q    <= tile_q.raw;
     end
   end
 
-  assign group_valid_o  = s2_valid_q;
-  assign group_o.ab     = s2_ab_q;
-  assign group_o.format = s2_format_q;
-  assign group_o.pair   = s2_pair_q;
-  assign group_o.last   = s2_last_q;
-  assign group_o.steps  = s2_steps_q;
-  assign group_o.raw0   = s2_raw0_q;
-  assign group_o.raw1   = s2_raw1_q;
-  assign group_o.len0   = s2_len0_q;
-  assign group_o.len1   = s2_len1_q;
-  assign group_o.field0 = s2_field0_q;
-  assign group_o.field1 = s2_field1_q;
-  assign group_o.head0  = s2_head0_q;
-  assign group_o.head1  = s2_head1_q;
-  assign group_o.raw    = s2_raw_q;
+  assign group_valid_o  = group_valid_q;
+  assign group_o.ab     = group_ab_q;
+  assign group_o.code   = group_code_q;
+  assign group_o.pair   = group_pair_q;
+  assign group_o.last   = group_last_q;
+  assign group_o.steps  = group_steps_q;
+  assign group_o.raw0   = group_raw0_q;
+  assign group_o.raw1   = group_raw1_q;
+  assign group_o.len0   = group_len0_q;
+  assign group_o.len1   = group_len1_q;
+  assign group_o.field0 = group_field0_q;
+  assign group_o.field1 = group_field1_q;
+  assign group_o.head0  = group_head0_q;
+  assign group_o.head1  = group_head1_q;
+  assign group_o.raw    = group_raw_q;
   assign group_o.solid  = summary_q.solid;
   assign group_o.len    = summary_q.len;
   assign group_o.colour = summary_q.colour;
@@ -368,7 +420,7 @@ module skf_enc_pack_width #(
     end
   end
 
-  assign idle_o = !in_sb_q && !s1_valid_q && !s2_valid_q;
+  assign idle_o = !in_sb_q && !tile_valid_q && !group_valid_q;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -385,7 +437,7 @@ module skf_enc_pack_width #(
   a_tile_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tile_valid_i |-> tile_i.tile == next_tile_q &&
-                   tile_i.pair == (tile_i.format == FMT_R8));
+                   tile_i.pair == (tile_i.code == CODE_R8));
   a_tile_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tile_valid_i |-> tile_i.sb_last ==
@@ -394,7 +446,7 @@ module skf_enc_pack_width #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) tile_valid_i |-> !$isunknown(tile_i));
   a_length_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s1_valid_q |-> len0 >= GroupLenW'(2) &&
+                   tile_valid_q |-> len0 >= GroupLenW'(2) &&
                    BitsW'(len0) <= tile_bytes && len1 <= GroupLenW'(PairRecW / 8));
 `endif
 

@@ -26,16 +26,18 @@ module skf_enc_xform #(
   typedef logic [GroupTiles-1:0][CH_MAX-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] group_samples_t;
 
   // Coded width n of channel c, zero for a channel the format does not code
-  function automatic logic [4:0] channel_bits(skf_fmt_e format, int unsigned channel);
+  function automatic logic [4:0] channel_bits(skf_code_e code, int unsigned channel);
     logic [CH_MAX-1:0][4:0] bits;
-    unique case (format)
-      FMT_R8:      bits = {5'd0, 5'd0, 5'd0, 5'd8};
-      FMT_RG8:     bits = {5'd0, 5'd0, 5'd8, 5'd8};
-      FMT_RGB565:  bits = {5'd0, 5'd7, 5'd7, 5'd6};
-      FMT_RGBA8:   bits = {5'd8, 5'd9, 5'd9, 5'd8};
-      FMT_RGB10A2: bits = {5'd2, 5'd11, 5'd11, 5'd10};
-      FMT_RGBA16F: bits = {5'd16, 5'd17, 5'd17, 5'd16};
-      default:     bits = '0;
+    unique case (code)
+      CODE_R8:      bits = {5'd0, 5'd0, 5'd0, 5'd8};
+      CODE_RG8:     bits = {5'd0, 5'd0, 5'd8, 5'd8};
+      CODE_RGB565:  bits = {5'd0, 5'd7, 5'd7, 5'd6};
+      CODE_RGBA8:   bits = {5'd8, 5'd9, 5'd9, 5'd8};
+      CODE_RGB10A2: bits = {5'd2, 5'd11, 5'd11, 5'd10};
+      CODE_RGBA16F: bits = {5'd16, 5'd17, 5'd17, 5'd16};
+      CODE_Y10:     bits = {5'd0, 5'd0, 5'd0, 5'd10};
+      CODE_UV10:    bits = {5'd0, 5'd0, 5'd10, 5'd10};
+      default:      bits = '0;
     endcase
     return bits[channel];
   endfunction
@@ -44,13 +46,23 @@ module skf_enc_xform #(
     return sample_t'((32'd1 << bits) - 32'd1);
   endfunction
 
+  // Any 16-bit word of the beat with a nonzero bit below the 10-bit sample
+  function automatic logic low_bits_set(logic [DATA_W-1:0] data);
+    logic found;
+    found = 1'b0;
+    for (int word = 0; word < DATA_W / 16; word++) begin
+      found |= (data[16*word+:6] != '0);
+    end
+    return found;
+  endfunction
+
   // Order-preserving integer of a half-float
   function automatic logic [15:0] fp16_order(logic [15:0] half);
     return half[15] ? ~half : (half | 16'h8000);
   endfunction
 
   // The format flags, the beat's place and pixels and the chroma mask are decoded ahead of the
-  // input register, to keep the format decoder off the lane selects.
+  // input register, to keep the format decode off the lane selects.
   typedef struct packed {
     logic r8;
     logic rg8;
@@ -58,6 +70,8 @@ module skf_enc_xform #(
     logic rgba8;
     logic rgb10a2;
     logic rgba16f;
+    logic y10;
+    logic uv10;
   } format_flags_t;
 
   // Place of a beat in its tile group
@@ -68,32 +82,34 @@ module skf_enc_xform #(
     logic [3:0] tile;
   } beat_place_t;
 
-  function automatic format_flags_t format_flags(skf_fmt_e format);
+  function automatic format_flags_t format_flags(skf_code_e code);
     format_flags_t flags;
-    flags.r8      = (format == FMT_R8);
-    flags.rg8     = (format == FMT_RG8);
-    flags.rgb565  = (format == FMT_RGB565);
-    flags.rgba8   = (format == FMT_RGBA8);
-    flags.rgb10a2 = (format == FMT_RGB10A2);
-    flags.rgba16f = (format == FMT_RGBA16F);
+    flags.r8      = (code == CODE_R8);
+    flags.rg8     = (code == CODE_RG8);
+    flags.rgb565  = (code == CODE_RGB565);
+    flags.rgba8   = (code == CODE_RGBA8);
+    flags.rgb10a2 = (code == CODE_RGB10A2);
+    flags.rgba16f = (code == CODE_RGBA16F);
+    flags.y10     = (code == CODE_Y10);
+    flags.uv10    = (code == CODE_UV10);
     return flags;
   endfunction
 
-  function automatic beat_place_t beat_place(skf_fmt_e format, logic [BEAT_W-1:0] beat);
+  function automatic beat_place_t beat_place(skf_code_e code, logic [BEAT_W-1:0] beat);
     beat_place_t place;
     place.tile_first = 1'b1;
     place.tile_done  = 1'b1;
     place.part       = '0;
     place.tile       = beat[3:0];
-    unique case (format)
-      FMT_R8:  place.tile = {beat[2:0], 1'b0};
-      FMT_RGBA8, FMT_RGB10A2: begin
+    unique case (code)
+      CODE_R8: place.tile = {beat[2:0], 1'b0};
+      CODE_RGBA8, CODE_RGB10A2, CODE_UV10: begin
         place.tile_first = !beat[0];
         place.tile_done  = beat[0];
         place.part       = {1'b0, beat[0]};
         place.tile       = beat[4:1];
       end
-      FMT_RGBA16F: begin
+      CODE_RGBA16F: begin
         place.tile_first = (beat[1:0] == 2'd0);
         place.tile_done  = (beat[1:0] == 2'd3);
         place.part       = beat[1:0];
@@ -105,52 +121,85 @@ module skf_enc_xform #(
   endfunction
 
   // Pixels of tile 0 that a beat writes
-  function automatic logic [TILE_PIX-1:0] beat_pixels(skf_fmt_e format, logic [1:0] part);
-    unique case (format)
-      FMT_RGBA8, FMT_RGB10A2: return part[0] ? 16'hff00 : 16'h00ff;
-      FMT_RGBA16F: return 16'h000f << {part, 2'd0};
+  function automatic logic [TILE_PIX-1:0] beat_pixels(skf_code_e code, logic [1:0] part);
+    unique case (code)
+      CODE_RGBA8, CODE_RGB10A2, CODE_UV10: return part[0] ? 16'hff00 : 16'h00ff;
+      CODE_RGBA16F: return 16'h000f << {part, 2'd0};
       default: return '1;
     endcase
   endfunction
 
-  // INPUT REGISTER
+  // BEAT REGISTER
+  // The coding format is registered with the beat, so the SB format decode and the flag and place
+  // decode below sit in separate stages. The beat path from the assembly buffers leaves too little
+  // time for both in one stage.
   // verilator lint_off UNUSEDSIGNAL
-  skf_enc_beat_t                in_q;  // first is implied by beat 0
+  skf_enc_beat_t beat_q;  // first is implied by beat 0
   // verilator lint_on UNUSEDSIGNAL
-  format_flags_t                in_flags_q;
-  beat_place_t                  in_place_q;
-  logic          [TILE_PIX-1:0] in_pixels_q;
-  sample_t                      in_chroma_mask_q;
-  logic                         in_valid_q;
-  logic                         ready_q;
-  logic                         in_sb_q;
-  logic                         beat_take;
-  beat_place_t                  place;
+  skf_code_e     beat_code_q;
+  logic          beat_valid_q;
+  logic          ready_q;
+  logic          in_sb_q;
+  logic          beat_take;
 
   assign beat_ready_o = ready_q;
   assign beat_take    = beat_valid_i && ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q    <= 1'b0;
-      in_valid_q <= 1'b0;
-      in_sb_q    <= 1'b0;
+      ready_q      <= 1'b0;
+      beat_valid_q <= 1'b0;
+      in_sb_q      <= 1'b0;
     end else begin
-      ready_q    <= 1'b1;
-      in_valid_q <= beat_take;
+      ready_q      <= 1'b1;
+      beat_valid_q <= beat_take;
       if (beat_take) in_sb_q <= !beat_i.last;
     end
   end
 
-  assign place = beat_place(beat_i.format, beat_i.beat);
-
   always_ff @(posedge clk_i) begin
     if (beat_take) begin
-      in_q             <= beat_i;
-      in_flags_q       <= format_flags(beat_i.format);
+      beat_q      <= beat_i;
+      beat_code_q <= sb_code(beat_i.sb_fmt);
+    end
+  end
+
+  // INPUT REGISTER
+  // verilator lint_off UNUSEDSIGNAL
+  skf_enc_beat_t                in_q;
+  // verilator lint_on UNUSEDSIGNAL
+  skf_code_e                    in_code_q;
+  format_flags_t                in_flags_q;
+  beat_place_t                  in_place_q;
+  logic          [TILE_PIX-1:0] in_pixels_q;
+  sample_t                      in_chroma_mask_q;
+  logic                         in_low_bits_q;
+  logic                         in_valid_q;
+  beat_place_t                  place;
+  logic                         beat_ten_bit;
+  logic                         beat_low_bits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= beat_valid_q;
+    end
+  end
+
+  assign place = beat_place(beat_code_q, beat_q.beat);
+  assign beat_ten_bit = (beat_code_q == CODE_Y10) || (beat_code_q == CODE_UV10);
+  assign beat_low_bits = beat_ten_bit && low_bits_set(beat_q.data);
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_q) begin
+      in_q             <= beat_q;
+      in_code_q        <= beat_code_q;
+      in_flags_q       <= format_flags(beat_code_q);
       in_place_q       <= place;
-      in_pixels_q      <= beat_pixels(beat_i.format, place.part);
-      in_chroma_mask_q <= low_mask(channel_bits(beat_i.format, 1));
+      in_pixels_q      <= beat_pixels(beat_code_q, place.part);
+      in_chroma_mask_q <= low_mask(channel_bits(beat_code_q, 1));
+      in_low_bits_q    <= beat_low_bits;
     end
   end
 
@@ -247,6 +296,8 @@ module skf_enc_xform #(
   group_samples_t            value_q;
   logic           [RawW-1:0] raw_q;
   logic           [RawW-1:0] raw_d;
+  logic                      low_bits_q;
+  logic                      low_bits_d;
   logic                      tile_first;
   logic                      tile_done;
   logic           [     3:0] tile_index;
@@ -281,6 +332,11 @@ module skf_enc_xform #(
       if (in_flags_q.rgba16f) begin
         tile0_value |= {lane_a[pixel&3], lane_cg[pixel&3], lane_co[pixel&3], lane_y[pixel&3]};
       end
+      if (in_flags_q.y10) tile0_value[0] |= sample_t'(in_q.data[16*pixel+6+:10]);
+      if (in_flags_q.uv10) begin
+        tile0_value[0] |= sample_t'(in_q.data[32*(pixel&7)+6+:10]);
+        tile0_value[1] |= sample_t'(in_q.data[32*(pixel&7)+22+:10]);
+      end
     end
 
     assign pixel_write[pixel] = in_pixels_q[pixel];
@@ -310,32 +366,38 @@ module skf_enc_xform #(
     end
   end
 
+  assign low_bits_d = in_low_bits_q || (!tile_first && low_bits_q);
+
   always_ff @(posedge clk_i) begin
     if (in_valid_q) begin
-      value_q <= value_d;
-      raw_q   <= raw_d;
+      value_q    <= value_d;
+      raw_q      <= raw_d;
+      low_bits_q <= low_bits_d;
     end
   end
 
   // group control
-  logic                    group_valid_q;
-  logic     [AB_IDX_W-1:0] group_ab_q;
-  skf_fmt_e                group_format_q;
-  logic     [         3:0] group_tile_q;
-  logic                    group_last_q;
+  logic                       group_valid_q;
+  logic        [AB_IDX_W-1:0] group_ab_q;
+  skf_sb_fmt_t                group_sb_fmt_q;
+  skf_code_e                  group_code_q;
+  logic        [         3:0] group_tile_q;
+  logic                       group_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_valid_q  <= 1'b0;
       group_ab_q     <= '0;
-      group_format_q <= FMT_R8;
+      group_sb_fmt_q <= '0;
+      group_code_q   <= CODE_R8;
       group_tile_q   <= '0;
       group_last_q   <= 1'b0;
     end else begin
       group_valid_q <= in_valid_q && tile_done;
       if (in_valid_q && tile_done) begin
         group_ab_q     <= in_q.ab;
-        group_format_q <= in_q.format;
+        group_sb_fmt_q <= in_q.sb_fmt;
+        group_code_q   <= in_code_q;
         group_tile_q   <= tile_index;
         group_last_q   <= in_q.last;
       end
@@ -352,8 +414,8 @@ module skf_enc_xform #(
       logic          keep;
 
       // the second tile of a group carries R8 only
-      assign keep = (tile == 0) || (group_format_q == FMT_R8);
-      assign bits = channel_bits(group_format_q, channel);
+      assign keep = (tile == 0) || (group_code_q == CODE_R8);
+      assign bits = channel_bits(group_code_q, channel);
       assign mask = low_mask(bits) & {SAMPLE_W{keep}};
       assign coded[tile][channel][0] = value_q[tile][channel][0] & mask;
 
@@ -396,18 +458,20 @@ module skf_enc_xform #(
 
   always_ff @(posedge clk_i) begin
     if (group_valid_q) begin
-      tile_o.ab      <= group_ab_q;
-      tile_o.format  <= group_format_q;
-      tile_o.tile    <= group_tile_q;
-      tile_o.pair    <= (group_format_q == FMT_R8);
-      tile_o.sb_last <= group_last_q;
-      tile_o.sample  <= coded;
-      tile_o.raw     <= raw_q;
+      tile_o.ab       <= group_ab_q;
+      tile_o.sb_fmt   <= group_sb_fmt_q;
+      tile_o.code     <= group_code_q;
+      tile_o.tile     <= group_tile_q;
+      tile_o.pair     <= (group_code_q == CODE_R8);
+      tile_o.sb_last  <= group_last_q;
+      tile_o.low_bits <= low_bits_q;
+      tile_o.sample   <= coded;
+      tile_o.raw      <= raw_q;
     end
   end
 
   assign tile_valid_o = tile_valid_q;
-  assign idle_o       = !in_sb_q && !in_valid_q && !group_valid_q && !tile_valid_q;
+  assign idle_o = !in_sb_q && !beat_valid_q && !in_valid_q && !group_valid_q && !tile_valid_q;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -429,23 +493,19 @@ module skf_enc_xform #(
   a_beat_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    stall_q |-> beat_valid_i && beat_i == stalled_beat_q);
-  a_beat_format :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> fmt_valid(
-      beat_i.format
-  ));
   a_first_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    beat_take |-> beat_i.first == (beat_i.beat == '0) &&
                    beat_i.first == !in_sb_q);
   a_beat_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   beat_take && in_sb_q |-> beat_i.beat == in_q.beat + 1'b1 &&
-                   beat_i.format == in_q.format && beat_i.ab == in_q.ab);
+                   beat_take && in_sb_q |-> beat_i.beat == beat_q.beat + 1'b1 &&
+                   beat_i.sb_fmt == beat_q.sb_fmt && beat_i.ab == beat_q.ab);
   a_last_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    beat_take |-> beat_i.last == (BEATS_W'(beat_i.beat) ==
-                                                 fmt_sb_beats(
-      beat_i.format
+                                                 sb_beats(
+      beat_i.sb_fmt
   ) - 1'b1));
   a_tile_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tile_valid_o |-> !$isunknown(tile_o));

@@ -19,10 +19,12 @@ module skf_sig #(
   localparam logic [CRC_W-1:0] CrcInit = '1;
 
   // INPUT REGISTER
+  // The tile size class is registered with the beat, to keep the SB format decode off the CRC path.
   // verilator lint_off UNUSEDSIGNAL
-  skf_enc_beat_t beat_q;  // first is implied by beat 0
+  skf_enc_beat_t       beat_q;  // first is implied by beat 0
   // verilator lint_on UNUSEDSIGNAL
-  logic          beat_valid_q;
+  logic                beat_valid_q;
+  logic          [1:0] pix_shift_q;  // log2 of the pixel bytes: T is 16 << pix_shift_q
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -33,7 +35,10 @@ module skf_sig #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_valid_i) beat_q <= beat_i;
+    if (beat_valid_i) begin
+      beat_q      <= beat_i;
+      pix_shift_q <= code_pix_shift(sb_code(beat_i.sb_fmt));
+    end
   end
 
   // TILE BOUNDARIES
@@ -45,14 +50,14 @@ module skf_sig #(
     tile_start = 1'b1;
     tile_end   = 1'b1;
     tile_index = beat_q.beat[3:0];
-    unique case (beat_q.format)
-      FMT_R8:  tile_index = {beat_q.beat[2:0], 1'b0};
-      FMT_RGBA8, FMT_RGB10A2: begin
+    unique case (pix_shift_q)
+      2'd0: tile_index = {beat_q.beat[2:0], 1'b0};
+      2'd2: begin
         tile_start = !beat_q.beat[0];
         tile_end   = beat_q.beat[0];
         tile_index = beat_q.beat[4:1];
       end
-      FMT_RGBA16F: begin
+      2'd3: begin
         tile_start = (beat_q.beat[1:0] == 2'd0);
         tile_end   = (beat_q.beat[1:0] == 2'd3);
         tile_index = beat_q.beat[5:2];
@@ -71,7 +76,7 @@ module skf_sig #(
   logic [CRC_W-1:0] lane1_out;
   logic             pair;
 
-  assign pair     = (beat_q.format == FMT_R8);
+  assign pair     = (pix_shift_q == 2'd0);
   assign lane0_in = tile_start ? CrcInit : running_q;
   assign lane1_in = pair ? CrcInit : lane0_out;
 
@@ -146,12 +151,12 @@ module skf_sig #(
   a_beat_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    beat_valid_i && in_sb_q |-> beat_i.beat == beat_q.beat + 1'b1 &&
-                   beat_i.format == beat_q.format);
+                   beat_i.sb_fmt == beat_q.sb_fmt);
   a_last_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    beat_valid_i |-> beat_i.last == (BEATS_W'(beat_i.beat) ==
-                                                    fmt_sb_beats(
-      beat_i.format
+                                                    sb_beats(
+      beat_i.sb_fmt
   ) - 1'b1));
   a_result_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -5,21 +5,36 @@ module tb_enc;
 
   import skf_pkg::*;
 
-  localparam int unsigned FormatCount = 6;
+  localparam int unsigned FormatCount = 10;
   localparam int unsigned MaxSb = 512;
   localparam int unsigned MaxBeats = MaxSb * SB_BEATS_MAX;
   localparam int unsigned AbCount = 4;
   localparam int unsigned PhaseCount = 4;
   localparam int unsigned TimeoutCycles = 2000;
 
-  // wide formats ahead of narrow ones
+  // SB formats of the vector files: the six single-plane formats, then Y8, UV8, Y10 and UV10
+  function automatic int sb_format_code(int index);
+    case (index)
+      6: return 'h6;
+      7: return 'he;
+      8: return 'h7;
+      9: return 'hf;
+      default: return index;
+    endcase
+  endfunction
+
+  // wide formats ahead of narrow ones, by vector file
   function automatic int mix_order(int step);
     case (step)
       0: return 5;
-      1: return 0;
-      2: return 4;
-      3: return 1;
-      4: return 3;
+      1: return 6;
+      2: return 9;
+      3: return 0;
+      4: return 4;
+      5: return 1;
+      6: return 3;
+      7: return 7;
+      8: return 8;
       default: return 2;
     endcase
   endfunction
@@ -89,12 +104,13 @@ module tb_enc;
   logic [       127:0] sb_lens       [      MaxSb];
   logic [COLOUR_W-1:0] sb_colour     [      MaxSb];
   logic [       511:0] sb_crc        [      MaxSb];
+  int                  sb_file       [      MaxSb];
   int                  sb_total;
   int                  format_first  [FormatCount];
   int                  format_count  [FormatCount];
   int                  errors;
 
-  task automatic load_format(input string folder, input int code);
+  task automatic load_format(input string folder, input int index);
     int vec_fd;
     int crc_fd;
     int scanned;
@@ -110,26 +126,29 @@ module tb_enc;
     logic [COLOUR_W-1:0] colour;
     int mode;
     int body_beats;
-    vec_fd = $fopen($sformatf("%s/enc_%0d.vec", folder, code), "r");
-    crc_fd = $fopen($sformatf("%s/enc_%0d.crc", folder, code), "r");
+    int code;
+    code   = sb_format_code(index);
+    vec_fd = $fopen($sformatf("%s/enc_%0h.vec", folder, code), "r");
+    crc_fd = $fopen($sformatf("%s/enc_%0h.crc", folder, code), "r");
     if (vec_fd == 0 || crc_fd == 0) begin
-      $display("FAIL tb_enc cannot open vectors of format %0d in %s", code, folder);
+      $display("FAIL tb_enc cannot open vectors of SB format %0h in %s", code, folder);
       $fatal(1);
     end
     scanned = $fscanf(vec_fd, "%s %h %h", token, file_code, count);
     if (scanned != 3 || file_code != code) begin
-      $display("FAIL tb_enc bad vector file header for format %0d", code);
+      $display("FAIL tb_enc bad vector file header for SB format %0h", code);
       $fatal(1);
     end
-    beats = 1 << (fmt_sb_shift(skf_fmt_e'(code)) - 5);
+    beats = int'(sb_beats(skf_sb_fmt_t'(SB_FMT_W'(code))));
     client_next = (sb_total == 0) ? 0 : sb_client_base[sb_total-1] + SB_BEATS_MAX;
     body_next = client_next;
-    format_first[code] = sb_total;
-    format_count[code] = count;
+    format_first[index] = sb_total;
+    format_count[index] = count;
     for (int record = 0; record < count; record++) begin
       int sb;
       sb = sb_total;
       sb_format[sb] = code;
+      sb_file[sb] = index;
       sb_client_base[sb] = client_next;
       sb_body_base[sb] = body_next;
       for (int index = 0; index < beats; index++) begin
@@ -155,7 +174,7 @@ module tb_enc;
         sb_crc[sb][32*index+:32] = crc_word;
       end
       if (scanned != 1) begin
-        $display("FAIL tb_enc short vector or CRC file for format %0d", code);
+        $display("FAIL tb_enc short vector or CRC file for SB format %0h", code);
         $fatal(1);
       end
       client_next += SB_BEATS_MAX;
@@ -176,6 +195,8 @@ module tb_enc;
   int                sigs_seen;
   int                solid_seen;
   int                raw_tiles_seen;
+  int                file_solid     [         FormatCount];
+  int                file_raw_tiles [         FormatCount];
 
   logic [STRB_W-1:0] write_strb;
   logic [DATA_W-1:0] write_data;
@@ -185,8 +206,8 @@ module tb_enc;
       if (!ab_busy[ab_write.ab] || ab_enc_done[ab_write.ab]) begin
         $display("ERROR write to buffer %0d outside its encode pass", ab_write.ab);
         errors++;
-      end else if (int'(ab_write.beat) >= int'(fmt_sb_beats(
-              skf_fmt_e'(sb_format[ab_sb[ab_write.ab]])
+      end else if (int'(ab_write.beat) >= int'(sb_beats(
+              skf_sb_fmt_t'(SB_FMT_W'(sb_format[ab_sb[ab_write.ab]]))
           ))) begin
         $display("ERROR write to beat %0d past the SB in buffer %0d", ab_write.beat, ab_write.ab);
         errors++;
@@ -233,18 +254,24 @@ module tb_enc;
       end
     end
     if (mismatches != 0) begin
-      $display("ERROR SB %0d format %0d: %0d mismatches (solid %0d/%0d beats %0d/%0d)", sb,
+      $display("ERROR SB %0d SB format %0h: %0d mismatches (solid %0d/%0d beats %0d/%0d)", sb,
                sb_format[sb], mismatches, result.solid, sb_mode[sb] == 0, result.body_beats,
                sb_body_beats[sb]);
       $display("  len got %h exp %h colour got %h exp %h", result.len, sb_lens[sb], result.colour,
                sb_colour[sb]);
       errors++;
     end
-    if (result.solid) solid_seen++;
+    if (result.solid) begin
+      solid_seen++;
+      file_solid[sb_file[sb]]++;
+    end
     lens = result.len;
     for (int index = 0; index < NUM_TILES; index++) begin
-      if (!result.solid && lens[8*index+:8] == fmt_tile_bytes(skf_fmt_e'(sb_format[sb]))) begin
+      if (!result.solid && lens[8*index+:8] == sb_tile_bytes(
+              skf_sb_fmt_t'(SB_FMT_W'(sb_format[sb]))
+          )) begin
         raw_tiles_seen++;
+        file_raw_tiles[sb_file[sb]]++;
       end
     end
     results_seen++;
@@ -263,7 +290,7 @@ module tb_enc;
       return;
     end
     if (sig_result.crc != sb_crc[sb]) begin
-      $display("ERROR SB %0d format %0d: tile CRCs\n  got %h\n  exp %h", sb, sb_format[sb],
+      $display("ERROR SB %0d SB format %0h: tile CRCs\n  got %h\n  exp %h", sb, sb_format[sb],
                sig_result.crc, sb_crc[sb]);
       errors++;
     end
@@ -296,7 +323,7 @@ module tb_enc;
       end
     end
     wait_cycles += waited;
-    beats = int'(fmt_sb_beats(skf_fmt_e'(sb_format[sb])));
+    beats = int'(sb_beats(skf_sb_fmt_t'(SB_FMT_W'(sb_format[sb]))));
     for (int index = 0; index < beats; index++) begin
       ab_mem[buffer*SB_BEATS_MAX+index] = client_mem[sb_client_base[sb]+index];
     end
@@ -314,7 +341,7 @@ module tb_enc;
         end
       end
       beat.ab <= AB_IDX_W'(buffer);
-      beat.format <= skf_fmt_e'(sb_format[sb]);
+      beat.sb_fmt <= skf_sb_fmt_t'(SB_FMT_W'(sb_format[sb]));
       beat.beat <= BEAT_W'(index);
       beat.first <= (index == 0);
       beat.last <= (index == beats - 1);
@@ -362,6 +389,10 @@ module tb_enc;
     wait_cycles = 0;
     driven = 0;
     next_ab = 0;
+    for (int index = 0; index < FormatCount; index++) begin
+      file_solid[index] = 0;
+      file_raw_tiles[index] = 0;
+    end
     for (int index = 0; index < AbCount; index++) begin
       ab_busy[index] = 1'b0;
       ab_enc_done[index] = 1'b0;
@@ -371,7 +402,7 @@ module tb_enc;
     if (!$value$plusargs("vecdir=%s", folder)) folder = "vec";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    for (int code = 0; code < FormatCount; code++) load_format(folder, code);
+    for (int index = 0; index < FormatCount; index++) load_format(folder, index);
     $display("tb_enc: %0d SBs loaded from %s", sb_total, folder);
 
     beat = '0;
@@ -390,10 +421,10 @@ module tb_enc;
         position = 0;
         for (int record = 0; record < MaxSb && position < sb_total; record++) begin
           for (int step = 0; step < FormatCount; step++) begin
-            int code;
-            code = mix_order(step);
-            if (record < format_count[code]) begin
-              order[position] = format_first[code] + record;
+            int file;
+            file = mix_order(step);
+            if (record < format_count[file]) begin
+              order[position] = format_first[file] + record;
               position++;
             end
           end
@@ -415,7 +446,7 @@ module tb_enc;
       for (int index = 0; index < sb_total; index++) begin
         if (phase_start < 0) phase_start = int'($time / 3.0);
         drive_sb(order[index], phase == 2);
-        phase_beats += int'(fmt_sb_beats(skf_fmt_e'(sb_format[order[index]])));
+        phase_beats += int'(sb_beats(skf_sb_fmt_t'(SB_FMT_W'(sb_format[order[index]]))));
       end
       phase_rate = real'(phase_beats) / real'(int'($time / 3.0) - phase_start);
       $display("tb_enc: phase %0d %0d beats, %0.3f beats a cycle, %0d stalls, %0d buffer waits",
@@ -434,6 +465,11 @@ module tb_enc;
     end
     $display("tb_enc: %0d SBs checked, %0d solid, %0d raw tiles", results_seen, solid_seen,
              raw_tiles_seen);
+    for (int index = 0; index < FormatCount; index++) begin
+      $display("tb_enc: SB format %0h, %0d SBs a phase, %0d solid and %0d raw tiles in all",
+               sb_format_code(index), format_count[index], file_solid[index],
+               file_raw_tiles[index]);
+    end
     if (errors != 0) begin
       $display("FAIL tb_enc %0d errors", errors);
       $fatal(1);
