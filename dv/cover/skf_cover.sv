@@ -69,62 +69,67 @@ module skf_cover_enc_pack
 (
     input logic          clk_i,
     input logic          rst_ni,
-    input logic          s1_valid_q,
-    input skf_enc_tile_t s1_tile_q,
-    input skf_fmt_e      s1_format,
-    input logic          s1_pair,
+    input logic          tile_valid_q,
+    input skf_enc_tile_t tile_q,
     input logic          raw0,
     input logic          raw1,
     input logic          solid_d
 );
 
+  localparam skf_sb_fmt_t R8 = '{plane: 1'b0, format: FMT_R8};
+  localparam skf_sb_fmt_t RG8 = '{plane: 1'b0, format: FMT_RG8};
+  localparam skf_sb_fmt_t RGB565 = '{plane: 1'b0, format: FMT_RGB565};
+  localparam skf_sb_fmt_t RGBA8 = '{plane: 1'b0, format: FMT_RGBA8};
+  localparam skf_sb_fmt_t RGB10A2 = '{plane: 1'b0, format: FMT_RGB10A2};
+  localparam skf_sb_fmt_t RGBA16F = '{plane: 1'b0, format: FMT_RGBA16F};
+
+  skf_sb_fmt_t sb_fmt;
   logic raw_group;
   logic solid_sb;
 
   // In R8 a group is a pair of tiles, either of which can take the escape.
-  assign raw_group = s1_valid_q && (raw0 || (s1_pair && raw1));
-  assign solid_sb  = s1_valid_q && s1_tile_q.sb_last && solid_d;
+  assign sb_fmt    = tile_q.sb_fmt;
+  assign raw_group = tile_valid_q && (raw0 || (tile_q.pair && raw1));
+  assign solid_sb  = tile_valid_q && tile_q.sb_last && solid_d;
 
   // raw tiles
   c_raw_tile_r8 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_R8);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && sb_fmt == R8);
   c_raw_tile_rg8 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_RG8);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && sb_fmt == RG8);
   c_raw_tile_rgb565 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_RGB565);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && sb_fmt == RGB565);
   c_raw_tile_rgba8 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_RGBA8);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && sb_fmt == RGBA8);
   c_raw_tile_rgb10a2 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_RGB10A2);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && sb_fmt == RGB10A2);
   c_raw_tile_rgba16f :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && s1_format == FMT_RGBA16F);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) raw_group && sb_fmt == RGBA16F);
 
   // solid SBs
   c_solid_sb_r8 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_R8);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && sb_fmt == R8);
   c_solid_sb_rg8 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_RG8);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && sb_fmt == RG8);
   c_solid_sb_rgb565 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_RGB565);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && sb_fmt == RGB565);
   c_solid_sb_rgba8 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_RGBA8);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && sb_fmt == RGBA8);
   c_solid_sb_rgb10a2 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_RGB10A2);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && sb_fmt == RGB10A2);
   c_solid_sb_rgba16f :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && s1_format == FMT_RGBA16F);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solid_sb && sb_fmt == RGBA16F);
 
 endmodule
 
 bind skf_enc_pack_width skf_cover_enc_pack u_cover (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .s1_valid_q(s1_valid_q),
-    .s1_tile_q (s1_tile_q),
-    .s1_format (s1_format),
-    .s1_pair   (s1_pair),
-    .raw0      (raw0),
-    .raw1      (raw1),
-    .solid_d   (solid_d)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .tile_valid_q(tile_valid_q),
+    .tile_q      (tile_q),
+    .raw0        (raw0),
+    .raw1        (raw1),
+    .solid_d     (solid_d)
 );
 
 // ELIMINATION AND MERGE
@@ -133,19 +138,34 @@ module skf_cover_sig_cache
 #(
     parameter int unsigned NumAb = 4
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          commit_done,
-    input logic                          p2_eliminate_q,
-    input skf_merge_req_t                merge_req_o,
-    input logic                          merge_req_valid_o,
-    input logic                          merge_req_ready_i,
-    input logic           [   NumAb-1:0] hdr_corrupt_q,
-    input logic           [AB_IDX_W-1:0] merge_ab_q,
-    input logic           [   NumAb-1:0] r_hdr_hit,
-    input logic           [   NumAb-1:0] hdr_retry_q,
-    input logic                          r_err
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input skf_desc_t       [NUM_SURF-1:0] desc_i,
+    input skf_ab_event_t                  pf_start_i,
+    input logic                           pf_start_valid_i,
+    input logic                           commit_done,
+    input logic                           commit_eliminate_q,
+    input logic            [AB_IDX_W-1:0] commit_ab_q,
+    input skf_commit_req_t                commit_req_o,
+    input skf_merge_req_t                 merge_req_o,
+    input logic                           merge_req_valid_o,
+    input logic                           merge_req_ready_i,
+    input logic            [   NumAb-1:0] hdr_corrupt_q,
+    input logic            [AB_IDX_W-1:0] merge_ab_q,
+    input logic            [   NumAb-1:0] r_hdr_hit,
+    input logic            [   NumAb-1:0] hdr_retry_q,
+    input logic                           r_err,
+    input logic                           r_kind_hdr,
+    input logic                           r_valid_i,
+    input logic                           r_corrupt,
+    input skf_hdr_t                       r_hdr,
+    input skf_sb_fmt_t                    r_sb_fmt
 );
+
+  localparam skf_sb_fmt_t Y8 = '{plane: 1'b0, format: FMT_YUV420_8};
+  localparam skf_sb_fmt_t UV8 = '{plane: 1'b1, format: FMT_YUV420_8};
+  localparam skf_sb_fmt_t Y10 = '{plane: 1'b0, format: FMT_YUV420_10};
+  localparam skf_sb_fmt_t UV10 = '{plane: 1'b1, format: FMT_YUV420_10};
 
   logic merge_issue;
   logic old_corrupt;
@@ -154,7 +174,7 @@ module skf_cover_sig_cache
   assign old_corrupt = !merge_req_o.hdr_err && hdr_corrupt_q[merge_ab_q];
 
   c_eliminated :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_done && p2_eliminate_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_done && commit_eliminate_q);
 
   c_merge_solid_old :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -168,23 +188,126 @@ module skf_cover_sig_cache
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   ((r_hdr_hit & hdr_retry_q) != '0) && !r_err);
 
+  // VIDEO PLANES
+  // A raw tile is committed with its length equal to T, which no coded plane tile reaches.
+  skf_sb_fmt_t commit_sb_fmt;
+  logic commit_raw;
+  logic commit_solid;
+
+  always_comb begin
+    commit_sb_fmt = hdr_sb_fmt(commit_req_o.hdr);
+    commit_raw = 1'b0;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      if ((LEN_W + 1)'(commit_req_o.hdr.len[tile]) == sb_tile_bytes(commit_sb_fmt)) begin
+        commit_raw = 1'b1;
+      end
+    end
+    commit_raw   = commit_done && commit_raw && (commit_req_o.hdr.mode == MODE_COMP);
+    commit_solid = commit_done && (commit_req_o.hdr.mode == MODE_SOLID);
+  end
+
+  c_raw_tile_y8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_raw && commit_sb_fmt == Y8);
+  c_raw_tile_uv8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_raw && commit_sb_fmt == UV8);
+  c_raw_tile_y10 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_raw && commit_sb_fmt == Y10);
+  c_raw_tile_uv10 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_raw && commit_sb_fmt == UV10);
+
+  c_solid_sb_y8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_solid && commit_sb_fmt == Y8);
+  c_solid_sb_uv8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_solid && commit_sb_fmt == UV8);
+  c_solid_sb_y10 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_solid && commit_sb_fmt == Y10);
+  c_solid_sb_uv10 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_solid && commit_sb_fmt == UV10);
+
+  // Surface and plane of every buffer from its prefetch start to its commit
+  logic [NumAb-1:0] live_q;
+  logic [NumAb-1:0][SURF_W-1:0] live_surf_q;
+  logic [NumAb-1:0] live_plane_q;
+  logic plane_boundary;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q       <= '0;
+      live_surf_q  <= '0;
+      live_plane_q <= '0;
+    end else begin
+      if (commit_done) live_q[commit_ab_q] <= 1'b0;
+      if (pf_start_valid_i) begin
+        live_q[pf_start_i.ab]       <= 1'b1;
+        live_surf_q[pf_start_i.ab]  <= pf_start_i.key.surf;
+        live_plane_q[pf_start_i.ab] <= pf_start_i.sb_fmt.plane;
+      end
+    end
+  end
+
+  always_comb begin
+    plane_boundary = 1'b0;
+    for (int ab = 0; ab < NumAb; ab++) begin
+      for (int other = 0; other < NumAb; other++) begin
+        if (live_q[ab] && live_q[other] && (live_surf_q[ab] == live_surf_q[other]) &&
+            !live_plane_q[ab] && live_plane_q[other]) begin
+          plane_boundary = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_plane_boundary :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) plane_boundary);
+
+  // A video surface whose chroma offset leaves one plane empty
+  skf_desc_t start_desc;
+
+  assign start_desc = desc_i[pf_start_i.key.surf];
+
+  c_empty_y_plane :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pf_start_valid_i && fmt_video(
+      start_desc.format
+  ) && (start_desc.plane_pages == '0));
+
+  c_empty_uv_plane :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pf_start_valid_i && fmt_video(
+      start_desc.format
+  ) && (start_desc.plane_pages >= start_desc.size_pages));
+
+  // header fault 3 from the plane bit alone
+  c_plane_fault_old_hdr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  r_valid_i && r_kind_hdr && !r_corrupt && (r_hdr.mode == MODE_COMP) &&
+                  (r_hdr.format == r_sb_fmt.format) && (r_hdr.plane != r_sb_fmt.plane));
+
 endmodule
 
 bind skf_sig_cache skf_cover_sig_cache #(
     .NumAb(NumAb)
 ) u_cover (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .commit_done      (commit_done),
-    .p2_eliminate_q   (p2_eliminate_q),
-    .merge_req_o      (merge_req_o),
-    .merge_req_valid_o(merge_req_valid_o),
-    .merge_req_ready_i(merge_req_ready_i),
-    .hdr_corrupt_q    (hdr_corrupt_q),
-    .merge_ab_q       (merge_ab_q),
-    .r_hdr_hit        (r_hdr_hit),
-    .hdr_retry_q      (hdr_retry_q),
-    .r_err            (r_err)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .desc_i            (desc_i),
+    .pf_start_i        (pf_start_i),
+    .pf_start_valid_i  (pf_start_valid_i),
+    .commit_done       (commit_done),
+    .commit_eliminate_q(commit_eliminate_q),
+    .commit_ab_q       (commit_ab_q),
+    .commit_req_o      (commit_req_o),
+    .merge_req_o       (merge_req_o),
+    .merge_req_valid_o (merge_req_valid_o),
+    .merge_req_ready_i (merge_req_ready_i),
+    .hdr_corrupt_q     (hdr_corrupt_q),
+    .merge_ab_q        (merge_ab_q),
+    .r_hdr_hit         (r_hdr_hit),
+    .hdr_retry_q       (hdr_retry_q),
+    .r_err             (r_err),
+    .r_kind_hdr        (r_kind_hdr),
+    .r_valid_i         (r_valid_i),
+    .r_corrupt         (r_corrupt),
+    .r_hdr             (r_hdr),
+    .r_sb_fmt          (info_q[r_ab].sb_fmt)
 );
 
 // COMMIT
@@ -370,13 +493,13 @@ module skf_cover_rd_buf
     input logic [   NumId-1:0]             nonempty_q,
     input logic [   NumId-1:0][CountW-1:0] id_bursts_q,
     input logic [  CountW-1:0]             total_bursts_q,
-    input logic                            cur_valid_q,
-    input logic [SLV_ID_W-1:0]             cur_id_q,
+    input logic                            current_valid_q,
+    input logic [SLV_ID_W-1:0]             current_id_q,
     input logic                            burst_end,
-    input logic                            cur_pt,
-    input logic                            sel_valid_q,
-    input logic                            sel_pt,
-    input logic [SLV_ID_W-1:0]             sel_id_q
+    input logic                            current_pt,
+    input logic                            selected_valid_q,
+    input logic                            selected_pt,
+    input logic [SLV_ID_W-1:0]             selected_id_q
 );
 
   // The open burst of an ID is its head burst, still missing pieces, behind an older burst.
@@ -384,7 +507,7 @@ module skf_cover_rd_buf
 
   assign start_held = open_valid_q && nonempty_q[open_id_q] &&
       (id_bursts_q[open_id_q] == CountW'(1)) && (total_bursts_q != CountW'(1)) &&
-      !(cur_valid_q && (cur_id_q == open_id_q));
+      !(current_valid_q && (current_id_q == open_id_q));
 
   c_burst_start_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni) start_held);
@@ -392,7 +515,8 @@ module skf_cover_rd_buf
   // The selected burst loads at the end of the current one, so the next beat issues without a gap.
   c_pt_id_switch_no_gap :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  burst_end && cur_pt && sel_valid_q && sel_pt && (sel_id_q != cur_id_q));
+                  burst_end && current_pt && selected_valid_q && selected_pt &&
+                  (selected_id_q != current_id_q));
 
 endmodule
 
@@ -400,20 +524,20 @@ bind skf_rd_buf skf_cover_rd_buf #(
     .NumId (NumId),
     .CountW(CountW)
 ) u_cover (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .open_valid_q  (open_valid_q),
-    .open_id_q     (open_id_q),
-    .nonempty_q    (nonempty_q),
-    .id_bursts_q   (id_bursts_q),
-    .total_bursts_q(total_bursts_q),
-    .cur_valid_q   (cur_valid_q),
-    .cur_id_q      (cur_id_q),
-    .burst_end     (burst_end),
-    .cur_pt        (cur_piece_q.pt),
-    .sel_valid_q   (sel_valid_q),
-    .sel_pt        (sel_piece.pt),
-    .sel_id_q      (sel_id_q)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .open_valid_q    (open_valid_q),
+    .open_id_q       (open_id_q),
+    .nonempty_q      (nonempty_q),
+    .id_bursts_q     (id_bursts_q),
+    .total_bursts_q  (total_bursts_q),
+    .current_valid_q (current_valid_q),
+    .current_id_q    (current_id_q),
+    .burst_end       (burst_end),
+    .current_pt      (current_piece_q.pt),
+    .selected_valid_q(selected_valid_q),
+    .selected_pt     (selected_piece.pt),
+    .selected_id_q   (selected_id_q)
 );
 
 // WRITE FLOOR
@@ -443,28 +567,33 @@ bind skf_mst_arb skf_cover_mst_arb u_cover (
 module skf_cover_hdr_cache_tags (
     input logic clk_i,
     input logic rst_ni,
-    input logic look_merge
+    input logic lookup_merge
 );
 
   c_mshr_secondary :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) look_merge);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lookup_merge);
 
 endmodule
 
 bind skf_hdr_cache_tags skf_cover_hdr_cache_tags u_cover (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .look_merge(look_merge)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .lookup_merge(lookup_merge)
 );
 
-module skf_cover_hdr_cache (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic head_valid,
-    input logic job_push_ready,
-    input logic head_needs_body,
-    input logic room_ok,
-    input logic lead_ok
+module skf_cover_hdr_cache
+  import skf_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        head_valid,
+    input logic        job_push_ready,
+    input logic        head_needs_body,
+    input logic        room_ok,
+    input logic        lead_ok,
+    input logic        check1_valid_q,
+    input skf_hdr_t    check_hdr,
+    input skf_sb_fmt_t check_sb_fmt
 );
 
   logic body_wait;
@@ -477,6 +606,14 @@ module skf_cover_hdr_cache (
   c_body_held_by_room :
   cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && !room_ok);
 
+  // header fault 3 from the plane bit alone
+  c_plane_fault_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  check1_valid_q && (check_hdr.check == hdr_check_code(
+      check_hdr
+  )) && (check_hdr.mode == MODE_COMP) && (check_hdr.format == check_sb_fmt.format) &&
+      (check_hdr.plane != check_sb_fmt.plane));
+
 endmodule
 
 bind skf_hdr_cache skf_cover_hdr_cache u_cover (
@@ -486,7 +623,10 @@ bind skf_hdr_cache skf_cover_hdr_cache u_cover (
     .job_push_ready (job_push_ready),
     .head_needs_body(head_needs_body),
     .room_ok        (room_ok),
-    .lead_ok        (lead_ok)
+    .lead_ok        (lead_ok),
+    .check1_valid_q (check1_valid_q),
+    .check_hdr      (check1_q.hdr),
+    .check_sb_fmt   (check1_q.sb_fmt)
 );
 
 // FRAME AND INVALIDATE
