@@ -294,6 +294,79 @@ example after zero-filling a header buffer to clear the surface.
 IDLE covers the two ports, the assembly buffers and the commit entries. Posted data of a partial SB can sit in a
 FILL buffer indefinitely, so software writes FRAME and then waits for IDLE before it resets the block.
 
+Video surfaces
+--------------
+
+A YUV420_8 or YUV420_10 surface is one descriptor with two planes, a luma plane Y followed by an interleaved chroma
+plane UV, and each plane is compressed in SBs of its own. The Y plane covers the client pages from the base up to
+the plane offset of SURF_PLANE, and the UV plane the pages from there to the end of the surface. Both boundaries
+are on 4 KB pages, so no burst crosses from one plane to the other, and a burst has one SB format.
+
+.. list-table::
+   :header-rows: 1
+
+   * - surface format
+     - plane
+     - SB size S
+     - coding format
+     - lanes per beat
+   * - YUV420_8
+     - Y
+     - 256
+     - R8
+     - 32 samples, two tiles
+   * - YUV420_8
+     - UV
+     - 512
+     - RG8
+     - 16 pixels of two channels, one tile
+   * - YUV420_10
+     - Y
+     - 512
+     - Y10
+     - 16 samples, one tile
+   * - YUV420_10
+     - UV
+     - 1024
+     - UV10
+     - 8 pixels of two channels, half a tile
+
+SB format. From the surface decode on, every struct carries the SB format (``skf_sb_fmt_t``, the 3-bit surface
+format and the plane bit) where the single-plane design carried the format. One package function, ``sb_code``, maps
+it to the coding format, and S, T, the beat count and the solid pixel bytes all follow from the coding format. The
+encoder and decoder work on coding formats only (R8, RG8, RGB565, RGBA8, RGB10A2, RGBA16F, Y10 and UV10), and the
+header builder, the header check and the elimination compare work on SB formats. A Y-plane SB of a YUV420_8 surface
+is therefore coded exactly as R8 but writes format 6 and plane 0 into its header, so a header left by an R8 image
+never passes for it (design review YR1).
+
+Descriptor. When FRAME applies a descriptor, ``skf_regs`` also derives three fields of the active copy from the
+base, size, body base and plane offset:
+
+* ``split_page``, the first UV page (the end page for a single-plane surface, which never resolves to plane 1);
+* ``uv_base_page``, the base less the plane offset, so a UV address gives its header index j directly as
+  ``(addr - uv_base) >> log2(S)``, which equals ``N0 + k``;
+* ``uv_body_page``, the body base less twice the plane offset, so the body slot of UV SB j is at
+  ``uv_body + 2*S*j``, which is the body base plus twice the client offset of the SB.
+
+The surface decode thus compares the address with ``split_page`` beside its range compares and subtracts one of two
+bases, with no extra add on the address path, and body addresses keep the form ``page + 2*S*j`` of the single-plane
+design. The same header index j keys the hazard check, the assembly buffers, elimination, merge, commit, the header
+cache, decoder jobs and the read buffers, which need no new state.
+
+Coding of 10-bit planes. Y10 and UV10 code the ten significant bits of each 16-bit word. The encoder's unpack
+stage flags a tile in which any word has a nonzero bit in 5:0, and the packer stores such a tile raw whatever its
+coded length, so every byte still round-trips. The decoder restores a coded sample as ``v << 6``.
+
+Descriptor changes. A change of SURF_PLANE on a video surface is a descriptor change, as in "FRAME and
+INVALIDATE", because the same (surface, j) names another SB afterwards. The FRAME drain covers read pieces,
+decoder jobs and slots as well as buffers and commit entries, so a burst accepted before FRAME that sends its W
+beats after it still closes under the old descriptor, and no read that captured the old descriptor meets a write
+that captured the new one (design review YR2 and YR3).
+
+Rates. Each SB costs a header and a signature round trip on the write path and a header round trip on the read
+path whatever its size, and an assembly buffer or decompressed SB buffer holds one SB. The small-SB planes
+therefore run at the rate of the single-plane formats with the same S, and the figures per plane are in the README.
+
 Pass-through
 ------------
 
@@ -434,11 +507,14 @@ pipelined:
 * decoder: length prefix sums over sixteen 8-bit lengths (2 stages, before the body arrives), field extraction
   (4 stages: record align, width codes and field offsets, field shift, residual select), inverse prediction
   along the anti-diagonals of the tile (3 stages of two adds);
-* surface decode: 16 pairs of 40-bit compares and a priority pick (2 stages), CRC-32 of 32 bytes (1 stage), header
+* surface decode: 16 pairs of 40-bit compares with the plane compare beside them, and a priority pick with the
+  plane base subtracted (2 stages), CRC-32 of 32 bytes (1 stage), header
   check code (1 stage).
 
 Read latency. From the handshake of the last body beat of an SB on the master to the first R beat of that SB on
-the slave takes at most 14 cycles, in a linear scan as well as for a lone read.
+the slave takes at most 14 cycles when the decoder is free as the body lands, in a linear scan as well as for a
+lone read. RG8 and RGB565 scans can land a body while the decoder is still busy, as the rates per format below
+describe.
 
 .. list-table::
    :header-rows: 1
@@ -478,6 +554,91 @@ elimination decision and body read-out, for 1 KB and 4 KB bursts alike, because 
 The prefetch is issued at allocation, at least 64 cycles before the decision, against a 60-cycle memory latency.
 A commit entry lives about 150 cycles, which needs 5 of the 8 entries and about 6 write credits. Incompressible
 RGBA8 needs 35 master W beats per 32 slave beats, so the W channel alone caps it at 91%.
+
+Rates per format
+----------------
+
+The encoder and the decoder move 32 bytes a cycle in every format, but a client sees that rate only where an SB
+is large enough to cover the round trips that each SB makes. Every assembly buffer and every slot holds one SB,
+so N buffers that each stay busy for T cycles per SB of S beats allow at most N * S / T beats a cycle. S is 8 in
+R8, 16 in RG8 and RGB565, 32 in RGBA8 and RGB10A2 and 64 in RGBA16F.
+
+.. list-table::
+   :header-rows: 1
+
+   * - format
+     - case
+     - write, cycles accepting
+     - scan, 32 B a cycle
+     - first data, cycles
+     - limit
+   * - R8
+     - ``frame_r8``
+     - 39.42%
+     - 42.60%
+     - 14
+     - assembly buffers, slots
+   * - RG8
+     - ``frame_rg8``
+     - 76.86%
+     - 79.49%
+     - 26
+     - assembly buffers, slots
+   * - RGB565
+     - ``frame_rgb565``
+     - 76.20%
+     - 79.47%
+     - 26
+     - assembly buffers, slots
+   * - RGBA8
+     - ``frame_rgba8_testsrc2``
+     - 99.98%
+     - 92.41%
+     - 12
+     - body fetch pacing
+   * - RGB10A2
+     - ``frame_rgb10a2``
+     - 99.98%
+     - 92.40%
+     - 12
+     - body fetch pacing
+   * - RGBA16F
+     - ``frame_rgba16f``
+     - 99.99%
+     - 92.04%
+     - -1
+     - body fetch pacing
+
+The figures come from ``make sim-verilator TEST=write_throughput CASE=case SIM_ARGS=+targets_advisory`` and the
+same command with ``TEST=scan_throughput``, against the DRAM model with 60-cycle latency. First data is the worst
+SB of the scan, counted from its last body beat on the master to its first R beat on the slave.
+
+Writes. Once fill and encode take less time than the prefetch, an assembly buffer stays busy for about 79 cycles
+per SB whatever the format. The signatures and the old header are requested a few cycles after allocation and
+return about 65 cycles later, and the decision, the commit request and the body write take the rest. Four buffers
+then allow 4 * 8 / 79 = 40% in R8 and 81% in RG8 and RGB565. From RGBA8 up, fill and encode alone take 64 cycles
+or more, which covers the prefetch, and the buffers are not the limit.
+
+Scans. A slot stays busy from the last R beat of one SB to the last R beat of the next. In RG8 that is about 161
+cycles: about 69 from the release to the body AR (lookup, header miss and header checks), 64 to the last body
+beat, 13 to the first R beat and 16 R beats. Eight slots then allow 8 * 16 / 161 = 79.5%. R8 needs about 153
+cycles for 8 beats. From RGBA8 up the slots cover the round trips and the body fetch pacing sets the rate.
+FETCH_LEAD counts decode work up to the slot write, and its reset value of 64 cycles is about the round trip of a
+body AR, so the decoder waits a few cycles for most bodies. A larger FETCH_LEAD raises the rate and the first-data
+latency together.
+
+First data. The first R beat of an SB needs only tile 0 (tiles 0 and 1 in R8). From RGBA8 up, tile 0 sits in the
+first beats of a body, so decoding starts before the last body beat arrives and the latency stays within 12
+cycles. It is negative for the long RGBA16F bodies. R8, RG8 and RGB565 bodies are short, and with the decoder free
+the first R beat follows the last body beat by 13 or 14 cycles.
+
+The 26 cycles of RG8 and RGB565 are spent waiting for the decoder, which takes jobs in order. Because slots limit
+these formats, headers arrive in bursts, and a job whose header came late holds the jobs behind it while its body
+is fetched. In the worst SB of both scans the decoder spent 32 cycles on the two SBs before it. The first of them
+had just received its body, and the second is solid and has no body. The body of the worst SB landed 18 cycles
+into that work and waited 14 cycles. Its AR had been issued with 52 cycles of work queued, below FETCH_LEAD, so neither
+the lead nor a queue held it back. R returned the three SBs back to back, so in AXI order the data could not have
+reached the client earlier, and the wait costs no throughput.
 
 Protocol models
 ---------------
