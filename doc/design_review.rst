@@ -3,8 +3,10 @@ Design review
 
 The plan was reviewed by working concrete cases through it: operations that meet on one SB, full tables, errors
 and resets in mid-operation, and the budgets. A second review of the plan followed, and the Murphi protocol models
-added the PM cases. A review of the landed RTL and testbenches added the RV cases at the end. Every fix below is part of the microarchitecture document. The tests are entries of
-the regression list that ``make test`` runs, ``make model`` runs both protocol models, ``make formal`` the proofs
+added the PM cases. A review of the landed RTL and testbenches added the RV cases. The plan for video surfaces was
+reviewed in the same way before its RTL was written (YR1 to YR3), and a review of its specification against an
+independent implementation added YR4. Every fix below is part of the microarchitecture document. The tests are
+entries of the regression list that ``make test`` runs, ``make model`` runs both protocol models, ``make formal`` the proofs
 and ``make synth`` the synthesis at the slow corner.
 
 .. list-table::
@@ -210,3 +212,41 @@ and ``make synth`` the synthesis at the slow corner.
      - Kept, because Icarus Verilog 13 refuses a member select of a parameter struct in a constant expression.
        The function now says so.
      - the Icarus Verilog builds of the unit and top-level testbenches
+   * - YR1
+     - A full Y-plane SB of a YUV420_8 surface is coded as R8. If the structs carried only the coding format, the
+       header would get format 0, fault 3 would then fail every compressed Y SB against format 6 (SLVERR and an
+       interrupt on a good image) and elimination would never match. If the checks used the coding format, an R8
+       image would pass for the Y plane after the surface is reprogrammed as YUV420_8.
+     - requirement missed
+     - Every struct carries the 4-bit SB format (surface format and plane bit), and one package function derives
+       the coding format, S, T and the solid pixel bytes from it. The header gets the surface format and the plane
+       bit, and fault 3 and the elimination compare check both.
+     - ``top_frame_nv12_testsrc2``, ``top_frame_p010_testsrc2`` (rewritten identically with no header, body or
+       signature beats), ``top_yuv_stale_r8``, ``top_yuv_corrupt_header``, ``unit_commit``
+   * - YR2
+     - A burst to a video surface is accepted, then SURF_PLANE and FRAME are written before its W beats. Its
+       half-valid buffer holds the old descriptor, and if new requests were held only until old buffers retire,
+       nothing would close it and the in-order W channel would stop.
+     - hang
+     - FRAME holds both fronts, stays armed to close the buffers that earlier bursts open later, and applies the
+       new descriptors only when every buffer, commit entry, read piece, decoder job, slot and master transaction
+       has drained.
+     - ``top_yuv_frame_plane_move`` (half-SB burst across the FRAME, cycle watchdog on), ``hazard_video_traffic``
+   * - YR3
+     - A display burst over old UV SBs waits behind a piece when FRAME moves the plane boundary. Afterwards the
+       same (surface, j) names another SB, and an old piece that meets a new write of that key reads the new
+       header over its own body address (OKAY with wrong bytes).
+     - data corruption
+     - Same rule as YR2. The FRAME drain includes read pieces, so no request that captured the old descriptor
+       meets one that captured the new.
+     - ``top_yuv_frame_plane_move`` (UV reads queued across the FRAME, then writes of the renumbered SBs),
+       ``hazard_video_traffic``
+   * - YR4
+     - A UV SB's body slot depends on SURF_PLANE, which no header field recorded. After a reset (or 256
+       descriptor changes) the epoch repeats, and a plane move gives UV SB j a new slot while its old header,
+       signatures and digest still match the same data. The write is eliminated, and the read returns other bytes
+       with OKAY.
+     - data corruption
+     - A UV header keeps ``SURF_BODY - 2*SURF_PLANE`` (modulo 2^28) in body_page, which fixes where the slot of SB
+       j starts, and elimination compares it.
+     - ``top_yuv_plane_move_reset``, ``unit_commit`` (old UV header with the surface's body page)
