@@ -164,7 +164,8 @@ module skf_surf_dec #(
       out_sb_fmt_o.format
   ));
   a_plane_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (stage1_plane_q & ~stage1_match_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stage1_valid_q |-> (stage1_plane_q & ~stage1_match_q) == '0);
 `endif
 
 endmodule

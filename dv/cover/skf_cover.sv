@@ -1,3 +1,6 @@
+// An unconnected bind port must fail the build, not become a net of its own.
+`default_nettype none
+
 // ASSEMBLY BUFFERS
 module skf_cover_ab_ctrl #(
     parameter int unsigned NumAb = 4
@@ -9,7 +12,7 @@ module skf_cover_ab_ctrl #(
     input logic             close_go,
     input logic             close_full,
     input logic [NumAb-1:0] full_pick,
-    input logic [NumAb-1:0] pend_pick,
+    input logic [NumAb-1:0] pending_pick,
     input logic [NumAb-1:0] is_free
 );
 
@@ -20,7 +23,7 @@ module skf_cover_ab_ctrl #(
   // A partial buffer given up for a beat that found no free buffer.
   c_close_for_space :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  close_go && !close_full && (full_pick == '0) && (pend_pick == '0));
+                  close_go && !close_full && (full_pick == '0) && (pending_pick == '0));
 
   c_all_buffers_busy :
   cover property (@(posedge clk_i) disable iff (!rst_ni) is_free == '0);
@@ -37,7 +40,7 @@ bind skf_ab_ctrl skf_cover_ab_ctrl #(
     .close_go    (close_go),
     .close_full  (close_full),
     .full_pick   (full_pick),
-    .pend_pick   (pend_pick),
+    .pending_pick(pending_pick),
     .is_free     (is_free)
 );
 
@@ -388,9 +391,9 @@ module skf_cover_rd_front
 ) (
     input logic                clk_i,
     input logic                rst_ni,
-    input logic                hz_valid_q,
-    input logic                hz_surface,
-    input logic                hz_clear,
+    input logic                hazard_valid_q,
+    input logic                hazard_surface,
+    input logic                hazard_clear,
     input logic                part_active_q,
     input logic                part_issue,
     input logic [SLV_ID_W-1:0] part_id,
@@ -418,7 +421,7 @@ module skf_cover_rd_front
   assign ar_free = !pt_ar_valid_q || pt_ar_ready_i;
 
   c_read_waits_for_write :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) hz_valid_q && hz_surface && !hz_clear);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hazard_valid_q && hazard_surface && !hazard_clear);
 
   // Credit below the depth means the return queue still holds or expects beats of earlier parts.
   c_pt_id_switch_queued :
@@ -436,18 +439,18 @@ bind skf_rd_front skf_cover_rd_front #(
     .CreditW(CreditW),
     .PtDepth(PtDepth)
 ) u_cover (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .hz_valid_q   (hz_valid_q),
-    .hz_surface   (hz_surface),
-    .hz_clear     (hz_clear),
-    .part_active_q(part_active_q),
-    .part_issue   (part_issue),
-    .part_id      (part_q.id),
-    .part_beats   (part_beats),
-    .credit_q     (credit_q),
-    .pt_ar_valid_q(pt_ar_valid_q),
-    .pt_ar_ready_i(pt_ar_ready_i)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .hazard_valid_q(hazard_valid_q),
+    .hazard_surface(hazard_surface),
+    .hazard_clear  (hazard_clear),
+    .part_active_q (part_active_q),
+    .part_issue    (part_issue),
+    .part_id       (part_q.id),
+    .part_beats    (part_beats),
+    .credit_q      (credit_q),
+    .pt_ar_valid_q (pt_ar_valid_q),
+    .pt_ar_ready_i (pt_ar_ready_i)
 );
 
 // READ SLOTS
@@ -659,3 +662,5 @@ bind skf_regs skf_cover_regs u_cover (
     .apply     (apply),
     .op_mask_q (op_mask_q)
 );
+
+`default_nettype wire
