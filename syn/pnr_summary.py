@@ -12,6 +12,12 @@ USAGE = "usage: pnr_summary.py BLOCK_DIR...  (the flow's work folder of each blo
 GROUP_LINE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$")
 PATH_LINE = re.compile(r"^(\S+) \([^)]*\)\s+(\S+) \([^)]*\)\s+(-?\d+(?:\.\d+)?)$")
 COUNT_LINE = re.compile(r"^(signal|routed) nets (\d+)$")
+LATENCY_LINE = re.compile(r"^(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?) latency$")
+COMPONENTS_LINE = re.compile(r"^COMPONENTS (\d+) ;$")
+COMPONENT_LINE = re.compile(r"^- (\S+) (\S+)")
+
+# Hold repair names its buffers hold1, hold2 and so on.
+HOLD_BUFFER = re.compile(r"^hold\d+$")
 
 
 class ReportError(Exception):
@@ -79,10 +85,57 @@ def routed_nets(path):
     return counts["routed"], counts["signal"]
 
 
+# Rising edge of the clock at its sinks, earliest and latest.
+def clock_latency(path):
+    lines = read_lines(path)
+    if "rise -> rise" not in lines:
+        raise ReportError(f"{path}: no rising edge")
+    for line in lines[lines.index("rise -> rise"):]:
+        match = LATENCY_LINE.match(line.strip())
+        if match:
+            return float(match.group(1)), float(match.group(2))
+    raise ReportError(f"{path}: no latency line")
+
+
+# Components of the final DEF, counted against the total that the section declares.
+def hold_buffers(path):
+    if not path.is_file():
+        raise ReportError(f"missing layout {path}")
+    declared = None
+    components = 0
+    holds = 0
+    with path.open() as lines:
+        for line in lines:
+            line = line.strip()
+            if declared is None:
+                match = COMPONENTS_LINE.match(line)
+                if match:
+                    declared = int(match.group(1))
+                continue
+            if line == "END COMPONENTS":
+                break
+            if not line.startswith("- "):
+                continue
+            match = COMPONENT_LINE.match(line)
+            if not match:
+                raise ReportError(f"{path}: cannot parse '{line}'")
+            components += 1
+            if HOLD_BUFFER.match(match.group(1)):
+                if not match.group(2).startswith("BUF"):
+                    raise ReportError(f"{path}: {match.group(1)} is a {match.group(2)}")
+                holds += 1
+    if declared is None:
+        raise ReportError(f"{path}: no COMPONENTS section")
+    if components != declared:
+        raise ReportError(f"{path}: {components} of {declared} components read")
+    return holds
+
+
 def summarize(block_dir):
     block = block_dir.name
     logs = block_dir / "logs" / PLATFORM / block / VARIANT
     reports = block_dir / "reports" / PLATFORM / block / VARIANT
+    results = block_dir / "results" / PLATFORM / block / VARIANT
 
     finish_path = logs / "6_report.json"
     finish = read_metrics(finish_path)
@@ -102,6 +155,9 @@ def summarize(block_dir):
     if not (reports / "5_route_drc.rpt").is_file():
         raise ReportError(f"missing report {reports / '5_route_drc.rpt'}")
     row["routed"], row["nets"] = routed_nets(reports / "6_routed_nets.rpt")
+    row["holds"] = hold_buffers(results / "6_final.def")
+    for corner in ("WC", "BC"):
+        row[f"{corner}_latency"] = clock_latency(reports / f"6_clock_latency_{corner}.rpt")
 
     failing = []
     for corner in ("WC", "BC"):
@@ -136,13 +192,15 @@ def main():
         print(f"pnr_summary: {error}", file=sys.stderr)
         return 2
 
-    header = ("block", "cells", "macros", "area um2", "util", "WC setup WNS ps", "WC setup TNS ps",
-              "BC hold WNS ps", "BC setup WNS ps", "WC hold WNS ps", "routed nets", "DRC", "slew/cap limits", "result")
+    header = ("block", "cells", "hold buffers", "macros", "area um2", "util", "WC setup WNS ps", "WC setup TNS ps",
+              "BC hold WNS ps", "BC setup WNS ps", "WC hold WNS ps", "WC clock ps", "BC clock ps", "routed nets",
+              "DRC", "slew/cap limits", "result")
     table = [header]
     for row in rows:
-        table.append((row["block"], str(row["cells"]), str(row["macros"]), f"{row['area']:.1f}",
+        table.append((row["block"], str(row["cells"]), str(row["holds"]), str(row["macros"]), f"{row['area']:.1f}",
                       f"{100 * row['utilization']:.1f}%", f"{row['WC_setup_wns']:.1f}", f"{row['WC_setup_tns']:.1f}",
                       f"{row['BC_hold_wns']:.1f}", f"{row['BC_setup_wns']:.1f}", f"{row['WC_hold_wns']:.1f}",
+                      "{:.0f}-{:.0f}".format(*row["WC_latency"]), "{:.0f}-{:.0f}".format(*row["BC_latency"]),
                       f"{row['routed']}/{row['nets']}", str(row["drc"]), f"{row['slew']}/{row['cap']}", "pass" if row["pass"] else "FAIL"))
     widths = [max(len(line[column]) for line in table) for column in range(len(header))]
     for line in table:

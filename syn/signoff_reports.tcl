@@ -9,6 +9,13 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# CLOCK LATENCY
+# Earliest and latest arrival of clk_i at its sinks by corner, which the SoC clocks of the constraints follow.
+foreach corner $::env(CORNERS) {
+  report_clock_latency -clock clk_i -corner $corner -digits 1 \
+    > [file join $::env(REPORTS_DIR) 6_clock_latency_${corner}.rpt]
+}
+
 # ROUTED NETS
 # A signal net with two or more pins must carry a routed wire.
 set nets 0
