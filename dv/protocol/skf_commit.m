@@ -1,12 +1,11 @@
 const
   WRITES: 2;                 -- client writes of X
   READS: 2;                  -- client reads of X, one in flight at a time
+  READ_ERRORS: 2;            -- on old header reads, so the retry can fail too
 
-  -- Reader wait of the first commit write. 0 body write waits for every
-  -- registered reader, 1 first write waits for every registered reader,
-  -- 2 first write waits for readers registered before the buffer was
-  -- allocated.
-  WAR_RULE: 2;
+  -- 1 registers a reader at acceptance instead of at the end of its hazard
+  -- wait, the earlier form, which deadlocks
+  REGISTER_AT_ACCEPT: 0;
 
   -- Descriptor change. 0 waits for the writes of the surface only,
   -- 1 drains every unit.
@@ -23,6 +22,7 @@ type
   entry_t: 1..2;             -- assembly buffer and its commit entry
 
   header_t: record
+    corrupt: boolean;        -- bad check code, as the poisoned header has
     solid: boolean;
     half: half_t;
     colour: value_t;
@@ -37,7 +37,8 @@ type
     sig: value_t;
   end;
 
-  msg_t: enum { M_IDLE, M_REQ, M_RSP };   -- request in flight, response in flight
+  -- request in flight, response in flight, error response in flight
+  msg_t: enum { M_IDLE, M_REQ, M_RSP, M_ERR };
 
   read_msg_t: record
     state: msg_t;
@@ -49,25 +50,28 @@ type
     header: header_t;
   end;
 
-  phase_t: enum { P_FREE, P_FILL, P_MERGE, P_WAIT_READER, P_WRITE, P_HEADER };
+  phase_t: enum { P_FREE, P_FILL, P_MERGE, P_WAIT_READER, P_POISON, P_WRITE, P_HEADER };
 
   entry_rec_t: record
     phase: phase_t;
     image: image_t;
     epoch: 0..1;
+    first: version_t;        -- first B posted into this buffer
     data: value_t;
     low_valid: boolean;
     closed: boolean;
     merged: boolean;
     older_write: boolean;    -- the other entry holds an older write of X
-    older_reader: boolean;   -- a reader registered before allocation is still registered
     prefetched: boolean;
     sig_fetch: read_msg_t;
     hdr_fetch: header_msg_t;
+    hdr_retried: boolean;
+    hdr_failed: boolean;     -- both old header reads failed
     old_sig: value_t;
     old_header: header_t;
     body_fetch: read_msg_t;
     new_header: header_t;
+    poison_write: msg_t;
     body_write: msg_t;
     sig_write: msg_t;
     hdr_write: msg_t;
@@ -101,6 +105,7 @@ var
   last_b: array [image_t] of version_t;
   writes_done: 0..WRITES;
   reads_done: 0..READS;
+  read_errors_done: 0..READ_ERRORS;
 
   active: image_t;
   epoch: 0..1;
@@ -123,6 +128,9 @@ end;
 function decoded(m: memory_t): value_t;
 var v: value_t;
 begin
+  if m.header.corrupt then
+    error "decode of the poisoned header";
+  endif;
   if m.header.solid then
     return m.header.colour;
   endif;
@@ -150,6 +158,29 @@ begin
   return exists e: entry_t do entry_busy(e) endexists;
 end;
 
+function in_use(i: image_t): boolean;
+begin
+  return i = 0 | hold | frames_done = 1;
+end;
+
+function poison_in_flight(i: image_t): boolean;
+begin
+  return exists e: entry_t do
+    entry_busy(e) & entry[e].image = i & entry[e].phase != P_FILL & entry[e].phase != P_MERGE
+    & entry[e].hdr_failed
+  endexists;
+end;
+
+-- SLVERR from the poisoned header stands for no image while its commit is
+-- in flight.
+function holds_posted_image(i: image_t): boolean;
+begin
+  if memory[i].header.corrupt then
+    return poison_in_flight(i);
+  endif;
+  return exists k: version_t do k <= last_b[i] & history[i][k] = decoded(memory[i]) endexists;
+end;
+
 procedure clear_entry(e: entry_t);
 begin
   entry[e].phase := P_FREE;
@@ -159,18 +190,21 @@ begin
   undefine entry[e].low_valid;
   undefine entry[e].closed;
   undefine entry[e].merged;
+  undefine entry[e].first;
   undefine entry[e].older_write;
-  undefine entry[e].older_reader;
   undefine entry[e].prefetched;
   entry[e].sig_fetch.state := M_IDLE;
   undefine entry[e].sig_fetch.data;
   entry[e].hdr_fetch.state := M_IDLE;
   undefine entry[e].hdr_fetch.header;
+  undefine entry[e].hdr_retried;
+  undefine entry[e].hdr_failed;
   undefine entry[e].old_sig;
   undefine entry[e].old_header;
   entry[e].body_fetch.state := M_IDLE;
   undefine entry[e].body_fetch.data;
   undefine entry[e].new_header;
+  entry[e].poison_write := M_IDLE;
   entry[e].body_write := M_IDLE;
   entry[e].sig_write := M_IDLE;
   entry[e].hdr_write := M_IDLE;
@@ -208,18 +242,67 @@ begin
   undefine cache_header;
 end;
 
-procedure deregister();
+-- A reader registers when the last write it waits for has left, in the same
+-- step. In the RTL the flag follows within two cycles, long before a younger
+-- write of X can finish its prefetch.
+procedure end_wait(e: entry_t);
 begin
-  reader.registered := false;
-  for e: entry_t do
-    if entry_busy(e) then
-      entry[e].older_reader := false;
+  reader.waits[e] := false;
+  if reader.phase = R_HAZARD & forall o: entry_t do !reader.waits[o] endforall then
+    reader.registered := true;
+  endif;
+end;
+
+-- A write of X left the pipeline (eliminated or retired).
+procedure drop_hazard(e: entry_t);
+begin
+  for o: entry_t do
+    if o != e & entry_busy(o) then
+      entry[o].older_write := false;
+    endif;
+  endfor;
+  end_wait(e);
+end;
+
+-- A partial write whose old header read failed twice fills its low half with
+-- zeros, so the golden image takes them from its first B on. Every B in
+-- that buffer was partial. A later B sits in the other buffer, which waits in
+-- FILL, and was partial when that buffer still lacks its low half.
+procedure zero_low_half(e: entry_t);
+var i: image_t;
+begin
+  i := entry[e].image;
+  for k: version_t do
+    if k >= entry[e].first & k <= last_b[i]
+       & !exists o: entry_t do
+            o != e & entry[o].phase = P_FILL & entry[o].image = i & k >= entry[o].first
+            & entry[o].low_valid
+          endexists then
+      if k = entry[e].first then
+        history[i][k] := 2 * (history[i][k] / 2);
+      else
+        history[i][k] := (history[i][k - 1] % 2) + 2 * (history[i][k] / 2);
+      endif;
     endif;
   endfor;
 end;
 
+function poisoned_header(): header_t;
+var h: header_t;
+begin
+  h.corrupt := true;
+  h.solid := false;
+  h.half := 0;
+  h.colour := 0;
+  h.digest := 0;
+  h.sig_valid := false;
+  h.epoch := 0;
+  return h;
+end;
+
 procedure init_image(i: image_t; v: value_t);
 begin
+  memory[i].header.corrupt := false;
   memory[i].header.solid := is_solid(v);
   memory[i].header.half := 0;
   memory[i].header.digest := v;
@@ -250,13 +333,16 @@ end;
 
 -- START
 
-ruleset a: value_t; b: value_t do
+ruleset a: value_t do
 startstate "memory holds an earlier frame"
 begin
   init_image(0, a);
-  init_image(1, b);
+  undefine memory[1];
+  undefine history[1];
+  undefine last_b[1];
   writes_done := 0;
   reads_done := 0;
+  read_errors_done := 0;
   active := 0;
   epoch := 0;
   hold := false;
@@ -310,6 +396,7 @@ begin
         entry[e].phase := P_FILL;
         entry[e].image := active;
         entry[e].epoch := epoch;
+        entry[e].first := last_b[active] + 1;
         if full then
           entry[e].data := v;
         else
@@ -319,7 +406,6 @@ begin
         entry[e].closed := full;
         entry[e].merged := false;
         entry[e].older_write := exists o: entry_t do o != e & entry_busy(o) endexists;
-        entry[e].older_reader := reader.registered;
         entry[e].prefetched := false;
         if slot.valid then
           slot.stale := true;
@@ -355,6 +441,8 @@ begin
   entry[e].prefetched := true;
   entry[e].sig_fetch.state := M_REQ;
   entry[e].hdr_fetch.state := M_REQ;
+  entry[e].hdr_retried := false;
+  entry[e].hdr_failed := false;
 end;
 
 rule "merge or decide"
@@ -364,10 +452,17 @@ rule "merge or decide"
 ==>
 var h: header_t;
     elim: boolean;
+    failed: boolean;
 begin
   h := entry[e].old_header;
+  failed := entry[e].hdr_failed;
   if !entry[e].low_valid then
-    if h.solid then
+    if failed then
+      entry[e].data := 2 * (entry[e].data / 2);
+      entry[e].low_valid := true;
+      entry[e].merged := true;
+      zero_low_half(e);
+    elsif h.solid then
       entry[e].data := (h.colour % 2) + 2 * (entry[e].data / 2);
       entry[e].low_valid := true;
       entry[e].merged := true;
@@ -378,24 +473,28 @@ begin
     endif;
   endif;
 
-  elim := !entry[e].merged & entry[e].data = entry[e].old_sig
-          & entry[e].old_sig = h.digest & h.sig_valid & h.epoch = entry[e].epoch;
+  elim := false;
+  if !failed then
+    elim := !entry[e].merged & !h.corrupt & entry[e].data = entry[e].old_sig
+            & entry[e].old_sig = h.digest & h.sig_valid & h.epoch = entry[e].epoch;
+  endif;
   if elim then
     if decoded(memory[entry[e].image]) != entry[e].data then
       error "elimination dropped a needed write";
     endif;
-    for o: entry_t do
-      if o != e & entry_busy(o) then
-        entry[o].older_write := false;
-      endif;
-    endfor;
-    reader.waits[e] := false;
+    drop_hazard(e);
     clear_entry(e);
     return;
   endif;
 
+  -- After a failed old header read the body goes to half 0, which may be live.
+  entry[e].new_header.corrupt := false;
   entry[e].new_header.solid := is_solid(entry[e].data);
-  entry[e].new_header.half := 1 - h.half;
+  if failed then
+    entry[e].new_header.half := 0;
+  else
+    entry[e].new_header.half := 1 - h.half;
+  endif;
   if is_solid(entry[e].data) then
     entry[e].new_header.colour := entry[e].data;
   else
@@ -407,29 +506,42 @@ begin
   entry[e].body_done := is_solid(entry[e].data);
   entry[e].sig_done := false;
   entry[e].phase := P_WAIT_READER;
+  undefine entry[e].old_sig;
+  undefine entry[e].old_header;
+  undefine entry[e].low_valid;
+  undefine entry[e].closed;
+  undefine entry[e].merged;
+  undefine entry[e].older_write;
+  undefine entry[e].prefetched;
+  undefine entry[e].hdr_retried;
+  undefine entry[e].first;
+  undefine entry[e].epoch;
 end;
 
-rule "issue body write"
-  entry[e].phase = P_WAIT_READER & !entry[e].new_header.solid
-  & (WAR_RULE = 2 -> !entry[e].older_reader)
-  & (WAR_RULE != 2 -> !reader.registered)
+-- The first write (poisoned header, body, or signatures of a solid SB) waits
+-- while a reader of X is registered.
+rule "issue first write"
+  entry[e].phase = P_WAIT_READER & !reader.registered
 ==>
 begin
-  entry[e].body_write := M_REQ;
-  entry[e].phase := P_WRITE;
+  if entry[e].hdr_failed then
+    entry[e].poison_write := M_REQ;
+    entry[e].phase := P_POISON;
+  elsif entry[e].new_header.solid then
+    entry[e].sig_write := M_REQ;
+    entry[e].phase := P_WRITE;
+  else
+    entry[e].body_write := M_REQ;
+    entry[e].phase := P_WRITE;
+  endif;
 end;
 
 rule "issue signature write"
-  (entry[e].phase = P_WRITE & (entry[e].body_write != M_IDLE | entry[e].body_done)
-   & entry[e].sig_write = M_IDLE
-   & !entry[e].sig_done)
-  | (entry[e].phase = P_WAIT_READER & entry[e].new_header.solid
-     & (WAR_RULE = 2 -> !entry[e].older_reader)
-     & (WAR_RULE = 1 -> !reader.registered))
+  entry[e].phase = P_WRITE & (entry[e].body_write != M_IDLE | entry[e].body_done)
+  & entry[e].sig_write = M_IDLE & !entry[e].sig_done
 ==>
 begin
   entry[e].sig_write := M_REQ;
-  entry[e].phase := P_WRITE;
 end;
 
 rule "issue header write"
@@ -462,6 +574,25 @@ begin
   entry[e].hdr_fetch.state := M_RSP;
 end;
 
+-- Read errors and FRAME never meet in one run, and only the retry of the
+-- failed read can fail again.
+rule "memory fails header prefetch"
+  entry[e].hdr_fetch.state = M_REQ & read_errors_done < READ_ERRORS & frames_done = 0 & !hold
+  & reads_done < READS & (read_errors_done = 1 -> entry[e].hdr_retried)
+==>
+begin
+  entry[e].hdr_fetch.state := M_ERR;
+  read_errors_done := read_errors_done + 1;
+end;
+
+rule "memory serves poisoned header write"
+  entry[e].poison_write = M_REQ
+==>
+begin
+  memory[entry[e].image].header := poisoned_header();
+  entry[e].poison_write := M_RSP;
+end;
+
 rule "memory serves merge body read"
   entry[e].body_fetch.state = M_REQ
 ==>
@@ -479,6 +610,9 @@ rule "memory serves body write"
   entry[e].body_write = M_REQ
 ==>
 begin
+  if entry[e].hdr_failed & !memory[entry[e].image].header.corrupt then
+    error "body written into half 0 over a header that is not poisoned";
+  endif;
   memory[entry[e].image].body[entry[e].new_header.half] := entry[e].data;
   entry[e].body_write := M_RSP;
 end;
@@ -496,6 +630,7 @@ rule "memory serves header write"
 ==>
 begin
   assert entry[e].body_done & entry[e].sig_done "header before its body and signature responses";
+  assert !entry[e].hdr_failed | entry[e].poison_write = M_IDLE "header before the poisoned header's response";
   memory[entry[e].image].header := entry[e].new_header;
   entry[e].hdr_write := M_RSP;
 end;
@@ -536,15 +671,40 @@ begin
 end;
 
 rule "header prefetch response"
-  entry[e].hdr_fetch.state = M_RSP
+  entry[e].hdr_fetch.state = M_RSP | entry[e].hdr_fetch.state = M_ERR
 ==>
 begin
   if entry[e].phase != P_FILL then
     error "header response in an unexpected state";
   endif;
-  entry[e].old_header := entry[e].hdr_fetch.header;
-  entry[e].hdr_fetch.state := M_IDLE;
-  undefine entry[e].hdr_fetch.header;
+  if entry[e].hdr_fetch.state = M_RSP then
+    entry[e].old_header := entry[e].hdr_fetch.header;
+    entry[e].hdr_fetch.state := M_IDLE;
+    undefine entry[e].hdr_fetch.header;
+  elsif !entry[e].hdr_retried then
+    entry[e].hdr_retried := true;
+    entry[e].hdr_fetch.state := M_REQ;
+  else
+    entry[e].hdr_failed := true;
+    entry[e].hdr_fetch.state := M_IDLE;
+  endif;
+end;
+
+-- The poisoned header's OKAY lets the body go, or the signatures of a solid SB.
+rule "poisoned header write response"
+  entry[e].poison_write = M_RSP
+==>
+begin
+  if entry[e].phase != P_POISON then
+    error "poisoned header B in an unexpected state";
+  endif;
+  entry[e].poison_write := M_IDLE;
+  if entry[e].new_header.solid then
+    entry[e].sig_write := M_REQ;
+  else
+    entry[e].body_write := M_REQ;
+  endif;
+  entry[e].phase := P_WRITE;
 end;
 
 rule "merge body response"
@@ -595,20 +755,16 @@ begin
   if cache_valid then
     cache_header := entry[e].new_header;
   endif;
-  for o: entry_t do
-    if o != e & entry_busy(o) then
-      entry[o].older_write := false;
-    endif;
-  endfor;
-  reader.waits[e] := false;
+  drop_hazard(e);
   clear_entry(e);
 end;
 endruleset;
 
 -- CLIENT READS
 
+-- A run with a read error has one client read.
 rule "read accepted"
-  reads_done < READS & reader.phase = R_IDLE & !hold
+  reads_done < READS & reader.phase = R_IDLE & !hold & (read_errors_done > 0 -> reads_done = 0)
 ==>
 begin
   reader.phase := R_HAZARD;
@@ -620,16 +776,17 @@ begin
       entry[e].closed := true;
     endif;
   endfor;
-  reader.registered := true;
+  reader.registered := REGISTER_AT_ACCEPT = 1 | !any_write();
 end;
 
 rule "hazard clear, slot lookup"
   reader.phase = R_HAZARD & forall e: entry_t do !reader.waits[e] endforall
 ==>
 begin
+  assert reader.registered "reader past its hazard wait is not registered";
   if slot.valid & !slot.stale then
     assert slot.ready "hit on a slot still fetching";
-    deregister();
+    reader.registered := false;
     reader.phase := R_RETURN;
     return;
   endif;
@@ -642,7 +799,7 @@ begin
     if cache_header.solid then
       slot.data := cache_header.colour;
       slot.ready := true;
-      deregister();
+      reader.registered := false;
       reader.phase := R_RETURN;
     else
       reader.body_fetch.state := M_REQ;
@@ -664,6 +821,9 @@ begin
     error "header fill in an unexpected state";
   endif;
   h := reader.hdr_fetch.header;
+  if h.corrupt then
+    error "read saw the poisoned header";
+  endif;
   cache_valid := true;
   cache_header := h;
   reader.hdr_fetch.state := M_IDLE;
@@ -671,7 +831,7 @@ begin
   if h.solid then
     slot.data := h.colour;
     slot.ready := true;
-    deregister();
+    reader.registered := false;
     reader.phase := R_RETURN;
   else
     reader.body_fetch.state := M_REQ;
@@ -691,7 +851,7 @@ begin
   slot.ready := true;
   reader.body_fetch.state := M_IDLE;
   undefine reader.body_fetch.data;
-  deregister();
+  reader.registered := false;
   reader.phase := R_RETURN;
 end;
 
@@ -708,10 +868,14 @@ end;
 
 -- FRAME
 
+-- The second set of buffers holds a solid (0) or a compressed (1) image,
+-- taken here so that runs without FRAME do not carry it.
+ruleset b: 0..1 do
 rule "FRAME written"
-  frames_done = 0 & !hold
+  frames_done = 0 & !hold & read_errors_done = 0
 ==>
 begin
+  init_image(1, b);
   hold := true;
   for e: entry_t do
     if entry[e].phase = P_FILL then
@@ -719,6 +883,7 @@ begin
     endif;
   endfor;
 end;
+endruleset;
 
 rule "FRAME drain complete"
   hold & !any_write() & (GLOBAL_DRAIN = 1 -> reader.phase = R_IDLE)
@@ -737,7 +902,8 @@ begin
 end;
 
 rule "quiescent"
-  idle() & writes_done = WRITES & reads_done = READS & frames_done = 1
+  idle() & writes_done = WRITES
+  & ((reads_done = READS & frames_done = 1) | (read_errors_done > 0 & reads_done > 0))
 ==>
 begin
 end;
@@ -745,12 +911,10 @@ end;
 -- PROPERTIES
 
 invariant "memory holds a whole image that was written"
-  forall i: image_t do
-    exists k: version_t do k <= last_b[i] & history[i][k] = decoded(memory[i]) endexists
-  endforall;
+  forall i: image_t do in_use(i) -> holds_posted_image(i) endforall;
 
 invariant "quiescent memory holds the last B"
-  idle() -> forall i: image_t do decoded(memory[i]) = history[i][last_b[i]] endforall;
+  idle() -> forall i: image_t do in_use(i) -> decoded(memory[i]) = history[i][last_b[i]] endforall;
 
 invariant "quiescent cache matches memory"
   (idle() & cache_valid) -> cache_header = memory[active].header;

@@ -1,8 +1,10 @@
--- Cut to finish within five minutes: no run has both a master error and a
--- FRAME, two read errors only hit one old header read and its retry, a retry
--- that succeeds is followed by no write error, and only header writes can be
--- stored in spite of an error B. Signature prefetch, merge body and client
--- header reads never fail.
+-- Cut to finish within five minutes: no run has a FRAME together with a
+-- master error or a reset, or a write error together with a reset, a reset
+-- comes only while no read is in flight and changes both format and body page
+-- or neither, two read errors only hit one old header read and its retry, a
+-- retry that succeeds is followed by no write error, signature writes never
+-- fail, and only header writes can be stored in spite of an error B.
+-- Signature prefetch, merge body and client header reads never fail.
 
 const
   WRITES: 2;
@@ -17,9 +19,9 @@ const
   CHECK_FORMAT: 1;
   CHECK_EPOCH: 1;
 
-  -- 0 body write waits for every registered reader, 2 first write waits
-  -- for readers registered before the buffer was allocated
-  WAR_RULE: 2;
+  -- 1 registers a reader at acceptance instead of at the end of its hazard
+  -- wait, the earlier form, which deadlocks
+  REGISTER_AT_ACCEPT: 0;
 
   -- 1 places the body in half 0 under a header of another format
   PLACE_BY_FORMAT: 0;
@@ -82,7 +84,6 @@ type
     closed: boolean;
     merged: boolean;
     older_write: boolean;
-    older_reader: boolean;
     prefetched: boolean;
     sig_fetch: status_t;
     hdr_fetch: status_t;
@@ -100,7 +101,6 @@ type
     buffer: buffer_t;
     data: content_t;
     header: header_t;
-    older_reader: boolean;
     poison: boolean;         -- both old header reads failed
     poison_write: status_t;
     body_write: status_t;
@@ -302,7 +302,6 @@ begin
   undefine buffer[b].closed;
   undefine buffer[b].merged;
   undefine buffer[b].older_write;
-  undefine buffer[b].older_reader;
   undefine buffer[b].prefetched;
   buffer[b].sig_fetch := S_NONE;
   buffer[b].hdr_fetch := S_NONE;
@@ -325,7 +324,6 @@ procedure enter_readout(b: buffer_t);
 begin
   buffer[b].state := A_READOUT;
   undefine buffer[b].merged;
-  undefine buffer[b].older_reader;
   buffer[b].sig_fetch := S_NONE;
   buffer[b].hdr_fetch := S_NONE;
   undefine buffer[b].old_sig;
@@ -340,7 +338,6 @@ begin
   undefine commit[c].buffer;
   undefine commit[c].data;
   undefine commit[c].header;
-  undefine commit[c].older_reader;
   undefine commit[c].poison;
   commit[c].poison_write := S_NONE;
   commit[c].body_write := S_NONE;
@@ -430,23 +427,14 @@ begin
   endfor;
 end;
 
-procedure deregister_reader();
-begin
-  for b: buffer_t do
-    if buffer_busy(b) & buffer[b].state != A_READOUT then
-      buffer[b].older_reader := false;
-    endif;
-  endfor;
-  for c: commit_t do
-    if commit[c].state = C_WAIT_READER | commit[c].state = C_POISON then
-      commit[c].older_reader := false;
-    endif;
-  endfor;
-end;
-
+-- A reader is registered from the end of its hazard wait until its body
+-- fetch has ended.
 function reader_registered(): boolean;
 begin
-  return reader.state != R_IDLE;
+  if REGISTER_AT_ACCEPT = 1 then
+    return reader.state != R_IDLE;
+  endif;
+  return reader.state = R_FETCH | reader.state = R_FILLED;
 end;
 
 -- START
@@ -524,27 +512,20 @@ begin
   drop_hazard(t);
 end;
 
-procedure first_data_write(c: commit_t);
+procedure data_write(c: commit_t);
 var b: buffer_t;
 begin
   if commit[c].header.solid then
-    if WAR_RULE = 0 | !commit[c].older_reader then
-      commit[c].body_write := S_OKAY;
-      commit[c].sig_write := S_PEND;
-      commit[c].state := C_WAIT_B;
-      undefine commit[c].older_reader;
-    endif;
+    commit[c].body_write := S_OKAY;
+    commit[c].sig_write := S_PEND;
+    commit[c].state := C_WAIT_B;
   else
-    if WAR_RULE = 0 & reader_registered() then
-      return;
-    endif;
     -- the body leaves the buffer as one burst, then the buffer is free
     commit[c].body_write := S_PEND;
     b := commit[c].buffer;
     assert buffer[b].state = A_READOUT "read-out from a buffer in the wrong state";
     clear_buffer(b);
     undefine commit[c].buffer;
-    undefine commit[c].older_reader;
     commit[c].state := C_SIG;
   endif;
 end;
@@ -553,16 +534,18 @@ procedure commit_step(c: commit_t);
 var t: token_t;
 begin
   switch commit[c].state
+  -- The first write (poisoned header, body, or signatures of a solid SB)
+  -- waits while a reader of X is registered.
   case C_WAIT_READER:
-    if WAR_RULE = 2 & commit[c].older_reader then
+    if reader_registered() then
       return;
     endif;
-    if commit[c].poison & commit[c].poison_write = S_NONE then
+    if commit[c].poison then
       commit[c].poison_write := S_PEND;
       commit[c].state := C_POISON;
       return;
     endif;
-    first_data_write(c);
+    data_write(c);
 
   -- data writes go only after an OKAY
   case C_POISON:
@@ -573,7 +556,7 @@ begin
       lose_commit(c);
       return;
     endif;
-    first_data_write(c);
+    data_write(c);
 
   case C_SIG:
     commit[c].sig_write := S_PEND;
@@ -721,7 +704,6 @@ begin
     commit[k].token := buffer[b].token;
     commit[k].version := buffer[b].version;
     commit[k].data := buffer[b].data;
-    commit[k].older_reader := buffer[b].older_reader;
     commit[k].poison := buffer[b].hdr_fetch = S_ERROR;
     commit[k].header.corrupt := false;
     commit[k].header.solid := is_solid(buffer[b].data);
@@ -891,6 +873,11 @@ begin
   return q = Q_POISON_WRITE_0 | q = Q_POISON_WRITE_1 | q = Q_HDR_WRITE_0 | q = Q_HDR_WRITE_1;
 end;
 
+function is_signature_write(q: request_t): boolean;
+begin
+  return q = Q_SIG_WRITE_0 | q = Q_SIG_WRITE_1;
+end;
+
 function is_commit_write(q: request_t): boolean;
 begin
   return q = Q_POISON_WRITE_0 | q = Q_POISON_WRITE_1
@@ -958,7 +945,6 @@ begin
       buffer[b].closed := full;
       buffer[b].merged := false;
       buffer[b].older_write := older;
-      buffer[b].older_reader := reader_registered();
       buffer[b].prefetched := false;
     endif;
   endfor;
@@ -1015,7 +1001,6 @@ begin
       error "read returned data older than the last B";
     endif;
     clear_reader();
-    deregister_reader();
     reads_done := reads_done + 1;
   endswitch;
 end;
@@ -1053,8 +1038,10 @@ end;
 -- Responses arrive between clock edges and are seen by the next cycle, so
 -- the memory rules and the clock rule interleave freely.
 --
--- Master errors and FRAME never meet in one run. Both read errors hit one
--- old header read, and a retry that succeeds is followed by no write error.
+-- Master errors and FRAME never meet in one run, nor write errors and reset.
+-- Both read errors hit one old header read, and a retry that succeeds is
+-- followed by no write error. A signature write never fails, because its
+-- error ends the commit as a body write error does.
 ruleset q: request_t; outcome: outcome_t do
 rule "memory completes a request"
   q != Q_NONE & pending(q)
@@ -1062,9 +1049,11 @@ rule "memory completes a request"
   & (outcome = O_ERROR
      -> (is_header_fetch(q) & read_errors_done < READ_ERRORS
          & (read_errors_done = 1 -> retrying(q)))
-      | (is_commit_write(q) & write_errors_done < WRITE_ERRORS & read_errors_done != 1))
+      | (is_commit_write(q) & !is_signature_write(q) & write_errors_done < WRITE_ERRORS
+         & read_errors_done != 1 & resets_done = 0))
   & (outcome = O_STORED_ERROR
-     -> is_header_write(q) & write_errors_done < WRITE_ERRORS & read_errors_done != 1)
+     -> is_header_write(q) & write_errors_done < WRITE_ERRORS & read_errors_done != 1
+        & resets_done = 0)
 ==>
 begin
   serve(q, outcome);
@@ -1086,7 +1075,7 @@ rule "cycle"
   & (kind = I_PARTIAL -> low = 0)
   & ((kind = I_NONE | kind = I_OTHER_SB) -> low = 0 & high = 0)
   & (read -> reader.state = R_IDLE & reads_done < READS & !hold)
-  & (frame -> !hold & frames_done < FRAMES & read_errors_done = 0 & write_errors_done = 0)
+  & (frame -> !hold & frames_done < FRAMES & read_errors_done = 0 & write_errors_done = 0 & resets_done = 0)
   & (!frame -> f = 0 & p = 0)
 ==>
 var v: content_t;
@@ -1109,11 +1098,12 @@ endruleset;
 -- RESET
 
 -- Memory keeps the writes it has completed. Software then programs the
--- surface again, perhaps with another format or body page, and the first
--- FRAME gives it epoch 1 once more.
+-- surface again, with the same descriptor or with another format and body
+-- page, and the epoch restarts at 1, as the first FRAME would set it.
 ruleset f: format_t; p: page_t do
 rule "reset"
-  resets_done < RESETS
+  resets_done < RESETS & frames_done = 0 & !hold & write_errors_done = 0 & reader.state = R_IDLE
+  & f = p
 ==>
 begin
   for b: buffer_t do
