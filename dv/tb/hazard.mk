@@ -2,8 +2,10 @@
 #   make hazard-verilator TEST=slot_pressure
 #   make hazard-icarus TEST=read_during_write
 # TEST is one of read_during_write, partial_merge_busy, slot_pressure, mixed_id_bursts, frame_mid_traffic,
-# random_traffic, mshr_waiter and fault_traffic. SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for
-# random_traffic and fault_traffic, +fault_verbose to list the faults fault_traffic sees on the master port).
+# random_traffic, mshr_waiter, fault_traffic and video_traffic. SEED seeds all randomness and SIM_ARGS adds
+# plusargs (+ops=N for random_traffic, fault_traffic and video_traffic, +video10 to make the video surface of
+# video_traffic YUV420_10 instead of YUV420_8, +fault_verbose to list the faults fault_traffic sees on the master
+# port).
 # HAZARD_JOBS sets the parallel jobs of the Verilator build.
 # A run passes when its log ends in "PASS <test>" and holds no FAIL line.
 
@@ -11,7 +13,7 @@ SIM_BUILD ?= build/tb
 SIM_RTL_F ?= rtl/skf.f
 SEED ?= 1
 SIM_ARGS ?=
-HAZARD_JOBS ?= 8
+HAZARD_JOBS ?= 4
 
 HAZARD_TB_F := dv/tb/hazard.f
 HAZARD_SOURCES = $(shell cat $(SIM_RTL_F) $(HAZARD_TB_F)) $(SIM_RTL_F) $(HAZARD_TB_F) dv/tb/skf_tb_regs.svh

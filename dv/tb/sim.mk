@@ -4,9 +4,11 @@
 # TEST is one of ops, split_strobe, burst4k, random_reads, reset_mid_traffic, apb_regs, scan_throughput,
 # write_throughput and bfm_selftest. CASE names a case of the reference model, generated into
 # build/tb/cases. SEED seeds all randomness, SIM_ARGS adds plusargs (+dram_bp=N, +client_bp=N,
-# +dram_latency=N, +dram_jitter=N, +dry_run, +targets_advisory) and COVERAGE=1 builds Verilator with line and
-# branch coverage. A run passes when its log ends in "PASS <name>"; MEASURE and TARGET lines report the targets,
-# and +targets_advisory reports a missed target without failing the run.
+# +dram_latency=N, +dram_jitter=N, +dry_run, +targets_advisory, +image_errors=N to list N memory mismatches)
+# and COVERAGE=1 builds Verilator with line and branch coverage. A run passes when its log ends in
+# "PASS <name>"; MEASURE and TARGET lines report the targets, and +targets_advisory reports a missed target
+# without failing the run. The measure_write and measure_scan operations of a case pick the write or read that
+# write_throughput or scan_throughput measures.
 #   make sim-verilator-xinit CASE=frame_rgba8_testsrc2 SEED=5   flops start from random values (own build)
 
 SIM_BUILD ?= build/tb
@@ -29,7 +31,7 @@ SIM_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(if $(filter $(TEST),$(SIM_NO_CASE))
 SIM_TARGET_frame_rgba8_testsrc2 := +target_dram_pct=60
 SIM_TARGET_frame_rgba8_smptebars := +target_dram_pct=60
 
-VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --top-module tb_top -j 8 \
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --top-module tb_top -j 4 \
   --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1
 ifeq ($(COVERAGE),1)
 VERILATOR_FLAGS += --coverage-line
@@ -49,7 +51,8 @@ $(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)
 	@mkdir -p $(@D)
 	iverilog -g2012 -DSKF_NO_ASSERT -s tb_top -o $@ -f $(SIM_RTL_F) -f $(SIM_TB_F)
 
-$(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/skf_model.py dv/ref/gen_vectors.py
+$(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/ref/skf_model.py \
+  dv/ref/gen_vectors.py
 	rm -rf $(@D)
 	python3 dv/ref/gen_case.py $* $(@D)
 

@@ -104,6 +104,7 @@ module skf_tb_dram
   string fail_msg = "";
   int unsigned hl_violations = 0;
   int unsigned image_parse_errors = 0;
+  int unsigned image_errors_shown = 10;  // +image_errors=N
 
   // SPARSE MEMORY
   bit [DATA_W-1:0] mem[0:NumBeats-1];
@@ -122,8 +123,11 @@ module skf_tb_dram
 
   // SURFACES FOR HEADER-LAST TRACKING
   bit surf_enable[0:NUM_SURF-1];
-  int unsigned surf_shift[0:NUM_SURF-1];  // log2 of the SB size
-  int unsigned surf_count[0:NUM_SURF-1];
+  int unsigned surf_shift[0:NUM_SURF-1];  // log2 of the SB size, of the Y plane on a video surface
+  int unsigned surf_uv_shift[0:NUM_SURF-1];
+  int unsigned surf_count[0:NUM_SURF-1];  // headers, both planes
+  int unsigned surf_split[0:NUM_SURF-1];  // first UV header index
+  logic [ADDR_W-1:0] surf_uv_body[0:NUM_SURF-1];  // body offset of the UV plane
   logic [ADDR_W-1:0] surf_hdr[0:NUM_SURF-1];
   logic [ADDR_W-1:0] surf_body[0:NUM_SURF-1];
   logic [ADDR_W-1:0] surf_sig[0:NUM_SURF-1];
@@ -193,6 +197,8 @@ module skf_tb_dram
     if ($value$plusargs("dram_latency=%d", latency)) begin
     end
     if ($value$plusargs("dram_jitter=%d", jitter)) begin
+    end
+    if ($value$plusargs("image_errors=%d", image_errors_shown)) begin
     end
     if ($value$plusargs("dram_bp=%d", bp_ar)) begin
       bp_aw = bp_ar;
@@ -305,6 +311,20 @@ module skf_tb_dram
     return 1'b0;
   endfunction
 
+  // The next image check covers only these windows of the regions, when any are set.
+  localparam int unsigned MaxWindows = 4;
+  logic [ADDR_W-1:0] window_lo[0:MaxWindows-1];
+  logic [ADDR_W-1:0] window_hi[0:MaxWindows-1];
+  int window_count = 0;
+
+  function automatic bit in_window(input logic [ADDR_W-1:0] addr);
+    if (window_count == 0) return 1'b1;
+    for (int w = 0; w < window_count; w++) begin
+      if (addr >= window_lo[w] && addr < window_hi[w]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void count_reset();
     for (int i = 0; i < page_used * PageBeats; i++) write_count[i] = 0;
   endfunction
@@ -369,7 +389,9 @@ module skf_tb_dram
       index = beat_index(addr[ADDR_W-1:0], 1'b0);
       value = index < 0 ? '0 : mem[index];
       if (value !== data) begin
-        if (errors < 10) $display("%m: image mismatch at %h\n  expected %h\n  seen     %h", addr, data, value);
+        if (errors < image_errors_shown) begin
+          $display("%m: image mismatch at %h\n  expected %h\n  seen     %h", addr, data, value);
+        end
         errors++;
       end
       if (index >= 0) listed[index] = 1'b1;
@@ -386,8 +408,8 @@ module skf_tb_dram
       for (int b = 0; b < PageBeats; b++) begin
         index = p * PageBeats + b;
         beat  = {page_tag[p], PAGE_SHIFT'(b * BEAT_BYTES)};
-        if (!listed[index] && (written[index] || mem[index] != '0) && in_region(beat)) begin
-          if (errors < 10) begin
+        if (!listed[index] && (written[index] || mem[index] != '0) && in_region(beat) && in_window(beat)) begin
+          if (errors < image_errors_shown) begin
             $display("%m: beat %h (written %0d) is missing from the image\n  seen %h", beat, written[index],
                      mem[index]);
           end
@@ -401,14 +423,31 @@ module skf_tb_dram
   // SURFACES
   function automatic void set_surface(input int s, input bit enable, input logic [2:0] format,
                                       input int unsigned pages, input logic [ADDR_W-1:0] hdr,
-                                      input logic [ADDR_W-1:0] body, input logic [ADDR_W-1:0] sig);
-    surf_enable[s] = enable && fmt_valid(format);
-    surf_shift[s] = fmt_valid(format) ? fmt_sb_shift(skf_fmt_e'(format)) : 10;
-    surf_count[s] = (pages << PAGE_SHIFT) >> surf_shift[s];
+                                      input logic [ADDR_W-1:0] body, input logic [ADDR_W-1:0] sig,
+                                      input int unsigned plane = 0);
+    skf_sb_fmt_t luma;
+    skf_sb_fmt_t chroma;
+    int unsigned y_pages;
+    luma.format = skf_fmt_e'(format);
+    luma.plane = 1'b0;
+    chroma.format = skf_fmt_e'(format);
+    chroma.plane = fmt_video(luma.format);
+    y_pages = fmt_video(luma.format) && plane < pages ? plane : pages;
+    surf_enable[s] = enable;
+    surf_shift[s] = sb_shift(luma);
+    surf_uv_shift[s] = sb_shift(chroma);
+    surf_split[s] = (y_pages << PAGE_SHIFT) >> surf_shift[s];
+    if (surf_split[s] > MaxSb) surf_split[s] = MaxSb;
+    surf_count[s] = surf_split[s] + (((pages - y_pages) << PAGE_SHIFT) >> surf_uv_shift[s]);
     if (surf_count[s] > MaxSb) surf_count[s] = MaxSb;
+    surf_uv_body[s] = ADDR_W'(y_pages) << (PAGE_SHIFT + 1);
     surf_hdr[s] = hdr;
     surf_body[s] = body;
     surf_sig[s] = sig;
+  endfunction
+
+  function automatic int unsigned sb_shift_of(input int s, input int sb);
+    return sb >= int'(surf_split[s]) ? surf_uv_shift[s] : surf_shift[s];
   endfunction
 
   // Kind of buffer of an address; surface, SB, body half and beat index go to the cls_ variables.
@@ -437,10 +476,18 @@ module skf_tb_dram
         return KindSig;
       end
       offset = addr - surf_body[s];
-      if (addr >= surf_body[s] && (offset >> (surf_shift[s] + 1)) < surf_count[s]) begin
+      if (addr >= surf_body[s] && offset < surf_uv_body[s] && (offset >> (surf_shift[s] + 1)) < surf_split[s]) begin
         cls_sb   = int'(offset >> (surf_shift[s] + 1));
         cls_half = int'(offset[surf_shift[s]]);
         cls_beat = int'((offset & ((ADDR_W'(1) << surf_shift[s]) - 1)) >> BEAT_SHIFT);
+        return KindBody;
+      end
+      offset = offset - surf_uv_body[s];
+      if (addr >= surf_body[s] + surf_uv_body[s] &&
+          (offset >> (surf_uv_shift[s] + 1)) < surf_count[s] - surf_split[s]) begin
+        cls_sb   = int'(surf_split[s] + (offset >> (surf_uv_shift[s] + 1)));
+        cls_half = int'(offset[surf_uv_shift[s]]);
+        cls_beat = int'((offset & ((ADDR_W'(1) << surf_uv_shift[s]) - 1)) >> BEAT_SHIFT);
         return KindBody;
       end
     end
@@ -535,7 +582,7 @@ module skf_tb_dram
       for (int t = 0; t < NUM_TILES; t++) total += int'(data[16+8*t+:8]);
       beats = (total + BEAT_BYTES - 1) / BEAT_BYTES;
       done  = header.half ? hl_body_done1[slot] : hl_body_done0[slot];
-      if (beats > (1 << surf_shift[s]) / BEAT_BYTES) begin
+      if (beats > (1 << sb_shift_of(s, sb)) / BEAT_BYTES) begin
         hl_violation($sformatf("header of surface %0d SB %0d names %0d body beats", s, sb, beats));
       end else begin
         for (int b = 0; b < beats; b++) begin

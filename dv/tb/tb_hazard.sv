@@ -5,7 +5,7 @@ module tb_hazard;
   localparam longint unsigned WatchdogCycles = 20000;
   localparam int Slots = 128;  // monitor entries, more than the open bursts of any test
   localparam int MaxBeats = 256;
-  localparam int NumUnits = 128;
+  localparam int NumUnits = 152;
   localparam int UnitBeatsMax = 64;
   localparam int LogDepth = 256;
   localparam int MaxOps = 65536;
@@ -13,6 +13,7 @@ module tb_hazard;
 
   // ADDRESS MAP
   // Surface 0 is RGBA8 with two buffer sets (banks), surface 1 is R8, and a pass-through window follows.
+  // Surface 2, a video surface of one Y page and one UV page, is enabled by the video_traffic test only.
   localparam logic [ADDR_W-1:0] Surf0Base = 40'h01_0000_0000;
   localparam logic [ADDR_W-1:0] Surf1Base = 40'h01_0010_0000;
   localparam logic [ADDR_W-1:0] PtBase = 40'h03_0000_0000;
@@ -24,6 +25,10 @@ module tb_hazard;
   localparam int Surf1Pages = 2;
   localparam int UnitS1 = 32;  // first unit of surface 1
   localparam int UnitPt = 64;  // first unit of the pass-through window
+  localparam int UnitVid = 128;  // first unit of surface 2, Y plane then UV plane
+  localparam logic [ADDR_W-1:0] Surf2Base = 40'h01_0020_0000;
+  localparam int Surf2Pages = 2;
+  localparam int Surf2Plane = 1;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -129,6 +134,37 @@ module tb_hazard;
   // UNITS
   // A unit is one SB of a surface bank, or one beat of the pass-through window. Surface 0 uses units 0 to 15
   // in bank 0 and 16 to 31 in bank 1. The key of a byte row is unit * UnitBeatsMax + beat.
+  bit video_on = 1'b0;
+  skf_fmt_e video_fmt = FMT_YUV420_8;
+  int vid_y_shift = 8;  // log2 of the SB size of each plane
+  int vid_uv_shift = 9;
+  int vid_y_sbs = 16;
+
+  function automatic void video_setup(input skf_fmt_e format);
+    skf_sb_fmt_t sb_fmt;
+    video_on = 1'b1;
+    video_fmt = format;
+    sb_fmt.format = format;
+    sb_fmt.plane = 1'b0;
+    vid_y_shift = int'(sb_shift(sb_fmt));
+    sb_fmt.plane = 1'b1;
+    vid_uv_shift = int'(sb_shift(sb_fmt));
+    vid_y_sbs = (Surf2Plane << PAGE_SHIFT) >> vid_y_shift;
+  endfunction
+
+  function automatic int video_units();
+    if (!video_on) return 0;
+    return vid_y_sbs + (((Surf2Pages - Surf2Plane) << PAGE_SHIFT) >> vid_uv_shift);
+  endfunction
+
+  function automatic bit unit_pt(input int u);
+    return u >= UnitPt && u < UnitVid;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] video_split();
+    return Surf2Base + (ADDR_W'(Surf2Plane) << PAGE_SHIFT);
+  endfunction
+
   int s0_bank = 0;
   int s0_bank_next = 0;
   longint signed s0_switch_cycle = -1;  // requests accepted after this cycle use s0_bank_next
@@ -152,26 +188,42 @@ module tb_hazard;
       offset = addr - PtBase;
       return (UnitPt + int'(offset >> 5)) * UnitBeatsMax;
     end
+    if (video_on && addr >= Surf2Base && addr < video_split()) begin
+      offset = addr - Surf2Base;
+      return (UnitVid + int'(offset >> vid_y_shift)) * UnitBeatsMax +
+          int'((offset & ((ADDR_W'(1) << vid_y_shift) - 1)) >> BEAT_SHIFT);
+    end
+    if (video_on && addr >= video_split() && addr < Surf2Base + (ADDR_W'(Surf2Pages) << PAGE_SHIFT)) begin
+      offset = addr - video_split();
+      return (UnitVid + vid_y_sbs + int'(offset >> vid_uv_shift)) * UnitBeatsMax +
+          int'((offset & ((ADDR_W'(1) << vid_uv_shift) - 1)) >> BEAT_SHIFT);
+    end
     return -1;
   endfunction
 
   function automatic int unit_beats(input int u);
     if (u < UnitS1) return 32;
     if (u < UnitPt) return 8;
-    return 1;
+    if (u < UnitVid) return 1;
+    if (u < UnitVid + vid_y_sbs) return (1 << vid_y_shift) / BEAT_BYTES;
+    return (1 << vid_uv_shift) / BEAT_BYTES;
   endfunction
 
   function automatic logic [ADDR_W-1:0] unit_addr(input int u);
     if (u < UnitS1) return Surf0Base + ADDR_W'((u % Surf0Sbs) * 1024);
     if (u < UnitPt) return Surf1Base + ADDR_W'((u - UnitS1) * 256);
-    return PtBase + ADDR_W'((u - UnitPt) * 32);
+    if (u < UnitVid) return PtBase + ADDR_W'((u - UnitPt) * 32);
+    if (u < UnitVid + vid_y_sbs) return Surf2Base + (ADDR_W'(u - UnitVid) << vid_y_shift);
+    return video_split() + (ADDR_W'(u - UnitVid - vid_y_sbs) << vid_uv_shift);
   endfunction
 
   function automatic string unit_name(input int u);
     if (u < UnitS1) return $sformatf("surface 0 SB %0d (bank %0d, address %h)", u % Surf0Sbs, u / Surf0Sbs,
                                      unit_addr(u));
     if (u < UnitPt) return $sformatf("surface 1 SB %0d (address %h)", u - UnitS1, unit_addr(u));
-    return $sformatf("pass-through beat %h", unit_addr(u));
+    if (u < UnitVid) return $sformatf("pass-through beat %h", unit_addr(u));
+    if (u < UnitVid + vid_y_sbs) return $sformatf("surface 2 Y SB %0d (address %h)", u - UnitVid, unit_addr(u));
+    return $sformatf("surface 2 UV SB %0d (address %h)", u - UnitVid - vid_y_sbs, unit_addr(u));
   endfunction
 
   // SCOREBOARD
@@ -472,7 +524,7 @@ module tb_hazard;
       if (mr_piece[index] != p) continue;
       key = mr_key[index];
       mask = '1;
-      if (key / UnitBeatsMax >= UnitPt) begin
+      if (unit_pt(key / UnitBeatsMax)) begin
         addr = beat_addr(mr_addr[slot], mr_len[slot], mr_size[slot], mr_burst[slot], i);
         mask = strobe_bits(lane_mask(addr, mr_size[slot]));
       end
@@ -489,6 +541,22 @@ module tb_hazard;
       if (mr_piece[index] == p && img_known[mr_key[index]%UnitBeatsMax] != '1) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // Names the first unit, row and log prefix whose image holds this row, to tell stale data from misrouted data.
+  function automatic void find_row(input bit [DATA_W-1:0] data);
+    for (int uu = 0; uu < NumUnits; uu++) begin
+      for (int pos = unit_fold[uu]; pos <= unit_tail[uu]; pos++) begin
+        sb_image(uu, pos);
+        for (int b = 0; b < unit_beats(uu); b++) begin
+          if (img[b] == data) begin
+            $display("    seen row is row %0d of %s after log entry %0d", b, unit_name(uu), pos);
+            return;
+          end
+        end
+      end
+    end
+    $display("    seen row is in no logged image");
   endfunction
 
   function automatic void report_piece(input int slot, input int p);
@@ -516,6 +584,7 @@ module tb_hazard;
         $display("    oldest allowed %h", at_lo);
         $display("    newest allowed %h", at_hi);
         $display("    seen           %h", mr_data[index]);
+        find_row(mr_data[index]);
         break;
       end
     end
@@ -804,7 +873,7 @@ module tb_hazard;
 
   initial master_monitor_reset();
 
-  // Unit of a header, body or signature address of the buffer sets 0 to 2, and its kind into buffer_kind.
+  // Unit of a header, body or signature address of the buffer sets 0 to 3, and its kind into buffer_kind.
   int buffer_kind;
 
   function automatic int buffer_unit(input logic [ADDR_W-1:0] addr);
@@ -812,6 +881,26 @@ module tb_hazard;
     int bytes;
     int first;
     buffer_kind = KindOther;
+    if (video_on) begin
+      count = video_units();
+      if (addr >= set_hdr(3) && addr < set_hdr(3) + ADDR_W'(32 * count)) begin
+        buffer_kind = KindHeader;
+        return UnitVid + int'((addr - set_hdr(3)) >> 5);
+      end
+      if (addr >= set_body(3) && addr < set_body(3) + (ADDR_W'(Surf2Plane) << (PAGE_SHIFT + 1))) begin
+        buffer_kind = KindBody;
+        return UnitVid + int'((addr - set_body(3)) >> (vid_y_shift + 1));
+      end
+      if (addr >= set_body(3) && addr < set_body(3) + (ADDR_W'(Surf2Pages) << (PAGE_SHIFT + 1))) begin
+        buffer_kind = KindBody;
+        return UnitVid + vid_y_sbs +
+            int'((addr - set_body(3) - (ADDR_W'(Surf2Plane) << (PAGE_SHIFT + 1))) >> (vid_uv_shift + 1));
+      end
+      if (addr >= set_sig(3) && addr < set_sig(3) + ADDR_W'(64 * count)) begin
+        buffer_kind = KindSig;
+        return UnitVid + int'((addr - set_sig(3)) >> 6);
+      end
+    end
     for (int set = 0; set < 3; set++) begin
       count = set < 2 ? Surf0Sbs : Surf1Sbs;
       bytes = set < 2 ? 1024 : 256;
@@ -1164,7 +1253,7 @@ module tb_hazard;
     end
   endtask
 
-  // Buffer set 0 and 1 belong to the banks of surface 0, set 2 to surface 1.
+  // Buffer set 0 and 1 belong to the banks of surface 0, set 2 to surface 1 and set 3 to surface 2.
   function automatic logic [ADDR_W-1:0] set_hdr(input int set);
     return BufBase + ADDR_W'(set) * 40'h10_0000;
   endfunction
@@ -1181,9 +1270,10 @@ module tb_hazard;
     logic [2:0] format;
     logic [ADDR_W-1:0] base;
     int pages;
-    format = s == 0 ? 3'(FMT_RGBA8) : 3'(FMT_R8);
-    base = s == 0 ? Surf0Base : Surf1Base;
-    pages = s == 0 ? Surf0Pages : Surf1Pages;
+    format = s == 0 ? 3'(FMT_RGBA8) : s == 1 ? 3'(FMT_R8) : 3'(video_fmt);
+    base = s == 0 ? Surf0Base : s == 1 ? Surf1Base : Surf2Base;
+    pages = s == 0 ? Surf0Pages : s == 1 ? Surf1Pages : Surf2Pages;
+    if (s == 2) reg_write(RegSurf + 12'(32 * s) + 12'h1C, 32'(Surf2Plane));
     reg_write(RegSurf + 12'(32 * s) + 12'h00, {27'b0, 1'b1, format, 1'b1});
     reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'(base >> PAGE_SHIFT));
     reg_write(RegSurf + 12'(32 * s) + 12'h08, 32'(pages));
@@ -1197,6 +1287,9 @@ module tb_hazard;
     u_dram.set_surface(0, 1'b1, 3'(FMT_RGBA8), Surf0Pages, set_hdr(s0_bank), set_body(s0_bank),
                        set_sig(s0_bank));
     u_dram.set_surface(1, 1'b1, 3'(FMT_R8), Surf1Pages, set_hdr(2), set_body(2), set_sig(2));
+    if (video_on) begin
+      u_dram.set_surface(2, 1'b1, 3'(video_fmt), Surf2Pages, set_hdr(3), set_body(3), set_sig(3), Surf2Plane);
+    end
   endfunction
 
   // FRAME that moves surface 0 to buffer set `bank`. Requests accepted after the APB access use the new bank.
@@ -1227,13 +1320,17 @@ module tb_hazard;
   bit [DATA_W-1:0] sb_img[0:UnitBeatsMax-1];
 
   // kind 0 noise, 1 solid, 2 smooth ramp, 3 ramp with noise in the low bit
+  // A YUV420_10 ramp keeps bits 5:0 of every word clear, so its tiles can be coded.
   function automatic void make_image(input int u, input int kind);
     int pix;
     int beats;
+    bit ten_bit;
     bit [7:0] start[0:7];
     bit [7:0] step[0:7];
     bit [7:0] value;
     pix = u < UnitS1 ? 4 : 1;
+    if (u >= UnitVid) pix = unit_beats(u) * BEAT_BYTES / 256;
+    ten_bit = u >= UnitVid && video_fmt == FMT_YUV420_10;
     beats = unit_beats(u);
     for (int c = 0; c < 8; c++) begin
       start[c] = 8'($urandom());
@@ -1247,6 +1344,7 @@ module tb_hazard;
           2: value = start[l%pix] + step[l%pix] * 8'((b * BEAT_BYTES + l) / pix);
           default: value = (start[l%pix] + step[l%pix] * 8'((b * BEAT_BYTES + l) / pix)) ^ 8'($urandom_range(1, 0));
         endcase
+        if (ten_bit && kind == 2 && l % 2 == 0) value &= 8'hC0;
         sb_img[b][8*l+:8] = value;
       end
     end
@@ -1285,8 +1383,9 @@ module tb_hazard;
   task automatic prefill();
     int wnum;
     current_op = "prefill";
-    for (int u = 0; u < UnitPt; u++) begin
+    for (int u = 0; u < UnitVid + video_units(); u++) begin
       if (u / Surf0Sbs == 1 - s0_bank && u < UnitS1) continue;
+      if (unit_pt(u)) continue;
       make_image(u, $urandom_range(3, 0));
       write_image(u, SLV_ID_W'(u), 0, wnum);
     end
@@ -1311,6 +1410,10 @@ module tb_hazard;
       issue_read(SLV_ID_W'(4 + k), unit_addr(UnitS1 + 8 * k), 8'd63, 3'd5, BURST_INCR, rnum);
     end
     issue_read(4'd9, PtBase, 8'(PtUnits - 1), 3'd5, BURST_INCR, rnum);
+    if (video_on) begin
+      issue_read(4'd10, Surf2Base, 8'd127, 3'd5, BURST_INCR, rnum);
+      issue_read(4'd11, video_split(), 8'd127, 3'd5, BURST_INCR, rnum);
+    end
     wait_all();
     reg_read(RegIrqStatus, status);
     if ((status & IrqErrors) != 0) fail($sformatf("IRQ_STATUS %h has error causes set", status));
@@ -1793,6 +1896,87 @@ module tb_hazard;
     reg_write(RegIrqStatus, IrqFrameDone);
   endtask
 
+  // TEST: VIDEO TRAFFIC
+  // Random traffic as above, with a third of it on both planes of a video surface. FRAME and INVALIDATE keep
+  // the video descriptor, so the planes stay where they are.
+  task automatic test_video_traffic();
+    int ops;
+    int choice;
+    int wnum;
+    int rnum;
+    int u;
+    int area;
+    logic [ADDR_W-1:0] lo;
+    logic [ADDR_W-1:0] hi;
+    prefill();
+    if (!$value$plusargs("ops=%d", ops)) ops = 3000;
+    u_client.set_backpressure(20, 10);
+    rready_base = 20;
+    u_dram.set_backpressure(10);
+    u_dram.jitter = 40;
+    stretch_low = 300;
+    stretch_high = 1500;
+    stretch_on = 1'b1;
+    for (int i = 0; i < ops; i++) begin
+      current_op = $sformatf("video operation %0d", i);
+      choice = $urandom_range(99, 0);
+      area = $urandom_range(5, 0);
+      case (area)
+        0: begin
+          lo = Surf0Base;
+          hi = Surf0Base + ADDR_W'(Surf0Sbs * 1024);
+        end
+        1: begin
+          lo = Surf1Base;
+          hi = Surf1Base + ADDR_W'(Surf1Sbs * 256);
+        end
+        2, 3: begin
+          lo = Surf2Base;
+          hi = video_split();
+        end
+        default: begin
+          lo = video_split();
+          hi = Surf2Base + (ADDR_W'(Surf2Pages) << PAGE_SHIFT);
+        end
+      endcase
+      if (choice < 25) begin
+        // one full SB, sometimes with the image it already holds
+        if (area == 0) u = s0_bank * Surf0Sbs + $urandom_range(Surf0Sbs - 1, 0);
+        else if (area == 1) u = UnitS1 + $urandom_range(Surf1Sbs - 1, 0);
+        else if (area < 4) u = UnitVid + $urandom_range(vid_y_sbs - 1, 0);
+        else u = UnitVid + $urandom_range(video_units() - 1, vid_y_sbs);
+        if ($urandom_range(4, 0) == 0) latest_image(u);
+        else make_image(u, $urandom_range(3, 0));
+        write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
+      end else if (choice < 33) begin
+        // full-strobe bursts across SBs, inside one plane
+        rb = pick_burst(lo, hi, 0, 128);
+        for (int b = 0; b <= int'(rb.len); b++) begin
+          wbuf_data[b] = $urandom_range(1, 0) == 0 ? noise() : {8{32'($urandom_range(3, 0)) * 32'h0101_0101}};
+          wbuf_strb[b] = '1;
+        end
+        issue_write(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, 0, wnum);
+      end else if (choice < 50) begin
+        partial_write(SLV_ID_W'($urandom_range(15, 0)), lo, hi, 40, wnum);
+      end else if (choice < 56) begin
+        rb = pick_burst(PtBase, PtBase + ADDR_W'(PtUnits * 32), $urandom_range(3, 0), 40);
+        issue_read(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, rnum);
+      end else if (choice < 99) begin
+        rb = pick_burst(lo, hi, $urandom_range(3, 0), 48);
+        issue_read(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, rnum);
+      end else if ($urandom_range(1, 0) == 0) begin
+        reg_write(RegCtrl, 32'h1);
+      end else begin
+        reg_write(RegInvalMask, 32'($urandom_range(7, 1)));
+        reg_write(RegCtrl, 32'h2);
+      end
+      limit_open(24, 24);
+    end
+    stretch_on = 1'b0;
+    wait_all();
+    reg_write(RegIrqStatus, IrqFrameDone);
+  endtask
+
   // TEST: SECOND WAITER ON A HEADER MISS
   // Reads of eight other SBs hold every slot while RREADY is low. Two reads of X pass their hazard
   // check behind them, and a write of X then takes a buffer. The first read of X gets a stale slot
@@ -2089,9 +2273,12 @@ module tb_hazard;
     @(negedge clk) rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
+    if (test_name == "video_traffic") video_setup($test$plusargs("video10") ? FMT_YUV420_10 : FMT_YUV420_8);
+
     current_op = "program surfaces";
     program_surface(0, 0);
     program_surface(1, 2);
+    if (video_on) program_surface(2, 3);
     frame_quiet();
     dram_surfaces();
 
@@ -2103,6 +2290,7 @@ module tb_hazard;
     else if (test_name == "random_traffic") test_random_traffic();
     else if (test_name == "mshr_waiter") test_mshr_waiter();
     else if (test_name == "fault_traffic") test_fault_traffic();
+    else if (test_name == "video_traffic") test_video_traffic();
     else fail({"unknown test ", test_name});
 
     final_check();

@@ -134,10 +134,13 @@ module tb_top;
   logic [ADDR_W-1:0] desc_hdr[0:NUM_SURF-1];
   logic [ADDR_W-1:0] desc_body[0:NUM_SURF-1];
   logic [ADDR_W-1:0] desc_sig[0:NUM_SURF-1];
+  int unsigned desc_plane[0:NUM_SURF-1];
+  int unsigned plane_written[0:NUM_SURF-1];  // SURF_PLANE as the block holds it, written only on a change
   bit active_valid[0:NUM_SURF-1];
   logic [2:0] active_fmt[0:NUM_SURF-1];
   logic [ADDR_W-1:0] active_base[0:NUM_SURF-1];
   int unsigned active_pages[0:NUM_SURF-1];
+  int unsigned active_plane[0:NUM_SURF-1];
 
   // data of the current write, the expected read, and the first frame written
   logic [DATA_W-1:0] data_buf[0:BufBeats-1];
@@ -153,6 +156,8 @@ module tb_top;
   bit random_reads = 1'b0;
   bit measure_writes = 1'b0;
   bit measure_scan = 1'b0;
+  string write_label = "";  // suffixes of the MEASURE names, from measure_write and measure_scan
+  string scan_label = "";
   int max_writes_open = 32;
   int max_reads_open = 16;
   int read_ids = 16;
@@ -182,6 +187,8 @@ module tb_top;
   bit rp_compare = 1'b1;  // check read data against the expected bytes
   bit rp_by_beat[0:255];  // expected row per beat in expect_buf, from rp_buf on
   bit read_by_beat = 1'b0;
+
+  bit frame_open = 1'b0;  // frame_start given, frame_wait not yet
 
   // W beats of an open aw burst that wait for w_rest
   logic [DATA_W-1:0] held_data[0:255];
@@ -252,33 +259,68 @@ module tb_top;
     reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'(desc_hdr[s] >> PAGE_SHIFT));
     reg_write(RegSurf + 12'(32 * s) + 12'h10, 32'(desc_body[s] >> PAGE_SHIFT));
     reg_write(RegSurf + 12'(32 * s) + 12'h14, 32'(desc_sig[s] >> PAGE_SHIFT));
+    if (desc_plane[s] != plane_written[s]) reg_write(RegSurf + 12'(32 * s) + 12'h1C, desc_plane[s]);
+    plane_written[s] = desc_plane[s];
   endtask
 
   // FRAME, then the testbench takes the shadow descriptors as active.
   task automatic frame();
+    frame_start();
+    frame_wait();
+  endtask
+
+  // The CTRL write waits until the client has handed over every open AW and AR, so each of them is
+  // accepted under the old descriptors.
+  task automatic frame_start();
+    while (u_client.aw_q_count != 0 || u_client.ar_q_count != 0) @(posedge clk);
     reg_write(RegCtrl, 32'h1);
+  endtask
+
+  task automatic frame_wait();
     wait_frame_done();
     for (int s = 0; s < NUM_SURF; s++) begin
       active_valid[s] = desc_valid[s];
       active_fmt[s]   = desc_fmt[s];
       active_base[s]  = desc_base[s];
       active_pages[s] = desc_pages[s];
-      u_dram.set_surface(s, desc_valid[s], desc_fmt[s], desc_pages[s], desc_hdr[s], desc_body[s], desc_sig[s]);
+      active_plane[s] = desc_plane[s];
+      u_dram.set_surface(s, desc_valid[s], desc_fmt[s], desc_pages[s], desc_hdr[s], desc_body[s], desc_sig[s],
+                         desc_plane[s]);
     end
   endtask
 
-  // SB size of the active surface that holds an address (found_surf), 0 outside every surface
+  // SB size of the active surface that holds an address, 0 outside every surface. The surface goes to
+  // found_surf and the header index of the SB to found_sb.
   int found_surf;
+  int found_sb;
 
   function automatic int sb_bytes_at(input logic [ADDR_W-1:0] addr);
+    skf_sb_fmt_t sb_fmt;
+    logic [ADDR_W-1:0] offset;
+    logic [ADDR_W-1:0] split;
+    int shift;
     for (int s = 0; s < NUM_SURF; s++) begin
       found_surf = s;
       if (active_valid[s] && addr >= active_base[s] &&
           addr < active_base[s] + (ADDR_W'(active_pages[s]) << PAGE_SHIFT)) begin
-        return 1 << fmt_sb_shift(skf_fmt_e'(active_fmt[s]));
+        offset = addr - active_base[s];
+        sb_fmt.format = skf_fmt_e'(active_fmt[s]);
+        sb_fmt.plane = 1'b0;
+        split = ADDR_W'(active_pages[s]) << PAGE_SHIFT;
+        if (fmt_video(sb_fmt.format) && active_plane[s] < active_pages[s]) begin
+          split = ADDR_W'(active_plane[s]) << PAGE_SHIFT;
+        end
+        shift = int'(sb_shift(sb_fmt));
+        found_sb = int'(offset >> shift);
+        if (offset >= split) begin
+          sb_fmt.plane = 1'b1;
+          found_sb = int'(split >> shift) + int'((offset - split) >> sb_shift(sb_fmt));
+        end
+        return 1 << sb_shift(sb_fmt);
       end
     end
     found_surf = -1;
+    found_sb = -1;
     return 0;
   endfunction
 
@@ -1074,8 +1116,8 @@ module tb_top;
     if (measure_writes) begin
       measure_writes = 1'b0;
       percent = 100.0 * real'(u_client.w_beats) / real'(u_client.last_w_cycle - u_client.first_aw_cycle + 1);
-      $display("MEASURE write_accept_pct %0.2f", percent);
-      target("write_accept_pct", percent, 95.0, 1'b1);
+      $display("MEASURE write_accept_pct%s %0.2f", write_label, percent);
+      target({"write_accept_pct", write_label}, percent, 95.0, 1'b1);
     end
   endtask
 
@@ -1102,6 +1144,23 @@ module tb_top;
     end
     if (rp_mismatches != 0) fail($sformatf("%0d read beats differ from %s", rp_mismatches, file));
     if (resp == 2 && rp_slverr_beats == 0) fail($sformatf("read of %s expected SLVERR and saw none", file));
+  endtask
+
+  // RREADY low for a number of cycles, beside the operations that follow
+  int r_holds = 0;
+  int unsigned rready_saved;
+
+  task automatic hold_r(input int cycles);
+    if (r_holds == 0) rready_saved = u_client.rready_low;
+    r_holds++;
+    u_client.rready_low = 100;
+    fork
+      begin
+        repeat (cycles) @(posedge clk);
+        r_holds--;
+        if (r_holds == 0) u_client.rready_low = rready_saved;
+      end
+    join_none
   endtask
 
   task automatic run_ops();
@@ -1139,13 +1198,18 @@ module tb_top;
       end
       if (!hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
                       (op == "aw" || op == "ar") ? 32'h40 : (op == "read_either" || op == "read_either_err") ? 32'h60 :
-                      op == "pt_read_rates" ? 32'h8 : 32'h0)) begin
+                      op == "pt_read_rates" ? 32'h8 :
+                      (op == "measure_write" || op == "measure_scan") ? 32'h2 : 32'h0)) begin
         fail({"bad number in operation: ", line});
       end
       if (op == "desc") begin
+        v[8] = 0;
         fields = tokens(line) == 9 ? $sscanf(line, "%s %h %h %h %h %h %h %h %h", op, v[0], v[1], v[2], v[3], v[4],
-                                             v[5], v[6], v[7]) : 0;
-        if (fields != 9 || v[0] >= NUM_SURF || v[1] > 7 || v[2] > 1 || v[4] == 0 || v[4] >> SIZE_W != 0) begin
+                                             v[5], v[6], v[7]) :
+            tokens(line) == 10 ? $sscanf(line, "%s %h %h %h %h %h %h %h %h %h", op, v[0], v[1], v[2], v[3], v[4],
+                                         v[5], v[6], v[7], v[8]) - 1 : 0;
+        if (fields != 9 || v[0] >= NUM_SURF || v[1] > 7 || v[2] > 1 || v[4] == 0 || v[4] >> SIZE_W != 0 ||
+            v[8] >> SIZE_W != 0) begin
           fail({"bad operation: ", line});
         end
         for (int i = 3; i < 8; i++) begin
@@ -1159,10 +1223,30 @@ module tb_top;
         desc_hdr[v[0]] = v[5][ADDR_W-1:0];
         desc_body[v[0]] = v[6][ADDR_W-1:0];
         desc_sig[v[0]] = v[7][ADDR_W-1:0];
+        desc_plane[v[0]] = int'(v[8]);
         if (!dry_run) program_desc(int'(v[0]));
       end else if (op == "frame") begin
         if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
         if (!dry_run) frame();
+      end else if (op == "frame_start") begin
+        if (tokens(line) != 1) fail({"bad operation: ", line});
+        if (frame_open) fail("frame_start while another FRAME is open");
+        frame_open = 1'b1;
+        if (!dry_run) frame_start();
+      end else if (op == "frame_wait") begin
+        if (tokens(line) != 1) fail({"bad operation: ", line});
+        if (!frame_open) fail("frame_wait with no FRAME open");
+        frame_open = 1'b0;
+        if (!dry_run) frame_wait();
+      end else if (op == "hold_r") begin
+        if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
+        if (!dry_run) hold_r(int'(v[0]));
+      end else if (op == "measure_write" || op == "measure_scan") begin
+        if (tokens(line) != 2 || $sscanf(line, "%s %s", op, token) != 2) fail({"bad operation: ", line});
+        if (op == "measure_write") write_label = {"_", token};
+        else scan_label = {"_", token};
+        if (op == "measure_write" && test_name == "write_throughput") measure_writes = 1'b1;
+        if (op == "measure_scan" && test_name == "scan_throughput") measure_scan = 1'b1;
       end else if (op == "inval") begin
         if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
         if (!dry_run) begin
@@ -1186,8 +1270,23 @@ module tb_top;
         if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
         if (!dry_run) wait_idle();
       end else if (op == "check") begin
-        if (tokens(line) != 2 || $sscanf(line, "%s %s", op, file) != 2) fail({"bad operation: ", line});
+        case (tokens(line))
+          2: fields = $sscanf(line, "%s %s", op, file);
+          4: fields = $sscanf(line, "%s %s %h %h", op, file, v[0], v[1]);
+          6: fields = $sscanf(line, "%s %s %h %h %h %h", op, file, v[0], v[1], v[2], v[3]);
+          8: fields = $sscanf(line, "%s %s %h %h %h %h %h %h", op, file, v[0], v[1], v[2], v[3], v[4], v[5]);
+          10: fields = $sscanf(line, "%s %s %h %h %h %h %h %h %h %h", op, file, v[0], v[1], v[2], v[3], v[4], v[5],
+                               v[6], v[7]);
+          default: fields = 0;
+        endcase
+        if (fields != tokens(line)) fail({"bad operation: ", line});
+        u_dram.window_count = (fields - 2) / 2;
+        for (int w = 0; w < u_dram.window_count; w++) begin
+          u_dram.window_lo[w] = v[2*w][ADDR_W-1:0];
+          u_dram.window_hi[w] = v[2*w+1][ADDR_W-1:0];
+        end
         errors = u_dram.check_image({case_dir, "/", file});
+        u_dram.window_count = 0;
         if (errors < 0 || u_dram.image_parse_errors != 0 || (errors != 0 && !dry_run)) fail($sformatf("memory image differs from %s in %0d beats", file, errors));
       end else if (op == "region") begin
         if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3) fail({"bad operation: ", line});
@@ -1347,6 +1446,7 @@ module tb_top;
     $fclose(fd);
     if (ops == 0) fail("ops.txt holds no operation");
     if (cut_armed) fail("ops.txt ends with a reset armed");
+    if (frame_open) fail("ops.txt ends with a FRAME open");
     if (held_open || rp_count != 0 || wp_count != 0) fail("ops.txt ends with bursts open, sync missing");
     current_op = "end of ops.txt";
   endtask
@@ -1378,21 +1478,22 @@ module tb_top;
     u_dram.body_times_reset();
     client_read(addr, nbytes, burst_bytes);
     percent = 100.0 * real'(u_client.r_beats) / real'(u_client.last_r_cycle - u_client.first_r_cycle + 1);
-    $display("MEASURE scan_bytes_per_cycle_pct %0.2f", percent);
-    target("scan_bytes_per_cycle_pct", percent, 90.0, 1'b1);
-    sb_bytes = sb_bytes_at(addr);
+    $display("MEASURE scan_bytes_per_cycle_pct%s %0.2f", scan_label, percent);
+    target({"scan_bytes_per_cycle_pct", scan_label}, percent, 90.0, 1'b1);
+    if (sb_bytes_at(addr) == 0) fail("scan outside every surface");
     s = found_surf;
-    if (sb_bytes == 0) fail("scan outside every surface");
     worst = -1000000;
     for (int offset = 0; offset < nbytes; offset += sb_bytes) begin
-      sb = int'((addr + ADDR_W'(offset) - active_base[s]) / ADDR_W'(sb_bytes));
+      sb_bytes = sb_bytes_at(addr + ADDR_W'(offset));
+      sb = found_sb;
+      if (found_surf != s) fail("scan leaves its surface");
       if (body_time(s, sb) < 0) continue;
       latency = longint'(u_client.rtime[offset/BEAT_BYTES]) - body_time(s, sb);
       if (latency > worst) worst = latency;
     end
     if (worst == -1000000) fail("scan fetched no body");
-    $display("MEASURE first_data_latency_max %0d", worst);
-    target("first_data_latency_max", real'(worst), 14.0, 1'b0);
+    $display("MEASURE first_data_latency_max%s %0d", scan_label, worst);
+    target({"first_data_latency_max", scan_label}, real'(worst), 14.0, 1'b0);
   endtask
 
   // Pass-through reads of 16-beat INCR bursts over one range, first on one ID and then on four IDs that take
@@ -1425,6 +1526,7 @@ module tb_top;
   task automatic reset_block(input int cycles);
     @(posedge clk);
     #2 rst_n = 1'b0;
+    for (int s = 0; s < NUM_SURF; s++) plane_written[s] = 0;
     repeat (cycles) begin
       @(posedge clk);
       if (apb_rsp.pready) fail("PREADY high in reset");
@@ -1448,6 +1550,7 @@ module tb_top;
     for (int s = 0; s < NUM_SURF; s++) begin
       desc_valid[s]   = 1'b0;
       active_valid[s] = 1'b0;
+      plane_written[s] = 0;
       u_dram.set_surface(s, 1'b0, 3'd0, 1, '0, '0, '0);
     end
     held_open = 1'b0;
@@ -1622,6 +1725,7 @@ module tb_top;
       end
       @(posedge clk);
       #2 rst_n = 1'b0;
+      for (int s = 0; s < NUM_SURF; s++) plane_written[s] = 0;
       repeat (5) begin
         @(posedge clk);
         if (apb_rsp.pready) fail("PREADY high in reset");
@@ -1682,7 +1786,7 @@ module tb_top;
   endtask
 
   function automatic logic [31:0] cfg_value(input int s);
-    return {27'b0, 1'(s / 2), 3'(s % 6), 1'(s)};
+    return {27'b0, 1'(s / 2), 3'(s % 8), 1'(s)};
   endfunction
 
   task automatic test_apb_regs();
@@ -1700,7 +1804,7 @@ module tb_top;
     expect_reg(RegWfloor, 32'h0000_0400);
     expect_reg(RegFetchLead, 32'h0000_0040);
     for (int s = 0; s < NUM_SURF; s++) begin
-      for (int r = 0; r < 7; r++) expect_reg(RegSurf + 12'(32 * s + 4 * r), 32'h0);
+      for (int r = 0; r < 8; r++) expect_reg(RegSurf + 12'(32 * s + 4 * r), 32'h0);
       for (int r = 0; r < 3; r++) expect_reg(RegCount + 12'(16 * s + 4 * r), 32'h0);
     end
     note_progress();
@@ -1736,6 +1840,7 @@ module tb_top;
       reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'hF000_0000 | 32'(s + 3));
       reg_write(RegSurf + 12'(32 * s) + 12'h10, 32'hF000_0000 | 32'(s + 4));
       reg_write(RegSurf + 12'(32 * s) + 12'h14, 32'hF000_0000 | 32'(s + 5));
+      reg_write(RegSurf + 12'(32 * s) + 12'h1C, 32'hFFFF_0000 | 32'(s + 6));
     end
     for (int s = 0; s < NUM_SURF; s++) begin
       expect_reg(RegSurf + 12'(32 * s) + 12'h00, cfg_value(s));
@@ -1745,6 +1850,7 @@ module tb_top;
       expect_reg(RegSurf + 12'(32 * s) + 12'h10, 32'(s + 4));
       expect_reg(RegSurf + 12'(32 * s) + 12'h14, 32'(s + 5));
       expect_reg(RegSurf + 12'(32 * s) + 12'h18, 32'h0);
+      expect_reg(RegSurf + 12'(32 * s) + 12'h1C, 32'(s + 6));
     end
     note_progress();
 
@@ -1762,11 +1868,17 @@ module tb_top;
     for (int s = 0; s < NUM_SURF; s++) expect_reg(RegSurf + 12'(32 * s) + 12'h18, 32'h1);
     note_progress();
 
-    // unchanged surfaces keep their epoch, a changed one moves
+    // Unchanged surfaces keep their epoch, and so does surface 3, whose plane offset is ignored for RGBA8.
+    // Surface 7 is YUV420_10, so its plane offset change moves the epoch.
     reg_write(RegSurf + 12'(32 * 5) + 12'h08, 32'(5 + 9));
+    reg_write(RegSurf + 12'(32 * 3) + 12'h1C, 32'h1);
+    reg_write(RegSurf + 12'(32 * 7) + 12'h1C, 32'h1);
     reg_write(RegCtrl, 32'h1);
     wait_frame_done();
-    for (int s = 0; s < NUM_SURF; s++) expect_reg(RegSurf + 12'(32 * s) + 12'h18, s == 5 ? 32'h2 : 32'h1);
+    for (int s = 0; s < NUM_SURF; s++) begin
+      expect_reg(RegSurf + 12'(32 * s) + 12'h18, s == 5 || s == 7 ? 32'h2 : 32'h1);
+    end
+    expect_reg(RegSurf + 12'(32 * 3) + 12'h1C, 32'h1);
     reg_write(RegIrqEnable, 32'h0);
     note_progress();
 
@@ -1774,8 +1886,6 @@ module tb_top;
     current_op = "unmapped registers";
     expect_unmapped(12'h028);
     expect_unmapped(12'h0FC);
-    expect_unmapped(12'h11C);
-    expect_unmapped(12'h2FC);
     expect_unmapped(12'h300);
     expect_unmapped(12'h40C);
     expect_unmapped(12'h500);
@@ -2079,6 +2189,8 @@ module tb_top;
     for (int s = 0; s < NUM_SURF; s++) begin
       desc_valid[s]   = 1'b0;
       active_valid[s] = 1'b0;
+      desc_plane[s] = 0;
+      plane_written[s] = 0;
     end
 
     // default backpressure outside the throughput tests
