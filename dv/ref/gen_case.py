@@ -2,12 +2,13 @@
 # OPS.TXT
 # One operation a line, numbers in hex, "#" starts a comment. The testbench plays them in order.
 #
-#   desc S FMT ELIM BASE PAGES HDR BODY SIG   program shadow descriptor S
+#   desc S FMT ELIM BASE PAGES HDR BODY SIG [PLANE]   program shadow descriptor S, SURF_PLANE 0 if left out
 #   region LO HI                             memory range that check compares in full
 #   frame | inval MASK                       FRAME, or INVALIDATE of MASK, and wait for FRAME_DONE
 #   write ADDR BYTES BURST FILE              full-beat INCR writes, B must be OKAY
 #   read ADDR BYTES BURST FILE RESP          full-beat INCR reads against FILE, RESP 0 or 2
-#   idle | check FILE | poke ADDR BEAT       poll IDLE, compare memory, write memory behind the block
+#   idle | check FILE [LO HI]... | poke ADDR BEAT   poll IDLE, compare memory (in up to four windows),
+#                              write memory behind the block
 #   expect_irq MASK                          IRQ_STATUS holds MASK, which is then cleared
 #   count_reset | count_writes LO HI BEATS   master write beats into [LO, HI) since count_reset
 #
@@ -42,6 +43,11 @@
 #                              ARGAP and AWGAP cycles, clients send AWQOS PTQOS[7:4] and ARQOS PTQOS[3:0]
 #   scan_write RADDR RBYTES RBURST RFILE WADDR WBYTES WBURST WFILE   linear read of RFILE beside full-beat
 #                              writes of WFILE and pass-through traffic, with the master QoS checks
+#
+#   frame_start | frame_wait   FRAME once every open aw and ar is accepted, and its FRAME_DONE later
+#   hold_r CYCLES              client RREADY low for CYCLES cycles beside the next operations
+#   measure_write NAME | measure_scan NAME   the next write or read is the one that write_throughput or
+#                              scan_throughput measures, and its MEASURE names end in _NAME
 import argparse
 import shutil
 import subprocess
@@ -58,8 +64,10 @@ from gen_vectors import (  # noqa: E402
     beat_lines,
     boundary_lengths,
     boundary_sb,
+    extreme_sb,
     flat_tiles_sb,
     from_float,
+    low_bits_sb,
     smooth_sb,
     tuned_tile,
 )
@@ -77,6 +85,8 @@ PT_BASE = 0x30_0000_0000
 PT_SPAN = 0x10000
 
 RGBA8 = model.BY_NAME["RGBA8"]
+NV12 = model.FMT_YUV420_8
+P010 = model.FMT_YUV420_10
 INCR = 1
 WRAP = 2
 
@@ -101,6 +111,16 @@ def lavfi_frame(source, size=256):
 
 def client_bytes(raster):
     return model.raster_to_block_linear(raster).tobytes()
+
+
+@lru_cache(maxsize=None)
+def video_frame(code, source="testsrc2", size=256):
+    """Client bytes, SURF_PLANE and pages of one NV12 or P010 frame."""
+    if shutil.which("ffmpeg") is None:
+        sys.exit("gen_case: ffmpeg is not installed, and the video test frames need it")
+    raw = model.lavfi_video(source, size, code)
+    y, uv = model.split_video(raw, size, size, code)
+    return model.video_client(code, y, uv)
 
 
 def frame_in(fmt, source="testsrc2"):
@@ -144,9 +164,19 @@ class Case:
         )
         return self.program(s, d)
 
+    def video(self, s, code, pages, plane, elim=1):
+        d = model.Descriptor(
+            code, elim, CLIENT_BASE + s * CLIENT_STRIDE, pages,
+            HDR_BASE + s * HDR_STRIDE, BODY_BASE + s * BODY_STRIDE, SIG_BASE + s * SIG_STRIDE, plane=plane,
+        )
+        return self.program(s, d)
+
     def program(self, s, d):
         self.fbc.program(s, d)
-        self.ops.append(f"desc {s:x} {d.fmt:x} {d.elim:x} {d.base:x} {d.pages:x} {d.hdr:x} {d.body:x} {d.sig:x}")
+        line = f"desc {s:x} {d.fmt:x} {d.elim:x} {d.base:x} {d.pages:x} {d.hdr:x} {d.body:x} {d.sig:x}"
+        if d.plane:
+            line += f" {d.plane:x}"
+        self.ops.append(line)
         if s not in self.listed:
             self.listed.add(s)
             for lo, span in ((d.hdr, HDR_STRIDE), (d.body, BODY_STRIDE), (d.sig, SIG_STRIDE)):
@@ -156,6 +186,19 @@ class Case:
     def frame(self):
         self.fbc.frame()
         self.ops.append("frame")
+
+    def frame_start(self):
+        self.fbc.frame()
+        self.ops.append("frame_start")
+
+    def frame_wait(self):
+        self.ops.append("frame_wait")
+
+    def hold_r(self, cycles):
+        self.ops.append(f"hold_r {cycles:x}")
+
+    def measure(self, kind, name):
+        self.ops.append(f"measure_{kind} {name}")
 
     def inval(self, mask):
         self.fbc.invalidate(mask)
@@ -176,15 +219,20 @@ class Case:
     def idle(self):
         self.ops.append("idle")
 
-    def check(self):
+    def check(self, only=None):
+        """Memory image of every listed region, or of the regions in only, which the testbench compares."""
         regions = []
         for s in self.listed:
             regions += [(HDR_BASE + s * HDR_STRIDE, HDR_BASE + (s + 1) * HDR_STRIDE),
                         (BODY_BASE + s * BODY_STRIDE, BODY_BASE + (s + 1) * BODY_STRIDE),
                         (SIG_BASE + s * SIG_STRIDE, SIG_BASE + (s + 1) * SIG_STRIDE)]
         regions += self.regions
+        if only is not None:
+            assert len(only) <= 4
+            regions = only
         lines = [f"{addr:010x} {data[::-1].hex()}" for addr, data in self.fbc.dram.image(regions)]
-        self.ops.append(f"check {self.file('img', lines)}")
+        windows = "".join(f" {lo:x} {hi:x}" for lo, hi in only or ())
+        self.ops.append(f"check {self.file('img', lines)}{windows}")
 
     def poke(self, addr, data):
         self.fbc.dram.write(addr, data, poke=True)
@@ -281,7 +329,7 @@ class Case:
         return data
 
     def aw(self, axi_id, addr, size, burst, beats, first=None):
-        """beats: (strobe, 32 data bytes) per beat. Surface writes must be whole SBs."""
+        """beats: (strobe, 32 data bytes) per beat. Surface writes are full-strobe INCR bursts of 32-byte beats."""
         assert not self.held
         lines = [f"{strb:08x} {data[::-1].hex()}" for strb, data in beats]
         first = len(beats) if first is None else first
@@ -1137,6 +1185,508 @@ def pt_mixed_reads(case, rng):
         case.sync()
 
 
+# VIDEO SURFACES
+
+
+def video_sbs(d, data):
+    """(address, SB bytes, SB size) of every SB of a video surface, Y plane first."""
+    sbs = []
+    for j in range(d.sb_count):
+        size = d.sb_format(j).sb_bytes
+        offset = d.sb_offset(j)
+        sbs.append((d.base + offset, data[offset:offset + size], size))
+    return sbs
+
+
+def read_sbs(case, d, burst=None):
+    """One read per SB, each with the response the model gives it."""
+    faulty = []
+    for j in range(d.sb_count):
+        size = d.sb_format(j).sb_bytes
+        _, resp = case.read(d.base + d.sb_offset(j), size, burst or size)
+        if resp:
+            faulty.append(j)
+    return faulty
+
+
+def frame_video(code):
+    def run(case, rng):
+        data, plane, pages = video_frame(code)
+        d = case.video(0, code, pages, plane)
+        case.frame()
+        split = plane * 4096
+
+        case.comment("Y plane, then UV plane, in full-SB bursts")
+        case.count_reset()
+        for name, lo, hi in (("y", 0, split), ("uv", split, len(data))):
+            case.measure("write", name)
+            assert set(case.write(d.base + lo, data[lo:hi], d.coding(lo != 0).sb_bytes)) == {"written"}
+            case.idle()
+        case.count_surface(d)
+        case.check()
+        for name, lo, hi in (("y", 0, split), ("uv", split, len(data))):
+            case.measure("scan", name)
+            back, resp = case.read(d.base + lo, hi - lo, 2048)
+            assert resp == 0 and back == data[lo:hi]
+
+        case.comment("identical second frame")
+        case.count_reset()
+        assert set(case.write(d.base, data, 1024)) == {"eliminated"}
+        case.idle()
+        case.count_surface(d, 0)
+        case.check()
+        case.counters(0)
+    return run
+
+
+def plane_sbs(coding, rng, count, last=None):
+    """count SBs of one coding format: solid, nearly solid, noise, smooth, tuned lengths and low-bit tiles."""
+    fmt = model.fmt_of(coding)
+    kinds = [
+        lambda: solid_pixel(fmt, rng.integers(0, 256, fmt.bpp)),
+        lambda: solid_pixel(fmt, np.zeros(fmt.bpp, np.uint8)),
+        lambda: nearly_solid(fmt, rng),
+        lambda: rng.integers(0, 256, fmt.sb_bytes, dtype=np.uint8),
+        lambda: smooth_sb(fmt, rng),
+        lambda: boundary_sb(fmt, rng),
+        lambda: flat_tiles_sb(fmt, rng),
+        lambda: extreme_sb(fmt, rng),
+    ]
+    if fmt.code in (model.CODE_Y10, model.CODE_UV10):
+        kinds += [lambda: low_bits_sb(fmt, rng), lambda: single_low_bit(fmt, rng)]
+    sbs = [np.asarray(kinds[i % len(kinds)](), np.uint8).reshape(-1) for i in range(count)]
+    if last is not None:
+        sbs[-1] = last
+    return sbs
+
+
+def nearly_solid(fmt, rng):
+    sb = solid_pixel(fmt, rng.integers(0, 256, fmt.bpp))
+    sb[rng.integers(0, fmt.sb_bytes)] ^= 0x01
+    return sb
+
+
+def single_low_bit(fmt, rng):
+    """A smooth SB whose tiles alternate between coded and raw, each raw one for one low bit of one word."""
+    sb = smooth_sb(fmt, rng).reshape(16, fmt.tile_bytes)
+    for t in range(1, 16, 2):
+        sb[t, 2 * int(rng.integers(0, fmt.tile_bytes // 2))] |= np.uint8(1 << (t // 2 % 6))
+    return sb.reshape(-1)
+
+
+def yuv_solid_raw(case, rng):
+    surfaces = []
+    for s, code, pages, plane in ((0, NV12, 2, 1), (1, P010, 4, 2)):
+        d = case.video(s, code, pages, plane)
+        y_fmt, uv_fmt = d.coding(0), d.coding(1)
+        # The last Y SB and the first UV SB are solid with the same leading bytes, so only the plane bit and
+        # the pixel size tell their headers apart.
+        value = rng.integers(0, 256, 1, dtype=np.uint8)
+        y_last = solid_pixel(y_fmt, np.resize(value, y_fmt.bpp))
+        y = plane_sbs(y_fmt, rng, d.plane_sbs(0), y_last)
+        uv = plane_sbs(uv_fmt, rng, d.plane_sbs(1))
+        uv[0] = solid_pixel(uv_fmt, np.resize(value, uv_fmt.bpp))
+        surfaces.append((d, np.concatenate(y + uv).tobytes()))
+    case.frame()
+
+    for d, data in surfaces:
+        case.comment(f"surface format {d.fmt}: solid, raw and coded SBs in both planes")
+        write_frame(case, d, data, 512, 1024)
+        codes = [model.parse_header(case.fbc.dram.read(d.hdr_addr(j), 32)) for j in range(d.sb_count)]
+        assert any(h.mode == model.MODE_SOLID for h in codes[:d.plane_sbs(0)])
+        assert any(h.mode == model.MODE_SOLID for h in codes[d.plane_sbs(0):])
+        for j, header in enumerate(codes):
+            if header.mode == model.MODE_COMPRESSED:
+                assert header.plane == d.sb_plane(j) and header.format == d.fmt
+
+    for d, data in surfaces:
+        case.comment(f"surface format {d.fmt}: same data again")
+        case.count_reset()
+        assert set(case.write(d.base, data, 1024)) == {"eliminated"}
+        case.idle()
+        case.count_surface(d, 0)
+
+    case.comment("solid and coded SBs swapped on both sides of the plane boundary")
+    for d, data in surfaces:
+        n0 = d.plane_sbs(0)
+        sbs = video_sbs(d, data)
+        changed = bytearray(data)
+        for j in (n0 - 2, n0 - 1, n0, n0 + 1):
+            addr, old, size = sbs[j]
+            fmt = d.sb_format(j)
+            solid = model.encode_sb(fmt, old).mode == model.MODE_SOLID
+            new = smooth_sb(fmt, rng) if solid else solid_pixel(fmt, rng.integers(0, 256, fmt.bpp))
+            offset = addr - d.base
+            changed[offset:offset + size] = np.asarray(new, np.uint8).tobytes()
+        write_frame(case, d, bytes(changed), 256, 2048)
+    case.counters(0)
+    case.counters(1)
+
+
+def video_small(case, s, code, size=128):
+    data, plane, pages = video_frame(code, size=size)
+    return case.video(s, code, pages, plane), data
+
+
+def yuv_partial(case, rng):
+    surfaces = [video_small(case, 0, NV12), video_small(case, 1, P010)]
+    case.frame()
+    for d, data in surfaces:
+        write_frame(case, d, data, 1024, 2048)
+
+    for d, data in surfaces:
+        boundary = d.plane_base(1)
+        y_size, uv_size = d.coding(0).sb_bytes, d.coding(1).sb_bytes
+        case.comment(f"surface format {d.fmt}: partial writes at the last Y page and the first UV page")
+        pieces = [
+            (boundary - y_size + 64, 96),  # inside the last Y SB
+            (boundary - 4096 + 32, 64),  # first SB of the last Y page
+            (boundary - 128, 384),  # last Y SB and first UV SB, split at the page boundary
+            (boundary + uv_size - 64, 128),  # across two UV SBs
+            (boundary + 4096 - 32, 32),  # last beat of the first UV page
+        ]
+        # Each piece is closed by its own FRAME, so the memory image does not depend on whether two pieces of
+        # one SB share a buffer.
+        for addr, size in pieces:
+            outcomes = case.write(addr, rng.integers(0, 256, size, dtype=np.uint8).tobytes(), size)
+            assert set(outcomes) == {"merged"}, outcomes
+            case.frame()
+        case.idle()
+        case.check()
+        case.read(d.base, d.pages * 4096, 1024)
+
+    case.comment("a partial write closed by a read, then a full write of the same SB, in both planes")
+    d, data = surfaces[1]
+    for addr, size in ((d.plane_base(1), d.coding(1).sb_bytes), (d.plane_base(0), d.coding(0).sb_bytes)):
+        assert case.write(addr + 32, rng.integers(0, 256, 64, dtype=np.uint8).tobytes(), 64) == ["merged"]
+        case.read(addr, size, size)
+        case.write(addr, smooth_sb(d.coding(addr >= d.plane_base(1)), rng).tobytes(), size)
+        case.read(addr, size, size)
+    case.idle()
+    case.check()
+
+
+def poke_header(case, d, j, **change):
+    header = model.parse_header(case.fbc.dram.read(d.hdr_addr(j), 32))
+    for field, value in change.items():
+        setattr(header, field, value)
+    case.poke(d.hdr_addr(j), model.build_header(header))
+
+
+def yuv_corrupt_header(case, rng):
+    surfaces = [video_small(case, 0, NV12), video_small(case, 1, P010)]
+    case.frame()
+    for d, data in surfaces:
+        write_frame(case, d, data, 1024, 2048)
+
+    for d, data in surfaces:
+        n0 = d.plane_sbs(0)
+        modes = [model.parse_header(case.fbc.dram.read(d.hdr_addr(j), 32)).mode for j in range(d.sb_count)]
+        y_coded = [j for j in range(n0) if modes[j] == model.MODE_COMPRESSED]
+        uv_coded = [j for j in range(n0, d.sb_count) if modes[j] == model.MODE_COMPRESSED]
+        uv_solid = [j for j in range(n0, d.sb_count) if modes[j] == model.MODE_SOLID]
+        bad_check, plane_zero, other_format, long_tile, harmless = uv_coded[:5]
+        uv_t = d.coding(1).tile_bytes
+
+        case.comment(f"surface format {d.fmt}: faulty UV headers, and a Y header with the plane bit set")
+        raw = bytearray(case.fbc.dram.read(d.hdr_addr(bad_check), 32))
+        raw[20] ^= 0x10
+        case.poke(d.hdr_addr(bad_check), bytes(raw))
+        poke_header(case, d, plane_zero, plane=0)
+        poke_header(case, d, other_format, format=NV12 + P010 - d.fmt)
+        lens = model.parse_header(case.fbc.dram.read(d.hdr_addr(long_tile), 32)).lens
+        poke_header(case, d, long_tile, lens=lens[:3] + (uv_t + 1,) + lens[4:])
+        poke_header(case, d, y_coded[3], plane=1)
+        poke_header(case, d, harmless, sig_valid=0, epoch=0x77)
+        if uv_solid:
+            poke_header(case, d, uv_solid[0], plane=0, format=3)
+        case.inval(1 << (d.base - CLIENT_BASE) // CLIENT_STRIDE)
+
+        faulty = read_sbs(case, d)
+        assert sorted(faulty) == sorted([bad_check, plane_zero, other_format, long_tile, y_coded[3]]), faulty
+        case.expect_irq(model.IRQ_RD_HDR_ERR)
+
+        case.comment(f"surface format {d.fmt}: full rewrite and partial merge over faulty UV headers")
+        for j in (bad_check, plane_zero):
+            assert case.write(d.base + d.sb_offset(j), smooth_sb(d.sb_format(j), rng).tobytes(), 512) == ["written"]
+        addr = d.base + d.sb_offset(other_format) + 64
+        assert case.write(addr, rng.integers(0, 256, 128, dtype=np.uint8).tobytes(), 128) == ["merged"]
+        case.frame()
+        case.idle()
+        case.expect_irq(model.IRQ_MERGE_HDR_ERR)
+        case.check()
+        for j in (bad_check, plane_zero, other_format):
+            case.read(d.base + d.sb_offset(j), d.sb_format(j).sb_bytes, 512)
+
+
+def yuv_stale_r8(case, rng):
+    grey = frame_in("R8")[:16 * 1024]
+    d = case.surface(0, "R8", 4)
+    case.frame()
+    write_frame(case, d, grey)
+    modes = [model.parse_header(case.fbc.dram.read(d.hdr + 32 * k, 32)).mode for k in range(d.sb_count)]
+    assert model.MODE_SOLID in modes and model.MODE_COMPRESSED in modes
+
+    case.comment("the R8 image read as YUV420_8 on the same buffers")
+    video = model.Descriptor(NV12, d.elim, d.base, d.pages, d.hdr, d.body, d.sig, plane=2)
+    case.program(0, video)
+    case.frame()
+    faulty = read_sbs(case, video)
+    assert faulty and all(modes[j] == model.MODE_COMPRESSED for j in faulty)
+    assert len(faulty) == sum(m == model.MODE_COMPRESSED for m in modes[:video.sb_count])
+    case.expect_irq(model.IRQ_RD_HDR_ERR)
+
+    case.comment("an NV12 image written over it is never eliminated")
+    data, _, _ = video_frame(NV12, size=64)
+    y_bytes = 4096
+    image = data[:y_bytes] + bytes(4096) + data[y_bytes:] + bytes(8192 - (len(data) - y_bytes))
+    case.count_reset()
+    assert "eliminated" not in case.write(video.base, image, 1024)
+    case.idle()
+    case.count_writes(video.hdr, video.hdr + HDR_STRIDE, video.sb_count)
+    case.check()
+    back, resp = case.read(video.base, len(image), 2048)
+    assert back == image and resp == 0
+
+
+def yuv_empty_planes(case, rng):
+    nv12, _, _ = video_frame(NV12, size=128)
+    p010, _, _ = video_frame(P010, size=128)
+    uv_only = nv12[16 * 1024:24 * 1024]
+    y_only = p010[:8 * 1024]
+    layouts = [(0, NV12, 2, 0, uv_only), (1, P010, 2, 2, y_only), (2, NV12, 1, 9, nv12[:4096])]
+    surfaces = [(case.video(s, code, pages, plane), data) for s, code, pages, plane, data in layouts]
+    case.frame()
+    for d, data in surfaces:
+        assert d.plane_sbs(0) == 0 or d.plane_sbs(1) == 0
+        case.comment(f"surface format {d.fmt}, plane offset {d.plane}: one plane only")
+        write_frame(case, d, data, 1024, 1024)
+    for d, data in surfaces:
+        case.count_reset()
+        assert set(case.write(d.base, data, 512)) == {"eliminated"}
+        case.idle()
+        case.count_surface(d, 0)
+    for s in range(3):
+        case.counters(s)
+
+
+class SlotTracker:
+    """Which descriptor committed each header of a surface last, and which body slots later commits wrote.
+
+    After SURF_PLANE moves, a good compressed header can name a body slot that a commit under the other boundary
+    has since written, or one that belongs to another SB. Both decode to unspecified bytes, so such SBs are not
+    read.
+    """
+
+    def __init__(self):
+        self.owner = {}
+        self.slots = []
+        self.seq = 0
+
+    def commit(self, d, js):
+        self.seq += 1
+        for j in js:
+            lo = d.body_addr(j, 0)
+            self.owner[j] = (d, self.seq)
+            self.slots.append((self.seq, lo, lo + 2 * d.sb_format(j).sb_bytes, d.plane))
+
+    def defined(self, d, j):
+        owner, seq = self.owner[j]
+        if owner.sb_offset(j) != d.sb_offset(j):
+            return False
+        lo = d.body_addr(j, 0)
+        hi = lo + 2 * d.sb_format(j).sb_bytes
+        return not any(later > seq and start < hi and stop > lo and plane != owner.plane
+                       for later, start, stop, plane in self.slots)
+
+
+def video_read_back(case, d, tracker):
+    """Reads of a whole video surface against the model, each faulty SB alone, undefined SBs left out."""
+    groups = []
+    for j in range(d.sb_count):
+        addr = d.base + d.sb_offset(j)
+        size = d.sb_format(j).sb_bytes
+        raw = case.fbc.dram.read(d.hdr_addr(j), 32)
+        faulty = bool(model.header_faults(raw, d.fmt, d.sb_plane(j)))
+        if not faulty and model.parse_header(raw).mode == model.MODE_COMPRESSED and not tracker.defined(d, j):
+            continue
+        last = groups[-1] if groups else None
+        if (not faulty and last and not last[3] and last[0] + last[1] == addr and last[2] == size
+                and last[1] < 16 * size):
+            last[1] += size
+        else:
+            groups.append([addr, size, size, faulty])
+    for addr, length, size, faulty in groups:
+        _, resp = case.read(addr, length, size)
+        assert resp == (2 if faulty else 0)
+    if case.fbc.irq & model.IRQ_RD_HDR_ERR:
+        case.expect_irq(model.IRQ_RD_HDR_ERR)
+
+
+def yuv_frame_plane_move(case, rng):
+    # SURF_PLANE moves between 4 and 3 pages, so Y page 3 and the first UV page trade places.
+    data, plane, pages = video_frame(NV12, size=128)
+    assert plane == 4
+    d4 = case.video(0, NV12, pages, 4)
+    d3 = model.Descriptor(NV12, 1, d4.base, pages, d4.hdr, d4.body, d4.sig, plane=3)
+    case.frame()
+    write_frame(case, d4, data)
+    tracker = SlotTracker()
+    tracker.commit(d4, range(d4.sb_count))
+    first_uv = d4.plane_base(1)
+
+    case.comment("half-SB burst to the first UV SB accepted, plane moved and FRAME written before its W beats")
+    half = rng.integers(0, 256, 256, dtype=np.uint8).tobytes()
+    case.aw(3, first_uv + 256, 5, INCR, sb_beats(half), first=0)
+    tracker.commit(d4, [d4.plane_sbs(0)])
+    case.program(0, d3)
+    case.frame_start()
+    case.wait(0x100)
+    case.expect_status(0x2, 0x2, 0x200)
+    case.w_rest()
+    case.sync()
+    case.frame_wait()
+    case.idle()
+    video_read_back(case, d3, tracker)
+
+    case.comment("back to the old boundary, the old image with the merged half SB")
+    case.program(0, d4)
+    case.frame()
+    back, resp = case.read(d4.base, len(data), 2048)
+    offset = first_uv - d4.base
+    assert resp == 0 and back == data[:offset + 256] + half + data[offset + 512:]
+
+    # The FRAME may close the buffer of the half SB after some of its beats and open another for the rest, so
+    # the live half of that SB is not known from here on, and memory is compared by its counts only.
+    case.comment("new frame under the moved boundary")
+    case.program(0, d3)
+    case.frame()
+    image, _, _ = video_frame(NV12, "smptebars", 128)
+    case.count_reset()
+    case.write(d3.base, image, 1024)
+    case.idle()
+    case.count_surface(d3)
+    case.read(d3.base, len(image), 2048)
+    tracker.commit(d3, range(d3.sb_count))
+
+    # Under plane 3 the UV SBs are j = 48 to 71. After the move back to plane 4, j = 48 to 63 name the Y SBs
+    # of page 3, which the writes below fill while the reads of the old UV SBs still wait for RREADY.
+    case.comment("UV reads queued behind held R beats across a FRAME that moves the plane back")
+    case.hold_r(0xC00)
+    n0 = d3.plane_sbs(0)
+    for k in range(12):
+        case.ar(k % 4, d3.base + d3.sb_offset(n0 + k), 16, 5, INCR)
+    case.wait(0x80)
+    case.program(0, d4)
+    case.frame_start()
+    for k in range(12):
+        assert d4.sb_plane(n0 + k) == 0
+        case.aw(4 + k % 4, d4.base + d4.sb_offset(n0 + k), 5, INCR, sb_beats(smooth_sb("R8", rng).tobytes()))
+    tracker.commit(d4, range(n0, n0 + 12))
+    case.frame_wait()
+    case.sync()
+    case.idle()
+    video_read_back(case, d4, tracker)
+
+
+def yuv_format_switch(case, rng):
+    rgba = frame_in(RGBA8)[:16 * 1024]
+    d_rgba = case.surface(0, RGBA8, 4)
+    case.frame()
+    write_frame(case, d_rgba, rgba)
+    nv12, plane, pages = video_frame(NV12, size=128)
+    moved = (HDR_BASE + 8 * HDR_STRIDE, BODY_BASE + 8 * BODY_STRIDE, SIG_BASE + 8 * SIG_STRIDE)
+    d_nv12 = model.Descriptor(NV12, 1, d_rgba.base, pages, *moved, plane=plane)
+    for lo, span in zip(moved, (HDR_STRIDE, BODY_STRIDE, SIG_STRIDE)):
+        case.region(lo, lo + span)
+
+    case.comment("RGBA8 reads and writes in flight when FRAME switches the surface to YUV420_8 on new buffers")
+    case.hold_r(0x400)
+    for k in range(6):
+        case.ar(k % 4, d_rgba.base + 1024 * k, 32, 5, INCR)
+    fresh = [smooth_sb(RGBA8, rng).tobytes() for _ in range(4)]
+    for k in range(4):
+        case.aw(8 + k, d_rgba.base + 1024 * (8 + k), 5, INCR, sb_beats(fresh[k]))
+    case.program(0, d_nv12)
+    case.frame_start()
+    for offset in range(0, len(nv12), 4096):
+        case.aw(12 + offset // 4096 % 4, d_nv12.base + offset, 5, INCR, sb_beats(nv12[offset:offset + 4096]))
+    case.frame_wait()
+    case.sync()
+    case.idle()
+    # Buffers closed by the FRAME in mid-burst commit twice, so only the new buffers have a known image.
+    case.check([(lo, lo + span) for lo, span in zip(moved, (HDR_STRIDE, BODY_STRIDE, SIG_STRIDE))])
+    back, resp = case.read(d_nv12.base, len(nv12), 1024)
+    assert back == nv12 and resp == 0
+
+    case.comment("back to RGBA8 on the old buffers")
+    case.program(0, d_rgba)
+    case.frame()
+    back, resp = case.read(d_rgba.base, len(rgba), 2048)
+    assert resp == 0 and back[8 * 1024:12 * 1024] == b"".join(fresh)
+    case.count_reset()
+    assert set(case.write(d_rgba.base, back, 1024)) == {"written"}
+    case.idle()
+    case.count_surface(d_rgba)
+    case.read(d_rgba.base, len(back), 2048)
+
+
+def yuv_counters(case, rng):
+    surfaces = [video_small(case, 0, NV12), video_small(case, 1, P010)]
+    case.frame()
+    for s, (d, data) in enumerate(surfaces):
+        case.comment(f"surface {s}: first frame, counters polled while the SBs commit")
+        case.watch(s)
+        assert set(case.write(d.base, data, 1024)) == {"written"}
+        case.idle()
+        case.unwatch(s)
+        case.counters(s)
+
+        case.comment(f"surface {s}: identical second frame")
+        saved, elim = case.fbc.counters(s)
+        case.watch(s)
+        assert set(case.write(d.base, data, 512)) == {"eliminated"}
+        case.idle()
+        case.unwatch(s)
+        plane_saved = d.plane_sbs(0) * d.coding(0).sb_bytes + d.plane_sbs(1) * d.coding(1).sb_bytes
+        assert case.fbc.counters(s) == (saved + plane_saved, elim + d.sb_count)
+        case.counters(s)
+    case.check()
+
+
+def yuv_reset_mid_commit(code):
+    def run(case, rng):
+        d, old = video_small(case, 0, code)
+        case.frame()
+        write_frame(case, d, old)
+        # Frame B moves every SB one place along its own plane.
+        sbs = video_sbs(d, old)
+        n0 = d.plane_sbs(0)
+        y = [data for _, data, _ in sbs[:n0]]
+        uv = [data for _, data, _ in sbs[n0:]]
+        new = b"".join(y[1:] + y[:1] + uv[1:] + uv[:1])
+        j = next(j for j in range(n0 + 4, d.sb_count) if sbs[j][1] != new[d.sb_offset(j):d.sb_offset(j) + sbs[j][2]]
+                 and model.encode_sb(d.sb_format(j), new[d.sb_offset(j):d.sb_offset(j) + sbs[j][2]]).mode == 1)
+
+        case.comment(f"reset between the signature B and the header AW of UV SB {j}")
+        case.reset_after_b(d.sig_addr(j), d.sig_addr(j + 1))
+        case.write(d.base, new, 1024)
+        case.wait_reset()
+        case.program(0, d)
+        case.frame()
+        for plane in (0, 1):
+            lo = d.plane_base(plane) - d.base
+            hi = lo + d.plane_bytes(plane)
+            case.read_either(d.base + lo, old[lo:hi], new[lo:hi], d.coding(plane).sb_bytes)
+
+        case.comment("the new frame again")
+        case.ops.append(f"write {d.base:x} {len(new):x} 400 {case.file('hex', beat_lines(new))}")
+        case.idle()
+        back, _ = case.read(d.base, len(new), 2048)
+        assert back == new
+    return run
+
+
 CASES = {
     "frame_rgba8_testsrc2": frame_case(RGBA8, "testsrc2"),
     "frame_rgba8_smptebars": frame_case(RGBA8, "smptebars"),
@@ -1169,10 +1719,25 @@ CASES = {
     "hdr_read_retry": hdr_read_retry,
     "pt_read_rates": pt_read_rates,
     "pt_mixed_reads": pt_mixed_reads,
+    "frame_nv12_testsrc2": frame_video(NV12),
+    "frame_p010_testsrc2": frame_video(P010),
+    "yuv_solid_raw": yuv_solid_raw,
+    "yuv_partial": yuv_partial,
+    "yuv_corrupt_header": yuv_corrupt_header,
+    "yuv_stale_r8": yuv_stale_r8,
+    "yuv_empty_planes": yuv_empty_planes,
+    "yuv_frame_plane_move": yuv_frame_plane_move,
+    "yuv_format_switch": yuv_format_switch,
+    "yuv_counters": yuv_counters,
+    "yuv_reset_mid_commit": yuv_reset_mid_commit(NV12),
+    "yuv10_reset_mid_commit": yuv_reset_mid_commit(P010),
 }
 
 
 def main():
+    # The edge cases import this module, so they join the table here rather than at import.
+    from video_edge_cases import CASES as VIDEO_EDGE_CASES
+    CASES.update(VIDEO_EDGE_CASES)
     parser = argparse.ArgumentParser(description="Write a top-level test case folder.")
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("outdir")
