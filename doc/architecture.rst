@@ -77,7 +77,8 @@ Units
        elimination decision, signature write data, header completion, poison flag
      - 4 signature and header slots
    * - ``skf_enc_xform``
-     - format unpack, YCoCg-R, FP16 mapping, prediction, zigzag
+     - beat and coding format register, format unpack, low-bit flag of Y10 and UV10, YCoCg-R, FP16 mapping,
+       prediction, zigzag
      - one tile row of context
    * - ``skf_enc_pack``
      - width selection, raw and solid escapes, bit packing, byte packing into body beats, header length and mode
@@ -180,8 +181,10 @@ Write path
 #. A full buffer closes two cycles after the beat that completes it reaches the fill stage. It also closes when a
    read of X hits it, when FRAME or INVALIDATE is written, or when another SB needs a buffer and none is free (the
    least recently written FILL buffer closes). Only a partial buffer that the burst in progress will still write
-   stays open. An INCR burst never returns to an SB it has left, and a WRAP burst (512 bytes at most) touches two
-   SBs at most. A buffer whose prefetch has not started yet (see same-SB ordering below) is not closed.
+   stays open. An INCR burst never returns to an SB it has left. A WRAP burst (512 bytes at most) touches two SBs
+   at most, but in 256-byte SBs (R8 or the Y plane of YUV420_8) it can return to the SB it started in, so the
+   buffers of both SBs of its window stay open until its last beat. A buffer whose prefetch has not started yet
+   (see same-SB ordering below) is not closed.
 #. A closed partial buffer merges. The old body is fetched on the body stream with the old header from the
    prefetch, and ``skf_dec`` writes the decoded SB into the holes through the inverted byte mask. A solid old SB
    fills the holes with its colour. A faulty old header fills them with zeros and raises MERGE_HDR_ERR. An old
@@ -197,13 +200,14 @@ Write path
    * the sixteen new CRCs equal the prefetched signatures;
    * the digest of the prefetched signatures equals the digest in the old header;
    * the old header is not faulty and has sig_valid set;
-   * its format, epoch and body_page equal those of the surface's active descriptor;
+   * its format and plane bit equal the SB format, its epoch equals the active epoch, and its body_page equals the
+     active body page (for a UV SB, ``uv_body_page``);
    * the surface has elimination enabled.
 
    An eliminated SB frees its buffer with no memory write. A merged SB is always written.
-#. Otherwise ``skf_sig_cache`` completes the header (digest, live half, epoch, body page, check code) from the mode
-   and lengths that ``skf_enc_pack`` produced, and the SB takes a commit entry in ``skf_wr_engine``. The request
-   carries a poison flag when the old header read failed twice.
+#. Otherwise ``skf_sig_cache`` completes the header (digest, live half, SB format, epoch, body page, check code)
+   from the mode and lengths that ``skf_enc_pack`` produced, and the SB takes a commit entry in ``skf_wr_engine``.
+   The request carries a poison flag when the old header read failed twice.
 #. ``skf_wr_engine`` issues the data writes of its entries (poisoned header, body, signatures) in allocation
    order, and a header AW, which retires an entry, goes ahead of them. The first data write of an entry waits until
    no reader of X is registered. The engine presents the keys in allocation order and lets the first write go after
@@ -248,6 +252,9 @@ Read path
 
 #. ``skf_rd_front`` accepts AR and splits the burst into SB pieces (INCR and WRAP). A FIXED read to a surface, or a
    WRAP read whose length is not 2, 4, 8 or 16, gets SLVERR and raises ILLEGAL. AxSIZE above 5 is taken as 5.
+   A WRAP burst that fits in one SB is one piece with a wrap mask. A larger one (a 512-byte window over 256-byte
+   SBs) walks both SBs of its window as plain runs, so when it starts inside an SB it makes two pieces of that SB,
+   the first and the last, and each has its own hazard check.
    Pieces are processed in arrival order. Per slave ID, surface and pass-through reads are never in flight
    together, and a read of the other class waits until that ID drains. The same holds for writes.
 #. Hazard check. When X is in an assembly buffer or a commit entry, the piece waits until every such write present
@@ -337,7 +344,7 @@ it to the coding format, and S, T, the beat count and the solid pixel bytes all 
 encoder and decoder work on coding formats only (R8, RG8, RGB565, RGBA8, RGB10A2, RGBA16F, Y10 and UV10), and the
 header builder, the header check and the elimination compare work on SB formats. A Y-plane SB of a YUV420_8 surface
 is therefore coded exactly as R8 but writes format 6 and plane 0 into its header, so a header left by an R8 image
-never passes for it (design review YR1).
+never passes for it.
 
 Descriptor. When FRAME applies a descriptor, ``skf_regs`` also derives three fields of the active copy from the
 base, size, body base and plane offset:
@@ -355,13 +362,14 @@ cache, decoder jobs and the read buffers, which need no new state.
 
 Coding of 10-bit planes. Y10 and UV10 code the ten significant bits of each 16-bit word. The encoder's unpack
 stage flags a tile in which any word has a nonzero bit in 5:0, and the packer stores such a tile raw whatever its
-coded length, so every byte still round-trips. The decoder restores a coded sample as ``v << 6``.
+coded length, so every byte still round-trips. ``skf_dec_pack`` restores a coded sample as ``v << 6``, with bits
+5:0 zero.
 
 Descriptor changes. A change of SURF_PLANE on a video surface is a descriptor change, as in "FRAME and
 INVALIDATE", because the same (surface, j) names another SB afterwards. The FRAME drain covers read pieces,
 decoder jobs and slots as well as buffers and commit entries, so a burst accepted before FRAME that sends its W
 beats after it still closes under the old descriptor, and no read that captured the old descriptor meets a write
-that captured the new one (design review YR2 and YR3).
+that captured the new one.
 
 Rates. Each SB costs a header and a signature round trip on the write path and a header round trip on the read
 path whatever its size, and an assembly buffer or decompressed SB buffer holds one SB. The small-SB planes
@@ -497,19 +505,30 @@ and the 16-beat pass-through W buffer are flops.
 Pipelines and budgets
 ---------------------
 
-The constraints leave 900 ps, 30% of the 3.0 ns period, to the logic outside the block on every input and output,
-``rst_ni`` included. At 3.0 ns a stage holds about two dependent 32-bit adds at the slow corner. These paths are
-pipelined:
+The constraints (``syn/skf_top.sdc``) leave 900 ps, 30% of the 3.0 ns period, to the logic outside the block on
+every input and output, ``rst_ni`` included. Port delays are counted from the clock of the SoC registers behind the
+ports. Those registers hang on the same clock tree as ours, so they see the same tree latency as the block's
+registers. Two virtual clocks carry that latency as source latency. Every -max delay names the one with 385 ps, the
+routed tree's insertion delay at WC, and every -min delay the one with 248 ps, its insertion delay at BC (both from
+``make pnr``). Setup is signed off at WC and hold at BC, and the tree is 137 ps slower at WC, so a single figure
+would ease setup or hold. Before the clock tree is built, ``clk_i`` is ideal with a network latency of 385 ps, which
+gives setup the relation that the tree will give. Hold is repaired on the built tree only.
 
-* width selection: zigzag, OR over fifteen residuals, leading one, width code and tile bit count (2 stages);
+At 3.0 ns a stage holds about two dependent 32-bit adds at the slow corner. These paths are pipelined:
+
+* encoder front: beat and coding format register, format flag and beat place decode, colour transform into the
+  tile accumulator, prediction and zigzag (4 stages). The coding format is registered with the beat ahead of its
+  decode, at the cost of one cycle of encoder latency, because the beat path from the assembly buffers leaves no
+  time for both in one cycle;
+* width selection: OR over fifteen residuals, leading one, width code and tile bit count (2 stages);
 * packing: residual placement at offsets ``i*w`` (2 stages), byte alignment into body beats (1 stage), and a tile
   offset prefix of one add per tile;
 * decoder: length prefix sums over sixteen 8-bit lengths (2 stages, before the body arrives), field extraction
   (4 stages: record align, width codes and field offsets, field shift, residual select), inverse prediction
   along the anti-diagonals of the tile (3 stages of two adds);
-* surface decode: 16 pairs of 40-bit compares with the plane compare beside them, and a priority pick with the
-  plane base subtracted (2 stages), CRC-32 of 32 bytes (1 stage), header
-  check code (1 stage).
+* surface decode: for each of the 16 surfaces, page compares against the base, the end and the plane split,
+  then a priority pick, the plane base subtracted and the SB index (2 stages);
+* CRC-32 of 32 bytes (1 stage) and the header check code (1 stage).
 
 Read latency. From the handshake of the last body beat of an SB on the master to the first R beat of that SB on
 the slave takes at most 14 cycles when the decoder is free as the body lands, in a linear scan as well as for a
@@ -643,55 +662,53 @@ reached the client earlier, and the wait costs no throughput.
 Protocol models
 ---------------
 
-Two Murphi models check the ordering between the write commit and reads. They were written before the RTL of
-``skf_wr_engine``, ``skf_hdr_cache`` and the hazard logic of ``skf_rd_front``, and ``make model`` runs them outside
-CI. Both check safety invariants and a liveness property (from every state, a state with nothing in flight can be
-reached), which is the deadlock check, and both pass.
+Two Murphi models check the ordering between the write commit and reads. ``make model`` builds them with rumur and
+runs them, outside CI. Each checks safety invariants and deadlock, in the sense that from every state a state with
+nothing in flight can be reached, and both pass.
 
-``dv/protocol/skf_commit.m`` is the message model. It has one SB, two client writes (full or partial, so one can
-merge), two reads one after the other, one slot, one header cache entry and one FRAME that moves the surface to a
-second set of buffers. The memory serves every request and returns every response in any order, and a response in
-a state that does not expect it is an error. It checks that:
+.. list-table::
+   :header-rows: 1
 
-* the header is written only after its body and signature responses;
-* no read returns data older than the last B given for X;
-* memory always decodes to a whole image that was posted, and to the last one when nothing is in flight;
+   * - model
+     - states
+     - run time
+   * - ``skf_commit``
+     - 1,204,827
+     - 42 s
+   * - ``skf_wrpipe``
+     - 332,649
+     - 50 s
+
+The figures come from ``make model``, and building each model takes about 15 s more.
+
+Both models follow the write-after-read rule of the RTL:
+
+* a read of X is registered from the end of its hazard wait until its body fetch has ended;
+* the first write of a commit waits while any reader of X is registered;
+* a slot allocated while a write of X is in flight starts stale.
+
+Setting ``REGISTER_AT_ACCEPT`` to 1 brings back the earlier rule, which registered a reader at acceptance, and both
+models then report its deadlock.
+
+``dv/protocol/skf_commit.m`` is the message model. It has one SB, two client writes (full or partial), two reads
+one after the other, one slot, one header cache entry and one FRAME, which moves the surface to a second set of
+buffers. Up to two errors hit one old header read, so the retry either succeeds or the commit ends in the poisoned
+header and a body in half 0. Memory serves requests in any order. The model checks that:
+
+* the header is written after its body, its signatures and the poisoned header;
+* a body goes into half 0 only over the poisoned header;
+* no read returns data older than the last B, and no read sees the poisoned header;
+* memory holds a posted image, or the poisoned header while its commit is in flight, and the last image when idle;
 * no elimination drops a needed write;
-* a cached header and a non-stale slot match memory when nothing is in flight.
+* the header cache and a slot that is not stale match memory when idle.
 
-It leaves out slot pressure, several IDs, pass-through, merges of a faulty header, reset and master errors.
+It leaves out write errors, reset, slot pressure, several IDs, pass-through and corrupt headers other than the
+poisoned one. A run with a read error has no FRAME and only one read. A reader registers in the same step that ends
+its wait, where the RTL takes up to two cycles.
 
-``dv/protocol/skf_wrpipe.m`` is the pipeline model. One rule is one clock cycle of the write front, the assembly
-buffer table (2 buffers), the commit table (2 entries) and the registered-reader table (one reader that fills the
-header cache), with only the stalls and bypasses listed in the write path above. Memory responses arrive between
-cycles in any order. The SB has two halves, so a write can be full or partial, and the descriptor has a format, a
-body page and a one-bit epoch that wraps. It includes one reset at any point (descriptors reprogrammed with any
-format and page, epoch restarting), up to two errors on one old header read, so that its retry succeeds or fails
-and leads to the poisoned header, one error on the poisoned header, body, signature or header write (a header may
-be stored in spite of its error), one FRAME with any new format and page in runs without master errors, and writes
-to other SBs that close a FILL buffer. It checks the same properties as the message model, with the data a read
-decodes when its body fetch ends, plus elimination against the digest, epoch, body page and format. After both old
-header reads fail, the SB must decode to a posted image or read as SLVERR through the poisoned header. It leaves
-out slots, bursts that end partway through a body (the body half is never live while it is written), corrupt
-headers other than the poisoned one, errors on the signature prefetch, the merge body read and client header reads,
-a write error after a retry that succeeded, body and signature writes stored in spite of an error, and more than
-two writes.
+``dv/protocol/skf_wrpipe.m`` models the write pipeline, one rule per clock cycle, with memory completing requests
+between cycles in any order. It is cut as follows:
 
-Both models keep constants that select the earlier form of each settled rule, and every such variant fails except
-one. Without the epoch compare the pipeline model still passes, because its descriptor changes keep the header and
-signature bases, so the epoch guards only base changes that the model leaves out. The models found these faults,
-whose fixes are the rules stated above:
-
-* A reader that registers while X is still in an assembly buffer waits for that write, and the write's body (or
-  first) write waited for every registered reader, so the two waited for each other. The models fix this by letting
-  the first write wait only for readers registered before its buffer was allocated, with a reader registering at
-  acceptance. The RTL reaches the same outcome differently: a piece registers only at the end of its hazard wait,
-  and the first write waits for every registered reader. Readers that passed their check before the buffer was
-  allocated are waited for, and readers that wait for the write never are. The models keep registration at
-  acceptance and do not check this form.
-* A compressed old header of another format put the new body into half 0, which can be its own live half. A reset
-  before the new header then left the old header over an overwritten body, and an identical rewrite of the old
-  image was eliminated. Placement now uses the half field of any header with a good check code and mode.
-
-They also reproduce a solid write overtaken by an old header fill, a descriptor change dropping cached data while
-an old read is still queued, and the eliminations that the digest, body page and format checks prevent.
+* no run has a FRAME together with a master error or a reset, or a write error together with a reset;
+* a reset comes only while no read is in flight, and it changes both the format and the body page or neither;
+* signature writes never fail.

@@ -54,7 +54,6 @@ Pixel formats
      - 2048
      - 128
      - Y (16), Co (17), Cg (17), A (16)
-
    * - 6
      - YUV420_8
      - 1 (Y), 2 (UV)

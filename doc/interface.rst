@@ -572,8 +572,8 @@ the AW or AR handshake, and the W order is the order in which the slave took the
      - Free whether the read sees that write. The read of X returns the image left by a prefix of the W beats to
        X in W order. The prefix holds every beat of the writes whose B was given before the read was accepted.
        Each SB piece of a burst may see a different prefix. A WRAP burst that starts inside an SB and wraps back
-       to it (16 beats over 256-byte SBs) makes two pieces of that SB, the first and the last, and the two may
-       see different prefixes.
+       to it (a 512-byte window over the 256-byte SBs of R8 or of a YUV420_8 Y plane) makes two pieces of that
+       SB, the first and the last, and the two may see different prefixes.
    * - write of SB X accepted while an earlier read of X is fetching
      - A read of X waits for every write of X that is in an assembly buffer or commit entry when it is checked.
        The write's first memory write waits for the reads of X registered by then (see "Commit order"), so these
