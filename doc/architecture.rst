@@ -655,8 +655,8 @@ The 26 cycles of RG8 and RGB565 are spent waiting for the decoder, which takes j
 these formats, headers arrive in bursts, and a job whose header came late holds the jobs behind it while its body
 is fetched. In the worst SB of both scans the decoder spent 32 cycles on the two SBs before it. The first of them
 had just received its body, and the second is solid and has no body. The body of the worst SB landed 18 cycles
-into that work and waited 14 cycles. Its AR had been issued with 52 cycles of work queued, below FETCH_LEAD, so neither
-the lead nor a queue held it back. R returned the three SBs back to back, so in AXI order the data could not have
+into that work and waited 14 cycles. Its AR had been issued with 52 cycles of work queued, below FETCH_LEAD, so
+neither the lead nor a queue held it back. R returned the three SBs back to back, so in AXI order the data could not have
 reached the client earlier, and the wait costs no throughput.
 
 Protocol models
