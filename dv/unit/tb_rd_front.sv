@@ -482,6 +482,20 @@ module tb_rd_front;
     repeat (20) @(posedge clk);
     if (got_pieces != exp_pieces - 1) fail("piece passed before its commit retired");
 
+    // buffer 1 moves into the younger commit entry 6 and is freed
+    ce_alloc_valid <= 1'b1;
+    ce_alloc.ab <= AB_IDX_W'(1);
+    ce_alloc.entry <= CE_IDX_W'(6);
+    ce_valid[6] <= 1'b1;
+    ce_key[6] <= key;
+    @(posedge clk);
+    ce_alloc_valid <= 1'b0;
+    ab_busy[1] <= 1'b0;
+    ab_free[1] <= 1'b1;
+    @(posedge clk);
+    ab_free[1] <= 1'b0;
+    repeat (4) @(posedge clk);
+
     // hold the piece in the output, where it counts as a reader
     piece_ready  <= 1'b0;
     ce_retire[5] <= 1'b1;
@@ -503,7 +517,30 @@ module tb_rd_front;
     if (war_busy) fail("reader reported after the piece left");
     if (got_pieces != exp_pieces) fail("hazard piece missing");
     war_key_valid <= 1'b0;
-    ab_busy[1] <= 1'b0;
+
+    // a read that finds only commit entry 6 of its key waits for it to retire
+    request.id = 4'd6;
+    request.addr = ADDR_W'(surf_base(2) + 3 * 1024 + 256);
+    request.len = 8'd0;
+    expect_piece(6, 2, 3, 256, 5, (1 << SB_OFS_W) - 1, 1'b0, 1'b0, 1'b1);
+    count_beat();
+    close_burst();
+    ar <= request;
+    ar_valid <= 1'b1;
+    repeat (20) @(posedge clk);
+    if (got_pieces != exp_pieces - 1) fail("piece passed a pending commit entry");
+
+    // retire entry 6
+    ce_retire[6] <= 1'b1;
+    ce_valid[6]  <= 1'b0;
+    @(posedge clk);
+    ce_retire[6] <= 1'b0;
+    waited = 0;
+    while (got_pieces != exp_pieces && waited < 10) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (got_pieces != exp_pieces) fail("piece did not pass after commit entry 6 retired");
     repeat (20) @(posedge clk);
   endtask
 
@@ -685,7 +722,7 @@ module tb_rd_front;
     @(posedge clk);
 
     hazard_test();
-    bursts_sent = 1;
+    bursts_sent = 2;
     pt_switch_test();
 
     burst_limit = NumBursts;

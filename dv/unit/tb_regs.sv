@@ -275,6 +275,11 @@ module tb_regs;
     expect_read(surf_reg(2, SurfEpoch), 32'd3, "epoch after a format change");
     expect_desc(2, 29'h0000_1020, 28'h000_0ff0, 28'h000_1fe0, "RGBA8 with a plane offset");
 
+    // SURF_EPOCH ignores writes, with no PSLVERR
+    reg_write(surf_reg(2, SurfEpoch), 32'h5a5a_a5c4);
+    expect_read(surf_reg(2, SurfEpoch), 32'd3, "epoch after a write to it");
+    if (desc[2].epoch !== EPOCH_W'(3)) fail("write to SURF_EPOCH changed the active epoch");
+
     // SAVED takes the bytes of the count event as given
     @(negedge clk);
     count = '{surf: SURF_W'(2), eliminated: 1'b1, bytes_saved: 12'd512};
