@@ -90,9 +90,9 @@ module skf_dec #(
 
   // PREFIX SUMS, STAGE 1
   // From here on body_beats holds the beats that the job takes, zero without a body.
-  logic j1_valid_q;
-  job_t j1_job_q;
-  logic [NUM_TILES-1:0][PrefixW-1:0] j1_prefix_q;  // inclusive sum inside each group of four
+  logic prefix_valid_q;
+  job_t prefix_job_q;
+  logic [NUM_TILES-1:0][PrefixW-1:0] prefix_sum_q;  // inclusive sum inside each group of four
   logic [NUM_TILES-1:0][PrefixW-1:0] prefix;
   logic [NUM_TILES-1:0][LEN_W-1:0] job_length;
 
@@ -110,51 +110,51 @@ module skf_dec #(
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) j1_valid_q <= 1'b0;
-    else j1_valid_q <= job_accept;
+    if (!rst_ni) prefix_valid_q <= 1'b0;
+    else prefix_valid_q <= job_accept;
   end
 
   always_ff @(posedge clk_i) begin
     if (job_accept) begin
-      j1_job_q.to_ab <= job_i.to_ab;
-      j1_job_q.destination <= job_i.dest;
-      j1_job_q.code <= sb_code(job_i.sb_fmt);
-      j1_job_q.solid <= job_i.solid;
-      j1_job_q.error <= job_i.err;
-      j1_job_q.length <= job_i.len;
-      j1_job_q.colour <= job_i.colour;
-      j1_job_q.body_beats <= job_beats;
-      j1_prefix_q <= prefix;
+      prefix_job_q.to_ab <= job_i.to_ab;
+      prefix_job_q.destination <= job_i.dest;
+      prefix_job_q.code <= sb_code(job_i.sb_fmt);
+      prefix_job_q.solid <= job_i.solid;
+      prefix_job_q.error <= job_i.err;
+      prefix_job_q.length <= job_i.len;
+      prefix_job_q.colour <= job_i.colour;
+      prefix_job_q.body_beats <= job_beats;
+      prefix_sum_q <= prefix;
     end
   end
 
   // PREFIX SUMS, STAGE 2
-  logic j2_valid_q;
-  job_entry_t j2_entry_q;
+  logic entry_valid_q;
+  job_entry_t entry_q;
   logic [NUM_TILES-1:0][OffsetW-1:0] tile_end;
 
   logic [3:0][OffsetW-1:0] group_base;
 
   assign group_base[0] = '0;
-  assign group_base[1] = OffsetW'(j1_prefix_q[3]);
-  assign group_base[2] = group_base[1] + OffsetW'(j1_prefix_q[7]);
-  assign group_base[3] = group_base[2] + OffsetW'(j1_prefix_q[11]);
+  assign group_base[1] = OffsetW'(prefix_sum_q[3]);
+  assign group_base[2] = group_base[1] + OffsetW'(prefix_sum_q[7]);
+  assign group_base[3] = group_base[2] + OffsetW'(prefix_sum_q[11]);
 
   always_comb begin
     for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
-      tile_end[tile] = group_base[tile/4] + OffsetW'(j1_prefix_q[tile]);
+      tile_end[tile] = group_base[tile/4] + OffsetW'(prefix_sum_q[tile]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) j2_valid_q <= 1'b0;
-    else j2_valid_q <= j1_valid_q;
+    if (!rst_ni) entry_valid_q <= 1'b0;
+    else entry_valid_q <= prefix_valid_q;
   end
 
   always_ff @(posedge clk_i) begin
-    if (j1_valid_q) begin
-      j2_entry_q.job <= j1_job_q;
-      j2_entry_q.tile_end <= tile_end;
+    if (prefix_valid_q) begin
+      entry_q.job <= prefix_job_q;
+      entry_q.tile_end <= tile_end;
     end
   end
 
@@ -171,8 +171,8 @@ module skf_dec #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (j2_entry_q),
-      .in_valid_i (j2_valid_q),
+      .in_data_i  (entry_q),
+      .in_valid_i (entry_valid_q),
       .in_ready_o (queue_in_ready),
       .out_data_o (queue_entry),
       .out_valid_o(queue_valid),
@@ -353,7 +353,7 @@ module skf_dec #(
     end
   end
 
-  // X1: RECORD ALIGN
+  // RECORD ALIGN
   // The window is a ring of beats. Five beats from the record's first beat cover any record, and a
   // byte shift inside them puts the record at bit 0.
   localparam int unsigned SpanBeats = RecordW / DATA_W + 1;
@@ -393,33 +393,33 @@ module skf_dec #(
   assign second = current_job_q.solid ? pattern[SecondW-1:0] :
       SecondW'(second_span >> {second_rotate[4:0], 3'd0});
 
-  logic x1_valid_q;
-  skf_code_e x1_code_q;
-  logic [Lanes-1:0] x1_raw_q;
-  tag_t x1_tag_q;
-  logic [RecordW-1:0] x1_record_q;
-  logic [SecondW-1:0] x1_second_q;
+  logic align_valid_q;
+  skf_code_e align_code_q;
+  logic [Lanes-1:0] align_raw_q;
+  tag_t align_tag_q;
+  logic [RecordW-1:0] align_record_q;
+  logic [SecondW-1:0] align_second_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) x1_valid_q <= 1'b0;
-    else x1_valid_q <= issue;
+    if (!rst_ni) align_valid_q <= 1'b0;
+    else align_valid_q <= issue;
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      x1_code_q <= current_job_q.code;
-      x1_raw_q <= raw;
-      x1_tag_q.to_ab <= current_job_q.to_ab;
-      x1_tag_q.destination <= current_job_q.destination;
-      x1_tag_q.beat <= BEAT_W'(group_q) << group_shift(current_job_q.code);
-      x1_tag_q.last <= last_group;
-      x1_tag_q.error <= current_job_q.error || body_error;
-      x1_record_q <= record;
-      x1_second_q <= second;
+      align_code_q <= current_job_q.code;
+      align_raw_q <= raw;
+      align_tag_q.to_ab <= current_job_q.to_ab;
+      align_tag_q.destination <= current_job_q.destination;
+      align_tag_q.beat <= BEAT_W'(group_q) << group_shift(current_job_q.code);
+      align_tag_q.last <= last_group;
+      align_tag_q.error <= current_job_q.error || body_error;
+      align_record_q <= record;
+      align_second_q <= second;
     end
   end
 
-  // X2 TO X4: FIELD EXTRACTION
+  // FIELD EXTRACTION
   logic unpack_valid;
   skf_code_e unpack_code;
   logic [Lanes-1:0] unpack_raw;
@@ -432,12 +432,12 @@ module skf_dec #(
   ) u_unpack (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i (x1_valid_q),
-      .code_i  (x1_code_q),
-      .raw_i   (x1_raw_q),
-      .tag_i   (x1_tag_q),
-      .record_i(x1_record_q),
-      .second_i(x1_second_q),
+      .valid_i (align_valid_q),
+      .code_i  (align_code_q),
+      .raw_i   (align_raw_q),
+      .tag_i   (align_tag_q),
+      .record_i(align_record_q),
+      .second_i(align_second_q),
       .valid_o (unpack_valid),
       .code_o  (unpack_code),
       .raw_o   (unpack_raw),
@@ -446,7 +446,7 @@ module skf_dec #(
       .busy_o  (unpack_busy)
   );
 
-  // P1 TO P3: INVERSE PREDICTION
+  // INVERSE PREDICTION
   logic predict_valid;
   skf_code_e predict_code;
   logic [Lanes-1:0] predict_raw;
@@ -472,7 +472,7 @@ module skf_dec #(
       .busy_o  (predict_busy)
   );
 
-  // T1, T2: INVERSE TRANSFORM, PACK AND OUTPUT
+  // INVERSE TRANSFORM, PACK AND OUTPUT
   logic pack_busy;
 
   skf_dec_pack u_pack (
@@ -492,8 +492,8 @@ module skf_dec #(
       .busy_o       (pack_busy)
   );
 
-  assign idle_o = !j1_valid_q && !j2_valid_q && !queue_valid && !current_valid_q && !x1_valid_q &&
-      !unpack_busy && !predict_busy && !pack_busy && body_empty;
+  assign idle_o = !prefix_valid_q && !entry_valid_q && !queue_valid && !current_valid_q &&
+      !align_valid_q && !unpack_busy && !predict_busy && !pack_busy && body_empty;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -503,7 +503,7 @@ module skf_dec #(
       job_i
   ));
   a_job_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) j2_valid_q |-> queue_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid_q |-> queue_in_ready);
   a_job_queue_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= JobCountW'(JobDepth));
   a_jobs_pending :

@@ -57,7 +57,7 @@ module skf_dec_pack (
     return mapped[15] ? {1'b0, mapped[14:0]} : ~mapped;
   endfunction
 
-  // T1: INVERSE YCOCG-R
+  // INVERSE YCOCG-R
   // R is rebuilt as t + (Co - (Co >> 1)) so that it does not wait for B, which keeps the stage
   // at two dependent adds.
   word_grid_t word;
@@ -88,35 +88,35 @@ module skf_dec_pack (
     assign word[3][pixel] = value_i[3][pixel][WordW-1:0];
   end
 
-  logic t1_valid_q;
-  skf_code_e t1_code_q;
-  logic [Lanes-1:0] t1_raw_q;
-  logic t1_to_ab_q;
-  logic [DEST_IDX_W-1:0] t1_destination_q;
-  logic [BEAT_W-1:0] t1_beat_q;
-  logic t1_last_q;
-  logic t1_error_q;
-  word_grid_t t1_word_q;
+  logic transform_valid_q;
+  skf_code_e transform_code_q;
+  logic [Lanes-1:0] transform_raw_q;
+  logic transform_to_ab_q;
+  logic [DEST_IDX_W-1:0] transform_destination_q;
+  logic [BEAT_W-1:0] transform_beat_q;
+  logic transform_last_q;
+  logic transform_error_q;
+  word_grid_t transform_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) t1_valid_q <= 1'b0;
-    else t1_valid_q <= valid_i;
+    if (!rst_ni) transform_valid_q <= 1'b0;
+    else transform_valid_q <= valid_i;
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      t1_code_q <= code_i;
-      t1_raw_q <= raw_i;
-      t1_to_ab_q <= to_ab_i;
-      t1_destination_q <= destination_i;
-      t1_beat_q <= beat_i;
-      t1_last_q <= last_i;
-      t1_error_q <= error_i;
-      t1_word_q <= word;
+      transform_code_q <= code_i;
+      transform_raw_q <= raw_i;
+      transform_to_ab_q <= to_ab_i;
+      transform_destination_q <= destination_i;
+      transform_beat_q <= beat_i;
+      transform_last_q <= last_i;
+      transform_error_q <= error_i;
+      transform_word_q <= word;
     end
   end
 
-  // T2: FORMAT PACK
+  // FORMAT PACK
   logic [GroupBeats-1:0][DATA_W-1:0] packed_group;
   logic [GroupBeats*DATA_W-1:0] raw_bytes;
   logic [GroupBeats*DATA_W-1:0] pixel_bytes;
@@ -131,37 +131,41 @@ module skf_dec_pack (
 
   for (genvar pixel = 0; pixel < TILE_PIX; pixel++) begin : g_pack
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_raw
-      assign raw_bytes[DATA_W*lane+WordW*pixel+:WordW] = t1_word_q[lane][pixel];
-      assign rgba16f_bytes[64*pixel+16*lane+:16] = half_float(t1_word_q[lane][pixel]);
+      assign raw_bytes[DATA_W*lane+WordW*pixel+:WordW] = transform_word_q[lane][pixel];
+      assign rgba16f_bytes[64*pixel+16*lane+:16] = half_float(transform_word_q[lane][pixel]);
     end
     for (genvar tile = 0; tile < 2; tile++) begin : g_r8
-      assign r8_bytes[128*tile+8*pixel+:8] = t1_raw_q[tile] ?
-          t1_word_q[tile][pixel/2][8*(pixel%2)+:8] : t1_word_q[tile][pixel][7:0];
+      assign r8_bytes[128*tile+8*pixel+:8] = transform_raw_q[tile] ?
+          transform_word_q[tile][pixel/2][8*(pixel%2)+:8] : transform_word_q[tile][pixel][7:0];
     end
-    assign rg8_bytes[16*pixel+:16] = {t1_word_q[1][pixel][7:0], t1_word_q[0][pixel][7:0]};
-    assign y10_bytes[16*pixel+:16] = {t1_word_q[0][pixel][9:0], 6'd0};
+    assign rg8_bytes[16*pixel+:16] = {
+      transform_word_q[1][pixel][7:0], transform_word_q[0][pixel][7:0]
+    };
+    assign y10_bytes[16*pixel+:16] = {transform_word_q[0][pixel][9:0], 6'd0};
     assign uv10_bytes[32*pixel+:32] = {
-      t1_word_q[1][pixel][9:0], 6'd0, t1_word_q[0][pixel][9:0], 6'd0
+      transform_word_q[1][pixel][9:0], 6'd0, transform_word_q[0][pixel][9:0], 6'd0
     };
     assign rgb565_bytes[16*pixel+:16] = {
-      t1_word_q[0][pixel][5:1], t1_word_q[1][pixel][5:0], t1_word_q[2][pixel][5:1]
+      transform_word_q[0][pixel][5:1],
+      transform_word_q[1][pixel][5:0],
+      transform_word_q[2][pixel][5:1]
     };
     assign rgba8_bytes[32*pixel+:32] = {
-      t1_word_q[3][pixel][7:0],
-      t1_word_q[2][pixel][7:0],
-      t1_word_q[1][pixel][7:0],
-      t1_word_q[0][pixel][7:0]
+      transform_word_q[3][pixel][7:0],
+      transform_word_q[2][pixel][7:0],
+      transform_word_q[1][pixel][7:0],
+      transform_word_q[0][pixel][7:0]
     };
     assign rgb10a2_bytes[32*pixel+:32] = {
-      t1_word_q[3][pixel][1:0],
-      t1_word_q[2][pixel][9:0],
-      t1_word_q[1][pixel][9:0],
-      t1_word_q[0][pixel][9:0]
+      transform_word_q[3][pixel][1:0],
+      transform_word_q[2][pixel][9:0],
+      transform_word_q[1][pixel][9:0],
+      transform_word_q[0][pixel][9:0]
     };
   end
 
   always_comb begin
-    unique case (t1_code_q)
+    unique case (transform_code_q)
       CODE_R8: pixel_bytes = (GroupBeats * DATA_W)'(r8_bytes);
       CODE_RG8: pixel_bytes = (GroupBeats * DATA_W)'(rg8_bytes);
       CODE_Y10: pixel_bytes = (GroupBeats * DATA_W)'(y10_bytes);
@@ -171,8 +175,8 @@ module skf_dec_pack (
       CODE_RGB10A2: pixel_bytes = (GroupBeats * DATA_W)'(rgb10a2_bytes);
       default: pixel_bytes = rgba16f_bytes;
     endcase
-    if (t1_error_q) packed_group = '0;
-    else if (t1_raw_q[0] && (t1_code_q != CODE_R8)) packed_group = raw_bytes;
+    if (transform_error_q) packed_group = '0;
+    else if (transform_raw_q[0] && (transform_code_q != CODE_R8)) packed_group = raw_bytes;
     else packed_group = pixel_bytes;
   end
 
@@ -200,15 +204,15 @@ module skf_dec_pack (
       out_beat_q <= '0;
       out_last_q <= 1'b0;
       out_error_q <= 1'b0;
-    end else if (t1_valid_q) begin
+    end else if (transform_valid_q) begin
       out_valid_q <= 1'b1;
-      remaining_q <= 2'(group_beats(t1_code_q) - 3'd1);
-      job_last_q <= t1_last_q;
-      out_to_ab_q <= t1_to_ab_q;
-      out_destination_q <= t1_destination_q;
-      out_beat_q <= t1_beat_q;
-      out_last_q <= t1_last_q && (group_beats(t1_code_q) == 3'd1);
-      out_error_q <= t1_error_q;
+      remaining_q <= 2'(group_beats(transform_code_q) - 3'd1);
+      job_last_q <= transform_last_q;
+      out_to_ab_q <= transform_to_ab_q;
+      out_destination_q <= transform_destination_q;
+      out_beat_q <= transform_beat_q;
+      out_last_q <= transform_last_q && (group_beats(transform_code_q) == 3'd1);
+      out_error_q <= transform_error_q;
     end else if (remaining_q != '0) begin
       out_valid_q <= 1'b1;
       remaining_q <= remaining_q - 1'b1;
@@ -221,7 +225,7 @@ module skf_dec_pack (
   end
 
   always_ff @(posedge clk_i) begin
-    if (t1_valid_q) begin
+    if (transform_valid_q) begin
       data_q <= packed_group[0];
       hold_q <= packed_group[GroupBeats-1:1];
     end else if (remaining_q != '0) begin
@@ -238,7 +242,7 @@ module skf_dec_pack (
   assign write_o.err = out_error_q;
   assign write_o.data = data_q;
 
-  assign busy_o = t1_valid_q || out_valid_q || (remaining_q != '0);
+  assign busy_o = transform_valid_q || out_valid_q || (remaining_q != '0);
 
   // BEAT COUNT PER JOB
   logic [BEATS_W-1:0] job_beats_q;
@@ -250,7 +254,7 @@ module skf_dec_pack (
       job_code_q  <= CODE_R8;
     end else begin
       if (write_valid_o) job_beats_q <= write_o.last ? '0 : job_beats_q + 1'b1;
-      if (t1_valid_q) job_code_q <= t1_code_q;
+      if (transform_valid_q) job_code_q <= transform_code_q;
     end
   end
 
@@ -258,9 +262,10 @@ module skf_dec_pack (
   // ASSERTIONS
   a_raw_whole_tile :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   t1_valid_q && (t1_code_q != CODE_R8) |-> t1_raw_q == {Lanes{t1_raw_q[0]}});
+                   transform_valid_q && (transform_code_q != CODE_R8) |->
+                   transform_raw_q == {Lanes{transform_raw_q[0]}});
   a_group_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) t1_valid_q |-> remaining_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) transform_valid_q |-> remaining_q == '0);
   a_beat_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    write_valid_o |-> BEATS_W'(write_o.beat) == job_beats_q);

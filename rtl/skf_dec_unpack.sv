@@ -60,7 +60,7 @@ module skf_dec_unpack #(
     return offset;
   endfunction
 
-  // X2: WIDTH CODES, BASES AND FIELD OFFSETS
+  // WIDTH CODES, BASES AND FIELD OFFSETS
   logic [Lanes-1:0][ WCODE_W-1:0] width_code;
   logic [Lanes-1:0][SAMPLE_W-1:0] base;
   logic [Lanes-1:0][ OffsetW-1:0] field_offset;
@@ -86,111 +86,113 @@ module skf_dec_unpack #(
     end
   end
 
-  logic x2_valid_q;
-  skf_code_e x2_code_q;
-  logic [Lanes-1:0] x2_raw_q;
-  logic [TagW-1:0] x2_tag_q;
-  logic [Lanes-1:0][WCODE_W-1:0] x2_width_code_q;
-  logic [Lanes-1:0][SAMPLE_W-1:0] x2_base_q;
-  logic [Lanes-1:0][OffsetW-1:0] x2_offset_q;
-  logic [RecordW-1:0] x2_record_q;
-  logic [SecondW-1:0] x2_second_q;
+  logic locate_valid_q;
+  skf_code_e locate_code_q;
+  logic [Lanes-1:0] locate_raw_q;
+  logic [TagW-1:0] locate_tag_q;
+  logic [Lanes-1:0][WCODE_W-1:0] locate_width_code_q;
+  logic [Lanes-1:0][SAMPLE_W-1:0] locate_base_q;
+  logic [Lanes-1:0][OffsetW-1:0] locate_offset_q;
+  logic [RecordW-1:0] locate_record_q;
+  logic [SecondW-1:0] locate_second_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) x2_valid_q <= 1'b0;
-    else x2_valid_q <= valid_i;
+    if (!rst_ni) locate_valid_q <= 1'b0;
+    else locate_valid_q <= valid_i;
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      x2_code_q <= code_i;
-      x2_raw_q <= raw_i;
-      x2_tag_q <= tag_i;
-      x2_width_code_q <= width_code;
-      x2_base_q <= base;
-      x2_offset_q <= field_offset;
-      x2_record_q <= record_i;
-      x2_second_q <= second_i;
+      locate_code_q <= code_i;
+      locate_raw_q <= raw_i;
+      locate_tag_q <= tag_i;
+      locate_width_code_q <= width_code;
+      locate_base_q <= base;
+      locate_offset_q <= field_offset;
+      locate_record_q <= record_i;
+      locate_second_q <= second_i;
     end
   end
 
-  // X3: LANE FIELDS
+  // FIELD SHIFT
   // The field offsets are registered ahead of this shift, because its selects fan out over the
   // whole record.
   logic [Lanes-1:0][FieldW-1:0] field;
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (x2_raw_q[lane]) field[lane] = x2_record_q[FieldW*lane+:FieldW];
-      else field[lane] = FieldW'(x2_record_q >> x2_offset_q[lane]);
+      if (locate_raw_q[lane]) field[lane] = locate_record_q[FieldW*lane+:FieldW];
+      else field[lane] = FieldW'(locate_record_q >> locate_offset_q[lane]);
     end
-    if (x2_code_q == CODE_R8) begin
-      field[1] = x2_raw_q[1] ? FieldW'(x2_second_q) : FieldW'(x2_second_q >> 12);
+    if (locate_code_q == CODE_R8) begin
+      field[1] = locate_raw_q[1] ? FieldW'(locate_second_q) : FieldW'(locate_second_q >> 12);
     end
   end
 
-  logic x3_valid_q;
-  skf_code_e x3_code_q;
-  logic [Lanes-1:0] x3_raw_q;
-  logic [TagW-1:0] x3_tag_q;
-  logic [Lanes-1:0][WCODE_W-1:0] x3_width_code_q;
-  logic [Lanes-1:0][SAMPLE_W-1:0] x3_base_q;
-  logic [Lanes-1:0][FieldW-1:0] x3_field_q;
+  logic shift_valid_q;
+  skf_code_e shift_code_q;
+  logic [Lanes-1:0] shift_raw_q;
+  logic [TagW-1:0] shift_tag_q;
+  logic [Lanes-1:0][WCODE_W-1:0] shift_width_code_q;
+  logic [Lanes-1:0][SAMPLE_W-1:0] shift_base_q;
+  logic [Lanes-1:0][FieldW-1:0] shift_field_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) x3_valid_q <= 1'b0;
-    else x3_valid_q <= x2_valid_q;
+    if (!rst_ni) shift_valid_q <= 1'b0;
+    else shift_valid_q <= locate_valid_q;
   end
 
   always_ff @(posedge clk_i) begin
-    if (x2_valid_q) begin
-      x3_code_q <= x2_code_q;
-      x3_raw_q <= x2_raw_q;
-      x3_tag_q <= x2_tag_q;
-      x3_width_code_q <= x2_width_code_q;
-      x3_base_q <= x2_base_q;
-      x3_field_q <= field;
+    if (locate_valid_q) begin
+      shift_code_q <= locate_code_q;
+      shift_raw_q <= locate_raw_q;
+      shift_tag_q <= locate_tag_q;
+      shift_width_code_q <= locate_width_code_q;
+      shift_base_q <= locate_base_q;
+      shift_field_q <= field;
     end
   end
 
-  // X4: RESIDUAL SELECT AND INVERSE ZIGZAG
+  // RESIDUAL SELECT AND INVERSE ZIGZAG
   // Residual i of a lane sits at bit (i-1)*w of the field. Every width has its own candidate, so
   // the select is a mux on the width code rather than a shifter.
   logic [Lanes-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] sample;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     logic [SAMPLE_W-1:0] mask;
-    assign mask = SAMPLE_W'((1 << channel_bits(x3_code_q, lane)) - 1);
-    assign sample[lane][0] = x3_raw_q[lane] ? SAMPLE_W'(x3_field_q[lane][15:0]) : x3_base_q[lane];
+    assign mask = SAMPLE_W'((1 << channel_bits(shift_code_q, lane)) - 1);
+    assign sample[lane][0] = shift_raw_q[lane] ? SAMPLE_W'(shift_field_q[lane][15:0]) :
+        shift_base_q[lane];
     for (genvar pixel = 1; pixel < TILE_PIX; pixel++) begin : g_pixel
       logic [MaxWidth:0][SAMPLE_W-1:0] candidate;
       logic [SAMPLE_W-1:0] zigzag;
       assign candidate[0] = '0;
       for (genvar width = 1; width <= MaxWidth; width++) begin : g_width
-        assign candidate[width] = SAMPLE_W'(x3_field_q[lane][(pixel-1)*width+:width]);
+        assign candidate[width] = SAMPLE_W'(shift_field_q[lane][(pixel-1)*width+:width]);
       end
-      assign zigzag = (x3_width_code_q[lane] <= WCODE_W'(MaxWidth)) ?
-          candidate[x3_width_code_q[lane]] : '0;
-      assign sample[lane][pixel] = x3_raw_q[lane] ? SAMPLE_W'(x3_field_q[lane][16*pixel+:16]) :
+      assign zigzag = (shift_width_code_q[lane] <= WCODE_W'(MaxWidth)) ?
+          candidate[shift_width_code_q[lane]] : '0;
+      assign sample[lane][pixel] = shift_raw_q[lane] ?
+          SAMPLE_W'(shift_field_q[lane][16*pixel+:16]) :
           (({1'b0, zigzag[SAMPLE_W-1:1]} ^ {SAMPLE_W{zigzag[0]}}) & mask);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_o <= 1'b0;
-    else valid_o <= x3_valid_q;
+    else valid_o <= shift_valid_q;
   end
 
   always_ff @(posedge clk_i) begin
-    if (x3_valid_q) begin
-      code_o <= x3_code_q;
-      raw_o <= x3_raw_q;
-      tag_o <= x3_tag_q;
+    if (shift_valid_q) begin
+      code_o <= shift_code_q;
+      raw_o <= shift_raw_q;
+      tag_o <= shift_tag_q;
       sample_o <= sample;
     end
   end
 
-  assign busy_o = x2_valid_q || x3_valid_q || valid_o;
+  assign busy_o = locate_valid_q || shift_valid_q || valid_o;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
