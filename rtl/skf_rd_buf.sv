@@ -65,9 +65,9 @@ module skf_rd_buf #(
   } entry_t;
 
   typedef enum logic [1:0] {
-    SrcSlot = 2'd0,
-    SrcPt   = 2'd1,
-    SrcZero = 2'd2
+    SourceSlot = 2'd0,
+    SourcePt   = 2'd1,
+    SourceZero = 2'd2
   } source_e;
 
   // PIECE TABLE AND PER-ID LISTS
@@ -111,12 +111,12 @@ module skf_rd_buf #(
   logic pt_idle;
 
   // READ PIPELINE AND OUTPUT
-  logic s1_valid_q;
-  logic [SLV_ID_W-1:0] s1_id_q;
-  logic s1_last_q;
-  logic [1:0] s1_resp_q;
-  source_e s1_source_q;
-  skf_axi_slv_r_t s1_beat;
+  logic read_valid_q;
+  logic [SLV_ID_W-1:0] read_id_q;
+  logic read_last_q;
+  logic [1:0] read_resp_q;
+  source_e read_source_q;
+  skf_axi_slv_r_t read_beat;
   logic out_valid_q;
   skf_axi_slv_r_t out_q;
   skf_axi_slv_r_t skid_head;
@@ -239,7 +239,7 @@ module skf_rd_buf #(
 
   // Issue needs room for every beat already in the RAM read stage, so the output never
   // overflows and r_ready_i does not reach the RAM address.
-  assign out_room = (SkidCountW'(out_valid_q) + skid_count + SkidCountW'(s1_valid_q)) <
+  assign out_room = (SkidCountW'(out_valid_q) + skid_count + SkidCountW'(read_valid_q)) <
       SkidCountW'(OutDepth);
   assign issue = current_valid_q && current_have_q && beat_avail && out_room;
   assign issue_pt = issue && current_piece_q.pt;
@@ -268,16 +268,16 @@ module skf_rd_buf #(
   assign pt_order_pop = pt_pop_select || pt_pop_continue;
 
   always_comb begin
-    issue_source = SrcSlot;
+    issue_source = SourceSlot;
     issue_resp   = RESP_OKAY;
     if (current_piece_q.err) begin
-      issue_source = SrcZero;
+      issue_source = SourceZero;
       issue_resp   = RESP_SLVERR;
     end else if (current_piece_q.pt) begin
-      issue_source = SrcPt;
+      issue_source = SourcePt;
       issue_resp   = pt_head.resp;
     end else if (slot_status[current_piece_q.slot].err) begin
-      issue_source = SrcZero;
+      issue_source = SourceZero;
       issue_resp   = RESP_SLVERR;
     end
   end
@@ -436,7 +436,7 @@ module skf_rd_buf #(
   end
 
   // SLOTS
-  assign slot_read_valid = issue && (issue_source == SrcSlot);
+  assign slot_read_valid = issue && (issue_source == SourceSlot);
   assign slot_read.slot  = current_piece_q.slot;
   assign slot_read.row   = ram_row_q;
 
@@ -494,30 +494,30 @@ module skf_rd_buf #(
   // READ STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
+      read_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= issue;
+      read_valid_q <= issue;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      s1_id_q     <= current_id_q;
-      s1_last_q   <= burst_end;
-      s1_resp_q   <= issue_resp;
-      s1_source_q <= issue_source;
+      read_id_q     <= current_id_q;
+      read_last_q   <= burst_end;
+      read_resp_q   <= issue_resp;
+      read_source_q <= issue_source;
     end
   end
 
   always_comb begin
-    s1_beat      = '0;
-    s1_beat.id   = s1_id_q;
-    s1_beat.resp = s1_resp_q;
-    s1_beat.last = s1_last_q;
-    unique case (s1_source_q)
-      SrcSlot: s1_beat.data = slot_rdata;
-      SrcPt:   s1_beat.data = pt_rdata;
-      default: s1_beat.data = '0;
+    read_beat      = '0;
+    read_beat.id   = read_id_q;
+    read_beat.resp = read_resp_q;
+    read_beat.last = read_last_q;
+    unique case (read_source_q)
+      SourceSlot: read_beat.data = slot_rdata;
+      SourcePt: read_beat.data = pt_rdata;
+      default: read_beat.data = '0;
     endcase
   end
 
@@ -525,7 +525,7 @@ module skf_rd_buf #(
   assign out_pop   = out_valid_q && r_ready_i;
   assign out_load  = !out_valid_q || out_pop;
   assign skid_pop  = out_load && skid_valid;
-  assign skid_push = s1_valid_q && (!out_load || skid_valid);
+  assign skid_push = read_valid_q && (!out_load || skid_valid);
 
   skf_fifo #(
       .data_t(skf_axi_slv_r_t),
@@ -534,7 +534,7 @@ module skf_rd_buf #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (s1_beat),
+      .in_data_i  (read_beat),
       .in_valid_i (skid_push),
       .in_ready_o (skid_ready),
       .out_data_o (skid_head),
@@ -549,7 +549,7 @@ module skf_rd_buf #(
       burst_done_valid_q <= 1'b0;
       burst_done_id_q    <= '0;
     end else begin
-      if (out_load) out_valid_q <= skid_valid || s1_valid_q;
+      if (out_load) out_valid_q <= skid_valid || read_valid_q;
       burst_done_valid_q <= out_pop && out_q.last;
       if (out_pop && out_q.last) burst_done_id_q <= out_q.id;
     end
@@ -558,7 +558,7 @@ module skf_rd_buf #(
   always_ff @(posedge clk_i) begin
     if (out_load) begin
       if (skid_valid) out_q <= skid_head;
-      else if (s1_valid_q) out_q <= s1_beat;
+      else if (read_valid_q) out_q <= read_beat;
     end
   end
 
@@ -569,7 +569,7 @@ module skf_rd_buf #(
 
   // IDLE
   assign idle_o = (entry_free_q == '1) && !current_valid_q && !selected_valid_q && slot_idle &&
-      pt_idle && !s1_valid_q && !out_valid_q && !skid_valid;
+      pt_idle && !read_valid_q && !out_valid_q && !skid_valid;
 
   // verilator lint_off UNUSED
   logic unused_ok;
@@ -604,17 +604,17 @@ module skf_rd_buf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_end |-> total_bursts_q != '0);
   a_flush_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> idle_o);
-  a_cur_piece_copy :
+  a_current_piece_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    current_valid_q && current_have_q |-> !entry_free_q[current_entry_q] &&
                    (current_piece_q == entry_q[current_entry_q]));
-  a_cur_last :
+  a_current_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    current_valid_q && current_have_q |-> current_left_q != '0 &&
                    (current_last_q == (current_left_q == 9'd1)));
   a_ram_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue && (issue_source == SrcSlot) |-> ram_row_q == beat_row);
+                   issue && (issue_source == SourceSlot) |-> ram_row_q == beat_row);
 `endif
 
 endmodule
