@@ -31,8 +31,8 @@ module skf_ab_ctrl #(
     output logic                    [            NumAb-1:0] ab_free_o,
     output skf_pkg::skf_ab_event_t                          ab_alloc_o,
     output logic                                            ab_alloc_valid_o,
-    output skf_pkg::skf_ab_event_t                          pf_start_o,
-    output logic                                            pf_start_valid_o,
+    output skf_pkg::skf_ab_event_t                          prefetch_start_o,
+    output logic                                            prefetch_start_valid_o,
     output skf_pkg::skf_ab_close_t                          ab_close_o,
     output logic                                            ab_close_valid_o,
     // encode pass
@@ -438,13 +438,13 @@ module skf_ab_ctrl #(
   // EVENTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ab_free_o        <= '0;
-      ab_alloc_valid_o <= 1'b0;
-      ab_alloc_o       <= '0;
-      pf_start_valid_o <= 1'b0;
-      pf_start_o       <= '0;
-      ab_close_valid_o <= 1'b0;
-      ab_close_o       <= '0;
+      ab_free_o              <= '0;
+      ab_alloc_valid_o       <= 1'b0;
+      ab_alloc_o             <= '0;
+      prefetch_start_valid_o <= 1'b0;
+      prefetch_start_o       <= '0;
+      ab_close_valid_o       <= 1'b0;
+      ab_close_o             <= '0;
     end else begin
       ab_free_o <= ab_release_valid_i ? onehot(ab_release_i) : '0;
       ab_alloc_valid_o <= fill_alloc;
@@ -453,11 +453,11 @@ module skf_ab_ctrl #(
         ab_alloc_o.key    <= fill_key_i;
         ab_alloc_o.sb_fmt <= fill_sb_fmt_i;
       end
-      pf_start_valid_o <= prefetch_go;
+      prefetch_start_valid_o <= prefetch_go;
       if (prefetch_go) begin
-        pf_start_o.ab     <= prefetch_ab;
-        pf_start_o.key    <= key_q[prefetch_ab];
-        pf_start_o.sb_fmt <= sb_fmt_q[prefetch_ab];
+        prefetch_start_o.ab     <= prefetch_ab;
+        prefetch_start_o.key    <= key_q[prefetch_ab];
+        prefetch_start_o.sb_fmt <= sb_fmt_q[prefetch_ab];
       end
       ab_close_valid_o <= close_go;
       if (close_go) begin

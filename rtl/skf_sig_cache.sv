@@ -8,8 +8,8 @@ module skf_sig_cache #(
     output logic                                             rd_err_o,
     output logic                                             idle_o,
     // buffer events
-    input  skf_pkg::skf_ab_event_t                           pf_start_i,
-    input  logic                                             pf_start_valid_i,
+    input  skf_pkg::skf_ab_event_t                           prefetch_start_i,
+    input  logic                                             prefetch_start_valid_i,
     input  skf_pkg::skf_ab_close_t                           ab_close_i,
     input  logic                                             ab_close_valid_i,
     // prefetch reads on the master (class WRP)
@@ -182,7 +182,7 @@ module skf_sig_cache #(
   assign r_err = r_i.resp[1];
   assign commit_done = commit_valid_q && commit_req_ready_i;
 
-  assign start_hit = pf_start_valid_i ? ab_onehot(pf_start_i.ab) : '0;
+  assign start_hit = prefetch_start_valid_i ? ab_onehot(prefetch_start_i.ab) : '0;
   assign start_fill = capture_valid_q ? ab_onehot(capture_ab_q) : '0;
   assign close_hit = ab_close_valid_i ? ab_onehot(ab_close_i.ab) : '0;
   assign r_sig_hit = (r_valid_i && !r_kind_hdr) ? ab_onehot(r_ab) : '0;
@@ -237,22 +237,22 @@ module skf_sig_cache #(
   // Addresses are taken from the active descriptor once, because it cannot change while a buffer
   // of the surface is in use. The descriptor is registered first and the addresses are summed a
   // cycle later, so the slot's prefetch reads are requested one cycle after the start.
-  assign start_desc = desc_i[pf_start_i.key.surf];
+  assign start_desc = desc_i[prefetch_start_i.key.surf];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_valid_q <= 1'b0;
       capture_ab_q    <= '0;
     end else begin
-      capture_valid_q <= pf_start_valid_i;
-      if (pf_start_valid_i) capture_ab_q <= pf_start_i.ab;
+      capture_valid_q <= prefetch_start_valid_i;
+      if (prefetch_start_valid_i) capture_ab_q <= prefetch_start_i.ab;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pf_start_valid_i) begin
-      capture_key_q    <= pf_start_i.key;
-      capture_sb_fmt_q <= pf_start_i.sb_fmt;
+    if (prefetch_start_valid_i) begin
+      capture_key_q    <= prefetch_start_i.key;
+      capture_sb_fmt_q <= prefetch_start_i.sb_fmt;
       capture_desc_q   <= start_desc;
     end
   end
@@ -572,15 +572,15 @@ module skf_sig_cache #(
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
-  a_pf_start_free :
+  a_prefetch_start_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pf_start_valid_i |-> !active_q[pf_start_i.ab]);
-  a_pf_start_format :
+                   prefetch_start_valid_i |-> !active_q[prefetch_start_i.ab]);
+  a_prefetch_start_format :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pf_start_valid_i |-> pf_start_i.sb_fmt.format == start_desc.format);
-  a_pf_start_plane :
+                   prefetch_start_valid_i |-> prefetch_start_i.sb_fmt.format == start_desc.format);
+  a_prefetch_start_plane :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pf_start_valid_i && pf_start_i.sb_fmt.plane |-> fmt_video(
+                   prefetch_start_valid_i && prefetch_start_i.sb_fmt.plane |-> fmt_video(
       start_desc.format
   ));
   a_close_once :
@@ -647,7 +647,7 @@ module skf_sig_cache #(
                    commit_req_valid_o && prefetch_err_q[commit_ab_q] |-> !commit_req_o.eliminate);
   a_order_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= OrderCountW'(NumAb));
-  a_pf_fill_active :
+  a_prefetch_fill_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    capture_valid_q |-> active_q[capture_ab_q] && !start_hit[capture_ab_q]);
   a_ar_after_fill :

@@ -144,8 +144,8 @@ module skf_cover_sig_cache
     input logic                           clk_i,
     input logic                           rst_ni,
     input skf_desc_t       [NUM_SURF-1:0] desc_i,
-    input skf_ab_event_t                  pf_start_i,
-    input logic                           pf_start_valid_i,
+    input skf_ab_event_t                  prefetch_start_i,
+    input logic                           prefetch_start_valid_i,
     input logic                           commit_done,
     input logic                           commit_eliminate_q,
     input logic            [AB_IDX_W-1:0] commit_ab_q,
@@ -240,10 +240,10 @@ module skf_cover_sig_cache
       live_plane_q <= '0;
     end else begin
       if (commit_done) live_q[commit_ab_q] <= 1'b0;
-      if (pf_start_valid_i) begin
-        live_q[pf_start_i.ab]       <= 1'b1;
-        live_surf_q[pf_start_i.ab]  <= pf_start_i.key.surf;
-        live_plane_q[pf_start_i.ab] <= pf_start_i.sb_fmt.plane;
+      if (prefetch_start_valid_i) begin
+        live_q[prefetch_start_i.ab]       <= 1'b1;
+        live_surf_q[prefetch_start_i.ab]  <= prefetch_start_i.key.surf;
+        live_plane_q[prefetch_start_i.ab] <= prefetch_start_i.sb_fmt.plane;
       end
     end
   end
@@ -266,15 +266,15 @@ module skf_cover_sig_cache
   // A video surface whose chroma offset leaves one plane empty
   skf_desc_t start_desc;
 
-  assign start_desc = desc_i[pf_start_i.key.surf];
+  assign start_desc = desc_i[prefetch_start_i.key.surf];
 
   c_empty_y_plane :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) pf_start_valid_i && fmt_video(
+  cover property (@(posedge clk_i) disable iff (!rst_ni) prefetch_start_valid_i && fmt_video(
       start_desc.format
   ) && (start_desc.plane_pages == '0));
 
   c_empty_uv_plane :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) pf_start_valid_i && fmt_video(
+  cover property (@(posedge clk_i) disable iff (!rst_ni) prefetch_start_valid_i && fmt_video(
       start_desc.format
   ) && (start_desc.plane_pages >= start_desc.size_pages));
 
@@ -289,28 +289,28 @@ endmodule
 bind skf_sig_cache skf_cover_sig_cache #(
     .NumAb(NumAb)
 ) u_cover (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .desc_i            (desc_i),
-    .pf_start_i        (pf_start_i),
-    .pf_start_valid_i  (pf_start_valid_i),
-    .commit_done       (commit_done),
-    .commit_eliminate_q(commit_eliminate_q),
-    .commit_ab_q       (commit_ab_q),
-    .commit_req_o      (commit_req_o),
-    .merge_req_o       (merge_req_o),
-    .merge_req_valid_o (merge_req_valid_o),
-    .merge_req_ready_i (merge_req_ready_i),
-    .hdr_corrupt_q     (hdr_corrupt_q),
-    .merge_ab_q        (merge_ab_q),
-    .r_hdr_hit         (r_hdr_hit),
-    .hdr_retry_q       (hdr_retry_q),
-    .r_err             (r_err),
-    .r_kind_hdr        (r_kind_hdr),
-    .r_valid_i         (r_valid_i),
-    .r_corrupt         (r_corrupt),
-    .r_hdr             (r_hdr),
-    .r_sb_fmt          (info_q[r_ab].sb_fmt)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .desc_i                (desc_i),
+    .prefetch_start_i      (prefetch_start_i),
+    .prefetch_start_valid_i(prefetch_start_valid_i),
+    .commit_done           (commit_done),
+    .commit_eliminate_q    (commit_eliminate_q),
+    .commit_ab_q           (commit_ab_q),
+    .commit_req_o          (commit_req_o),
+    .merge_req_o           (merge_req_o),
+    .merge_req_valid_o     (merge_req_valid_o),
+    .merge_req_ready_i     (merge_req_ready_i),
+    .hdr_corrupt_q         (hdr_corrupt_q),
+    .merge_ab_q            (merge_ab_q),
+    .r_hdr_hit             (r_hdr_hit),
+    .hdr_retry_q           (hdr_retry_q),
+    .r_err                 (r_err),
+    .r_kind_hdr            (r_kind_hdr),
+    .r_valid_i             (r_valid_i),
+    .r_corrupt             (r_corrupt),
+    .r_hdr                 (r_hdr),
+    .r_sb_fmt              (info_q[r_ab].sb_fmt)
 );
 
 // COMMIT

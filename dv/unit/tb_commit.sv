@@ -40,8 +40,8 @@ module tb_commit;
   skf_desc_t [NUM_SURF-1:0] desc;
   logic rd_err;
   logic sig_cache_idle;
-  skf_ab_event_t pf_start;
-  logic pf_start_valid;
+  skf_ab_event_t prefetch_start;
+  logic prefetch_start_valid;
   skf_ab_close_t ab_close;
   logic ab_close_valid;
   skf_axi_mst_ax_t ar;
@@ -90,30 +90,30 @@ module tb_commit;
   skf_sig_cache #(
       .Cfg(Cfg)
   ) u_sig_cache (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .desc_i            (desc),
-      .rd_err_o          (rd_err),
-      .idle_o            (sig_cache_idle),
-      .pf_start_i        (pf_start),
-      .pf_start_valid_i  (pf_start_valid),
-      .ab_close_i        (ab_close),
-      .ab_close_valid_i  (ab_close_valid),
-      .ar_o              (ar),
-      .ar_valid_o        (ar_valid),
-      .ar_ready_i        (ar_ready),
-      .r_i               (r),
-      .r_valid_i         (r_valid),
-      .sig_result_i      (sig_result),
-      .sig_result_valid_i(sig_result_valid),
-      .enc_result_i      (enc_result),
-      .enc_result_valid_i(enc_result_valid),
-      .merge_req_o       (merge_req),
-      .merge_req_valid_o (merge_req_valid),
-      .merge_req_ready_i (merge_req_ready),
-      .commit_req_o      (commit_req),
-      .commit_req_valid_o(commit_req_valid),
-      .commit_req_ready_i(commit_req_ready)
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .desc_i                (desc),
+      .rd_err_o              (rd_err),
+      .idle_o                (sig_cache_idle),
+      .prefetch_start_i      (prefetch_start),
+      .prefetch_start_valid_i(prefetch_start_valid),
+      .ab_close_i            (ab_close),
+      .ab_close_valid_i      (ab_close_valid),
+      .ar_o                  (ar),
+      .ar_valid_o            (ar_valid),
+      .ar_ready_i            (ar_ready),
+      .r_i                   (r),
+      .r_valid_i             (r_valid),
+      .sig_result_i          (sig_result),
+      .sig_result_valid_i    (sig_result_valid),
+      .enc_result_i          (enc_result),
+      .enc_result_valid_i    (enc_result_valid),
+      .merge_req_o           (merge_req),
+      .merge_req_valid_o     (merge_req_valid),
+      .merge_req_ready_i     (merge_req_ready),
+      .commit_req_o          (commit_req),
+      .commit_req_valid_o    (commit_req_valid),
+      .commit_req_ready_i    (commit_req_ready)
   );
 
   skf_wr_engine #(
@@ -555,8 +555,8 @@ module tb_commit;
   // start, close and encode, each in case order
   initial begin : driver
     int ab;
-    pf_start_valid = 1'b0;
-    pf_start = '0;
+    prefetch_start_valid = 1'b0;
+    prefetch_start = '0;
     wait (rst_n);
     for (int index = 0; index < num_cases; index++) begin
       forever begin
@@ -570,12 +570,12 @@ module tb_commit;
         ab_ram[ab*MaxBodyBeats+beat] = body_mem[index*MaxBodyBeats+beat];
       end
       state[index] = CaseStarted;
-      pf_start.ab <= AB_IDX_W'(ab);
-      pf_start.key <= case_key(index);
-      pf_start.sb_fmt <= case_sb_fmt(index);
-      pf_start_valid <= 1'b1;
+      prefetch_start.ab <= AB_IDX_W'(ab);
+      prefetch_start.key <= case_key(index);
+      prefetch_start.sb_fmt <= case_sb_fmt(index);
+      prefetch_start_valid <= 1'b1;
       @(posedge clk);
-      pf_start_valid <= 1'b0;
+      prefetch_start_valid <= 1'b0;
     end
   end
 

@@ -63,8 +63,8 @@ module tb_wr_front;
   logic close_req_valid;
   logic [NumCommit-1:0] ce_valid;
   skf_key_t [NumCommit-1:0] ce_key;
-  skf_ab_event_t pf_start;
-  logic pf_start_valid;
+  skf_ab_event_t prefetch;
+  logic prefetch_valid;
   skf_ab_close_t ab_close;
   logic ab_close_valid;
   skf_enc_beat_t enc_beat;
@@ -83,56 +83,56 @@ module tb_wr_front;
   skf_wr_front #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .aw_i              (aw),
-      .aw_valid_i        (aw_valid),
-      .aw_ready_o        (aw_ready),
-      .w_i               (w),
-      .w_valid_i         (w_valid),
-      .w_ready_o         (w_ready),
-      .b_o               (b),
-      .b_valid_o         (b_valid),
-      .b_ready_i         (b_ready),
-      .desc_i            (desc),
-      .hold_i            (hold),
-      .close_all_i       (close_all),
-      .illegal_o         (illegal),
-      .idle_o            (idle),
-      .pt_aw_o           (pt_aw),
-      .pt_aw_valid_o     (pt_aw_valid),
-      .pt_aw_ready_i     (pt_aw_ready),
-      .pt_w_o            (pt_w),
-      .pt_w_valid_o      (pt_w_valid),
-      .pt_w_ready_i      (pt_w_ready),
-      .pt_b_i            (pt_b),
-      .pt_b_valid_i      (pt_b_valid),
-      .pt_b_ready_o      (pt_b_ready),
-      .ab_busy_o         (ab_busy),
-      .ab_key_o          (ab_key),
-      .ab_free_o         (ab_free),
-      .ab_alloc_o        (ab_alloc),
-      .ab_alloc_valid_o  (ab_alloc_valid),
-      .close_req_i       (close_req),
-      .close_req_valid_i (close_req_valid),
-      .ce_valid_i        (ce_valid),
-      .ce_key_i          (ce_key),
-      .pf_start_o        (pf_start),
-      .pf_start_valid_o  (pf_start_valid),
-      .ab_close_o        (ab_close),
-      .ab_close_valid_o  (ab_close_valid),
-      .enc_beat_o        (enc_beat),
-      .enc_beat_valid_o  (enc_beat_valid),
-      .enc_beat_ready_i  (enc_beat_ready),
-      .enc_write_i       (enc_write),
-      .enc_write_valid_i (enc_write_valid),
-      .dec_write_i       (dec_write),
-      .dec_write_valid_i (dec_write_valid),
-      .ab_read_i         (ab_read),
-      .ab_read_valid_i   (ab_read_valid),
-      .ab_read_data_o    (ab_read_data),
-      .ab_release_i      (ab_release),
-      .ab_release_valid_i(ab_release_valid)
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .aw_i                  (aw),
+      .aw_valid_i            (aw_valid),
+      .aw_ready_o            (aw_ready),
+      .w_i                   (w),
+      .w_valid_i             (w_valid),
+      .w_ready_o             (w_ready),
+      .b_o                   (b),
+      .b_valid_o             (b_valid),
+      .b_ready_i             (b_ready),
+      .desc_i                (desc),
+      .hold_i                (hold),
+      .close_all_i           (close_all),
+      .illegal_o             (illegal),
+      .idle_o                (idle),
+      .pt_aw_o               (pt_aw),
+      .pt_aw_valid_o         (pt_aw_valid),
+      .pt_aw_ready_i         (pt_aw_ready),
+      .pt_w_o                (pt_w),
+      .pt_w_valid_o          (pt_w_valid),
+      .pt_w_ready_i          (pt_w_ready),
+      .pt_b_i                (pt_b),
+      .pt_b_valid_i          (pt_b_valid),
+      .pt_b_ready_o          (pt_b_ready),
+      .ab_busy_o             (ab_busy),
+      .ab_key_o              (ab_key),
+      .ab_free_o             (ab_free),
+      .ab_alloc_o            (ab_alloc),
+      .ab_alloc_valid_o      (ab_alloc_valid),
+      .close_req_i           (close_req),
+      .close_req_valid_i     (close_req_valid),
+      .ce_valid_i            (ce_valid),
+      .ce_key_i              (ce_key),
+      .prefetch_start_o      (prefetch),
+      .prefetch_start_valid_o(prefetch_valid),
+      .ab_close_o            (ab_close),
+      .ab_close_valid_o      (ab_close_valid),
+      .enc_beat_o            (enc_beat),
+      .enc_beat_valid_o      (enc_beat_valid),
+      .enc_beat_ready_i      (enc_beat_ready),
+      .enc_write_i           (enc_write),
+      .enc_write_valid_i     (enc_write_valid),
+      .dec_write_i           (dec_write),
+      .dec_write_valid_i     (dec_write_valid),
+      .ab_read_i             (ab_read),
+      .ab_read_valid_i       (ab_read_valid),
+      .ab_read_data_o        (ab_read_data),
+      .ab_release_i          (ab_release),
+      .ab_release_valid_i    (ab_release_valid)
   );
 
   // ERRORS
@@ -632,25 +632,25 @@ module tb_wr_front;
           if (w_in_burst) bl_mid_closes[w_busy_burst]++;
         end
       end
-      if (pf_start_valid) begin
-        if (tb_state[pf_start.ab] != 1 || tb_pf[pf_start.ab]) begin
-          fail($sformatf("prefetch start for buffer %0d not filling or repeated", pf_start.ab));
+      if (prefetch_valid) begin
+        if (tb_state[prefetch.ab] != 1 || tb_pf[prefetch.ab]) begin
+          fail($sformatf("prefetch start for buffer %0d not filling or repeated", prefetch.ab));
         end
-        if (pf_start.key != tb_key[pf_start.ab] || pf_start.sb_fmt != tb_format[pf_start.ab]) begin
+        if (prefetch.key != tb_key[prefetch.ab] || prefetch.sb_fmt != tb_format[prefetch.ab]) begin
           fail("prefetch start key or format differs from the allocation");
         end
         for (int ab = 0; ab < NumAb; ab++) begin
-          if (ab != int'(pf_start.ab) && tb_state[ab] != 0 && tb_key[ab] == pf_start.key) begin
+          if (ab != int'(prefetch.ab) && tb_state[ab] != 0 && tb_key[ab] == prefetch.key) begin
             fail($sformatf(
-                 "prefetch start of buffer %0d while buffer %0d holds its key", pf_start.ab, ab));
+                 "prefetch start of buffer %0d while buffer %0d holds its key", prefetch.ab, ab));
           end
         end
         for (int entry = 0; entry < NumCommit; entry++) begin
-          if (tb_ce_valid[entry] && tb_ce_key[entry] == pf_start.key) begin
-            fail($sformatf("prefetch start of buffer %0d under a commit of its key", pf_start.ab));
+          if (tb_ce_valid[entry] && tb_ce_key[entry] == prefetch.key) begin
+            fail($sformatf("prefetch start of buffer %0d under a commit of its key", prefetch.ab));
           end
         end
-        tb_pf[pf_start.ab] = 1'b1;
+        tb_pf[prefetch.ab] = 1'b1;
         pf_count++;
       end
       for (int ab = 0; ab < NumAb; ab++) begin
