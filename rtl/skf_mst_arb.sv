@@ -17,9 +17,9 @@ module skf_mst_arb #(
     input  skf_pkg::skf_axi_mst_ax_t  body_ar_i,
     input  logic                      body_ar_valid_i,
     output logic                      body_ar_ready_o,
-    input  skf_pkg::skf_axi_mst_ax_t  wrp_ar_i,
-    input  logic                      wrp_ar_valid_i,
-    output logic                      wrp_ar_ready_o,
+    input  skf_pkg::skf_axi_mst_ax_t  prefetch_ar_i,
+    input  logic                      prefetch_ar_valid_i,
+    output logic                      prefetch_ar_ready_o,
     input  skf_pkg::skf_axi_mst_ax_t  pt_ar_i,
     input  logic                      pt_ar_valid_i,
     output logic                      pt_ar_ready_o,
@@ -28,8 +28,8 @@ module skf_mst_arb #(
     output logic                      hdr_r_valid_o,
     output skf_pkg::skf_body_beat_t   body_o,
     output logic                      body_valid_o,
-    output skf_pkg::skf_axi_mst_r_t   wrp_r_o,
-    output logic                      wrp_r_valid_o,
+    output skf_pkg::skf_axi_mst_r_t   prefetch_r_o,
+    output logic                      prefetch_r_valid_o,
     output skf_pkg::skf_axi_mst_r_t   pt_r_o,
     output logic                      pt_r_valid_o,
     // write sources
@@ -66,11 +66,11 @@ module skf_mst_arb #(
 
   // AR sources, in grant vector order
   typedef enum int unsigned {
-    SrcHdr,
-    SrcBody,
-    SrcWrp,
-    SrcPt,
-    SrcCount
+    SourceHdr,
+    SourceBody,
+    SourcePrefetch,
+    SourcePt,
+    SourceCount
   } ar_source_e;
 
   // read credit classes
@@ -110,7 +110,7 @@ module skf_mst_arb #(
   logic [CreditW-1:0] out_pt_q;
   logic [CreditW-1:0] shared_used;
   logic shared_free;
-  logic [SrcCount-1:0] credit_ok;
+  logic [SourceCount-1:0] credit_ok;
 
   function automatic logic [CreditW-1:0] over_pool(logic [CreditW-1:0] count,
                                                    logic [CreditW-1:0] pool);
@@ -125,34 +125,34 @@ module skf_mst_arb #(
       out_pt_q, CreditW'(PoolPt)
   );
   assign shared_free = (shared_used < CreditW'(PoolShared));
-  assign credit_ok[SrcHdr] = (out_read_q < CreditW'(PoolRead)) || shared_free;
-  assign credit_ok[SrcBody] = credit_ok[SrcHdr];
-  assign credit_ok[SrcWrp] = (out_write_q < CreditW'(PoolWrite)) || shared_free;
-  assign credit_ok[SrcPt] = (out_pt_q < CreditW'(PoolPt)) || shared_free;
+  assign credit_ok[SourceHdr] = (out_read_q < CreditW'(PoolRead)) || shared_free;
+  assign credit_ok[SourceBody] = credit_ok[SourceHdr];
+  assign credit_ok[SourcePrefetch] = (out_write_q < CreditW'(PoolWrite)) || shared_free;
+  assign credit_ok[SourcePt] = (out_pt_q < CreditW'(PoolPt)) || shared_free;
 
   // AR ARBITRATION
   // Display reads win unless commit writes are under their floor, then write-side reads win.
   skf_axi_mst_ax_t ar_pick;
   skf_axi_mst_ax_t ar_out_data;
   logic ar_out_ready;
-  logic [SrcCount-1:0] ar_request;
-  logic [SrcCount-1:0] ar_preferred;
-  logic [SrcCount-1:0] ar_arb_request;
-  logic [SrcCount-1:0] ar_grant;
+  logic [SourceCount-1:0] ar_request;
+  logic [SourceCount-1:0] ar_preferred;
+  logic [SourceCount-1:0] ar_arb_request;
+  logic [SourceCount-1:0] ar_grant;
   logic ar_grant_valid;
   logic ar_fire;
 
   assign ar_request = {
-    pt_ar_valid_i && credit_ok[SrcPt],
-    wrp_ar_valid_i && credit_ok[SrcWrp],
-    body_ar_valid_i && credit_ok[SrcBody],
-    hdr_ar_valid_i && credit_ok[SrcHdr]
+    pt_ar_valid_i && credit_ok[SourcePt],
+    prefetch_ar_valid_i && credit_ok[SourcePrefetch],
+    body_ar_valid_i && credit_ok[SourceBody],
+    hdr_ar_valid_i && credit_ok[SourceHdr]
   };
   assign ar_preferred = under_floor ? (ar_request & 4'b0100) : (ar_request & 4'b0011);
   assign ar_arb_request = (ar_preferred != '0) ? ar_preferred : ar_request;
 
   skf_rr_arb #(
-      .NumReq(SrcCount)
+      .NumReq(SourceCount)
   ) u_ar_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -166,27 +166,27 @@ module skf_mst_arb #(
   always_comb begin
     ar_pick = pt_ar_i;
     unique case (1'b1)
-      ar_grant[SrcHdr]: begin
+      ar_grant[SourceHdr]: begin
         ar_pick     = hdr_ar_i;
         ar_pick.qos = qos_i.ar_display;
       end
-      ar_grant[SrcBody]: begin
+      ar_grant[SourceBody]: begin
         ar_pick     = body_ar_i;
         ar_pick.qos = qos_i.ar_display;
       end
-      ar_grant[SrcWrp]: begin
-        ar_pick     = wrp_ar_i;
+      ar_grant[SourcePrefetch]: begin
+        ar_pick     = prefetch_ar_i;
         ar_pick.qos = qos_i.ar_write;
       end
       default: ar_pick = pt_ar_i;
     endcase
   end
 
-  assign ar_fire         = ar_grant_valid && ar_out_ready;
-  assign hdr_ar_ready_o  = ar_out_ready && ar_grant[SrcHdr];
-  assign body_ar_ready_o = ar_out_ready && ar_grant[SrcBody];
-  assign wrp_ar_ready_o  = ar_out_ready && ar_grant[SrcWrp];
-  assign pt_ar_ready_o   = ar_out_ready && ar_grant[SrcPt];
+  assign ar_fire             = ar_grant_valid && ar_out_ready;
+  assign hdr_ar_ready_o      = ar_out_ready && ar_grant[SourceHdr];
+  assign body_ar_ready_o     = ar_out_ready && ar_grant[SourceBody];
+  assign prefetch_ar_ready_o = ar_out_ready && ar_grant[SourcePrefetch];
+  assign pt_ar_ready_o       = ar_out_ready && ar_grant[SourcePt];
 
   skf_fifo #(
       .data_t(skf_axi_mst_ax_t),
@@ -240,8 +240,8 @@ module skf_mst_arb #(
   assign body_o.last = r_q.last;
   assign body_o.data = r_q.data;
   assign body_valid_o = r_valid_q && (r_class == ID_BODY);
-  assign wrp_r_o = r_q;
-  assign wrp_r_valid_o = r_valid_q && (r_class == ID_WRP);
+  assign prefetch_r_o = r_q;
+  assign prefetch_r_valid_o = r_valid_q && (r_class == ID_WRP);
   assign pt_r_o = r_q;
   assign pt_r_valid_o = r_valid_q && (r_class == ID_PT);
   assign rd_err_o = body_valid_o && r_q.resp[1];
@@ -254,9 +254,9 @@ module skf_mst_arb #(
   logic [CreditW-1:0] pt_inc;
   logic [CreditW-1:0] pt_dec;
 
-  assign read_inc = CreditW'(ar_fire && (ar_grant[SrcHdr] || ar_grant[SrcBody]));
-  assign write_inc = CreditW'(ar_fire && ar_grant[SrcWrp]);
-  assign pt_inc = CreditW'(ar_fire && ar_grant[SrcPt]);
+  assign read_inc = CreditW'(ar_fire && (ar_grant[SourceHdr] || ar_grant[SourceBody]));
+  assign write_inc = CreditW'(ar_fire && ar_grant[SourcePrefetch]);
+  assign pt_inc = CreditW'(ar_fire && ar_grant[SourcePt]);
   assign read_dec = CreditW'(r_last_fire && ((r_class == ID_HDR) || (r_class == ID_BODY)));
   assign write_dec = CreditW'(r_last_fire && (r_class == ID_WRP));
   assign pt_dec = CreditW'(r_last_fire && (r_class == ID_PT));

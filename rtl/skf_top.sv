@@ -132,9 +132,9 @@ module skf_top #(
   skf_axi_mst_ax_t body_ar;
   logic body_ar_valid;
   logic body_ar_ready;
-  skf_axi_mst_ax_t wrp_ar;
-  logic wrp_ar_valid;
-  logic wrp_ar_ready;
+  skf_axi_mst_ax_t prefetch_ar;
+  logic prefetch_ar_valid;
+  logic prefetch_ar_ready;
   skf_axi_mst_ax_t pt_ar;
   logic pt_ar_valid;
   logic pt_ar_ready;
@@ -142,8 +142,8 @@ module skf_top #(
   logic hdr_r_valid;
   skf_body_beat_t body_beat;
   logic body_beat_valid;
-  skf_axi_mst_r_t wrp_r;
-  logic wrp_r_valid;
+  skf_axi_mst_r_t prefetch_r;
+  logic prefetch_r_valid;
   skf_axi_mst_r_t pt_r;
   logic pt_r_valid;
   skf_axi_mst_ax_t commit_aw;
@@ -307,11 +307,11 @@ module skf_top #(
       .prefetch_start_valid_i(prefetch_start_valid),
       .ab_close_i            (ab_close),
       .ab_close_valid_i      (ab_close_valid),
-      .ar_o                  (wrp_ar),
-      .ar_valid_o            (wrp_ar_valid),
-      .ar_ready_i            (wrp_ar_ready),
-      .r_i                   (wrp_r),
-      .r_valid_i             (wrp_r_valid),
+      .ar_o                  (prefetch_ar),
+      .ar_valid_o            (prefetch_ar_valid),
+      .ar_ready_i            (prefetch_ar_ready),
+      .r_i                   (prefetch_r),
+      .r_valid_i             (prefetch_r_valid),
       .sig_result_i          (sig_result),
       .sig_result_valid_i    (sig_result_valid),
       .enc_result_i          (enc_result),
@@ -489,50 +489,50 @@ module skf_top #(
   skf_mst_arb #(
       .Cfg(Cfg)
   ) u_mst_arb (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .qos_i            (qos),
-      .rd_err_o         (arb_rd_err),
-      .idle_o           (arb_idle),
-      .mst_req_o        (mst_req),
-      .mst_rsp_i        (mst_rsp_i),
-      .hdr_ar_i         (hdr_ar),
-      .hdr_ar_valid_i   (hdr_ar_valid),
-      .hdr_ar_ready_o   (hdr_ar_ready),
-      .body_ar_i        (body_ar),
-      .body_ar_valid_i  (body_ar_valid),
-      .body_ar_ready_o  (body_ar_ready),
-      .wrp_ar_i         (wrp_ar),
-      .wrp_ar_valid_i   (wrp_ar_valid),
-      .wrp_ar_ready_o   (wrp_ar_ready),
-      .pt_ar_i          (pt_ar),
-      .pt_ar_valid_i    (pt_ar_valid),
-      .pt_ar_ready_o    (pt_ar_ready),
-      .hdr_r_o          (hdr_r),
-      .hdr_r_valid_o    (hdr_r_valid),
-      .body_o           (body_beat),
-      .body_valid_o     (body_beat_valid),
-      .wrp_r_o          (wrp_r),
-      .wrp_r_valid_o    (wrp_r_valid),
-      .pt_r_o           (pt_r),
-      .pt_r_valid_o     (pt_r_valid),
-      .commit_aw_i      (commit_aw),
-      .commit_aw_valid_i(commit_aw_valid),
-      .commit_aw_ready_o(commit_aw_ready),
-      .commit_w_i       (commit_w),
-      .commit_w_valid_i (commit_w_valid),
-      .commit_w_ready_o (commit_w_ready),
-      .pt_aw_i          (pt_aw),
-      .pt_aw_valid_i    (pt_aw_valid),
-      .pt_aw_ready_o    (pt_aw_ready),
-      .pt_w_i           (pt_w),
-      .pt_w_valid_i     (pt_w_valid),
-      .pt_w_ready_o     (pt_w_ready),
-      .commit_b_o       (commit_b),
-      .commit_b_valid_o (commit_b_valid),
-      .pt_b_o           (pt_b),
-      .pt_b_valid_o     (pt_b_valid),
-      .pt_b_ready_i     (pt_b_ready)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .qos_i              (qos),
+      .rd_err_o           (arb_rd_err),
+      .idle_o             (arb_idle),
+      .mst_req_o          (mst_req),
+      .mst_rsp_i          (mst_rsp_i),
+      .hdr_ar_i           (hdr_ar),
+      .hdr_ar_valid_i     (hdr_ar_valid),
+      .hdr_ar_ready_o     (hdr_ar_ready),
+      .body_ar_i          (body_ar),
+      .body_ar_valid_i    (body_ar_valid),
+      .body_ar_ready_o    (body_ar_ready),
+      .prefetch_ar_i      (prefetch_ar),
+      .prefetch_ar_valid_i(prefetch_ar_valid),
+      .prefetch_ar_ready_o(prefetch_ar_ready),
+      .pt_ar_i            (pt_ar),
+      .pt_ar_valid_i      (pt_ar_valid),
+      .pt_ar_ready_o      (pt_ar_ready),
+      .hdr_r_o            (hdr_r),
+      .hdr_r_valid_o      (hdr_r_valid),
+      .body_o             (body_beat),
+      .body_valid_o       (body_beat_valid),
+      .prefetch_r_o       (prefetch_r),
+      .prefetch_r_valid_o (prefetch_r_valid),
+      .pt_r_o             (pt_r),
+      .pt_r_valid_o       (pt_r_valid),
+      .commit_aw_i        (commit_aw),
+      .commit_aw_valid_i  (commit_aw_valid),
+      .commit_aw_ready_o  (commit_aw_ready),
+      .commit_w_i         (commit_w),
+      .commit_w_valid_i   (commit_w_valid),
+      .commit_w_ready_o   (commit_w_ready),
+      .pt_aw_i            (pt_aw),
+      .pt_aw_valid_i      (pt_aw_valid),
+      .pt_aw_ready_o      (pt_aw_ready),
+      .pt_w_i             (pt_w),
+      .pt_w_valid_i       (pt_w_valid),
+      .pt_w_ready_o       (pt_w_ready),
+      .commit_b_o         (commit_b),
+      .commit_b_valid_o   (commit_b_valid),
+      .pt_b_o             (pt_b),
+      .pt_b_valid_o       (pt_b_valid),
+      .pt_b_ready_i       (pt_b_ready)
   );
 
 `ifndef SKF_NO_ASSERT
