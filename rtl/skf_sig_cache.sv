@@ -74,8 +74,8 @@ module skf_sig_cache #(
   logic [NumAb-1:0] closed_q;
   logic [NumAb-1:0] partial_q;
   logic [NumAb-1:0] merge_pend_q;
-  logic [NumAb-1:0] sig_res_q;
-  logic [NumAb-1:0] enc_res_q;
+  logic [NumAb-1:0] sig_result_q;
+  logic [NumAb-1:0] enc_result_q;
 
   // SLOT DATA
   slot_info_t [NumAb-1:0] info_q;
@@ -97,8 +97,8 @@ module skf_sig_cache #(
   logic [NumAb-1:0] r_hdr_retry;
   logic [NumAb-1:0] r_hdr_final;
   logic [NumAb-1:0] r_hdr_fail;
-  logic [NumAb-1:0] sig_res_hit;
-  logic [NumAb-1:0] enc_res_hit;
+  logic [NumAb-1:0] sig_result_hit;
+  logic [NumAb-1:0] enc_result_hit;
   logic [NumAb-1:0] ar_sig_clear;
   logic [NumAb-1:0] ar_hdr_clear;
   logic [NumAb-1:0] merge_clear;
@@ -190,8 +190,8 @@ module skf_sig_cache #(
   assign r_hdr_retry = r_err ? (r_hdr_hit & ~hdr_retry_q) : '0;
   assign r_hdr_final = r_hdr_hit & ~r_hdr_retry;
   assign r_hdr_fail = r_err ? r_hdr_final : '0;
-  assign sig_res_hit = sig_result_valid_i ? ab_onehot(sig_result_i.ab) : '0;
-  assign enc_res_hit = enc_result_valid_i ? ab_onehot(enc_result_i.ab) : '0;
+  assign sig_result_hit = sig_result_valid_i ? ab_onehot(sig_result_i.ab) : '0;
+  assign enc_result_hit = enc_result_valid_i ? ab_onehot(enc_result_i.ab) : '0;
   assign ar_sig_clear = (ar_load && !ar_pick_hdr) ? ab_onehot(ar_pick_ab) : '0;
   assign ar_hdr_clear = (ar_load && ar_pick_hdr) ? ab_onehot(ar_pick_ab) : '0;
   assign merge_clear = merge_load ? ab_onehot(merge_pick) : '0;
@@ -212,8 +212,8 @@ module skf_sig_cache #(
       closed_q       <= '0;
       partial_q      <= '0;
       merge_pend_q   <= '0;
-      sig_res_q      <= '0;
-      enc_res_q      <= '0;
+      sig_result_q   <= '0;
+      enc_result_q   <= '0;
     end else begin
       active_q <= (active_q | start_hit) & ~commit_hit;
       sig_ar_pend_q <= (sig_ar_pend_q | start_fill) & ~ar_sig_clear;
@@ -228,8 +228,8 @@ module skf_sig_cache #(
       partial_q <= (partial_q & ~start_hit) | (ab_close_i.partial ? close_hit : '0);
       merge_pend_q  <= ((merge_pend_q & ~start_hit) | (ab_close_i.partial ? close_hit : '0)) &
           ~merge_clear;
-      sig_res_q <= (sig_res_q & ~start_hit) | sig_res_hit;
-      enc_res_q <= (enc_res_q & ~start_hit) | enc_res_hit;
+      sig_result_q <= (sig_result_q & ~start_hit) | sig_result_hit;
+      enc_result_q <= (enc_result_q & ~start_hit) | enc_result_hit;
     end
   end
 
@@ -470,7 +470,7 @@ module skf_sig_cache #(
   assign commit_free = !commit_valid_q || commit_req_ready_i;
   assign decision_advance = decision_valid_q && commit_free;
   assign decision_free = !decision_valid_q || decision_advance;
-  assign head_ready = order_valid && enc_res_q[order_head] && sig_done_q[order_head] &&
+  assign head_ready = order_valid && enc_result_q[order_head] && sig_done_q[order_head] &&
       hdr_done_q[order_head];
   assign issue = head_ready && decision_free;
 
@@ -589,11 +589,11 @@ module skf_sig_cache #(
   a_sig_result_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sig_result_valid_i |-> active_q[sig_result_i.ab] &&
-                   closed_q[sig_result_i.ab] && !sig_res_q[sig_result_i.ab]);
+                   closed_q[sig_result_i.ab] && !sig_result_q[sig_result_i.ab]);
   a_enc_result_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    enc_result_valid_i |-> active_q[enc_result_i.ab] &&
-                   closed_q[enc_result_i.ab] && !enc_res_q[enc_result_i.ab]);
+                   closed_q[enc_result_i.ab] && !enc_result_q[enc_result_i.ab]);
   a_merge_before_encode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sig_result_valid_i |-> !merge_pend_q[sig_result_i.ab] &&
@@ -638,7 +638,7 @@ module skf_sig_cache #(
   a_commit_prefetched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_req_valid_o |-> active_q[commit_ab_q] && sig_done_q[commit_ab_q] &&
-                   hdr_done_q[commit_ab_q] && enc_res_q[commit_ab_q]);
+                   hdr_done_q[commit_ab_q] && enc_result_q[commit_ab_q]);
   a_no_elim_merged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_req_valid_o && commit_req_o.merged |-> !commit_req_o.eliminate);
