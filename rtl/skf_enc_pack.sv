@@ -15,28 +15,28 @@ module skf_enc_pack #(
 
   import skf_pkg::*;
 
-  localparam int unsigned ResCount = TILE_PIX - 1;
+  localparam int unsigned ResidualCount = TILE_PIX - 1;
   localparam int unsigned FieldW = ENC_FIELD_W;
-  localparam int unsigned PairRecW = TILE_BYTES_MAX;  // R8 tile of 16 bytes, in bits
+  localparam int unsigned PairRecordW = TILE_BYTES_MAX;  // R8 tile of 16 bytes, in bits
   localparam int unsigned PairHeadW = ENC_PAIR_HEAD_W;
-  localparam int unsigned RecW = TILE_BYTES_MAX * 8;
+  localparam int unsigned RecordW = TILE_BYTES_MAX * 8;
   localparam int unsigned StepW = ENC_STEP_W;
   localparam int unsigned GroupLenW = ENC_GROUP_LEN_W;
   localparam int unsigned EndW = SB_OFS_W + 1;
   localparam int unsigned ChunkCount = 5;  // beats one group can touch
-  localparam int unsigned AlignW = RecW + DATA_W;
+  localparam int unsigned AlignW = RecordW + DATA_W;
   localparam int unsigned ByteW = BEAT_SHIFT;
   localparam int unsigned RingDepth = 8;
   localparam int unsigned RingW = 3;
   localparam int unsigned RingCountW = 4;
 
   // shift by 15 times the widths ahead, one stage per bit of the step count
-  function automatic logic [RecW-1:0] place_field(logic [FieldW-1:0] field,
-                                                  logic [StepW-1:0] steps);
-    logic [RecW-1:0] placed;
-    placed = RecW'(field);
+  function automatic logic [RecordW-1:0] place_field(logic [FieldW-1:0] field,
+                                                     logic [StepW-1:0] steps);
+    logic [RecordW-1:0] placed;
+    placed = RecordW'(field);
     for (int stage = 0; stage < StepW; stage++) begin
-      if (steps[stage]) placed = placed << (ResCount << stage);
+      if (steps[stage]) placed = placed << (ResidualCount << stage);
     end
     return placed;
   endfunction
@@ -59,20 +59,20 @@ module skf_enc_pack #(
   );
 
   // RESIDUAL PLACEMENT, STAGE 2
-  logic [     RecW-1:0]             residuals0;
-  logic [     RecW-1:0]             coded0;
-  logic [     RecW-1:0]             record0;
-  logic [ PairRecW-1:0]             coded1;
-  logic [ PairRecW-1:0]             record1;
-  logic [     RecW-1:0]             group_record;
-  logic [GroupLenW-1:0]             group_len;
-  logic [ SB_OFS_W-1:0]             offset_q;
-  logic [     EndW-1:0]             group_end;
+  logic [    RecordW-1:0]             residuals0;
+  logic [    RecordW-1:0]             coded0;
+  logic [    RecordW-1:0]             record0;
+  logic [PairRecordW-1:0]             coded1;
+  logic [PairRecordW-1:0]             record1;
+  logic [    RecordW-1:0]             group_record;
+  logic [  GroupLenW-1:0]             group_len;
+  logic [   SB_OFS_W-1:0]             offset_q;
+  logic [       EndW-1:0]             group_end;
 
   // Icarus Verilog 13 takes no variable index into a struct member, so the two arrays are
   // copied out of the group first.
-  logic [   CH_MAX-1:0][FieldW-1:0] group_fields;
-  logic [   CH_MAX-1:0][ StepW-1:0] group_steps;
+  logic [     CH_MAX-1:0][FieldW-1:0] group_fields;
+  logic [     CH_MAX-1:0][ StepW-1:0] group_steps;
 
   assign group_fields = group.field0;
   assign group_steps  = group.steps;
@@ -84,22 +84,23 @@ module skf_enc_pack #(
     end
     // Y10 and UV10 residuals arrive moved up by their extra head bits
     unique case (group.code)
-      CODE_R8, CODE_Y10:        coded0 = RecW'(group.head0) | (residuals0 << 12);
-      CODE_RG8, CODE_UV10:      coded0 = RecW'(group.head0) | (residuals0 << 24);
-      CODE_RGB565:              coded0 = RecW'(group.head0) | (residuals0 << 32);
-      CODE_RGBA8, CODE_RGB10A2: coded0 = RecW'(group.head0) | (residuals0 << 50);
-      default:                  coded0 = RecW'(group.head0) | (residuals0 << 86);
+      CODE_R8, CODE_Y10:        coded0 = RecordW'(group.head0) | (residuals0 << 12);
+      CODE_RG8, CODE_UV10:      coded0 = RecordW'(group.head0) | (residuals0 << 24);
+      CODE_RGB565:              coded0 = RecordW'(group.head0) | (residuals0 << 32);
+      CODE_RGBA8, CODE_RGB10A2: coded0 = RecordW'(group.head0) | (residuals0 << 50);
+      default:                  coded0 = RecordW'(group.head0) | (residuals0 << 86);
     endcase
     if (!group.raw0) record0 = coded0;
-    else if (group.pair) record0 = RecW'(group.raw[PairRecW-1:0]);
+    else if (group.pair) record0 = RecordW'(group.raw[PairRecordW-1:0]);
     else record0 = group.raw;
 
-    coded1 = PairRecW'(group.head1) | (PairRecW'(group.field1) << PairHeadW);
-    record1 = group.raw1 ? group.raw[2*PairRecW-1:PairRecW] : coded1;
+    coded1 = PairRecordW'(group.head1) | (PairRecordW'(group.field1) << PairHeadW);
+    record1 = group.raw1 ? group.raw[2*PairRecordW-1:PairRecordW] : coded1;
 
     // an R8 pair is one group, tile 1 right behind tile 0
     group_record = record0;
-    if (group.pair) group_record |= RecW'((2 * PairRecW)'(record1) << {group.len0[4:0], 3'b0});
+    if (group.pair)
+      group_record |= RecordW'((2 * PairRecordW)'(record1) << {group.len0[4:0], 3'b0});
     group_len = group.len0 + group.len1;
     group_end = EndW'(offset_q) + EndW'(group_len);
   end
@@ -150,7 +151,7 @@ module skf_enc_pack #(
   logic                 record_valid_q;
   logic                 record_last_q;
   logic [ AB_IDX_W-1:0] record_ab_q;
-  logic [     RecW-1:0] record_q;
+  logic [  RecordW-1:0] record_q;
   logic [GroupLenW-1:0] record_len_q;
   logic [ SB_OFS_W-1:0] record_offset_q;
 

@@ -16,14 +16,14 @@ module skf_enc_pack_width #(
   import skf_pkg::*;
 
   localparam int unsigned GroupTiles = 2;
-  localparam int unsigned ResCount = TILE_PIX - 1;
+  localparam int unsigned ResidualCount = TILE_PIX - 1;
   localparam int unsigned WidthW = WCODE_W;
   localparam int unsigned FieldW = ENC_FIELD_W;
   localparam int unsigned PairBits = 8;  // R8 channel width
   localparam int unsigned PairFieldW = ENC_PAIR_FIELD_W;
-  localparam int unsigned PairRecW = TILE_BYTES_MAX;  // R8 tile of 16 bytes, in bits
+  localparam int unsigned PairRecordW = TILE_BYTES_MAX;  // R8 tile of 16 bytes, in bits
   localparam int unsigned PairHeadW = ENC_PAIR_HEAD_W;
-  localparam int unsigned RecW = TILE_BYTES_MAX * 8;
+  localparam int unsigned RecordW = TILE_BYTES_MAX * 8;
   localparam int unsigned HeadW = ENC_HEAD_W;
   localparam int unsigned StepW = ENC_STEP_W;
   localparam int unsigned TotalW = 7;  // widths of a tile, up to 66
@@ -62,7 +62,7 @@ module skf_enc_pack_width #(
     field = '0;
     for (int candidate = 1; candidate <= SAMPLE_W; candidate++) begin
       if (int'(width) == candidate) begin
-        for (int index = 0; index < ResCount; index++) begin
+        for (int index = 0; index < ResidualCount; index++) begin
           for (int position = 0; position < candidate; position++) begin
             field[index*candidate+position] = residual[index*SAMPLE_W+position];
           end
@@ -108,11 +108,11 @@ module skf_enc_pack_width #(
 
   // low bits of the 10-bit planes, for the solid compare
   // Icarus Verilog 13 takes no variable index into a struct member, so the bytes are copied out.
-  logic [RecW-1:0] tile_raw;
-  logic [LowW-1:0] low_first_d;  // low bits of pixel 0
-  logic            low_flat_d;  // every pixel has the low bits of pixel 0
-  logic [LowW-1:0] tile_low_first_q;
-  logic            tile_low_flat_q;
+  logic [RecordW-1:0] tile_raw;
+  logic [   LowW-1:0] low_first_d;  // low bits of pixel 0
+  logic               low_flat_d;  // every pixel has the low bits of pixel 0
+  logic [   LowW-1:0] tile_low_first_q;
+  logic               tile_low_flat_q;
 
   assign tile_raw = tile_i.raw;
 
@@ -185,10 +185,10 @@ module skf_enc_pack_width #(
     coded_len1 = (bits1 + BitsW'(7)) >> 3;
     tile_bytes = BitsW'(code_tile_bytes(tile_code));
     raw0 = (coded_len0 >= tile_bytes) || tile_q.low_bits;
-    raw1 = (coded_len1 >= BitsW'(PairRecW / 8));
+    raw1 = (coded_len1 >= BitsW'(PairRecordW / 8));
     len0 = raw0 ? GroupLenW'(tile_bytes) : GroupLenW'(coded_len0);
     len1 = '0;
-    if (tile_pair) len1 = raw1 ? GroupLenW'(PairRecW / 8) : GroupLenW'(coded_len1);
+    if (tile_pair) len1 = raw1 ? GroupLenW'(PairRecordW / 8) : GroupLenW'(coded_len1);
   end
 
   // residual placement, stage 1
@@ -360,7 +360,7 @@ module skf_enc_pack_width #(
   logic      [PairFieldW-1:0]             group_field1_q;
   logic      [     HeadW-1:0]             group_head0_q;
   logic      [ PairHeadW-1:0]             group_head1_q;
-  logic      [      RecW-1:0]             group_raw_q;
+  logic      [   RecordW-1:0]             group_raw_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,7 +447,7 @@ module skf_enc_pack_width #(
   a_length_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tile_valid_q |-> len0 >= GroupLenW'(2) &&
-                   BitsW'(len0) <= tile_bytes && len1 <= GroupLenW'(PairRecW / 8));
+                   BitsW'(len0) <= tile_bytes && len1 <= GroupLenW'(PairRecordW / 8));
 `endif
 
 endmodule
