@@ -200,8 +200,8 @@ module skf_regs #(
   logic pending_frame_q;
   logic pending_invalidate_q;
   logic [NUM_SURF-1:0] pending_mask_q;
-  logic op_frame_q;
-  logic [NUM_SURF-1:0] op_mask_q;
+  logic drain_frame_q;
+  logic [NUM_SURF-1:0] drain_mask_q;
   logic [1:0] idle_count_q;
   logic [NUM_SURF-1:0] changed;
   logic apply;
@@ -214,8 +214,8 @@ module skf_regs #(
       pending_frame_q      <= 1'b0;
       pending_invalidate_q <= 1'b0;
       pending_mask_q       <= '0;
-      op_frame_q           <= 1'b0;
-      op_mask_q            <= '0;
+      drain_frame_q        <= 1'b0;
+      drain_mask_q         <= '0;
       idle_count_q         <= '0;
       hold_o               <= 1'b0;
       close_all_o          <= 1'b0;
@@ -237,8 +237,8 @@ module skf_regs #(
           if (pending_frame_q || pending_invalidate_q || ctrl_frame || ctrl_invalidate) begin
             drain_state_q        <= DrainWait;
             hold_o               <= 1'b1;
-            op_frame_q           <= pending_frame_q || ctrl_frame;
-            op_mask_q            <= pending_mask_q | (ctrl_invalidate ? inval_mask_q : '0);
+            drain_frame_q        <= pending_frame_q || ctrl_frame;
+            drain_mask_q         <= pending_mask_q | (ctrl_invalidate ? inval_mask_q : '0);
             close_all_o          <= 1'b1;
             pending_frame_q      <= 1'b0;
             pending_invalidate_q <= 1'b0;
@@ -254,7 +254,7 @@ module skf_regs #(
           drain_state_q <= DrainIdle;
           hold_o        <= 1'b0;
           flush_o       <= 1'b1;
-          flush_mask_o  <= op_mask_q | (op_frame_q ? changed : '0);
+          flush_mask_o  <= drain_mask_q | (drain_frame_q ? changed : '0);
         end
         default: drain_state_q <= DrainIdle;
       endcase
@@ -313,7 +313,7 @@ module skf_regs #(
         shadow_q[surf_sel] <=
             surf_write(shadow_q[surf_sel], surf_reg, apb_req_i.pwdata, apb_req_i.pstrb);
       end
-      if (apply && op_frame_q) begin
+      if (apply && drain_frame_q) begin
         for (int surf = 0; surf < NUM_SURF; surf++) begin
           if (changed[surf]) active_q[surf] <= applied[surf];
         end

@@ -639,28 +639,28 @@ module skf_cover_regs
     input logic                clk_i,
     input logic                rst_ni,
     input logic                hold_o,
-    input logic                op_frame_q,
+    input logic                drain_frame_q,
     input logic                idle_i,
     input logic                apply,
-    input logic [NUM_SURF-1:0] op_mask_q
+    input logic [NUM_SURF-1:0] drain_mask_q
 );
 
   c_frame_in_flight :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_o && op_frame_q && !idle_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_o && drain_frame_q && !idle_i);
 
   c_invalidate :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) apply && (op_mask_q != '0));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apply && (drain_mask_q != '0));
 
 endmodule
 
 bind skf_regs skf_cover_regs u_cover (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .hold_o    (hold_o),
-    .op_frame_q(op_frame_q),
-    .idle_i    (idle_i),
-    .apply     (apply),
-    .op_mask_q (op_mask_q)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .hold_o       (hold_o),
+    .drain_frame_q(drain_frame_q),
+    .idle_i       (idle_i),
+    .apply        (apply),
+    .drain_mask_q (drain_mask_q)
 );
 
 `default_nettype wire
