@@ -228,8 +228,9 @@ module tb_hazard;
 
   // SCOREBOARD
   // Every write beat with a strobe is logged per unit in W order. The base image holds the log folded up to
-  // unit_fold. A read piece may return the image after any log prefix from its lower bound (all beats of
-  // writes whose B was given before the AR) to the log length at its first R beat.
+  // unit_fold. A read is split into pieces, each a run of beats in one unit. A piece may return the image after
+  // any log prefix from its lower bound (all beats of writes whose B was given before the AR) to the log length
+  // at its first R beat.
   bit [DATA_W-1:0] base_img[0:NumUnits*UnitBeatsMax-1];
   int unit_fold[0:NumUnits-1];
   int unit_tail[0:NumUnits-1];
@@ -704,9 +705,17 @@ module tb_hazard;
           key = unit_key(addr, bank_at(cycle));
           if (key < 0) fail($sformatf("testbench: read beat at %h is outside the scoreboard", addr));
           u = key / UnitBeatsMax;
+
+          // A WRAP burst that wraps back into its first SB opens a second piece of it, and that piece is
+          // checked against a prefix of its own. No other burst comes back to an SB it has left.
           found = -1;
-          for (int q = 0; q < mr_pcount[slot]; q++) if (mr_pu[slot*MaxBeats+q] == u) found = q;
+          if (mr_pcount[slot] > 0 && mr_pu[slot*MaxBeats+mr_pcount[slot]-1] == u) found = mr_pcount[slot] - 1;
           if (found < 0) begin
+            for (int q = 0; q < mr_pcount[slot]; q++) begin
+              if (mr_pu[slot*MaxBeats+q] == u && (q != 0 || slv_req.ar.burst != BURST_WRAP)) begin
+                fail($sformatf("testbench: read beat at %h comes back to %s", addr, unit_name(u)));
+              end
+            end
             found = mr_pcount[slot];
             mr_pu[slot*MaxBeats+found] = u;
             mr_plo[slot*MaxBeats+found] = unit_floor[u];
