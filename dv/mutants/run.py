@@ -21,7 +21,9 @@ MAX_WAIVED = 2
 BUILD_ERROR = re.compile(r"%Error(-\w+)?: \S+:\d+:\d+:|Exiting due to \d+ error|syntax error"
                          r"|I give up|error\(s\) during elaboration|Unable to elaborate"
                          r"|^\S+:\d+: error:", re.MULTILINE)
-KILL = re.compile(r"\bFAIL\b|assert\w*\b.*\bfail|\bfail\w*\b.*\bassert", re.IGNORECASE)
+# A kill is a testbench FAIL line or a failed assertion. Source lines quoted in warnings, such as a
+# call to the testbench's fail task, must not count, so both are anchored.
+KILL = re.compile(r"^(\[\d+\] )?FAIL\b|%(Error|Fatal): .*Assertion failed", re.MULTILINE)
 
 
 def read_table(path):
