@@ -709,6 +709,21 @@ module tb_top;
   int floor_windows;
   int floor_least;
 
+  // Commit writes at the arbiter. The floor only gives waiting commit writes priority, so a window below it
+  // is a miss when a commit write was offered in every urgent cycle, or an urgent commit AW lost to a
+  // pass-through AW.
+  bit commit_idle[0:MonCycles];
+  bit commit_passed[0:MonCycles];
+`ifndef SKF_TB_NETLIST
+  always @(posedge clk) begin
+    if (u_dram.mon_on && cycle - mon_start < MonCycles) begin
+      commit_idle[cycle-mon_start] <= !u_dut.u_mst_arb.commit_aw_valid_i && !u_dut.u_mst_arb.commit_w_valid_i;
+      commit_passed[cycle-mon_start] <= u_dut.u_mst_arb.under_floor && u_dut.u_mst_arb.commit_aw_valid_i &&
+          u_dut.u_mst_arb.pt_aw_ready_o;
+    end
+  end
+`endif
+
   function automatic int beats_between(input longint unsigned from, input longint unsigned to);
     if (from < mon_start) from = mon_start;
     if (to < mon_start) to = mon_start;
@@ -756,7 +771,16 @@ module tb_top;
     return misses;
   endfunction
 
-  // Windows wholly inside [from, to) that hold fewer commit beats than the floor.
+  function automatic bit floor_applied(input longint unsigned opening, input int phase);
+    bit waiting = 1'b1;
+    for (longint unsigned at = opening; at < opening + longint'(window_cycles); at++) begin
+      if (commit_passed[at-mon_start]) return 1'b1;
+      if (urgent_at(at, phase) && commit_idle[at-mon_start]) waiting = 1'b0;
+    end
+    return waiting;
+  endfunction
+
+  // Windows wholly inside [from, to) that hold fewer commit beats than the floor although it applied.
   function automatic int floor_misses(input int phase, input longint unsigned from, input longint unsigned to);
     int misses;
     int count;
@@ -770,7 +794,7 @@ module tb_top;
       count = beats_between(opening, opening + longint'(window_cycles));
       floor_windows++;
       if (floor_least < 0 || count < floor_least) floor_least = count;
-      if (count < floor_beats) misses++;
+      if (count < floor_beats && floor_applied(opening, phase)) misses++;
     end
     return misses;
   endfunction
@@ -943,14 +967,15 @@ module tb_top;
       errors++;
     end
     misses = floor_misses(phase, write_from, write_to);
-    $display("floor: phase %0d gives %0d windows with commits waiting, the least holds %0d commit beats", phase,
+    $display("floor: phase %0d gives %0d windows of the writes, the least holds %0d commit beats", phase,
              floor_windows, floor_least);
     if (floor_windows == 0) begin
-      $display("check failed: no whole window with commits waiting");
+      $display("check failed: no whole window while the writes ran");
       errors++;
     end
     if (misses != 0) begin
-      $display("check failed: %0d windows with commits waiting hold fewer than %0d commit beats", misses, floor_beats);
+      $display("check failed: %0d windows hold fewer than %0d commit beats with commit writes refused or always waiting",
+               misses, floor_beats);
       errors++;
     end
 
