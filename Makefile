@@ -31,7 +31,7 @@ TB_CASES += hdr_read_error_reset hdr_read_error_write_error hdr_read_retry pt_re
 TB_CASES += frame_counters qos_floor qos_floor_window
 TB_CASES += frame_nv12_testsrc2 frame_p010_testsrc2 yuv_solid_raw yuv_partial yuv_corrupt_header yuv_stale_r8 \
   yuv_empty_planes yuv_frame_plane_move yuv_format_switch yuv_counters yuv_reset_mid_commit yuv10_reset_mid_commit
-TB_CASES += yuv_plane_move_reset yuv_wrapped_bases
+TB_CASES += yuv_plane_move_reset yuv_wrapped_bases yuv_stale_r8_reset frame_p010_direct
 
 test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \
   $(TB_CASES:%=build/tb/cases/%/ops.txt)

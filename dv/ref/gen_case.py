@@ -114,11 +114,11 @@ def client_bytes(raster):
 
 
 @lru_cache(maxsize=None)
-def video_frame(code, source="testsrc2", size=256):
+def video_frame(code, source="testsrc2", size=256, zero_low_bits=False):
     """Client bytes, SURF_PLANE and pages of one NV12 or P010 frame."""
     if shutil.which("ffmpeg") is None:
         sys.exit("gen_case: ffmpeg is not installed, and the video test frames need it")
-    raw = model.lavfi_video(source, size, code)
+    raw = model.lavfi_video(source, size, code, zero_low_bits)
     y, uv = model.split_video(raw, size, size, code)
     return model.video_client(code, y, uv)
 
@@ -1209,9 +1209,9 @@ def read_sbs(case, d, burst=None):
     return faulty
 
 
-def frame_video(code):
+def frame_video(code, zero_low_bits=False):
     def run(case, rng):
-        data, plane, pages = video_frame(code)
+        data, plane, pages = video_frame(code, zero_low_bits=zero_low_bits)
         d = case.video(0, code, pages, plane)
         case.frame()
         split = plane * 4096
@@ -1324,7 +1324,9 @@ def yuv_solid_raw(case, rng):
 
 
 def video_small(case, s, code, size=128):
-    data, plane, pages = video_frame(code, size=size)
+    # P010 samples from an 8-bit source keep bits 5:0 clear, as a decoder leaves them. A direct conversion
+    # copies the top bits into them and makes nearly every tile raw.
+    data, plane, pages = video_frame(code, size=size, zero_low_bits=code == P010)
     return case.video(s, code, pages, plane), data
 
 
@@ -1381,14 +1383,23 @@ def yuv_corrupt_header(case, rng):
 
     for d, data in surfaces:
         n0 = d.plane_sbs(0)
+        uv_fmt = d.coding(1)
+        case.comment(f"surface format {d.fmt}: solid UV SB")
+        solid = solid_pixel(uv_fmt, rng.integers(0, 256, uv_fmt.bpp)).tobytes()
+        assert case.write(d.base + d.sb_offset(n0 + 8), solid, uv_fmt.sb_bytes) == ["written"]
+        case.idle()
+        case.check()
+
         modes = [model.parse_header(case.fbc.dram.read(d.hdr_addr(j), 32)).mode for j in range(d.sb_count)]
         y_coded = [j for j in range(n0) if modes[j] == model.MODE_COMPRESSED]
         uv_coded = [j for j in range(n0, d.sb_count) if modes[j] == model.MODE_COMPRESSED]
         uv_solid = [j for j in range(n0, d.sb_count) if modes[j] == model.MODE_SOLID]
+        assert uv_solid
         bad_check, plane_zero, other_format, long_tile, harmless = uv_coded[:5]
-        uv_t = d.coding(1).tile_bytes
+        y_plane_bit, y_long_tile = y_coded[3:5]
+        y_t, uv_t = d.coding(0).tile_bytes, uv_fmt.tile_bytes
 
-        case.comment(f"surface format {d.fmt}: faulty UV headers, and a Y header with the plane bit set")
+        case.comment(f"surface format {d.fmt}: faulty UV headers, Y headers with the plane bit or a long tile")
         raw = bytearray(case.fbc.dram.read(d.hdr_addr(bad_check), 32))
         raw[20] ^= 0x10
         case.poke(d.hdr_addr(bad_check), bytes(raw))
@@ -1396,14 +1407,20 @@ def yuv_corrupt_header(case, rng):
         poke_header(case, d, other_format, format=NV12 + P010 - d.fmt)
         lens = model.parse_header(case.fbc.dram.read(d.hdr_addr(long_tile), 32)).lens
         poke_header(case, d, long_tile, lens=lens[:3] + (uv_t + 1,) + lens[4:])
-        poke_header(case, d, y_coded[3], plane=1)
+        poke_header(case, d, y_plane_bit, plane=1)
+        # A Y length of T + 1 is still a legal UV length, so only the check against the Y tile size catches it.
+        assert y_t + 1 <= uv_t
+        lens = model.parse_header(case.fbc.dram.read(d.hdr_addr(y_long_tile), 32)).lens
+        poke_header(case, d, y_long_tile, lens=lens[:5] + (y_t + 1,) + lens[6:])
         poke_header(case, d, harmless, sig_valid=0, epoch=0x77)
-        if uv_solid:
-            poke_header(case, d, uv_solid[0], plane=0, format=3)
+        poke_header(case, d, uv_solid[0], plane=0, format=3)
         case.inval(1 << (d.base - CLIENT_BASE) // CLIENT_STRIDE)
 
         faulty = read_sbs(case, d)
-        assert sorted(faulty) == sorted([bad_check, plane_zero, other_format, long_tile, y_coded[3]]), faulty
+        expected = [bad_check, plane_zero, other_format, long_tile, y_plane_bit, y_long_tile]
+        assert sorted(faulty) == sorted(expected), faulty
+        raw = case.fbc.dram.read(d.hdr_addr(y_long_tile), 32)
+        assert model.header_faults(raw, d.fmt, 0) == [4]
         case.expect_irq(model.IRQ_RD_HDR_ERR)
 
         case.comment(f"surface format {d.fmt}: full rewrite and partial merge over faulty UV headers")
@@ -1451,7 +1468,7 @@ def yuv_stale_r8(case, rng):
 
 def yuv_empty_planes(case, rng):
     nv12, _, _ = video_frame(NV12, size=128)
-    p010, _, _ = video_frame(P010, size=128)
+    p010, _, _ = video_frame(P010, size=128, zero_low_bits=True)
     uv_only = nv12[16 * 1024:24 * 1024]
     y_only = p010[:8 * 1024]
     layouts = [(0, NV12, 2, 0, uv_only), (1, P010, 2, 2, y_only), (2, NV12, 1, 9, nv12[:4096])]
@@ -1720,7 +1737,7 @@ CASES = {
     "pt_read_rates": pt_read_rates,
     "pt_mixed_reads": pt_mixed_reads,
     "frame_nv12_testsrc2": frame_video(NV12),
-    "frame_p010_testsrc2": frame_video(P010),
+    "frame_p010_testsrc2": frame_video(P010, zero_low_bits=True),
     "yuv_solid_raw": yuv_solid_raw,
     "yuv_partial": yuv_partial,
     "yuv_corrupt_header": yuv_corrupt_header,

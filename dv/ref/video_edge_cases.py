@@ -2,7 +2,7 @@ from dataclasses import replace
 
 import numpy as np
 
-from gen_case import HDR_BASE, NV12, P010, SIG_BASE, video_frame
+from gen_case import HDR_BASE, HDR_STRIDE, NV12, P010, SIG_BASE, frame_in, frame_video, video_frame, write_frame
 from gen_vectors import smooth_sb
 
 import skf_model as model
@@ -134,7 +134,38 @@ def yuv_wrapped_bases(case, rng):
     case.counters(0)
 
 
+# STALE R8 HEADERS AT THE SAME EPOCH
+
+
+def yuv_stale_r8_reset(case, rng):
+    grey = frame_in("R8")[:16 * 1024]
+    d = case.surface(0, "R8", 4)
+    case.frame()
+    write_frame(case, d, grey)
+    r8_headers = [model.parse_header(case.fbc.dram.read(d.hdr_addr(j), model.HEADER_BYTES)) for j in range(d.sb_count)]
+    assert {h.mode for h in r8_headers} == {model.MODE_SOLID, model.MODE_COMPRESSED}
+
+    # The reset restarts the epoch and the plane offset puts every SB in the Y plane, so the old headers match
+    # the new surface in epoch, plane bit, body page and signatures. Only the format field tells them apart.
+    case.comment("YUV420_8 on the R8 buffers after a reset, same bytes written again")
+    case.reset()
+    video = replace(d, fmt=NV12, plane=d.pages)
+    assert video.plane_sbs(1) == 0 and video.sb_count == d.sb_count
+    case.program(0, video)
+    case.frame()
+    assert {h.epoch for h in r8_headers} == {case.fbc.epoch[0]}
+    case.count_reset()
+    assert set(case.write(video.base, grey, 1024)) == {"written"}
+    case.idle()
+    case.count_writes(video.hdr, video.hdr + HDR_STRIDE, video.sb_count)
+    case.check()
+    back, resp = case.read(video.base, len(grey), 2048)
+    assert back == grey and resp == 0
+
+
 CASES = {
+    "frame_p010_direct": frame_video(P010),
     "yuv_plane_move_reset": yuv_plane_move_reset,
     "yuv_wrapped_bases": yuv_wrapped_bases,
+    "yuv_stale_r8_reset": yuv_stale_r8_reset,
 }
