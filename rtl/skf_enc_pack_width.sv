@@ -192,8 +192,8 @@ module skf_enc_pack_width #(
   end
 
   // residual placement, stage 1
-  // Y10 and UV10 fields are moved up by the head bits they have beyond R8 and RG8 (2 and 4), so
-  // the packer places them at the R8 and RG8 head offsets and its record mux keeps five inputs.
+  // Y10 and UV10 fields are moved up by their extra head bits over R8 and RG8 (2 and 4). The
+  // packer then places them at the R8 and RG8 offsets, and its record mux keeps five inputs.
   for (genvar channel = 0; channel < CH_MAX; channel++) begin : g_field
     logic [FieldW-1:0] field;
 

@@ -166,7 +166,7 @@ module skf_enc_xform #(
 
   // INPUT REGISTER
   // verilator lint_off UNUSEDSIGNAL
-  skf_enc_beat_t                in_q;
+  skf_enc_beat_t                in_q;  // beat and first are decoded a stage earlier
   // verilator lint_on UNUSEDSIGNAL
   skf_code_e                    in_code_q;
   format_flags_t                in_flags_q;

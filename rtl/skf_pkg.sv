@@ -233,8 +233,8 @@ package skf_pkg;
     logic [SIZE_W-1:0] plane_pages;  // chroma plane start, video surfaces only
     logic [EPOCH_W-1:0] epoch;
     // derived at FRAME from the fields above, active copies only
-    logic [PAGE_W:0] split_page;  // first UV page; the end page for single-plane surfaces
-    logic [PAGE_W-1:0] uv_base_page;  // base less the plane offset: UV SB j starts at j*S from here
+    logic [PAGE_W:0] split_page;  // first UV page, or the end page of a single-plane surface
+    logic [PAGE_W-1:0] uv_base_page;  // base less the plane offset, with UV SB j at j*S above it
     logic [PAGE_W-1:0] uv_body_page;  // body base less twice the plane offset
   } skf_desc_t;
 

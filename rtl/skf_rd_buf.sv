@@ -344,7 +344,7 @@ module skf_rd_buf #(
         current_last_q   <= (current_left_q == 9'd2);
         if (burst_end) begin
           if (selected_valid_q) begin
-            current_id_q    <= selected_id_q;
+            current_id_q     <= selected_id_q;
             selected_valid_q <= 1'b0;
           end else if (!continue_id) begin
             current_valid_q <= 1'b0;
@@ -354,9 +354,9 @@ module skf_rd_buf #(
           current_have_q <= 1'b0;
         end
       end else if (!current_valid_q && selected_valid_q) begin
-        current_valid_q <= 1'b1;
-        current_have_q  <= 1'b1;
-        current_id_q    <= selected_id_q;
+        current_valid_q  <= 1'b1;
+        current_have_q   <= 1'b1;
+        current_id_q     <= selected_id_q;
         selected_valid_q <= 1'b0;
       end else if (current_valid_q && !current_have_q && append_current) begin
         current_have_q <= 1'b1;

@@ -307,12 +307,12 @@ module skf_rd_front #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hazard_valid_q    <= 1'b0;
-      hazard_checked_q  <= 1'b0;
-      hazard_ab_mask_q  <= '0;
-      hazard_ce_mask_q  <= '0;
-      close_valid_q <= 1'b0;
-      close_key_q   <= '0;
+      hazard_valid_q   <= 1'b0;
+      hazard_checked_q <= 1'b0;
+      hazard_ab_mask_q <= '0;
+      hazard_ce_mask_q <= '0;
+      close_valid_q    <= 1'b0;
+      close_key_q      <= '0;
     end else begin
       close_valid_q <= hazard_valid_q && !hazard_checked_q && ((ab_match & ~ab_free_i) != '0);
       if (hazard_valid_q && !hazard_checked_q) close_key_q <= hazard_piece_q.key;

@@ -24,7 +24,7 @@ module skf_sig #(
   skf_enc_beat_t       beat_q;  // first is implied by beat 0
   // verilator lint_on UNUSEDSIGNAL
   logic                beat_valid_q;
-  logic          [1:0] pix_shift_q;  // log2 of the pixel bytes: T is 16 << pix_shift_q
+  logic          [1:0] pix_shift_q;  // log2 of the pixel size in bytes (T is 16 << pix_shift_q)
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -263,7 +263,7 @@ module skf_sig_cache #(
     capture_info.sb_fmt = capture_sb_fmt_q;
     capture_info.elim_en = capture_desc_q.elim_en;
     capture_info.epoch = capture_desc_q.epoch;
-    // A UV body slot moves with the plane offset, so its header keeps the UV page.
+    // The header of a UV SB keeps the UV body page, which moves with the plane offset.
     capture_info.body_page =
         capture_sb_fmt_q.plane ? capture_desc_q.uv_body_page : capture_desc_q.body_page;
     capture_info.hdr_address = skf_pkg::hdr_addr(capture_desc_q, capture_key_q.sb);
