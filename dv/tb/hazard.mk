@@ -2,10 +2,10 @@
 #   make hazard-verilator TEST=slot_pressure
 #   make hazard-icarus TEST=read_during_write
 # TEST is one of read_during_write, partial_merge_busy, slot_pressure, mixed_id_bursts, frame_mid_traffic,
-# random_traffic, mshr_waiter, fault_traffic and video_traffic. SEED seeds all randomness and SIM_ARGS adds
-# plusargs (+ops=N for random_traffic, fault_traffic and video_traffic, +video10 to make the video surface of
-# video_traffic YUV420_10 instead of YUV420_8, +fault_verbose to list the faults fault_traffic sees on the master
-# port).
+# random_traffic, mshr_waiter, fault_traffic, video_traffic and video_plane_move. SEED seeds all randomness and
+# SIM_ARGS adds plusargs (+ops=N for random_traffic, fault_traffic and the video tests, +video10 to make the video
+# surface of the video tests YUV420_10 instead of YUV420_8, +fault_verbose to list the faults fault_traffic sees on
+# the master port).
 # HAZARD_JOBS sets the parallel jobs of the Verilator build.
 # A run passes when its log ends in "PASS <test>" and holds no FAIL line.
 

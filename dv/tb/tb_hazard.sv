@@ -5,7 +5,7 @@ module tb_hazard;
   localparam longint unsigned WatchdogCycles = 20000;
   localparam int Slots = 128;  // monitor entries, more than the open bursts of any test
   localparam int MaxBeats = 256;
-  localparam int NumUnits = 152;
+  localparam int NumUnits = 200;
   localparam int UnitBeatsMax = 64;
   localparam int LogDepth = 256;
   localparam int MaxOps = 65536;
@@ -13,7 +13,8 @@ module tb_hazard;
 
   // ADDRESS MAP
   // Surface 0 is RGBA8 with two buffer sets (banks), surface 1 is R8, and a pass-through window follows.
-  // Surface 2, a video surface of one Y page and one UV page, is enabled by the video_traffic test only.
+  // Surface 2 is a video surface, enabled by the video tests only. It has one Y page and one UV page in
+  // video_traffic, and three pages with the plane split moving between 1 and 2 in video_plane_move.
   localparam logic [ADDR_W-1:0] Surf0Base = 40'h01_0000_0000;
   localparam logic [ADDR_W-1:0] Surf1Base = 40'h01_0010_0000;
   localparam logic [ADDR_W-1:0] PtBase = 40'h03_0000_0000;
@@ -25,10 +26,8 @@ module tb_hazard;
   localparam int Surf1Pages = 2;
   localparam int UnitS1 = 32;  // first unit of surface 1
   localparam int UnitPt = 64;  // first unit of the pass-through window
-  localparam int UnitVid = 128;  // first unit of surface 2, Y plane then UV plane
+  localparam int UnitVid = 128;  // first unit of surface 2
   localparam logic [ADDR_W-1:0] Surf2Base = 40'h01_0020_0000;
-  localparam int Surf2Pages = 2;
-  localparam int Surf2Plane = 1;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -134,35 +133,73 @@ module tb_hazard;
   // UNITS
   // A unit is one SB of a surface bank, or one beat of the pass-through window. Surface 0 uses units 0 to 15
   // in bank 0 and 16 to 31 in bank 1. The key of a byte row is unit * UnitBeatsMax + beat.
+  // Surface 2 has a range of units for each of its two SURF_PLANE values, Y SBs then UV SBs in header order.
+  // A request uses the range of the descriptor it was accepted under.
   bit video_on = 1'b0;
   skf_fmt_e video_fmt = FMT_YUV420_8;
+  int vid_pages = 2;
   int vid_y_shift = 8;  // log2 of the SB size of each plane
   int vid_uv_shift = 9;
-  int vid_y_sbs = 16;
+  int vid_plane[0:1] = '{1, 2};
+  int vid_y_sbs[0:1];
+  int vid_count[0:1];
+  int vid_range = 0;  // range of the active descriptor
+  int vid_range_next = 0;
+  longint signed vid_switch_cycle = -1;  // requests accepted after this cycle use vid_range_next
 
-  function automatic void video_setup(input skf_fmt_e format);
+  function automatic void video_setup(input skf_fmt_e format, input int pages);
     skf_sb_fmt_t sb_fmt;
     video_on = 1'b1;
     video_fmt = format;
+    vid_pages = pages;
     sb_fmt.format = format;
     sb_fmt.plane = 1'b0;
     vid_y_shift = int'(sb_shift(sb_fmt));
     sb_fmt.plane = 1'b1;
     vid_uv_shift = int'(sb_shift(sb_fmt));
-    vid_y_sbs = (Surf2Plane << PAGE_SHIFT) >> vid_y_shift;
+    for (int r = 0; r < 2; r++) begin
+      vid_y_sbs[r] = (vid_plane[r] << PAGE_SHIFT) >> vid_y_shift;
+      vid_count[r] = vid_y_sbs[r] + (((vid_pages - vid_plane[r]) << PAGE_SHIFT) >> vid_uv_shift);
+    end
+  endfunction
+
+  function automatic int vid_first(input int range);
+    return range == 0 ? UnitVid : UnitVid + vid_count[0];
+  endfunction
+
+  function automatic int vid_range_of(input int u);
+    return u < vid_first(1) ? 0 : 1;
+  endfunction
+
+  function automatic int vid_range_at(input longint unsigned when);
+    if (vid_switch_cycle >= 0 && longint'(when) > vid_switch_cycle) return vid_range_next;
+    return vid_range;
+  endfunction
+
+  // Range that requests issued now will be accepted under.
+  function automatic int vid_issue_range();
+    return vid_switch_cycle >= 0 ? vid_range_next : vid_range;
   endfunction
 
   function automatic int video_units();
     if (!video_on) return 0;
-    return vid_y_sbs + (((Surf2Pages - Surf2Plane) << PAGE_SHIFT) >> vid_uv_shift);
+    return vid_count[vid_range];
   endfunction
 
   function automatic bit unit_pt(input int u);
     return u >= UnitPt && u < UnitVid;
   endfunction
 
+  function automatic logic [ADDR_W-1:0] vid_split_of(input int range);
+    return Surf2Base + (ADDR_W'(vid_plane[range]) << PAGE_SHIFT);
+  endfunction
+
   function automatic logic [ADDR_W-1:0] video_split();
-    return Surf2Base + (ADDR_W'(Surf2Plane) << PAGE_SHIFT);
+    return vid_split_of(vid_issue_range());
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] video_end();
+    return Surf2Base + (ADDR_W'(vid_pages) << PAGE_SHIFT);
   endfunction
 
   int s0_bank = 0;
@@ -174,8 +211,10 @@ module tb_hazard;
     return s0_bank;
   endfunction
 
-  function automatic int unit_key(input logic [ADDR_W-1:0] addr, input int bank);
+  function automatic int unit_key(input logic [ADDR_W-1:0] addr, input int bank, input int range);
     logic [ADDR_W-1:0] offset;
+    logic [ADDR_W-1:0] split;
+    split = vid_split_of(range);
     if (addr >= Surf0Base && addr < Surf0Base + ADDR_W'(Surf0Sbs * 1024)) begin
       offset = addr - Surf0Base;
       return (bank * Surf0Sbs + int'(offset >> 10)) * UnitBeatsMax + int'(offset[9:5]);
@@ -188,14 +227,14 @@ module tb_hazard;
       offset = addr - PtBase;
       return (UnitPt + int'(offset >> 5)) * UnitBeatsMax;
     end
-    if (video_on && addr >= Surf2Base && addr < video_split()) begin
+    if (video_on && addr >= Surf2Base && addr < split) begin
       offset = addr - Surf2Base;
-      return (UnitVid + int'(offset >> vid_y_shift)) * UnitBeatsMax +
+      return (vid_first(range) + int'(offset >> vid_y_shift)) * UnitBeatsMax +
           int'((offset & ((ADDR_W'(1) << vid_y_shift) - 1)) >> BEAT_SHIFT);
     end
-    if (video_on && addr >= video_split() && addr < Surf2Base + (ADDR_W'(Surf2Pages) << PAGE_SHIFT)) begin
-      offset = addr - video_split();
-      return (UnitVid + vid_y_sbs + int'(offset >> vid_uv_shift)) * UnitBeatsMax +
+    if (video_on && addr >= split && addr < video_end()) begin
+      offset = addr - split;
+      return (vid_first(range) + vid_y_sbs[range] + int'(offset >> vid_uv_shift)) * UnitBeatsMax +
           int'((offset & ((ADDR_W'(1) << vid_uv_shift) - 1)) >> BEAT_SHIFT);
     end
     return -1;
@@ -205,16 +244,20 @@ module tb_hazard;
     if (u < UnitS1) return 32;
     if (u < UnitPt) return 8;
     if (u < UnitVid) return 1;
-    if (u < UnitVid + vid_y_sbs) return (1 << vid_y_shift) / BEAT_BYTES;
+    if (u - vid_first(vid_range_of(u)) < vid_y_sbs[vid_range_of(u)]) return (1 << vid_y_shift) / BEAT_BYTES;
     return (1 << vid_uv_shift) / BEAT_BYTES;
   endfunction
 
   function automatic logic [ADDR_W-1:0] unit_addr(input int u);
+    int range;
+    int index;
     if (u < UnitS1) return Surf0Base + ADDR_W'((u % Surf0Sbs) * 1024);
     if (u < UnitPt) return Surf1Base + ADDR_W'((u - UnitS1) * 256);
     if (u < UnitVid) return PtBase + ADDR_W'((u - UnitPt) * 32);
-    if (u < UnitVid + vid_y_sbs) return Surf2Base + (ADDR_W'(u - UnitVid) << vid_y_shift);
-    return video_split() + (ADDR_W'(u - UnitVid - vid_y_sbs) << vid_uv_shift);
+    range = vid_range_of(u);
+    index = u - vid_first(range);
+    if (index < vid_y_sbs[range]) return Surf2Base + (ADDR_W'(index) << vid_y_shift);
+    return vid_split_of(range) + (ADDR_W'(index - vid_y_sbs[range]) << vid_uv_shift);
   endfunction
 
   function automatic string unit_name(input int u);
@@ -222,8 +265,13 @@ module tb_hazard;
                                      unit_addr(u));
     if (u < UnitPt) return $sformatf("surface 1 SB %0d (address %h)", u - UnitS1, unit_addr(u));
     if (u < UnitVid) return $sformatf("pass-through beat %h", unit_addr(u));
-    if (u < UnitVid + vid_y_sbs) return $sformatf("surface 2 Y SB %0d (address %h)", u - UnitVid, unit_addr(u));
-    return $sformatf("surface 2 UV SB %0d (address %h)", u - UnitVid - vid_y_sbs, unit_addr(u));
+    if (u - vid_first(vid_range_of(u)) < vid_y_sbs[vid_range_of(u)]) begin
+      return $sformatf("surface 2 Y SB %0d (plane %0d, address %h)", u - vid_first(vid_range_of(u)),
+                       vid_plane[vid_range_of(u)], unit_addr(u));
+    end
+    return $sformatf("surface 2 UV SB %0d (plane %0d, address %h)",
+                     u - vid_first(vid_range_of(u)) - vid_y_sbs[vid_range_of(u)], vid_plane[vid_range_of(u)],
+                     unit_addr(u));
   endfunction
 
   // SCOREBOARD
@@ -310,6 +358,7 @@ module tb_hazard;
   logic [2:0] mw_size[0:Slots-1];
   logic [1:0] mw_burst[0:Slots-1];
   int mw_bank[0:Slots-1];
+  int mw_range[0:Slots-1];
   int mw_beat[0:Slots-1];
   int mw_ucount[0:Slots-1];
   int mw_unit[0:Slots*MaxBeats-1];
@@ -457,7 +506,7 @@ module tb_hazard;
     slot = mw_wcur % Slots;
     addr = beat_addr(mw_addr[slot], mw_len[slot], mw_size[slot], mw_burst[slot], mw_beat[slot]);
     bytes = strb & lane_mask(addr, mw_size[slot]);
-    key = unit_key(addr, mw_bank[slot]);
+    key = unit_key(addr, mw_bank[slot], mw_range[slot]);
     if (key < 0) begin
       stat_untracked_w++;
     end else if (bytes != '0) begin
@@ -492,6 +541,9 @@ module tb_hazard;
   // A commit that ends in an error or a reset while it is set leaves the SB reading as SLVERR.
   bit unit_poison[0:NumUnits-1];
   bit unit_bad[0:NumUnits-1];
+  // An SB given up by a plane move may hold a header of the other plane, which is faulty, until a write of it
+  // has its B.
+  bit unit_lost[0:NumUnits-1];
   int unit_bad_epoch[0:NumUnits-1];
   bit bad_since_clear = 1'b0;
   bit err_read_seen = 1'b0;  // a client read got the faulty header response since IRQ_STATUS was cleared
@@ -503,6 +555,7 @@ module tb_hazard;
     for (int u = 0; u < NumUnits; u++) begin
       unit_poison[u] = 1'b0;
       unit_bad[u] = 1'b0;
+      unit_lost[u] = 1'b0;
       unit_bad_epoch[u] = 0;
       err_read_unit[u] = 1'b0;
     end
@@ -702,7 +755,7 @@ module tb_hazard;
         mr_pcount[slot] = 0;
         for (int i = 0; i <= int'(slv_req.ar.len); i++) begin
           addr = beat_addr(slv_req.ar.addr, slv_req.ar.len, slv_req.ar.size, slv_req.ar.burst, i);
-          key = unit_key(addr, bank_at(cycle));
+          key = unit_key(addr, bank_at(cycle), vid_range_at(cycle));
           if (key < 0) fail($sformatf("testbench: read beat at %h is outside the scoreboard", addr));
           u = key / UnitBeatsMax;
 
@@ -720,7 +773,7 @@ module tb_hazard;
             mr_pu[slot*MaxBeats+found] = u;
             mr_plo[slot*MaxBeats+found] = unit_floor[u];
             mr_phi[slot*MaxBeats+found] = -1;
-            mr_perr[slot*MaxBeats+found] = unit_bad[u];
+            mr_perr[slot*MaxBeats+found] = unit_bad[u] || unit_lost[u];
             mr_pepoch[slot*MaxBeats+found] = unit_bad_epoch[u];
             mr_pcount[slot]++;
           end
@@ -781,6 +834,7 @@ module tb_hazard;
         mw_size[slot] = slv_req.aw.size;
         mw_burst[slot] = slv_req.aw.burst;
         mw_bank[slot] = bank_at(cycle);
+        mw_range[slot] = vid_range_at(cycle);
         mw_beat[slot] = 0;
         mw_ucount[slot] = 0;
         id = int'(slv_req.aw.id);
@@ -820,6 +874,7 @@ module tb_hazard;
           for (int i = 0; i < mw_ucount[slot]; i++) begin
             u = mw_unit[slot*MaxBeats+i];
             if (mw_upos[slot*MaxBeats+i] + 1 > unit_floor[u]) unit_floor[u] = mw_upos[slot*MaxBeats+i] + 1;
+            unit_lost[u] = 1'b0;
           end
           mw_fifo_head[id] = (mw_fifo_head[id] + 1) % Slots;
           mw_fifo_count[id]--;
@@ -892,22 +947,23 @@ module tb_hazard;
     buffer_kind = KindOther;
     if (video_on) begin
       count = video_units();
+      first = vid_first(vid_range);
+      bytes = vid_plane[vid_range] << (PAGE_SHIFT + 1);
       if (addr >= set_hdr(3) && addr < set_hdr(3) + ADDR_W'(32 * count)) begin
         buffer_kind = KindHeader;
-        return UnitVid + int'((addr - set_hdr(3)) >> 5);
+        return first + int'((addr - set_hdr(3)) >> 5);
       end
-      if (addr >= set_body(3) && addr < set_body(3) + (ADDR_W'(Surf2Plane) << (PAGE_SHIFT + 1))) begin
+      if (addr >= set_body(3) && addr < set_body(3) + ADDR_W'(bytes)) begin
         buffer_kind = KindBody;
-        return UnitVid + int'((addr - set_body(3)) >> (vid_y_shift + 1));
+        return first + int'((addr - set_body(3)) >> (vid_y_shift + 1));
       end
-      if (addr >= set_body(3) && addr < set_body(3) + (ADDR_W'(Surf2Pages) << (PAGE_SHIFT + 1))) begin
+      if (addr >= set_body(3) && addr < set_body(3) + (ADDR_W'(vid_pages) << (PAGE_SHIFT + 1))) begin
         buffer_kind = KindBody;
-        return UnitVid + vid_y_sbs +
-            int'((addr - set_body(3) - (ADDR_W'(Surf2Plane) << (PAGE_SHIFT + 1))) >> (vid_uv_shift + 1));
+        return first + vid_y_sbs[vid_range] + int'((addr - set_body(3) - ADDR_W'(bytes)) >> (vid_uv_shift + 1));
       end
       if (addr >= set_sig(3) && addr < set_sig(3) + ADDR_W'(64 * count)) begin
         buffer_kind = KindSig;
-        return UnitVid + int'((addr - set_sig(3)) >> 6);
+        return first + int'((addr - set_sig(3)) >> 6);
       end
     end
     for (int set = 0; set < 3; set++) begin
@@ -1281,8 +1337,8 @@ module tb_hazard;
     int pages;
     format = s == 0 ? 3'(FMT_RGBA8) : s == 1 ? 3'(FMT_R8) : 3'(video_fmt);
     base = s == 0 ? Surf0Base : s == 1 ? Surf1Base : Surf2Base;
-    pages = s == 0 ? Surf0Pages : s == 1 ? Surf1Pages : Surf2Pages;
-    if (s == 2) reg_write(RegSurf + 12'(32 * s) + 12'h1C, 32'(Surf2Plane));
+    pages = s == 0 ? Surf0Pages : s == 1 ? Surf1Pages : vid_pages;
+    if (s == 2) reg_write(RegSurf + 12'(32 * s) + 12'h1C, 32'(vid_plane[vid_issue_range()]));
     reg_write(RegSurf + 12'(32 * s) + 12'h00, {27'b0, 1'b1, format, 1'b1});
     reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'(base >> PAGE_SHIFT));
     reg_write(RegSurf + 12'(32 * s) + 12'h08, 32'(pages));
@@ -1297,7 +1353,8 @@ module tb_hazard;
                        set_sig(s0_bank));
     u_dram.set_surface(1, 1'b1, 3'(FMT_R8), Surf1Pages, set_hdr(2), set_body(2), set_sig(2));
     if (video_on) begin
-      u_dram.set_surface(2, 1'b1, 3'(video_fmt), Surf2Pages, set_hdr(3), set_body(3), set_sig(3), Surf2Plane);
+      u_dram.set_surface(2, 1'b1, 3'(video_fmt), vid_pages, set_hdr(3), set_body(3), set_sig(3),
+                         vid_plane[vid_range]);
     end
   endfunction
 
@@ -1420,8 +1477,9 @@ module tb_hazard;
     end
     issue_read(4'd9, PtBase, 8'(PtUnits - 1), 3'd5, BURST_INCR, rnum);
     if (video_on) begin
-      issue_read(4'd10, Surf2Base, 8'd127, 3'd5, BURST_INCR, rnum);
-      issue_read(4'd11, video_split(), 8'd127, 3'd5, BURST_INCR, rnum);
+      for (int page = 0; page < vid_pages; page++) begin
+        issue_read(SLV_ID_W'(10 + page), Surf2Base + (ADDR_W'(page) << PAGE_SHIFT), 8'd127, 3'd5, BURST_INCR, rnum);
+      end
     end
     wait_all();
     reg_read(RegIrqStatus, status);
@@ -1906,19 +1964,8 @@ module tb_hazard;
   endtask
 
   // TEST: VIDEO TRAFFIC
-  // Random traffic as above, with a third of it on both planes of a video surface. FRAME and INVALIDATE keep
-  // the video descriptor, so the planes stay where they are.
-  task automatic test_video_traffic();
-    int ops;
-    int choice;
-    int wnum;
-    int rnum;
-    int u;
-    int area;
-    logic [ADDR_W-1:0] lo;
-    logic [ADDR_W-1:0] hi;
-    prefill();
-    if (!$value$plusargs("ops=%d", ops)) ops = 3000;
+  // Random traffic as in random_traffic, with a third of it on both planes of a video surface.
+  task automatic video_backpressure();
     u_client.set_backpressure(20, 10);
     rready_base = 20;
     u_dram.set_backpressure(10);
@@ -1926,64 +1973,250 @@ module tb_hazard;
     stretch_low = 300;
     stretch_high = 1500;
     stretch_on = 1'b1;
+  endtask
+
+  task automatic video_operation();
+    int choice;
+    int wnum;
+    int rnum;
+    int u;
+    int area;
+    int range;
+    logic [ADDR_W-1:0] lo;
+    logic [ADDR_W-1:0] hi;
+    range = vid_issue_range();
+    choice = $urandom_range(99, 0);
+    area = $urandom_range(5, 0);
+    case (area)
+      0: begin
+        lo = Surf0Base;
+        hi = Surf0Base + ADDR_W'(Surf0Sbs * 1024);
+      end
+      1: begin
+        lo = Surf1Base;
+        hi = Surf1Base + ADDR_W'(Surf1Sbs * 256);
+      end
+      2, 3: begin
+        lo = Surf2Base;
+        hi = video_split();
+      end
+      default: begin
+        lo = video_split();
+        hi = video_end();
+      end
+    endcase
+    if (choice < 25) begin
+      // one full SB, sometimes with the image it already holds
+      if (area == 0) u = s0_bank * Surf0Sbs + $urandom_range(Surf0Sbs - 1, 0);
+      else if (area == 1) u = UnitS1 + $urandom_range(Surf1Sbs - 1, 0);
+      else if (area < 4) u = vid_first(range) + $urandom_range(vid_y_sbs[range] - 1, 0);
+      else u = vid_first(range) + $urandom_range(vid_count[range] - 1, vid_y_sbs[range]);
+      if ($urandom_range(4, 0) == 0) latest_image(u);
+      else make_image(u, $urandom_range(3, 0));
+      write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
+    end else if (choice < 33) begin
+      // full-strobe bursts across SBs, inside one plane
+      rb = pick_burst(lo, hi, 0, 128);
+      for (int b = 0; b <= int'(rb.len); b++) begin
+        wbuf_data[b] = $urandom_range(1, 0) == 0 ? noise() : {8{32'($urandom_range(3, 0)) * 32'h0101_0101}};
+        wbuf_strb[b] = '1;
+      end
+      issue_write(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, 0, wnum);
+    end else if (choice < 50) begin
+      partial_write(SLV_ID_W'($urandom_range(15, 0)), lo, hi, 40, wnum);
+    end else if (choice < 56) begin
+      rb = pick_burst(PtBase, PtBase + ADDR_W'(PtUnits * 32), $urandom_range(3, 0), 40);
+      issue_read(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, rnum);
+    end else if (choice < 99) begin
+      rb = pick_burst(lo, hi, $urandom_range(3, 0), 48);
+      issue_read(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, rnum);
+    end else if ($urandom_range(1, 0) == 0) begin
+      reg_write(RegCtrl, 32'h1);
+    end else begin
+      reg_write(RegInvalMask, 32'($urandom_range(7, 1)));
+      reg_write(RegCtrl, 32'h2);
+    end
+  endtask
+
+  // FRAME and INVALIDATE keep the video descriptor, so the planes stay where they are.
+  task automatic test_video_traffic();
+    int ops;
+    prefill();
+    if (!$value$plusargs("ops=%d", ops)) ops = 3000;
+    video_backpressure();
     for (int i = 0; i < ops; i++) begin
       current_op = $sformatf("video operation %0d", i);
-      choice = $urandom_range(99, 0);
-      area = $urandom_range(5, 0);
-      case (area)
-        0: begin
-          lo = Surf0Base;
-          hi = Surf0Base + ADDR_W'(Surf0Sbs * 1024);
-        end
-        1: begin
-          lo = Surf1Base;
-          hi = Surf1Base + ADDR_W'(Surf1Sbs * 256);
-        end
-        2, 3: begin
-          lo = Surf2Base;
-          hi = video_split();
-        end
-        default: begin
-          lo = video_split();
-          hi = Surf2Base + (ADDR_W'(Surf2Pages) << PAGE_SHIFT);
-        end
-      endcase
-      if (choice < 25) begin
-        // one full SB, sometimes with the image it already holds
-        if (area == 0) u = s0_bank * Surf0Sbs + $urandom_range(Surf0Sbs - 1, 0);
-        else if (area == 1) u = UnitS1 + $urandom_range(Surf1Sbs - 1, 0);
-        else if (area < 4) u = UnitVid + $urandom_range(vid_y_sbs - 1, 0);
-        else u = UnitVid + $urandom_range(video_units() - 1, vid_y_sbs);
-        if ($urandom_range(4, 0) == 0) latest_image(u);
-        else make_image(u, $urandom_range(3, 0));
-        write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
-      end else if (choice < 33) begin
-        // full-strobe bursts across SBs, inside one plane
-        rb = pick_burst(lo, hi, 0, 128);
-        for (int b = 0; b <= int'(rb.len); b++) begin
-          wbuf_data[b] = $urandom_range(1, 0) == 0 ? noise() : {8{32'($urandom_range(3, 0)) * 32'h0101_0101}};
-          wbuf_strb[b] = '1;
-        end
-        issue_write(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, 0, wnum);
-      end else if (choice < 50) begin
-        partial_write(SLV_ID_W'($urandom_range(15, 0)), lo, hi, 40, wnum);
-      end else if (choice < 56) begin
-        rb = pick_burst(PtBase, PtBase + ADDR_W'(PtUnits * 32), $urandom_range(3, 0), 40);
-        issue_read(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, rnum);
-      end else if (choice < 99) begin
-        rb = pick_burst(lo, hi, $urandom_range(3, 0), 48);
-        issue_read(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, rnum);
-      end else if ($urandom_range(1, 0) == 0) begin
-        reg_write(RegCtrl, 32'h1);
-      end else begin
-        reg_write(RegInvalMask, 32'($urandom_range(7, 1)));
-        reg_write(RegCtrl, 32'h2);
-      end
+      video_operation();
       limit_open(24, 24);
     end
     stretch_on = 1'b0;
     wait_all();
     reg_write(RegIrqStatus, IrqFrameDone);
+  endtask
+
+  // TEST: PLANE MOVES UNDER VIDEO TRAFFIC
+  // The video surface has three pages, and SURF_PLANE(2) toggles between 1 and 2 at random FRAMEs. A move
+  // gives up the image on the body buffer, so every SB of the new range is unknown, and may read as a faulty
+  // header, until a write of it has its B. Requests accepted before the FRAME keep the old range.
+  localparam int MoveEvery = 150;  // video operations per plane move, on average
+  localparam logic [11:0] RegSurf2Epoch = RegSurf + 12'h58;
+  localparam logic [11:0] RegSurf2Plane = RegSurf + 12'h5C;
+  localparam logic [31:0] IrqHeaderErrors = 32'h3;  // RD_HDR_ERR, MERGE_HDR_ERR
+
+  bit vid_move_pending = 1'b0;
+  logic [7:0] vid_epoch_expected;
+  int plane_moves = 0;
+
+  // FRAME_DONE is set as HOLD drops and irq_o follows a cycle later, before a request accepted after the drain
+  // can reach the master port. The master monitor and the memory model take the new plane there.
+  always @(posedge clk) begin
+    if (rst_n && vid_move_pending && irq) begin
+      vid_range = vid_range_next;
+      vid_switch_cycle = -1;
+      vid_move_pending = 1'b0;
+      dram_surfaces();
+    end
+  end
+
+  task automatic finish_move();
+    logic [31:0] epoch;
+    if (plane_moves == 0) return;
+    while (vid_move_pending) @(posedge clk);
+    reg_read(RegSurf2Epoch, epoch);
+    if (epoch[7:0] != vid_epoch_expected) begin
+      fail($sformatf("SURF_EPOCH(2) is %0d after plane move %0d, %0d expected", epoch[7:0], plane_moves,
+                     vid_epoch_expected));
+    end
+  endtask
+
+  // Previous move done, no drain running and FRAME_DONE clear, so the next FRAME_DONE belongs to the move.
+  task automatic prepare_move();
+    logic [31:0] status;
+    finish_move();
+    status = 32'h2;
+    while (status[1]) reg_read(RegStatus, status);
+    reg_write(RegIrqStatus, IrqFrameDone);
+    reg_read(RegSurf2Epoch, status);
+    vid_epoch_expected = status[7:0] + 8'd1;
+  endtask
+
+  task automatic start_move();
+    int u;
+    vid_range_next = 1 - vid_range;
+    reg_write(RegSurf2Plane, 32'(vid_plane[vid_range_next]));
+    reg_write(RegCtrl, 32'h1);
+    vid_switch_cycle = longint'(cycle);
+
+    // give up the new range
+    for (int j = 0; j < vid_count[vid_range_next]; j++) begin
+      u = vid_first(vid_range_next) + j;
+      sb_wild(u, unit_tail[u]);
+      unit_lost[u] = 1'b1;
+    end
+    vid_move_pending = 1'b1;
+    plane_moves++;
+    $display("cycle %0d: plane move %0d to SURF_PLANE %0d", cycle, plane_moves, vid_plane[vid_range_next]);
+  endtask
+
+  // A half-SB burst is accepted before the FRAME, and the rest of its W beats come after it.
+  task automatic move_under_burst();
+    int u;
+    int wnum;
+    int half;
+    int early;
+    prepare_move();
+    u = vid_first(vid_range) + $urandom_range(vid_count[vid_range] - 1, 0);
+    make_image(u, $urandom_range(3, 0));
+    half = unit_beats(u) / 2;
+    for (int b = 0; b < half; b++) begin
+      wbuf_data[b] = sb_img[b];
+      wbuf_strb[b] = '1;
+    end
+    early = $urandom_range(half - 1, 0);
+    current_op = $sformatf("plane move %0d with %0d of %0d W beats after the FRAME", plane_moves + 1, half - early,
+                           half);
+    start_write(SLV_ID_W'($urandom_range(15, 0)), unit_addr(u) + ADDR_W'($urandom_range(1, 0) * half * BEAT_BYTES),
+                8'(half - 1), 3'd5, BURST_INCR, wnum);
+    push_beats(0, early - 1, half - 1, 0);
+    wait_write_accepted(wnum);
+    start_move();
+    push_beats(early, half - 1, half - 1, $urandom_range(20, 0));
+  endtask
+
+  // UV reads wait behind stalled pieces across the FRAME, and the SBs renumbered by the move are then written.
+  task automatic move_under_reads();
+    int u;
+    int j;
+    int last;
+    int wnum;
+    int rnum;
+    int range;
+    prepare_move();
+    current_op = $sformatf("plane move %0d with UV reads queued", plane_moves + 1);
+    u_client.rready_low = 100;
+    for (int i = 0; i < 16; i++) begin
+      j = $urandom_range(vid_count[vid_range] - vid_y_sbs[vid_range] - 1, 0);
+      u = vid_first(vid_range) + vid_y_sbs[vid_range] + j;
+      // two SBs from an even one, so the burst stays inside its 4 KB page
+      if (i % 4 == 3) begin
+        u -= j % 2;
+        issue_read(SLV_ID_W'(i), unit_addr(u), 8'(2 * unit_beats(u) - 1), 3'd5, BURST_INCR, last);
+      end else begin
+        read_unit(u, SLV_ID_W'(i), last);
+      end
+    end
+    for (int t = 0; t < 300 && mr_next <= last; t++) @(posedge clk);
+    start_move();
+
+    // header indices from the first plane split up name another SB under each setting
+    range = vid_range_next;
+    for (int k = 0; k < 6; k++) begin
+      j = $urandom_range(vid_count[range] - 1, vid_y_sbs[0]);
+      u = vid_first(range) + j;
+      if (k % 3 == 2) begin
+        partial_write(SLV_ID_W'(k), unit_addr(u), unit_addr(u) + ADDR_W'(unit_beats(u) * BEAT_BYTES), 8, wnum);
+      end else begin
+        make_image(u, $urandom_range(3, 0));
+        write_image(u, SLV_ID_W'(k), 0, wnum);
+      end
+      read_after_b(wnum, SLV_ID_W'(15 - k), unit_addr(u), 8'(unit_beats(u) - 1), 3'd5, BURST_INCR);
+      read_unit(u, SLV_ID_W'(8 + k), rnum);
+    end
+    repeat (800) @(posedge clk);
+    u_client.rready_low = rready_base;
+  endtask
+
+  task automatic test_video_plane_move();
+    int ops;
+    int wnum;
+    logic [31:0] status;
+    prefill();
+    if (!$value$plusargs("ops=%d", ops)) ops = 3000;
+    reg_write(RegIrqEnable, IrqFrameDone);
+    video_backpressure();
+    for (int i = 0; i < ops; i++) begin
+      current_op = $sformatf("video operation %0d", i);
+      if ($urandom_range(MoveEvery - 1, 0) != 0) video_operation();
+      else if ($urandom_range(1, 0) == 0) move_under_burst();
+      else move_under_reads();
+      limit_open(24, 24);
+    end
+    finish_move();
+    stretch_on = 1'b0;
+    wait_all();
+
+    // every SB written again, after which no header error may remain
+    current_op = "rewrite the video surface";
+    for (int j = 0; j < vid_count[vid_range]; j++) begin
+      make_image(vid_first(vid_range) + j, $urandom_range(3, 0));
+      write_image(vid_first(vid_range) + j, SLV_ID_W'(j), 0, wnum);
+    end
+    wait_all();
+    reg_read(RegIrqStatus, status);
+    if ((status & IrqErrors & ~IrqHeaderErrors) != 0) fail($sformatf("IRQ_STATUS %h after the plane moves", status));
+    reg_write(RegIrqStatus, IrqHeaderErrors | IrqFrameDone);
+    reg_write(RegIrqEnable, 32'h0);
+    $display("plane moves: %0d, %0d read pieces with the faulty header response", plane_moves, stat_err_pieces);
   endtask
 
   // TEST: SECOND WAITER ON A HEADER MISS
@@ -2282,7 +2515,8 @@ module tb_hazard;
     @(negedge clk) rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
-    if (test_name == "video_traffic") video_setup($test$plusargs("video10") ? FMT_YUV420_10 : FMT_YUV420_8);
+    if (test_name == "video_traffic") video_setup($test$plusargs("video10") ? FMT_YUV420_10 : FMT_YUV420_8, 2);
+    if (test_name == "video_plane_move") video_setup($test$plusargs("video10") ? FMT_YUV420_10 : FMT_YUV420_8, 3);
 
     current_op = "program surfaces";
     program_surface(0, 0);
@@ -2300,6 +2534,7 @@ module tb_hazard;
     else if (test_name == "mshr_waiter") test_mshr_waiter();
     else if (test_name == "fault_traffic") test_fault_traffic();
     else if (test_name == "video_traffic") test_video_traffic();
+    else if (test_name == "video_plane_move") test_video_plane_move();
     else fail({"unknown test ", test_name});
 
     final_check();
