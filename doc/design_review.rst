@@ -231,7 +231,8 @@ and ``make synth`` the synthesis at the slow corner.
      - FRAME holds both fronts, stays armed to close the buffers that earlier bursts open later, and applies the
        new descriptors only when every buffer, commit entry, read piece, decoder job, slot and master transaction
        has drained.
-     - ``top_yuv_frame_plane_move`` (half-SB burst across the FRAME, cycle watchdog on)
+     - ``top_yuv_frame_plane_move`` (half-SB burst across the FRAME, cycle watchdog on),
+       ``hazard_video_plane_move``
    * - YR3
      - A display burst over old UV SBs waits behind a piece when FRAME moves the plane boundary. Afterwards the
        same (surface, j) names another SB, and an old piece that meets a new write of that key reads the new
@@ -239,7 +240,8 @@ and ``make synth`` the synthesis at the slow corner.
      - data corruption
      - Same rule as YR2. The FRAME drain includes read pieces, so no request that captured the old descriptor
        meets one that captured the new.
-     - ``top_yuv_frame_plane_move`` (UV reads queued across the FRAME, then writes of the renumbered SBs)
+     - ``top_yuv_frame_plane_move`` (UV reads queued across the FRAME, then writes of the renumbered SBs),
+       ``hazard_video_plane_move``
    * - YR4
      - A UV SB's body slot depends on SURF_PLANE, which no header field recorded. After a reset (or 256
        descriptor changes) the epoch repeats, and a plane move gives UV SB j a new slot while its old header,
