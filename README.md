@@ -123,9 +123,10 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | display scan of NV12, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 42.60% of 32 B a cycle and 14 cycles, UV 80.50% and 30 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_nv12_testsrc2 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB P010 writes, Y and UV plane (reported, no target) | | Y 77.61%, UV 99.90% of cycles | `make sim-verilator TEST=write_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
 | display scan of P010, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 79.67% of 32 B a cycle and 29 cycles, UV 92.38% and 32 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
-| line and branch coverage of the RTL | at least 90% | 98.4% lines, 95.6% branches, 40 of 40 cover points hit | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 98.3% lines (2,663 of 2,709), 95.3% branches (1,194 of 1,253), 96.1% and 90.6% of the lines and branches that video surfaces added or changed, 52 of 53 cover points hit (measured at commit 037fce8; the miss was a cover bind that a rename had broken, since fixed) | `make coverage` |
 
-Sign-off of release 1.1, on the RTL of commit af2fa27 (later commits change tests and documents only) with the constraints of `syn/skf_top.sdc`:
+Sign-off of release 1.1, on the RTL of commit af2fa27 (later commits change tests and documents only) with the
+constraints of `syn/skf_top.sdc`:
 
 | check | requirement | measured | make target |
 |---|---|---|---|
@@ -138,8 +139,9 @@ Sign-off of release 1.1, on the RTL of commit af2fa27 (later commits change test
 | routed netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs`, every control output known from the first edge out of reset, 7 s | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
 
 `make pnr` lays out `skf_top` whole, not unit by unit. On this machine (8 cores, 24 GiB, shared with other work)
-it took 12.5 minutes with synthesis, at a peak of 6.5 GB. Setup at BC and hold at WC are also printed by the summary (+1042.4 ps and
-+54.6 ps), as is the clock tree's latency at the registers (423 to 489 ps at WC, 246 to 296 ps at BC).
+it took 12.5 minutes with synthesis, at a peak of 6.5 GB. Setup at BC and hold at WC are also printed by the
+summary (+1042.4 ps and +54.6 ps), as is the clock tree's latency at the registers (423 to 489 ps at WC, 246 to
+296 ps at BC).
 
 The port delays now count from the clock edge that the SoC's registers see, which the constraints model with the
 insertion delay of the release layout (see the known issues). On the release RTL the same layout run gave 20,394
@@ -164,9 +166,10 @@ Open points and limits:
   are cut to stay under five minutes, and "Microarchitecture", section "Protocol models", lists what each leaves
   out (write errors, reset, slot pressure and several IDs in the message model, and runs where a FRAME meets a
   master error or a reset in the pipeline model, among others).
-- The hazard testbench runs in Verilator only in CI, because Icarus Verilog takes 9 to 16 minutes a test; the
-  top-level testbench runs in all three simulators, the cases added in this release in Verilator only, except
-  `pt_mixed_reads` and `hdr_read_error_reset`.
+- The hazard testbench runs in Verilator only in CI, because Icarus Verilog takes 9 to 16 minutes a test. The
+  top-level testbench runs in all three simulators, but most cases run in Verilator only. Icarus Verilog also runs
+  `solid_sbs`, `pt_mixed_reads`, `hdr_read_error_reset`, `yuv_solid_raw` and `yuv_empty_planes`, and the team's
+  simulator `frame_rgba8_testsrc2`, `corrupt_header`, `frame_nv12_testsrc2` and `yuv_corrupt_header`.
 - The per-surface counter test cannot reach a carry into SAVED's high word (2^32 saved bytes), so a torn 48-bit
   read across that carry is not exercised at the top level.
 - Pass-through reads of all slave IDs share one master ID, so one slow target delays the pass-through reads of
