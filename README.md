@@ -123,7 +123,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | display scan of NV12, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 42.60% of 32 B a cycle and 14 cycles, UV 80.50% and 30 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_nv12_testsrc2 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB P010 writes, Y and UV plane (reported, no target) | | Y 77.61%, UV 99.90% of cycles | `make sim-verilator TEST=write_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
 | display scan of P010, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 79.67% of 32 B a cycle and 29 cycles, UV 92.38% and 32 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
-| line and branch coverage of the RTL | at least 90% | 98.3% lines (2,663 of 2,709), 95.3% branches (1,194 of 1,253), 96.1% and 90.6% of the lines and branches that video surfaces added or changed, 52 of 53 cover points hit (measured at commit 037fce8; the miss was a cover bind that a rename had broken, since fixed) | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 98.3% lines (2,667 of 2,712), 95.5% branches (1,196 of 1,253), 53 of 53 cover points hit, over 94 Verilator tests | `make coverage` |
 
 Sign-off of release 1.1, on the RTL of commit af2fa27 (later commits change tests and documents only) with the
 constraints of `syn/skf_top.sdc`:
