@@ -57,8 +57,6 @@ module skf_hdr_cache #(
     logic to_ab;
     logic [DEST_IDX_W-1:0] dest;
     logic fetch_err;
-    logic use_addr;  // merge: body address given
-    logic [ADDR_W-1:0] body_addr;
   } check_in_t;
 
   // decoder job with its body fetch
@@ -143,8 +141,6 @@ module skf_hdr_cache #(
     merge_check.to_ab     = 1'b1;
     merge_check.dest      = DEST_IDX_W'(merge_req_i.ab);
     merge_check.fetch_err = merge_req_i.hdr_err;
-    merge_check.use_addr  = 1'b1;
-    merge_check.body_addr = merge_req_i.body_addr;
   end
 
   assign merge_req_ready_o = merge_grant;
@@ -262,8 +258,8 @@ module skf_hdr_cache #(
     if (!check2_issue.job.err && !check2_issue.job.solid) begin
       check2_issue.job.body_beats = BEATS_W'((length_sum_q + 12'(BEAT_BYTES - 1)) >> BEAT_SHIFT);
     end
-    check2_issue.body_addr = check2_q.use_addr ? check2_q.body_addr :
-        body_addr(desc_i[check2_q.key.surf], check2_q.sb_fmt, check2_q.key.sb, check2_q.hdr.half);
+    check2_issue.body_addr = body_addr(desc_i[check2_q.key.surf], check2_q.sb_fmt, check2_q.key.sb,
+                                       hdr_region(check2_q.hdr));
   end
 
   assign hdr_err_valid_o = check2_valid_q && check2_ready && check2_fault_q && !check2_q.fetch_err;

@@ -88,6 +88,7 @@ package skf_pkg;
     int unsigned piece_queue;
     int unsigned pt_ret_beats;
     int unsigned pt_part_beats;
+    int unsigned max_runs;
   } skf_cfg_t;
 
   typedef enum int unsigned {
@@ -107,6 +108,7 @@ package skf_pkg;
     CfgPieceQueue,
     CfgPtRetBeats,
     CfgPtPartBeats,
+    CfgMaxRuns,
     CfgFieldCount
   } skf_cfg_field_e;
 
@@ -126,7 +128,8 @@ package skf_pkg;
       32'd128,  // body_fifo_beats
       32'd16,  // piece_queue
       32'd128,  // pt_ret_beats
-      32'd16  // pt_part_beats
+      32'd16,  // pt_part_beats
+      32'd4  // max_runs: body runs of a partially rewritten SB
   };
 
   // Icarus Verilog 13 refuses Cfg.num_ab and the like in constant expressions, so fields are read
@@ -208,6 +211,32 @@ package skf_pkg;
     return BEATS_W'(1) << (code_sb_shift(code) - 4'd5);
   endfunction
 
+  // Coded width n of channel c, zero for a channel that the coding format does not have
+  function automatic logic [4:0] code_channel_bits(skf_code_e code, int unsigned channel);
+    logic [CH_MAX-1:0][4:0] bits;
+    unique case (code)
+      CODE_R8:      bits = {5'd0, 5'd0, 5'd0, 5'd8};
+      CODE_RG8:     bits = {5'd0, 5'd0, 5'd8, 5'd8};
+      CODE_RGB565:  bits = {5'd0, 5'd7, 5'd7, 5'd6};
+      CODE_RGBA8:   bits = {5'd8, 5'd9, 5'd9, 5'd8};
+      CODE_RGB10A2: bits = {5'd2, 5'd11, 5'd11, 5'd10};
+      CODE_RGBA16F: bits = {5'd16, 5'd17, 5'd17, 5'd16};
+      CODE_Y10:     bits = {5'd0, 5'd0, 5'd0, 5'd10};
+      CODE_UV10:    bits = {5'd0, 5'd0, 5'd10, 5'd10};
+      default:      bits = '0;
+    endcase
+    return bits[channel];
+  endfunction
+
+  // Client beats of one decoded tile group (two R8 tiles, or one tile of any other format)
+  function automatic logic [2:0] code_group_beats(skf_code_e code);
+    unique case (code)
+      CODE_RGBA8, CODE_RGB10A2, CODE_UV10: return 3'd2;
+      CODE_RGBA16F: return 3'd4;
+      default: return 3'd1;
+    endcase
+  endfunction
+
   function automatic logic [3:0] sb_shift(skf_sb_fmt_t sb_fmt);
     return code_sb_shift(sb_code(sb_fmt));
   endfunction
@@ -224,6 +253,7 @@ package skf_pkg;
   typedef struct packed {
     logic enable;
     logic elim_en;
+    logic tile_elim;  // three-region body slots, partial commits
     skf_fmt_e format;
     logic [PAGE_W-1:0] base_page;
     logic [SIZE_W-1:0] size_pages;
@@ -235,7 +265,7 @@ package skf_pkg;
     // derived at FRAME from the fields above, active copies only
     logic [PAGE_W:0] split_page;  // first UV page, or the end page of a single-plane surface
     logic [PAGE_W-1:0] uv_base_page;  // base less the plane offset, with UV SB j at j*S above it
-    logic [PAGE_W-1:0] uv_body_page;  // body base less twice the plane offset
+    logic [PAGE_W-1:0] uv_body_page;  // body base less two (three with tile_elim) plane offsets
   } skf_desc_t;
 
   typedef struct packed {
@@ -253,13 +283,15 @@ package skf_pkg;
 
   typedef struct packed {
     logic [15:0] check;
-    logic [3:0] rsvd_page;
+    logic [1:0] rsvd;
+    logic layout;  // three-region layout
+    logic region_hi;  // region bit 1
     logic [PAGE_W-1:0] body_page;
-    logic [COLOUR_W-1:0] colour;  // solid colour; digest in [31:0] when compressed
-    logic [NUM_TILES-1:0][LEN_W-1:0] len;  // tile lengths; digest in len[3:0] when solid
+    logic [COLOUR_W-1:0] colour;  // solid colour; compressed: digest, delta mask, raw mask
+    logic [NUM_TILES-1:0][LEN_W-1:0] len;  // tile lengths or reservations; digest in len[3:0] when solid
     logic [EPOCH_W-1:0] epoch;
     logic plane;
-    logic half;
+    logic half;  // region bit 0, the live half of a two-region header
     logic sig_valid;
     logic [2:0] format;
     logic [1:0] mode;
@@ -273,6 +305,71 @@ package skf_pkg;
     sb_fmt.plane  = hdr.plane;
     sb_fmt.format = skf_fmt_e'(hdr.format);
     return sb_fmt;
+  endfunction
+
+  // BODY REGIONS
+  // A two-region slot has halves 0 and 1. A three-region slot has regions 0 to 2: tile t is live in
+  // the base region b, or in region_next(b) when its delta mask bit is set.
+  localparam int unsigned REGION_W = 2;
+  typedef logic [REGION_W-1:0] skf_region_t;
+
+  function automatic skf_region_t hdr_region(skf_hdr_t hdr);
+    return {hdr.region_hi, hdr.half};
+  endfunction
+
+  function automatic logic [NUM_TILES-1:0] hdr_delta(skf_hdr_t hdr);
+    return hdr.colour[CRC_W+:NUM_TILES];
+  endfunction
+
+  function automatic logic [NUM_TILES-1:0] hdr_raw(skf_hdr_t hdr);
+    return hdr.colour[CRC_W+NUM_TILES+:NUM_TILES];
+  endfunction
+
+  // (r + 1) mod 3 and (r + 2) mod 3
+  function automatic skf_region_t region_next(skf_region_t region);
+    return (region == 2'd2) ? 2'd0 : region + 2'd1;
+  endfunction
+
+  function automatic skf_region_t region_free(skf_region_t region);
+    return (region == 2'd0) ? 2'd2 : region - 2'd1;
+  endfunction
+
+  // Runs of equal bits in tile order
+  function automatic logic [4:0] mask_runs(logic [NUM_TILES-1:0] mask);
+    logic [4:0] runs;
+    runs = 5'd1;
+    for (int tile = 1; tile < NUM_TILES; tile++) begin
+      runs += 5'(mask[tile] != mask[tile-1]);
+    end
+    return runs;
+  endfunction
+
+  // Raw tiles: the raw mask of a three-region header, length T in a two-region one
+  function automatic logic [NUM_TILES-1:0] hdr_tile_raw(skf_hdr_t hdr, logic [LEN_W:0] tile_bytes);
+    logic [NUM_TILES-1:0] raw;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      raw[tile] = ({1'b0, hdr.len[tile]} == tile_bytes);
+    end
+    return hdr.layout ? hdr_raw(hdr) : raw;
+  endfunction
+
+  // Header faults 2 to 7 of the format specification. Fault 1, the check code, is tested apart.
+  function automatic logic hdr_field_fault(skf_hdr_t hdr, skf_sb_fmt_t sb_fmt, logic tile_elim);
+    logic [LEN_W:0] tile_bytes;
+    logic len_fault;
+    logic raw_fault;
+    logic comp_fault;
+    tile_bytes = sb_tile_bytes(sb_fmt);
+    len_fault  = 1'b0;
+    raw_fault  = 1'b0;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      len_fault |= (hdr.len[tile] == '0) || ({1'b0, hdr.len[tile]} > tile_bytes);
+      raw_fault |= hdr_raw(hdr)[tile] && ({1'b0, hdr.len[tile]} != tile_bytes);
+    end
+    comp_fault = (hdr_sb_fmt(hdr) != sb_fmt) || (hdr.layout != tile_elim) || len_fault ||
+        (tile_elim ? raw_fault : (hdr_delta(hdr) != '0));
+    return hdr.mode[1] || (hdr_region(hdr) == 2'd3) || (!tile_elim && hdr_region(hdr) == 2'd2) ||
+        ((hdr.mode == MODE_COMP) && comp_fault);
   endfunction
 
   function automatic logic [CRC_W-1:0] hdr_digest(skf_hdr_t hdr);
@@ -544,10 +641,15 @@ package skf_pkg;
     logic eliminate;
     logic merged;
     logic poison;  // old header read failed twice: poisoned header before the body
+    logic partial;  // rewrite the changed tiles only
+    logic [NUM_TILES-1:0] changed;  // tiles whose signature differs from the stored one
+    logic [NUM_TILES-1:0][LEN_W-1:0] new_len;  // record lengths as packed in the buffer
+    logic [NUM_TILES-1:0][SB_OFS_W-1:0] packed_offset;  // record starts in the buffer
+    logic [NUM_TILES-1:0][SB_OFS_W-1:0] tile_offset;  // reservation starts in a region
     logic [ADDR_W-1:0] hdr_addr;
-    logic [ADDR_W-1:0] body_addr;
+    logic [ADDR_W-1:0] body_addr;  // full: the half or region written; partial: region 0
     logic [ADDR_W-1:0] sig_addr;
-    logic [BEATS_W-1:0] body_beats;
+    logic [BEATS_W-1:0] body_beats;  // partial: summed over the tile bursts
     logic [SB_OFS_W:0] sb_bytes;
     skf_hdr_t hdr;
     logic [SIG_BEATS-1:0][DATA_W-1:0] sig;
@@ -601,7 +703,6 @@ package skf_pkg;
     skf_key_t key;
     skf_sb_fmt_t sb_fmt;
     logic hdr_err;  // old header read failed, and so did its retry
-    logic [ADDR_W-1:0] body_addr;  // live half of the old body
     skf_hdr_t hdr;
   } skf_merge_req_t;
 
@@ -610,6 +711,7 @@ package skf_pkg;
     logic [SURF_W-1:0] surf;
     logic eliminated;
     logic [SB_OFS_W:0] bytes_saved;
+    logic [4:0] tiles_kept;  // tiles a partial commit left unwritten
   } skf_count_event_t;
 
   // READ PATH BOUNDARIES
@@ -670,9 +772,12 @@ package skf_pkg;
     skf_sb_fmt_t sb_fmt;
     logic solid;
     logic err;  // corrupt header or read error: zero data, flagged
-    logic [NUM_TILES-1:0][LEN_W-1:0] len;
+    logic [NUM_TILES-1:0][LEN_W-1:0] len;  // lengths, or reservations in the three-region layout
+    logic [NUM_TILES-1:0] raw;  // tiles stored raw
+    logic [NUM_TILES-1:0] run_start;  // tiles that open a body run (tile 0 of a one-run body)
     logic [COLOUR_W-1:0] colour;
-    logic [BEATS_W-1:0] body_beats;
+    logic [BEATS_W-1:0] body_beats;  // beats of the gathered body, ceil(sum(len) / 32)
+    logic [BEATS_W-1:0] fetch_beats;  // beats fetched over all runs
   } skf_dec_job_t;
 
   // Body beat from the master to the decoder
@@ -722,14 +827,25 @@ package skf_pkg;
     return page_addr(desc.sig_page) + (ADDR_W'(sb) << 6);
   endfunction
 
-  // Body slot at twice the client offset of the SB, which the UV page folds in for the UV plane
+  // Body page of the SB's plane. The UV page folds the plane offset in, so the slot of any SB is
+  // found from its header index alone.
+  function automatic logic [PAGE_W-1:0] sb_body_page(skf_desc_t desc, skf_sb_fmt_t sb_fmt);
+    return sb_fmt.plane ? desc.uv_body_page : desc.body_page;
+  endfunction
+
+  // Body slot at two (three with tile_elim) times the client offset of the SB, and the half or
+  // region inside it
   function automatic logic [ADDR_W-1:0] body_addr(skf_desc_t desc, skf_sb_fmt_t sb_fmt,
-                                                  logic [SB_IDX_W-1:0] sb, logic half);
+                                                  logic [SB_IDX_W-1:0] sb, skf_region_t region);
     logic [3:0] shift;
-    logic [PAGE_W-1:0] page;
-    shift = sb_shift(sb_fmt);
-    page  = sb_fmt.plane ? desc.uv_body_page : desc.body_page;
-    return page_addr(page) + ((ADDR_W'(sb) << (shift + 4'd1)) | (ADDR_W'(half) << shift));
+    logic [ADDR_W-1:0] offset;
+    shift  = sb_shift(sb_fmt);
+    offset = ADDR_W'(sb) << shift;
+    if (desc.tile_elim) begin
+      return page_addr(sb_body_page(desc, sb_fmt)) + (offset << 1) + offset +
+          (ADDR_W'(region) << shift);
+    end
+    return page_addr(sb_body_page(desc, sb_fmt)) + ((offset << 1) | (ADDR_W'(region[0]) << shift));
   endfunction
 
   function automatic logic [MST_ID_W-1:0] mst_id(skf_id_class_e id_class,

@@ -146,7 +146,6 @@ module skf_sig_cache #(
   ab_index_t merge_pick;
   logic merge_valid_q;
   ab_index_t merge_ab_q;
-  logic merge_old_half;
 
   // DECISION PIPELINE
   logic order_push_ready;
@@ -269,9 +268,9 @@ module skf_sig_cache #(
     capture_info.hdr_address = skf_pkg::hdr_addr(capture_desc_q, capture_key_q.sb);
     capture_info.sig_address = skf_pkg::sig_addr(capture_desc_q, capture_key_q.sb);
     capture_info.body_address[0] =
-        skf_pkg::body_addr(capture_desc_q, capture_sb_fmt_q, capture_key_q.sb, 1'b0);
+        skf_pkg::body_addr(capture_desc_q, capture_sb_fmt_q, capture_key_q.sb, 2'd0);
     capture_info.body_address[1] =
-        skf_pkg::body_addr(capture_desc_q, capture_sb_fmt_q, capture_key_q.sb, 1'b1);
+        skf_pkg::body_addr(capture_desc_q, capture_sb_fmt_q, capture_key_q.sb, 2'd1);
   end
 
   always_ff @(posedge clk_i) begin
@@ -433,16 +432,12 @@ module skf_sig_cache #(
     end
   end
 
-  assign merge_old_half = old_hdr_q[merge_ab_q].half;
-
   always_comb begin
     merge_req_o = '0;
     merge_req_o.ab = merge_ab_q;
     merge_req_o.key = info_q[merge_ab_q].key;
     merge_req_o.sb_fmt = info_q[merge_ab_q].sb_fmt;
     merge_req_o.hdr_err = hdr_err_q[merge_ab_q];
-    merge_req_o.body_addr = merge_old_half ? info_q[merge_ab_q].body_address[1] :
-        info_q[merge_ab_q].body_address[0];
     merge_req_o.hdr = old_hdr_q[merge_ab_q];
   end
 
