@@ -25,23 +25,6 @@ module skf_enc_xform #(
   typedef logic [SAMPLE_W-1:0] sample_t;
   typedef logic [GroupTiles-1:0][CH_MAX-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] group_samples_t;
 
-  // Coded width n of channel c, zero for a channel the format does not code
-  function automatic logic [4:0] channel_bits(skf_code_e code, int unsigned channel);
-    logic [CH_MAX-1:0][4:0] bits;
-    unique case (code)
-      CODE_R8:      bits = {5'd0, 5'd0, 5'd0, 5'd8};
-      CODE_RG8:     bits = {5'd0, 5'd0, 5'd8, 5'd8};
-      CODE_RGB565:  bits = {5'd0, 5'd7, 5'd7, 5'd6};
-      CODE_RGBA8:   bits = {5'd8, 5'd9, 5'd9, 5'd8};
-      CODE_RGB10A2: bits = {5'd2, 5'd11, 5'd11, 5'd10};
-      CODE_RGBA16F: bits = {5'd16, 5'd17, 5'd17, 5'd16};
-      CODE_Y10:     bits = {5'd0, 5'd0, 5'd0, 5'd10};
-      CODE_UV10:    bits = {5'd0, 5'd0, 5'd10, 5'd10};
-      default:      bits = '0;
-    endcase
-    return bits[channel];
-  endfunction
-
   function automatic sample_t low_mask(logic [4:0] bits);
     return sample_t'((32'd1 << bits) - 32'd1);
   endfunction
@@ -198,7 +181,7 @@ module skf_enc_xform #(
       in_flags_q       <= format_flags(beat_code_q);
       in_place_q       <= place;
       in_pixels_q      <= beat_pixels(beat_code_q, place.part);
-      in_chroma_mask_q <= low_mask(channel_bits(beat_code_q, 1));
+      in_chroma_mask_q <= low_mask(code_channel_bits(beat_code_q, 1));
       in_low_bits_q    <= beat_low_bits;
     end
   end
@@ -415,7 +398,7 @@ module skf_enc_xform #(
 
       // the second tile of a group carries R8 only
       assign keep = (tile == 0) || (group_code_q == CODE_R8);
-      assign bits = channel_bits(group_code_q, channel);
+      assign bits = code_channel_bits(group_code_q, channel);
       assign mask = low_mask(bits) & {SAMPLE_W{keep}};
       assign coded[tile][channel][0] = value_q[tile][channel][0] & mask;
 
