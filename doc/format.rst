@@ -199,9 +199,9 @@ written least significant bit first. With C coded channels, the stream holds, in
 #. zero bits up to the next byte boundary.
 
 The coded length L is the number of bytes of this stream. When L is T or more, the tile is stored raw. Its record
-is then the T client bytes of the tile, unchanged, and its length field is T. A Y10 or UV10 tile is also stored raw
-when any of its 16-bit words has a nonzero bit in 5:0, whatever its L, because the coded record carries bits 15:6
-only. A length field of exactly T therefore always means raw, and a coded record is never longer than T - 1 bytes.
+is then the T client bytes of the tile, unchanged, and its length L is T. A Y10 or UV10 tile is also stored raw
+when any of its 16-bit words has a nonzero bit in 5:0, whatever its coded length, because the coded record carries
+bits 15:6 only. A coded record is therefore never longer than T - 1 bytes, and a record of T bytes is always raw.
 
 .. list-table:: Record length limits in bytes
    :header-rows: 1
@@ -248,12 +248,89 @@ Y10 and UV10 never reach T by their coded length, so their raw records come from
 Body slot
 ---------
 
-Each SB owns a body slot of 2S bytes at ``body_base + 2*c`` for the client offset c of the SB, which is
-``body_base + 2*S*k`` for a single-plane surface. The slot is made of half 0 and half 1 of S bytes each, and the
-header names the live half. The body buffer of any surface is therefore ``2*4096*pages`` bytes. Tile records are
-packed back to back in tile order from byte 0 of the live half, with no gap. The body is ``ceil(sum(len) / 32)``
-beats of 32 bytes, written and fetched as one burst, and the bytes after the last record up to the end of the last
-beat are zero. A solid SB has no body.
+The body slot of an SB is made of two or three regions of S bytes, as ``SURF_CFG.tile_elim`` of the surface
+selects. A header names the regions that hold the SB's live records. Every commit writes its records into bytes
+that the header in memory does not make live, and the header is written last, so the old image stays whole until
+the new header lands. With c the client offset of the SB:
+
+.. list-table:: Body slot layouts
+   :header-rows: 1
+
+   * - tile_elim
+     - layout
+     - slot address
+     - region r
+     - body buffer
+   * - 0
+     - two-region
+     - ``body_base + 2*c``
+     - ``slot + r*S``, r = 0 or 1 (half 0 and half 1)
+     - ``2*4096*pages``
+   * - 1
+     - three-region
+     - ``body_base + 3*c``
+     - ``slot + r*S``, r = 0 to 2
+     - ``3*4096*pages``
+
+For a single-plane surface the slot is at ``body_base + 2*S*k`` or ``body_base + 3*S*k``.
+
+Two-region layout
+~~~~~~~~~~~~~~~~~
+
+The header names the live half. Tile records are packed back to back in tile order from byte 0 of the live half,
+with no gap, and the length field of tile t is its record length. A length of exactly T means raw. The body is
+``ceil(sum(len) / 32)`` beats of 32 bytes, written and fetched as one burst, and the bytes after the last record up
+to the end of the last beat are zero. A solid SB has no body.
+
+Three-region layout
+~~~~~~~~~~~~~~~~~~~
+
+Every tile has a fixed reservation while the layout lasts. The length field of tile t is its reservation R_t (1
+to T), and tile t owns the bytes ``[O_t, O_t + R_t)`` of every region, where ``O_t`` is the sum of ``R_u`` for
+``u < t``. The header names a base region b (0 to 2) and holds a 16-bit delta mask. Tile t is live in b when its
+delta bit is 0 and in the next region ``(b+1) mod 3`` when it is 1. The third region ``(b+2) mod 3`` holds no live
+byte.
+
+The record of tile t starts at ``O_t`` of the region that holds it. When its bit in the header's raw mask is set,
+the record is the T client bytes of the tile and R_t is T. Otherwise it is a coded record of L_t bytes with
+``L_t <= R_t``, and the bytes from ``O_t + L_t`` to ``O_t + R_t`` are padding. The block writes the padding as
+zero, and a decoder ignores it. A coded record can lie in a reservation of T bytes, so in this layout only the raw
+bit marks a raw tile.
+
+A full commit writes the records packed in the two-region way into the free region ``(b+2) mod 3``, with
+``R_t = L_t``, a zero delta mask and the written region as the new base. Such a body is one burst of
+``ceil(sum(R) / 32)`` beats. A partial commit rewrites only the tiles whose signature changed (see "Rewriting tiles
+in place" below), so the body can be spread over the base and the next region.
+
+The body of a three-region header is read in runs, a run being a maximal group of consecutive tiles with equal delta
+bits. Each run is one burst from its region, over the beats ``floor(O_first / 32)`` to ``ceil(O_end / 32) - 1``,
+where ``O_first`` is the offset of its first tile and ``O_end`` the offset of the tile after its last (``sum(R)``
+after tile 15). Runs are read in tile order and run k supplies the bytes ``[O_first, O_end)`` only. Neighbouring runs
+can read the same beat, each keeping its own bytes, so the runs of an SB can read more than ``S/32`` beats in all,
+although each run reads at most ``S/32``. For example, an RGBA16F SB whose tile 0 is coded in 101 bytes and whose
+other tiles are raw reads 67 beats with the delta mask 0xF0F0 (four runs) and 79 beats with the mask 0x5555
+(sixteen runs).
+
+Rewriting tiles in place
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A partial commit keeps every reservation and writes, in this order:
+
+#. one burst per changed tile, in increasing tile order, into the region of {b, (b+1) mod 3} that does not hold
+   the tile (the next region when its delta bit is 0, the base when it is 1). The burst starts at
+   ``region + 32*floor(O_t / 32)`` and is ``ceil((O_t + R_t) / 32) - floor(O_t / 32)`` beats long. It carries the
+   new record at ``O_t`` and zeros up to ``O_t + R_t``, and its byte strobes are set on ``[O_t, O_t + R_t)`` and
+   on no other byte. Two tiles never share a burst;
+#. one signature burst that covers the signature beats holding a changed word (beat 0 holds tiles 0 to 7, beat 1
+   tiles 8 to 15), with byte strobes on the words of the changed tiles only. It is two beats at the signature
+   slot when both beats hold a changed word, otherwise the one beat that does;
+#. the header, which keeps the lengths, the base region and the unchanged tiles' raw bits, toggles the delta bit
+   of every changed tile, sets the raw bit of a changed tile when its new record is raw and clears it otherwise,
+   and carries the digest of the sixteen new signatures.
+
+No other tile owns a byte in ``[O_t, O_t + R_t)``, so the bursts touch no live byte of the old header. The new
+record of a changed tile must fit, that is ``L_t <= R_t`` for a coded record and ``R_t = T`` for a raw one. A coded
+record written into a reservation of T bytes is padded and has its raw bit clear.
 
 Signatures
 ----------
@@ -289,8 +366,8 @@ The header of the SB with header index j is the 32 bytes at ``hdr_base + 32*j``.
      - signatures were written with this header
    * - 6
      - 0
-     - half
-     - live body half
+     - region[0]
+     - bit 0 of the region field: the live half (two-region layout) or the base region (three-region layout)
    * - 7
      - 0
      - plane
@@ -302,18 +379,27 @@ The header of the SB with header index j is the 32 bytes at ``hdr_base + 32*j``.
    * - 143:16
      - 2 to 17
      - len
-     - compressed: length in bytes of tile t in byte 2 + t; solid: digest in bytes 2 to 5, bytes 6 to 17 zero
+     - compressed: length (two-region) or reservation (three-region) in bytes of tile t in byte 2 + t; solid:
+       digest in bytes 2 to 5, bytes 6 to 17 zero
    * - 207:144
      - 18 to 25
      - colour
      - solid: the bytes of the SB's pixel, zero above the pixel size; compressed: digest in bytes 18 to 21,
-       bytes 22 to 25 zero
+       delta mask in bytes 22 and 23, raw mask in bytes 24 and 25 (bit t for tile t)
    * - 235:208
      - 26 to 29
      - body_page
-     - bits 39:12 of the body base of the surface that wrote it, less twice the plane offset in pages (modulo
-       2^28) for an SB of the UV plane
-   * - 239:236
+     - bits 39:12 of the body base of the surface that wrote it, less twice (two-region) or three times
+       (three-region) the plane offset in pages, modulo 2^28, for an SB of the UV plane
+   * - 236
+     - 29
+     - region[1]
+     - bit 1 of the region field
+   * - 237
+     - 29
+     - layout
+     - 1 for the three-region layout, the surface's tile_elim when written
+   * - 239:238
      - 29
      - reserved
      - written as zero, ignored
@@ -327,19 +413,25 @@ bytes 0 to 29 in order, each byte most significant bit first (the XMODEM variant
 ``binascii.crc_hqx(data, 0)`` computes it). An all-zero header is therefore valid. It reads as a solid SB of zero
 bytes in every format, so a zero-filled header buffer is a cleared surface.
 
+The region field is bits {236, 6}. A two-region header has the layout bit clear, region 0 or 1, and a delta and a
+raw mask of zero. Its raw mask is never read, so length T keeps meaning raw and every header of the two-region
+layout reads the same whatever bytes 24 and 25 hold. A three-region header has the layout bit set, region 0 to 2,
+and the masks of "Three-region layout" above.
+
 A solid SB is one whose 256 pixels have identical bytes, the low bits of Y10 and UV10 words included. Its header
 has mode solid and the pixel in colour (as many bytes as the solid pixel bytes of its plane), and no body is
-written. The half field of a solid header is the half that the commit would have written.
+written. The region field of a solid header is the half or region that a full commit would have written, and its
+layout bit is the surface's tile_elim.
 
 Poisoned header
 ~~~~~~~~~~~~~~~
 
 The poisoned header is 30 zero bytes followed by 0xFF in bytes 30 and 31, that is the all-zero header with its
 check code inverted (0xFFFF instead of 0x0000). The block writes it in place of the old header before it overwrites
-a body half that may be live, when it could not read the old header (see "Interface specification", section
-"Errors"). It fails its check code, so it is fault 1 of the list below, and it names no live half. An SB whose
-header is poisoned reads as an error until a later commit of the SB writes a good header, and that commit puts its
-body into half 0 and is never eliminated.
+a body half or region that may be live, when it could not read the old header (see "Interface specification",
+section "Errors"). It fails its check code, so it is fault 1 of the list below, and it names no live byte. An SB
+whose header is poisoned reads as an error until a later commit of the SB writes a good header, and that commit
+puts its body into half or region 0 and is never eliminated.
 
 Header faults
 -------------
@@ -348,13 +440,17 @@ A header read for a display read or for a merge is faulty when any of the follow
 
 #. the check code differs from the CRC-16 of bytes 0 to 29;
 #. mode is 2 or 3;
-#. mode is compressed, and format differs from the format of the surface's active descriptor or the plane bit
-   differs from the plane of the SB;
-#. mode is compressed and a tile length is 0 or greater than T of the SB's plane.
+#. mode is compressed, and format differs from the format of the surface's active descriptor, the plane bit
+   differs from the plane of the SB, or the layout bit differs from the surface's tile_elim;
+#. mode is compressed and a tile length is 0 or greater than T of the SB's plane;
+#. the region field is 3, or it is 2 and the surface's tile_elim is clear (in either mode);
+#. mode is compressed, tile_elim is clear and the delta mask is not zero;
+#. mode is compressed, tile_elim is set and a tile whose length is not T has its raw bit set.
 
 The poisoned header is faulty by rule 1 only.
 
-Reserved bits, sig_valid, epoch and body_page never make a header faulty, and neither does the plane bit of a solid
-header. Headers of single-plane surfaces carry a zero plane bit, so a compressed header with bit 7 set is faulty for
-them by rule 3. A body that disagrees with a good header (a width code above n, or records that do not fill their
-lengths) decodes to unspecified bytes with an OKAY response, and never hangs the block.
+Reserved bits, sig_valid, epoch and body_page never make a header faulty, and neither do the plane bit or the layout
+bit of a solid header, or the raw mask of a two-region one. Headers of single-plane surfaces carry a zero plane bit,
+so a compressed header with bit 7 set is faulty for them by rule 3. Any delta mask is legal in the three-region
+layout, sixteen runs included. A body that disagrees with a good header (a width code above n, or records that do
+not fill their lengths) decodes to unspecified bytes with an OKAY response, and never hangs the block.

@@ -54,6 +54,9 @@ Bus widths are package constants, not parameters.
    * - ``body_fifo_beats``
      - 128
      - body beats buffered in front of the decoder (a power of two, at least 64)
+   * - ``max_runs``
+     - 4
+     - most runs of equal delta bits that a partial commit may leave in an SB's delta mask (1 to 16)
    * - ``piece_queue``
      - 16
      - SB pieces of accepted reads queued ahead of the return buffers
@@ -127,7 +130,9 @@ surface format", section "Client layout". Because each surface starts and ends o
 is either wholly inside one surface or wholly outside all of them. The plane split is 4 KB aligned as well, so a
 burst never touches both planes.
 
-Each enabled surface needs three buffers in memory. Their sizes follow from the format.
+Each enabled surface needs three buffers in memory. Their sizes follow from the format, and the body buffer from
+``SURF_CFG.tile_elim`` as well, which selects three body regions per SB instead of two (see "Compressed surface
+format", section "Body slot").
 
 .. list-table:: Buffer bytes per 4 KB page of client surface
    :header-rows: 1
@@ -135,32 +140,38 @@ Each enabled surface needs three buffers in memory. Their sizes follow from the 
    * - format
      - SBs per page
      - header buffer
-     - body buffer
+     - body buffer, tile_elim 0
+     - body buffer, tile_elim 1
      - signature buffer
    * - R8
      - 16
      - 512
      - 8192
+     - 12288
      - 1024
    * - RG8, RGB565
      - 8
      - 256
      - 8192
+     - 12288
      - 512
    * - RGBA8, RGB10A2
      - 4
      - 128
      - 8192
+     - 12288
      - 256
    * - RGBA16F
      - 2
      - 64
      - 8192
+     - 12288
      - 128
 
 A video surface split into N0 Y SBs and N1 UV SBs needs a header buffer of ``32*(N0 + N1)`` bytes, a signature
-buffer of ``64*(N0 + N1)`` bytes and a body buffer of ``2*4096*pages`` bytes. For example, a 256x256 NV12 frame
-with its Y plane in 16 pages and its UV plane in 8 pages has N0 = 256 and N1 = 64.
+buffer of ``64*(N0 + N1)`` bytes and a body buffer of ``2*4096*pages`` bytes, or ``3*4096*pages`` bytes with
+tile_elim set. For example, a 256x256 NV12 frame with its Y plane in 16 pages and its UV plane in 8 pages has
+N0 = 256 and N1 = 64, and a body buffer of 196,608 bytes or, with tile_elim, 294,912 bytes.
 
 A surface whose index is ``num_surf`` or more is treated as disabled, so its client range passes through.
 
@@ -269,13 +280,13 @@ bufferable) and AxPROT 0, except for pass-through, which keeps the client's attr
      - display ARQOS
    * - 1
      - 0x10
-     - body read, for a read or for a merge, from the live half
-     - body beats, 1 to 64
+     - body read, for a read or for a merge, from the live half, or one per run of a three-region header
+     - body beats or run beats, 1 to 64
      - display ARQOS
    * - 1
      - 0x10 to 0x17 (commit entry)
-     - commit writes of poisoned header, body, signatures and header
-     - 1, body beats, 2, 1
+     - commit writes of poisoned header, body or tile bursts, signatures and header
+     - 1, body beats or beats of each tile, 1 or 2, 1
      - commit AWQOS, or urgent AWQOS under the write floor
    * - 2
      - 0x20 to 0x23 (assembly buffer)
@@ -305,23 +316,30 @@ master. RREADY and BREADY are tied high.
 Commit order
 ~~~~~~~~~~~~
 
-A written SB is committed as follows:
+A written SB is committed in full, or in part on a surface with tile_elim set (see "Partial commits"). A full
+commit writes:
 
 #. only when both attempts of the old header read failed, the poisoned header, one beat at ``hdr_base + 32*j``,
    and the next step waits until its B has returned OKAY;
-#. the body burst to the half that the old header does not name, or to half 0 when the old header is corrupt (bad
-   check code or reserved mode) or both attempts of its read failed (a solid SB has no body);
+#. the body burst. On a two-region surface it goes to the half that the old header does not name, and on a
+   three-region surface to the region ``(b+2) mod 3`` for the old header's region field b. It goes to half or
+   region 0 instead when the old header is corrupt (bad check code, reserved mode or region field 3) or both
+   attempts of its read failed. A solid SB has no body;
 #. the signature burst, two beats at ``sig_base + 64*j``, issued after the body AW;
 #. the header, one beat at ``hdr_base + 32*j``, issued only after the body and signature B have both returned
    OKAY.
 
-The half field of the new header names the half chosen in step 2, also for a solid SB. An old header that is not
-corrupt names the live half even when it is faulty for reads because of its format or lengths, so its half field is
-used.
+The region field of the new header names the half or region chosen in step 2, also for a solid SB. An old header
+that is not corrupt names the live half or base region even when it is faulty for reads because of its format,
+layout, lengths or masks, so its region field is used.
 
-The first of these writes (the poisoned header, the body, or the signatures of a solid SB) also waits until no read
-of the SB is registered. A read is registered for an SB once it has stopped waiting for the earlier writes of that
-SB (see "Requests that meet"), and stays registered until the SB has been decoded for it.
+A partial commit writes the tile bursts, the signature burst and the header of "Compressed surface format", section
+"Rewriting tiles in place", in that order. Every tile burst and the signature burst are issued whatever the
+responses of the earlier ones, and the header only after all their B have returned OKAY.
+
+The first of these writes (the poisoned header, the body, the first tile burst, or the signatures of a solid SB)
+also waits until no read of the SB is registered. A read is registered for an SB once it has stopped waiting for the
+earlier writes of that SB (see "Requests that meet"), and stays registered until the SB has been decoded for it.
 
 Two commits of one SB are not in flight together. The old header and signature reads of a younger write of SB X
 are issued only after the older commit of X has retired (its header B returned, or its last B after an error), so
@@ -412,7 +430,7 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - SURF_CFG(s)
      - RW shadow
      - 0
-     - bit 0 enable, bits 3:1 format, bit 4 elim_en
+     - bit 0 enable, bits 3:1 format, bit 4 elim_en, bit 5 tile_elim
    * - 0x104 + 0x20*s
      - SURF_BASE(s)
      - RW shadow
@@ -463,9 +481,14 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - RO
      - 0
      - SBs eliminated
+   * - 0x40C + 0x10*s
+     - TILE_ELIM(s)
+     - RO
+     - 0
+     - tiles that partial commits left unwritten
 
-The surface index s runs from 0 to ``num_surf - 1`` (15 by default). Offsets 0x40C + 0x10*s are not mapped, and
-neither are the offsets of surfaces ``num_surf`` to 15. Unlisted bits read as 0 and ignore writes.
+The surface index s runs from 0 to ``num_surf - 1`` (15 by default). The offsets of surfaces ``num_surf`` to 15 are
+not mapped. Unlisted bits read as 0 and ignore writes.
 
 Descriptors
 ~~~~~~~~~~~
@@ -475,6 +498,11 @@ block uses. Shadow writes take effect only through FRAME (see "Frame and invalid
 active epoch, which is 0 after reset and increments, wrapping at 8 bits, each time a FRAME changes the surface's
 active descriptor. The format codes are those of "Compressed surface format" (R8 0, RG8 1, RGB565 2, RGBA8 3,
 RGB10A2 4, RGBA16F 5, YUV420_8 6, YUV420_10 7).
+
+``SURF_CFG(s).tile_elim`` selects the three-region body layout of "Compressed surface format", section "Body slot",
+and with elim_en it allows partial commits. A surface with tile_elim clear uses the two-region layout and never
+commits in part. The bit is part of the descriptor, so a FRAME that changes it drains the block, increments the
+epoch and drops the surface's cached headers and decoded SBs.
 
 SURF_PLANE(s) is used by the two video formats only. For the six single-plane formats it is stored and read back
 but has no effect, and a change of it alone is no descriptor change (see "Frame and invalidate").
@@ -503,7 +531,7 @@ cycle later.
      - the old header read for a merge is faulty
    * - 2
      - MST_WR_ERR
-     - a commit write (poisoned header, body, signatures or header) gets SLVERR or DECERR
+     - a commit write (poisoned header, body, tile burst, signatures or header) gets SLVERR or DECERR
    * - 3
      - MST_RD_ERR
      - a header, body, old header or old signature read gets SLVERR or DECERR
@@ -521,12 +549,14 @@ but is not logged.
 Counters
 ~~~~~~~~
 
-Per surface, SAVED counts body bytes saved (48 bits) and ELIM counts eliminated SBs (32 bits). Both wrap and are
-cleared only by reset. An eliminated SB adds S to SAVED and 1 to ELIM. A written SB adds ``S - 32 * body beats``
-to SAVED (S for a solid SB) when its header B returns OKAY. S is the SB size of the SB's plane, so on a YUV420_8
-surface a Y SB counts from 256 bytes and a UV SB from 512. Both planes of a video surface count into the same pair
-of counters. A commit that ends in a master error counts nothing.
-A read of SAVED_LO(s) copies bits 47:32 into the register that SAVED_HI(s) reads, so software reads SAVED_LO first.
+Per surface, SAVED counts body bytes saved (48 bits), ELIM counts eliminated SBs (32 bits) and TILE_ELIM counts the
+tiles that partial commits left unwritten (32 bits). All three wrap and are cleared only by reset. An eliminated SB
+adds S to SAVED and 1 to ELIM. A written SB adds ``S - 32 * body beats`` to SAVED (S for a solid SB) when its header
+B returns OKAY, where the body beats of a partial commit are the beats of all its tile bursts. A partial commit adds
+16 less the number of its changed tiles to TILE_ELIM at the same time. S is the SB size of the SB's plane, so on a
+YUV420_8 surface a Y SB counts from 256 bytes and a UV SB from 512. Both planes of a video surface count into the
+same counters. A commit that ends in a master error counts nothing. A read of SAVED_LO(s) copies bits 47:32
+into the register that SAVED_HI(s) reads, so software reads SAVED_LO first.
 
 Frame and invalidate
 --------------------
@@ -588,9 +618,18 @@ the AW or AR handshake, and the W order is the order in which the slave took the
        fills them with zeros and raises MERGE_HDR_ERR. An old header read that fails on its retry as well fills
        them with zeros, and a master error on the old body read fills the holes from the first tile that reads a
        failed beat onwards with zeros (from the first tile pair in R8). Both raise MST_RD_ERR. A merged SB is
-       always written.
+       always written, in part when "Partial commits" allows it.
    * - full write of SB X equal to what memory holds
      - Eliminated when all conditions in "Elimination" hold, otherwise written.
+   * - read or merge of SB X around a partial commit of X
+     - As for any write of X. A read returns X wholly as the old header or wholly as the new header describes it,
+       never old tiles beside new ones, because the tile bursts write no byte that the old header makes live and
+       the header is written last. A merge reads the old image the same way, and its own commit can be partial.
+   * - reset or master write error during a partial commit of X
+     - X keeps its old image until the header is written. A reset at any point, or SLVERR or DECERR on a tile
+       burst or on the signature burst, leaves the old header in memory. Signature words that reached memory
+       no longer match the old header's digest, so the next write of X is then not eliminated and is committed
+       in full.
    * - reads of SB X by several IDs
      - Each returns what it would return alone. Free whether they share one header fetch and one decode.
    * - read of SB X whose header is cached
@@ -610,14 +649,39 @@ A written SB is eliminated, with no master write at all, exactly when all of the
 * the old header and old signature reads returned OKAY;
 * the old header is not faulty (see "Compressed surface format", section "Header faults");
 * the old header has sig_valid set, its format and plane bit equal the active descriptor's format and the SB's
-  plane, its epoch equals SURF_EPOCH, and its body_page equals SURF_BODY (for a UV SB, SURF_BODY less twice
-  SURF_PLANE, modulo 2^28);
+  plane, its layout bit equals SURF_CFG.tile_elim, its epoch equals SURF_EPOCH, and its body_page equals SURF_BODY
+  (for a UV SB, SURF_BODY less twice SURF_PLANE, or three times with tile_elim, modulo 2^28);
 * the CRC-32 of the 64 old signature bytes equals the digest field of the old header;
 * the sixteen tile CRC-32 values of the new data equal the sixteen old signatures.
 
 The body_page rule keeps an SB from being eliminated after its body slot has moved, even when the epoch repeats
 after a reset or wraps. The slot of a UV SB moves with the plane offset as well as with the body base, which is why
 its header keeps the difference. The digest rule catches signatures that were written without their header.
+
+Partial commits
+~~~~~~~~~~~~~~~
+
+On a surface with tile_elim set, a written SB that is not eliminated is committed in part, rewriting only its
+changed tiles, exactly when all of these hold:
+
+* ``SURF_CFG.elim_en`` of the surface is set;
+* the old header and old signature reads returned OKAY, and the old header is not faulty and meets the header and
+  digest conditions of "Elimination";
+* the old header is compressed, and the new SB is not solid;
+* at least one tile changed, a changed tile being one whose new CRC-32 differs from its old signature;
+* every changed tile fits its reservation, that is a coded record of ``L_t <= R_t`` bytes, or a raw record with
+  ``R_t = T`` (see "Compressed surface format", section "Rewriting tiles in place");
+* the new delta mask, the old one XOR the changed tiles, has at most ``max_runs`` (4) runs of equal bits over tiles
+  0 to 15;
+* the tile bursts together have fewer beats than the full commit's body of ``ceil(sum(L) / 32)`` beats, L being
+  the new record lengths.
+
+Otherwise the SB is written in full, or as a solid SB. A merged SB, which is never eliminated, takes the same
+decision, so a small client write rewrites only the tiles that it changed. The beat rule keeps a partial commit
+from writing more body beats than a full one, so SAVED never decreases, and the run limit bounds the body reads of
+the SB to ``max_runs`` bursts after partial commits. For example, when every tile of an R8 SB of flat tiles changes
+to another flat value, its sixteen two-byte records would take sixteen one-beat tile bursts against one beat for
+the full commit, so it is written in full.
 
 Errors
 ~~~~~~
@@ -636,9 +700,9 @@ Errors
 * A master error on the old header read raises MST_RD_ERR, and the read is issued once more. When the retry
   returns OKAY, the write goes on as if the first attempt had succeeded and can still be eliminated. A failed retry
   raises MST_RD_ERR again and is handled as described in "Old header read failed twice" below.
-* A master error on a body or signature write skips the header write, drops the cached header of the SB and raises
-  MST_WR_ERR. The signature write is issued even after a body write error. The SB keeps its old image (or reads as
-  an error after a poisoned header, see below), so that write is lost although its client got OKAY.
+* A master error on a body, tile or signature write skips the header write, drops the cached header of the SB and
+  raises MST_WR_ERR. The signature write is issued even after a body or tile write error. The SB keeps its old image
+  (or reads as an error after a poisoned header, see below), so that write is lost although its client got OKAY.
 * A master error on the header write retires the commit, drops the cached header and raises MST_WR_ERR. The SB then
   holds whichever header memory has.
 * A good header over a body that does not match it decodes to unspecified bytes with OKAY, as "Compressed surface
@@ -648,8 +712,8 @@ Old header read failed twice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When both attempts of the old header read of SB X get SLVERR or DECERR, the write is never eliminated and a
-partial SB fills its holes with zeros as in the table above. The new body goes to half 0, which can be the live
-half, so the commit first writes the poisoned header of "Compressed surface format" over the old header, as listed
+partial SB fills its holes with zeros as in the table above. The new body goes to half or region 0, which can be
+live, so the commit first writes the poisoned header of "Compressed surface format" over the old header, as listed
 in "Commit order". If the B of the poisoned header is SLVERR or DECERR, the commit ends there. Nothing more is
 written, the cached header of X is dropped, MST_WR_ERR is raised and the write is lost.
 
@@ -676,8 +740,8 @@ response: it raises RD_HDR_ERR and is logged in ERR_LOG if it is the first. The 
      - SLVERR, or the new image when memory stored the header in spite of the error
 
 SLVERR lasts until a later write of X commits a good header. Such a write reads the poisoned header as corrupt, so
-it writes its body into half 0, is never eliminated, and a partial one fills its holes with zeros and raises
-MERGE_HDR_ERR.
+it writes its body into half or region 0, is never eliminated, and a partial one fills its holes with zeros and
+raises MERGE_HDR_ERR.
 
 Idle and reset
 --------------
@@ -697,11 +761,12 @@ synchronizer on that clock drives it, because the block has no synchronizer of i
 Reset returns the registers to their reset values, which disables all surfaces, and empties all buffers, queues and
 caches. The block's reset is also a reset of its AXI and APB links. The clients and the interconnect abandon what
 they had in flight with the block, and memory keeps every write it has completed. Because the header is the last
-write of a commit, is a single beat, and the new body goes to the other half, each SB keeps either its old or its
-new image, whichever header memory holds. A commit whose old header read failed twice writes the poisoned header
-before it overwrites half 0, so a reset in the middle of it leaves the SB old, new or reading as SLVERR, as listed
-in "Old header read failed twice". Writes whose B was given but that were still in an assembly buffer or commit
-entry are lost, which is why software writes FRAME and waits for IDLE before a controlled reset.
+write of a commit, is a single beat, and no other write of a commit touches a byte that the old header makes live,
+each SB keeps either its old or its new image, whichever header memory holds. A commit whose old header read failed
+twice writes the poisoned header before it overwrites half or region 0, so a reset in the middle of it leaves the
+SB old, new or reading as SLVERR, as listed in "Old header read failed twice". Writes whose B was given but that
+were still in an assembly buffer or commit entry are lost, which is why software writes FRAME and waits for IDLE
+before a controlled reset.
 
 Software rules
 --------------
@@ -721,4 +786,10 @@ Software rules
   under the new descriptor can overlap the body slots of other SBs of the old one, so an old SB is then neither old
   nor new after a reset that cuts a new commit. Software that must keep the old image moves the surface to new
   buffers when it makes such a change.
+* A FRAME that changes ``SURF_CFG.tile_elim`` while the body buffer stays where it was gives up the image in the
+  same way, because the body slots move from two to three times the client offset or back. Compressed headers of
+  the other layout are faulty, but a header of the same layout from before an earlier change can pass every check
+  over a body that SBs of the other layout have overwritten, so reads of the given-up image are not sure to fail.
+  Software that wants a clean surface after the change zero-fills the header buffer and writes INVALIDATE, or moves
+  the surface to new buffers. A surface with tile_elim set needs the larger body buffer of "Surfaces".
 * Clients do not use FIXED bursts or exclusive accesses on surfaces.

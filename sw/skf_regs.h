@@ -38,6 +38,7 @@
 #define SKF_REG_SAVED_LO(s) (SKF_COUNT_BLOCK + SKF_COUNT_STRIDE * (uint32_t)(s) + 0x0u)
 #define SKF_REG_SAVED_HI(s) (SKF_COUNT_BLOCK + SKF_COUNT_STRIDE * (uint32_t)(s) + 0x4u)
 #define SKF_REG_ELIM(s) (SKF_COUNT_BLOCK + SKF_COUNT_STRIDE * (uint32_t)(s) + 0x8u)
+#define SKF_REG_TILE_ELIM(s) (SKF_COUNT_BLOCK + SKF_COUNT_STRIDE * (uint32_t)(s) + 0xCu)
 
 /* CTRL */
 #define SKF_CTRL_FRAME (UINT32_C(1) << 0)
@@ -94,6 +95,7 @@
 #define SKF_SURF_CFG_FORMAT_SHIFT 1u
 #define SKF_SURF_CFG_FORMAT_MASK UINT32_C(0x0000000E)
 #define SKF_SURF_CFG_ELIM_EN (UINT32_C(1) << 4)
+#define SKF_SURF_CFG_TILE_ELIM (UINT32_C(1) << 5) /* three body regions per SB, partial commits */
 
 /* SURF_BASE, SURF_HDR, SURF_BODY, SURF_SIG */
 #define SKF_SURF_PAGE_MASK UINT32_C(0x0FFFFFFF) /* address bits 39:12 */
