@@ -2,7 +2,7 @@ import binascii
 import shutil
 import subprocess
 import zlib
-from dataclasses import dataclass, replace
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -346,7 +346,9 @@ def rebuild(bases, z, n):
     return v
 
 
-def decode_body(fmt, lens, body):
+def decode_body(fmt, lens, body, raw=None):
+    """Decode records packed at their length offsets. raw is the raw mask of a three-region header; without it a
+    length of T means raw. A coded record may be shorter than its length, and the bytes after it are ignored."""
     fmt = fmt_of(fmt)
     size = fmt.tile_bytes
     body = bytes(body) + bytes(max(0, sum(lens) - len(body)))
@@ -356,8 +358,8 @@ def decode_body(fmt, lens, body):
     for t, length in enumerate(lens):
         record = body[offset:offset + length]
         offset += length
-        if length == size:
-            out[t] = np.frombuffer(record, np.uint8)
+        if (length == size) if raw is None else (raw >> t & 1):
+            out[t] = np.frombuffer(record[:size].ljust(size, b"\0"), np.uint8)
         else:
             coded.append((t, *parse_record(fmt, record)))
     if coded:
@@ -398,15 +400,27 @@ class Header:
     mode: int = MODE_SOLID
     format: int = 0
     sig_valid: int = 0
-    half: int = 0
+    half: int = 0  # region bit 0, the live half of a two-region header
     epoch: int = 0
-    lens: tuple = (0,) * 16
+    lens: tuple = (0,) * 16  # lengths, or reservations in the three-region layout
     colour: int = 0
     digest: int = 0
     body_page: int = 0
-    reserved: int = 0  # byte 29 bits 7:4 in bits 4:1, bit 0 unused
+    reserved: int = 0  # bits 239:238 in bits 1:0
     check: int = 0
     plane: int = 0  # byte 0 bit 7, set for a UV plane
+    region_hi: int = 0  # bit 236, region bit 1
+    layout: int = 0  # bit 237, set for the three-region layout
+    delta: int = 0  # compressed: tiles live in the region after the base
+    raw: int = 0  # compressed: raw tiles of a three-region header
+
+    @property
+    def region(self):
+        return self.half | self.region_hi << 1
+
+    @region.setter
+    def region(self, value):
+        self.half, self.region_hi = value & 1, value >> 1 & 1
 
 
 def check_code(raw):
@@ -423,7 +437,10 @@ def build_header(header):
     else:
         raw[2:18] = bytes(header.lens)
         raw[18:22] = header.digest.to_bytes(4, "little")
-    page = (header.body_page & 0xFFFFFFF) | (header.reserved >> 1 & 0xF) << 28
+        raw[22:24] = (header.delta & 0xFFFF).to_bytes(2, "little")
+        raw[24:26] = (header.raw & 0xFFFF).to_bytes(2, "little")
+    page = (header.body_page & 0xFFFFFFF) | (header.region_hi & 1) << 28 | (header.layout & 1) << 29
+    page |= (header.reserved & 3) << 30
     raw[26:30] = page.to_bytes(4, "little")
     raw[30:32] = check_code(raw).to_bytes(2, "little")
     return bytes(raw)
@@ -439,9 +456,11 @@ def parse_header(raw):
         half=raw[0] >> 6 & 1,
         epoch=raw[1],
         body_page=page & 0xFFFFFFF,
-        reserved=(page >> 28) << 1,
+        reserved=page >> 30,
         check=int.from_bytes(raw[30:32], "little"),
         plane=raw[0] >> 7,
+        region_hi=page >> 28 & 1,
+        layout=page >> 29 & 1,
     )
     if header.mode == MODE_SOLID:
         header.digest = int.from_bytes(raw[2:6], "little")
@@ -449,25 +468,151 @@ def parse_header(raw):
     else:
         header.lens = tuple(raw[2:18])
         header.digest = int.from_bytes(raw[18:22], "little")
+        header.delta = int.from_bytes(raw[22:24], "little")
+        header.raw = int.from_bytes(raw[24:26], "little")
     return header
 
 
-def header_faults(raw, fmt, plane=0):
-    """Fault numbers of a header read for a display read or a merge of an SB of surface format fmt, [] when valid."""
+def header_faults(raw, fmt, plane=0, tile_elim=0):
+    """Fault numbers of a header read for a display read or a merge of an SB of surface format fmt, [] when valid.
+    tile_elim is SURF_CFG.tile_elim of the surface."""
     fmt = surface_code(fmt)
     tile = sb_code(fmt, plane).tile_bytes
     header = parse_header(raw)
+    compressed = header.mode == MODE_COMPRESSED
     faults = []
     if header.check != check_code(raw):
         faults.append(1)
     if header.mode >= 2:
         faults.append(2)
-    if header.mode == MODE_COMPRESSED:
-        if header.format != fmt or header.plane != plane:
-            faults.append(3)
-        if any(length == 0 or length > tile for length in header.lens):
-            faults.append(4)
+    if compressed and (header.format != fmt or header.plane != plane or header.layout != tile_elim):
+        faults.append(3)
+    if compressed and any(length == 0 or length > tile for length in header.lens):
+        faults.append(4)
+    if header.region == 3 or (header.region == 2 and not tile_elim):
+        faults.append(5)
+    if compressed and not tile_elim and header.delta:
+        faults.append(6)
+    if compressed and tile_elim and any(header.raw >> t & 1 and length != tile for t, length in enumerate(header.lens)):
+        faults.append(7)
     return faults
+
+
+# BODY REGIONS
+
+
+def region_next(region):
+    return (region + 1) % 3
+
+
+def region_free(region):
+    return (region + 2) % 3
+
+
+def bits(mask):
+    return [t for t in range(16) if mask >> t & 1]
+
+
+def mask_runs(mask):
+    """Runs of equal bits over tiles 0 to 15."""
+    return 1 + sum((mask >> t & 1) != (mask >> (t - 1) & 1) for t in range(1, 16))
+
+
+def tile_offsets(lens):
+    """O_t of every tile and the sum of the lengths last."""
+    offsets = [0]
+    for length in lens:
+        offsets.append(offsets[-1] + length)
+    return offsets
+
+
+def span_beats(lo, hi):
+    """First beat and beat count of the byte range [lo, hi)."""
+    return lo // BEAT, -(-hi // BEAT) - lo // BEAT
+
+
+@dataclass(frozen=True)
+class Run:
+    first: int  # first tile
+    last: int  # last tile
+    delta: int  # delta mask bit of its tiles
+    beat: int  # first beat in its region
+    beats: int
+
+
+def body_runs(lens, delta):
+    """Body reads of a three-region header: one per run of tiles with equal delta bits, in tile order."""
+    offsets = tile_offsets(lens)
+    runs = []
+    first = 0
+    for t in range(1, 17):
+        if t == 16 or (delta >> t & 1) != (delta >> first & 1):
+            runs.append(Run(first, t - 1, delta >> first & 1, *span_beats(offsets[first], offsets[t])))
+            first = t
+    return runs
+
+
+def gather_body(lens, delta, fetch):
+    """The body as if packed in one region at offsets O_t. fetch(run) returns the beats that a run reads."""
+    offsets = tile_offsets(lens)
+    image = bytearray(-(-offsets[16] // BEAT) * BEAT)
+    for run in body_runs(lens, delta):
+        data = fetch(run)
+        assert len(data) == BEAT * run.beats
+        lo, hi = offsets[run.first], offsets[run.last + 1]
+        image[lo:hi] = data[lo - BEAT * run.beat:hi - BEAT * run.beat]
+    return bytes(image)
+
+
+def tile_burst(offsets, lens, t):
+    """First beat and beat count of the burst that rewrites the reservation of tile t."""
+    return span_beats(offsets[t], offsets[t] + lens[t])
+
+
+def partial_beats(lens, changed):
+    """Body beats of a partial commit, summed over the bursts of the changed tiles."""
+    offsets = tile_offsets(lens)
+    return sum(tile_burst(offsets, lens, t)[1] for t in bits(changed))
+
+
+def partial_refusal(old, new_lens, changed, max_runs=4):
+    """Why the changed tiles of a trusted compressed three-region SB cannot be rewritten in place, None when they
+    can: "unchanged", "no_fit", "runs" or "beats"."""
+    if not changed:
+        return "unchanged"
+    if any(new_lens[t] > old.lens[t] for t in bits(changed)):
+        return "no_fit"
+    if mask_runs(old.delta ^ changed) > max_runs:
+        return "runs"
+    if partial_beats(old.lens, changed) >= -(-sum(new_lens) // BEAT):
+        return "beats"
+    return None
+
+
+def three_region_body(fmt, data, delta=0, reserve=None, pad=0, fill=0):
+    """An SB laid out by hand in a three-region slot, for crafted images.
+
+    Tile t is placed at O_t of the base region (delta bit 0) or of the next one (bit 1). reserve gives the
+    reservations R_t, by default the record lengths. A coded record shorter than R_t is padded with the byte pad,
+    also when R_t is T, and keeps its raw bit clear. fill is the byte of every region byte outside a live
+    reservation. Returns the reservations, the raw mask and the images of the base and next regions.
+    """
+    fmt = fmt_of(fmt)
+    code = encode_sb(fmt, data)
+    assert code.mode == MODE_COMPRESSED
+    records = encode_tiles(fmt, np.frombuffer(bytes(data), np.uint8).reshape(16, fmt.tile_bytes))
+    reserve = tuple(code.lens if reserve is None else reserve)
+    offsets = tile_offsets(reserve)
+    assert offsets[16] <= fmt.sb_bytes
+    raw = 0
+    images = [bytearray([fill]) * fmt.sb_bytes, bytearray([fill]) * fmt.sb_bytes]
+    for t, record in enumerate(records):
+        assert 0 < len(record) <= reserve[t] <= fmt.tile_bytes
+        if len(record) == fmt.tile_bytes:
+            raw |= 1 << t
+        placed = record + bytes([pad]) * (reserve[t] - len(record))
+        images[delta >> t & 1][offsets[t]:offsets[t + 1]] = placed
+    return reserve, raw, bytes(images[0]), bytes(images[1])
 
 
 # MEMORY MAP
@@ -484,6 +629,11 @@ class Descriptor:
     sig: int
     enable: int = 1
     plane: int = 0  # SURF_PLANE, first UV page counted from base
+    tile_elim: int = 0  # SURF_CFG bit 5, three-region body slots
+
+    @property
+    def regions(self):
+        return 3 if self.tile_elim else 2
 
     @property
     def video(self):
@@ -546,12 +696,13 @@ class Descriptor:
     def sig_addr(self, j):
         return self.sig + SIG_BYTES * j
 
-    def body_addr(self, j, half):
-        return self.body + 2 * self.sb_offset(j) + half * self.sb_format(j).sb_bytes
+    def body_addr(self, j, region):
+        """Half or region of the body slot of SB j, with the slot at two or three times the client offset."""
+        return self.body + self.regions * self.sb_offset(j) + region * self.sb_format(j).sb_bytes
 
     def buffer_sizes(self):
         """Bytes of the header, body and signature buffers."""
-        return HEADER_BYTES * self.sb_count, 2 * 4096 * self.pages, SIG_BYTES * self.sb_count
+        return HEADER_BYTES * self.sb_count, self.regions * 4096 * self.pages, SIG_BYTES * self.sb_count
 
     def key(self):
         """The fields whose change FRAME counts. SURF_PLANE counts only for video surfaces."""
@@ -562,9 +713,10 @@ class Descriptor:
         return self.body >> 12 & 0xFFFFFFF
 
     def plane_body_page(self, plane):
-        """Body page kept in a header: the UV slots move with the plane offset, so UV keeps body - 2*P."""
+        """Body page kept in a header: the UV slots move with the plane offset, so UV keeps body - 2*P (3*P with
+        tile_elim)."""
         if plane and self.video:
-            return (self.body_page - 2 * self.plane) & 0xFFFFFFF
+            return (self.body_page - self.regions * self.plane) & 0xFFFFFFF
         return self.body_page
 
 
@@ -582,8 +734,12 @@ class Dram:
             out += self.beats.get(beat, bytes(BEAT))
         return bytes(out)
 
-    def write(self, addr, data, poke=False):
+    def write(self, addr, data, poke=False, strobe=None):
+        """Whole beats, or the bytes whose strobe is set."""
         assert addr % BEAT == 0 and len(data) % BEAT == 0
+        if strobe is not None:
+            old = np.frombuffer(self.read(addr, len(data)), np.uint8)
+            data = np.where(np.asarray(strobe, bool), np.frombuffer(bytes(data), np.uint8), old).tobytes()
         for offset in range(0, len(data), BEAT):
             self.beats[addr + offset] = bytes(data[offset:offset + BEAT])
             self.written.add(addr + offset)
@@ -607,8 +763,45 @@ def key_of(descriptor):
     return None if descriptor is None else descriptor.key()
 
 
+@dataclass
+class Burst:
+    kind: str  # "poison", "body", "tile", "sig" or "header"
+    addr: int
+    data: bytes
+    strobe: object = None  # byte strobes, None when every byte is written
+    ok: bool = True
+
+    @property
+    def beats(self):
+        return len(self.data) // BEAT
+
+
+@dataclass
+class Commit:
+    """One SB commit as the model made it."""
+
+    surface: int
+    j: int
+    merged: bool
+    kind: str = ""  # "eliminated", "partial", "full" or "solid"
+    reason: str = None  # why a full commit was not partial, see refusal()
+    region: int = 0  # half or region written by a full or solid commit, base region of a partial one
+    changed: int = 0  # tiles whose new signature differs from the stored one
+    bursts: list = field(default_factory=list)
+    result: str = ""  # "ok", "error" or "cut"
+    saved: int = 0  # SAVED increment
+
+    def body_bursts(self):
+        """(address, beats) of the body or tile bursts in issue order."""
+        return [(b.addr, b.beats) for b in self.bursts if b.kind in ("body", "tile")]
+
+
+class Cut(Exception):
+    """A reset that ends a commit between two of its writes."""
+
+
 class Fbc:
-    def __init__(self):
+    def __init__(self, max_runs=4):
         self.shadow = [None] * 16
         self.active = [None] * 16
         self.epoch = [0] * 16
@@ -616,9 +809,13 @@ class Fbc:
         self.irq = 0
         self.eliminated = [0] * 16
         self.saved = [0] * 16
+        self.tiles_kept = [0] * 16
+        self.max_runs = max_runs  # Cfg.max_runs
+        self.commits = []
         self.write_errors = []  # [lo, hi, bursts left] of master writes answered with SLVERR
         self.read_errors = []  # [lo, hi, bursts left] of master reads answered with SLVERR
         self.cut_before_header = False  # a reset ends the next commit before its header
+        self.cut_after = None  # a reset ends the next commit after this many of its writes
 
     # CONTROL
 
@@ -630,6 +827,7 @@ class Fbc:
         self.irq = 0
         self.eliminated = [0] * 16
         self.saved = [0] * 16
+        self.tiles_kept = [0] * 16
 
     def program(self, surface, descriptor):
         self.shadow[surface] = descriptor
@@ -644,6 +842,14 @@ class Fbc:
     def counters(self, s):
         """SAVED and ELIM of a surface as the registers hold them, wrapped to 48 and 32 bits."""
         return self.saved[s] & SAVED_MASK, self.eliminated[s] & ELIM_MASK
+
+    def tile_elim_count(self, s):
+        """TILE_ELIM of a surface, wrapped to 32 bits."""
+        return self.tiles_kept[s] & ELIM_MASK
+
+    @property
+    def last_commit(self):
+        return self.commits[-1] if self.commits else None
 
     def invalidate(self, mask):
         # Only cached copies are dropped, and the model holds none.
@@ -662,7 +868,7 @@ class Fbc:
 
     # SB ACCESS
 
-    def master_write(self, addr, data):
+    def master_write(self, addr, data, strobe=None):
         """One commit burst, False when an injected error drops it."""
         for fault in self.write_errors:
             lo, hi, left = fault
@@ -670,7 +876,7 @@ class Fbc:
                 fault[2] -= 1
                 self.irq |= IRQ_MST_WR_ERR
                 return False
-        self.dram.write(addr, data)
+        self.dram.write(addr, data, strobe=strobe)
         return True
 
     def master_read(self, addr, size):
@@ -697,8 +903,24 @@ class Fbc:
     def sig_addr(self, s, j):
         return self.active[s].sig_addr(j)
 
-    def body_addr(self, s, j, half):
-        return self.active[s].body_addr(j, half)
+    def body_addr(self, s, j, region):
+        return self.active[s].body_addr(j, region)
+
+    def run_addr(self, s, j, header, run):
+        """Address of the first beat that a run of a three-region header reads."""
+        region = region_next(header.region) if run.delta else header.region
+        return self.body_addr(s, j, region) + BEAT * run.beat
+
+    def body_reads(self, s, j):
+        """(address, beats) of the body reads that a read of SB j makes under the header in memory."""
+        d = self.active[s]
+        raw = self.dram.read(self.header_addr(s, j), HEADER_BYTES)
+        header = parse_header(raw)
+        if header_faults(raw, d.fmt, d.sb_plane(j), d.tile_elim) or header.mode == MODE_SOLID:
+            return []
+        if header.layout:
+            return [(self.run_addr(s, j, header, run), run.beats) for run in body_runs(header.lens, header.delta)]
+        return [(self.body_addr(s, j, header.half), -(-sum(header.lens) // BEAT))]
 
     def load_sb(self, s, j):
         """Decoded SB bytes from memory, or None when its header is faulty."""
@@ -706,97 +928,229 @@ class Fbc:
         plane = d.sb_plane(j)
         fmt = d.coding(plane)
         raw = self.dram.read(self.header_addr(s, j), HEADER_BYTES)
-        if header_faults(raw, d.fmt, plane):
+        if header_faults(raw, d.fmt, plane, d.tile_elim):
             return None
         header = parse_header(raw)
         if header.mode == MODE_SOLID:
             return decode_solid(fmt, header.colour)
+        if header.layout:
+            body = gather_body(header.lens, header.delta,
+                               lambda run: self.dram.read(self.run_addr(s, j, header, run), BEAT * run.beats))
+            return decode_body(fmt, header.lens, body, header.raw)
         size = sum(header.lens)
         body = self.dram.read(self.body_addr(s, j, header.half), (size + BEAT - 1) // BEAT * BEAT)
         return decode_body(fmt, header.lens, body)
 
+    def craft_sb(self, s, j, data, base=0, delta=0, reserve=None, pad=0, fill=0):
+        """Store SB j of a tile_elim surface behind the block in a layout of our choice, with a header that a
+        later commit trusts. Returns the (address, beat) pokes in the order written."""
+        d = self.active[s]
+        assert d.tile_elim
+        plane = d.sb_plane(j)
+        fmt = d.coding(plane)
+        reserve, raw, base_image, next_image = three_region_body(fmt, data, delta, reserve, pad, fill)
+        sigs = sig_block(tile_crcs(fmt, data))
+        header = Header(mode=MODE_COMPRESSED, format=d.fmt, sig_valid=1, epoch=self.epoch[s], lens=reserve,
+                        digest=digest(sigs), body_page=d.plane_body_page(plane), plane=plane, layout=1,
+                        delta=delta, raw=raw)
+        header.region = base
+        pokes = []
+        for addr, block in ((self.body_addr(s, j, base), base_image),
+                            (self.body_addr(s, j, region_next(base)), next_image),
+                            (self.sig_addr(s, j), sigs), (self.header_addr(s, j), build_header(header))):
+            pokes += [(addr + i, block[i:i + BEAT]) for i in range(0, len(block), BEAT)]
+        for addr, beat in pokes:
+            self.dram.write(addr, beat, poke=True)
+        return pokes
+
     def write_sb(self, s, j, data, mask=None):
-        """Commit one SB. mask is a per-byte valid array for a partial write. Returns the outcome."""
+        """Commit one SB. mask is a per-byte valid array for a partial write. Returns the outcome: "eliminated",
+        "written" (full or solid commit), "partial" (changed tiles rewritten in place), "merged" (any commit of a
+        partial write), "error" or "cut". last_commit holds the details."""
+        full = mask is None or bool(np.all(mask))
+        commit = Commit(s, j, merged=not full)
+        self.commits.append(commit)
+        try:
+            commit.result = self.commit(commit, data, mask)
+        except Cut:
+            commit.result = "cut"
+            self.cut_after = None
+        if commit.result != "ok":
+            return commit.result
+        if commit.kind == "eliminated":
+            return "eliminated"
+        if commit.merged:
+            return "merged"
+        return "partial" if commit.kind == "partial" else "written"
+
+    def issue(self, commit, kind, addr, data, strobe=None):
+        """One master write of a commit, False when it gets an error. Raises Cut where a reset is armed."""
+        if self.cut_after is not None and len(commit.bursts) >= self.cut_after:
+            raise Cut
+        if kind == "header" and self.cut_before_header:
+            self.cut_before_header = False
+            raise Cut
+        ok = self.master_write(addr, data, strobe)
+        commit.bursts.append(Burst(kind, addr, bytes(data), strobe, ok))
+        return ok
+
+    def refusal(self, d, trust, old, new_lens, changed):
+        """Why a compressed commit is full rather than partial: "two_region", "elim_off", "trust", "old_solid",
+        "unchanged", "no_fit", "runs" or "beats". None when it is partial."""
+        if not d.tile_elim:
+            return "two_region"
+        if not d.elim:
+            return "elim_off"
+        if not trust:
+            return "trust"
+        if old.mode != MODE_COMPRESSED:
+            return "old_solid"
+        return partial_refusal(old, new_lens, changed, self.max_runs)
+
+    def commit(self, commit, data, mask):
+        s, j = commit.surface, commit.j
         d = self.active[s]
         plane = d.sb_plane(j)
         fmt = d.coding(plane)
+        size = fmt.sb_bytes
         data = np.frombuffer(bytes(data), np.uint8).copy()
+
+        # old header and signatures
         raw = self.old_header(s, j)
+        old_sig = self.master_read(self.sig_addr(s, j), SIG_BYTES)
         lost = raw is None
         if lost:
             # Both reads failed, so the live half is unknown. The poisoned header goes out first and leaves the
             # SB faulty until the new header lands. An error on it ends the commit.
             raw = bytes(HEADER_BYTES)
-            if not self.master_write(self.header_addr(s, j), POISONED_HEADER):
+            if not self.issue(commit, "poison", self.header_addr(s, j), POISONED_HEADER):
                 return "error"
-        faults = header_faults(raw, d.fmt, plane)
-        faulty = lost or bool(faults)
+        faults = header_faults(raw, d.fmt, plane, d.tile_elim)
         old = parse_header(raw)
-        full = mask is None or bool(np.all(mask))
+        stored = [None] * 16 if old_sig is None else [int.from_bytes(old_sig[4 * t:4 * t + 4], "little")
+                                                      for t in range(16)]
+        trust = (
+            not lost
+            and not faults
+            and old_sig is not None
+            and old.sig_valid
+            and old.format == d.fmt
+            and old.plane == plane
+            and old.epoch == self.epoch[s]
+            and old.body_page == d.plane_body_page(plane)
+            and old.layout == d.tile_elim
+            and digest(old_sig) == old.digest
+        )
 
         # elimination
         crcs = tile_crcs(fmt, data)
-        if full and d.elim and not faulty and old.sig_valid:
-            old_sig = self.dram.read(self.sig_addr(s, j), SIG_BYTES)
-            if (
-                crcs == [int.from_bytes(old_sig[4 * t:4 * t + 4], "little") for t in range(16)]
-                and digest(old_sig) == old.digest
-                and old.format == d.fmt
-                and old.plane == plane
-                and old.epoch == self.epoch[s]
-                and old.body_page == d.plane_body_page(plane)
-            ):
-                self.eliminated[s] += 1
-                self.saved[s] += fmt.sb_bytes
-                return "eliminated"
+        if not commit.merged and d.elim and trust and crcs == stored:
+            commit.kind = "eliminated"
+            commit.saved = size
+            self.eliminated[s] += 1
+            self.saved[s] += size
+            return "ok"
 
         # merge
-        outcome = "written"
-        if not full:
-            outcome = "merged"
+        if commit.merged:
             old_data = None if lost else self.load_sb(s, j)
             if old_data is None:
                 self.irq |= 0 if lost else IRQ_MERGE_HDR_ERR
-                old_data = bytes(fmt.sb_bytes)
-            mask = np.asarray(mask, bool)
-            data = np.where(mask, data, np.frombuffer(old_data, np.uint8)).astype(np.uint8)
+                old_data = bytes(size)
+            data = np.where(np.asarray(mask, bool), data, np.frombuffer(old_data, np.uint8)).astype(np.uint8)
             crcs = tile_crcs(fmt, data)
 
-        # body, signatures, header
+        # decision
         code = encode_sb(fmt, data)
-        # Only a corrupt header (faults 1 and 2) loses its live half; a format or length fault
-        # still names the half that may hold the only good body.
-        corrupt = lost or bool({1, 2} & set(faults))
-        half = 0 if corrupt else 1 - old.half
-        body_ok = True
-        if code.mode == MODE_COMPRESSED:
-            body_ok = self.master_write(self.body_addr(s, j, half), code.body)
-        sigs = sig_block(crcs)
-        # The signatures go out after the body AW, not after its B, so they land even when the body fails.
-        sig_ok = self.master_write(self.sig_addr(s, j), sigs)
-        if not (body_ok and sig_ok):
+        commit.changed = sum(1 << t for t in range(16) if crcs[t] != stored[t])
+        if code.mode == MODE_SOLID:
+            commit.kind = "solid"
+        else:
+            commit.reason = self.refusal(d, trust, old, code.lens, commit.changed)
+            commit.kind = "full" if commit.reason else "partial"
+
+        if commit.kind == "partial":
+            header, beats = self.partial_writes(commit, d, fmt, old, code, crcs)
+        else:
+            header, beats = self.full_writes(commit, d, fmt, old, code, crcs, lost or bool({1, 2} & set(faults)))
+        if header is None:
             return "error"
-        if self.cut_before_header:
-            self.cut_before_header = False
-            return "cut"
-        header = Header(
-            mode=code.mode,
-            format=d.fmt,
-            sig_valid=1,
-            half=half,
-            epoch=self.epoch[s],
-            lens=code.lens,
-            colour=code.colour,
-            digest=digest(sigs),
-            body_page=d.plane_body_page(plane),
-            plane=plane,
-        )
-        self.dram.write(self.header_addr(s, j), build_header(header))
-        self.saved[s] += fmt.sb_bytes - code.body_beats * BEAT
+        if not self.issue(commit, "header", self.header_addr(s, j), build_header(header)):
+            return "error"
+        commit.saved = size - BEAT * beats
+        self.saved[s] += commit.saved
+        if commit.kind == "partial":
+            self.tiles_kept[s] += 16 - len(bits(commit.changed))
 
         if self.load_sb(s, j) != data.tobytes():
             raise AssertionError(f"surface {s} SB {j}: decode of the committed SB differs")
-        return outcome
+        return "ok"
+
+    def new_header(self, d, commit, **fields):
+        plane = d.sb_plane(commit.j)
+        header = Header(format=d.fmt, sig_valid=1, epoch=self.epoch[commit.surface],
+                        body_page=d.plane_body_page(plane), plane=plane, layout=d.tile_elim, **fields)
+        header.region = commit.region
+        return header
+
+    def full_writes(self, commit, d, fmt, old, code, crcs, corrupt):
+        """Body and signatures of a full or solid commit. Returns the new header, None after an error."""
+        # Only a corrupt header (faults 1 and 2, region 3) loses its live region; a format or length fault still
+        # names the region that may hold the only good body.
+        if corrupt or old.region == 3:
+            commit.region = 0
+        else:
+            commit.region = region_free(old.region) if d.tile_elim else 1 - old.half
+        body_ok = True
+        if code.mode == MODE_COMPRESSED:
+            body_ok = self.issue(commit, "body", d.body_addr(commit.j, commit.region), code.body)
+        sigs = sig_block(crcs)
+        # The signatures go out after the body AW, not after its B, so they land even when the body fails.
+        sig_ok = self.issue(commit, "sig", d.sig_addr(commit.j), sigs)
+        if not (body_ok and sig_ok):
+            return None, 0
+        raw = 0
+        if d.tile_elim and code.mode == MODE_COMPRESSED:
+            raw = sum(1 << t for t, length in enumerate(code.lens) if length == fmt.tile_bytes)
+        header = self.new_header(d, commit, mode=code.mode, lens=code.lens, colour=code.colour,
+                                 digest=digest(sigs), raw=raw)
+        return header, code.body_beats
+
+    def partial_writes(self, commit, d, fmt, old, code, crcs):
+        """Tile bursts and signature words of a partial commit. Returns the new header, None after an error."""
+        offsets = tile_offsets(old.lens)
+        packed = tile_offsets(code.lens)
+        commit.region = old.region
+        ok = True
+        beats = 0
+        raw = old.raw & ~commit.changed
+
+        # tile bursts into the region that does not hold the tile
+        for t in bits(commit.changed):
+            target = old.region if old.delta >> t & 1 else region_next(old.region)
+            first, count = tile_burst(offsets, old.lens, t)
+            start = offsets[t] - BEAT * first
+            burst = bytearray(BEAT * count)
+            burst[start:start + code.lens[t]] = code.body[packed[t]:packed[t + 1]]
+            strobe = np.zeros(BEAT * count, bool)
+            strobe[start:start + old.lens[t]] = True
+            ok = self.issue(commit, "tile", d.body_addr(commit.j, target) + BEAT * first, burst, strobe) and ok
+            beats += count
+            if code.lens[t] == fmt.tile_bytes:
+                raw |= 1 << t
+
+        # signature words of the changed tiles
+        sigs = sig_block(crcs)
+        words = np.repeat(np.array([commit.changed >> t & 1 for t in range(16)], bool), 4)
+        lo = 0 if commit.changed & 0xFF else 1
+        hi = 2 if commit.changed >> 8 else 1
+        ok = self.issue(commit, "sig", d.sig_addr(commit.j) + BEAT * lo, sigs[BEAT * lo:BEAT * hi],
+                        words[BEAT * lo:BEAT * hi]) and ok
+        if not ok:
+            return None, 0
+        header = self.new_header(d, commit, mode=MODE_COMPRESSED, lens=old.lens, digest=digest(sigs),
+                                 delta=old.delta ^ commit.changed, raw=raw)
+        return header, beats
 
     # CLIENT ACCESS
 

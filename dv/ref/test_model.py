@@ -1,3 +1,5 @@
+import copy
+import itertools
 import sys
 import zlib
 from dataclasses import replace
@@ -228,7 +230,7 @@ def test_header_faults():
         lens = (bad,) + (64,) * 15
         assert model.header_faults(model.build_header(compressed_header(lens=lens)), 3) == [4]
     assert model.header_faults(model.build_header(compressed_header(lens=(64,) * 16)), 3) == []
-    harmless = compressed_header(reserved=0x1F, sig_valid=0, epoch=200, body_page=1)
+    harmless = compressed_header(reserved=3, sig_valid=0, epoch=200, body_page=1)
     assert model.header_faults(model.build_header(harmless), 3) == []
     solid = model.Header(mode=0, format=5, colour=0xFFFF_FFFF_FFFF_FFFF, plane=1)
     for fmt, plane in surface_planes():
@@ -239,7 +241,7 @@ def test_plane_bit():
     raw = model.build_header(compressed_header(plane=1))
     assert raw[0] & 0x80 and model.parse_header(raw).plane == 1
     assert model.header_faults(raw, 3) == [3]
-    assert model.build_header(compressed_header(reserved=0x01)) == model.build_header(compressed_header())
+    assert model.parse_header(model.build_header(compressed_header(reserved=2))).reserved == 2
 
     uv = compressed_header(format=7, plane=1, lens=(41,) * 15 + (64,))
     y = compressed_header(format=7, plane=0, lens=(21,) * 15 + (32,))
@@ -749,6 +751,762 @@ def test_testsrc2_video_frame(fmt, zero_low_bits):
     assert set(fbc.write(d.base, client)) == {"eliminated"}
     assert len(fbc.dram.log) == mark
     assert fbc.counters(0) == (saved + len(client), 320)
+
+
+# THREE-REGION LAYOUT
+
+
+def tile_fbc(fmt="RGBA8", pages=1, elim=1, max_runs=4):
+    fbc = model.Fbc(max_runs)
+    fbc.program(0, replace(descriptor(fmt, pages, elim), tile_elim=1))
+    fbc.frame()
+    return fbc
+
+
+def hdr_raw(fbc, j=0):
+    return fbc.dram.read(fbc.header_addr(0, j), 32)
+
+
+def region_field(raw):
+    """Region {bit 236, bit 6} read from the header bytes."""
+    return (raw[0] >> 6 & 1) | (raw[29] >> 4 & 1) << 1
+
+
+def delta_field(raw):
+    return int.from_bytes(raw[22:24], "little")
+
+
+def raw_field(raw):
+    return int.from_bytes(raw[24:26], "little")
+
+
+def live_ranges(fbc, j=0):
+    """(address, bytes) of the reservations that the header in memory makes live, from its bytes alone."""
+    d = fbc.active[0]
+    raw = hdr_raw(fbc, j)
+    if raw[0] & 3 != 1 or model.check_code(raw) != int.from_bytes(raw[30:], "little"):
+        return []
+    size = d.sb_format(j).sb_bytes
+    slot = d.body + 3 * d.sb_offset(j)
+    base, delta, offset, ranges = region_field(raw), delta_field(raw), 0, []
+    for t, length in enumerate(raw[2:18]):
+        region = (base + 1) % 3 if delta >> t & 1 else base
+        ranges.append((slot + region * size + offset, length))
+        offset += length
+    return ranges
+
+
+def expected_runs(d, j, raw):
+    """(address, beats) of the body reads of a three-region header, worked out with groupby."""
+    size = d.sb_format(j).sb_bytes
+    slot = d.body + 3 * d.sb_offset(j)
+    lens, base, delta = list(raw[2:18]), region_field(raw), delta_field(raw)
+    reads, tile = [], 0
+    for bit, group in itertools.groupby(range(16), key=lambda t: delta >> t & 1):
+        count = len(list(group))
+        lo, hi = sum(lens[:tile]), sum(lens[:tile + count])
+        region = (base + 1) % 3 if bit else base
+        reads.append((slot + region * size + lo // 32 * 32, (hi + 31) // 32 - lo // 32))
+        tile += count
+    return reads
+
+
+def peek(dram, addr, length):
+    lo = addr // 32 * 32
+    return dram.read(lo, (addr + length + 31) // 32 * 32 - lo)[addr - lo:addr - lo + length]
+
+
+def flat_tile(fmt, value):
+    fmt = model.fmt_of(fmt)
+    if fmt.code in (model.CODE_Y10, model.CODE_UV10):
+        pixel = ((np.arange(fmt.bpp // 2) * 37 + value) & 0x3FF) << 6
+        return np.tile(pixel.astype("<u2").view(np.uint8), 16)
+    pixel = (np.arange(fmt.bpp) * 37 + value) & 0xFF
+    return np.tile(pixel.astype(np.uint8), 16)
+
+
+def noise_tile(fmt, rng):
+    fmt = model.fmt_of(fmt)
+    tile = rng.integers(0, 256, fmt.tile_bytes, dtype=np.uint8)
+    assert len(model.encode_tiles(fmt, tile[None])[0]) == fmt.tile_bytes
+    return tile
+
+
+def with_tiles(fmt, data, tiles):
+    """data with tile t replaced by tiles[t]."""
+    size = model.fmt_of(fmt).tile_bytes
+    out = bytearray(data)
+    for t, tile in tiles.items():
+        out[t * size:(t + 1) * size] = bytes(tile)
+    return bytes(out)
+
+
+def flat_sb(fmt, first=0):
+    return b"".join(flat_tile(fmt, first + 5 * t).tobytes() for t in range(16))
+
+
+def committed(fbc, addr, data, outcome):
+    assert fbc.write(addr, data) == [outcome]
+    return fbc.last_commit
+
+
+def test_three_region_header_bytes():
+    lens = (10, 64) + tuple(range(12, 26))
+    header = compressed_header(layout=1, delta=0x8001, raw=0x0002, lens=lens, reserved=3)
+    header.region = 2
+    raw = model.build_header(header)
+    assert raw[0] >> 6 & 1 == 0 and raw[29] >> 4 & 1 == 1 and region_field(raw) == 2
+    assert raw[29] >> 5 & 1 == 1 and raw[29] >> 6 == 3
+    assert raw[22:26] == bytes([0x01, 0x80, 0x02, 0x00]) and raw[18:22] == bytes([0xEF, 0xBE, 0xAD, 0xDE])
+    assert int.from_bytes(raw[26:30], "little") & 0xFFFFFFF == 0xABCDEF1
+    parsed = model.parse_header(raw)
+    assert parsed == replace(header, check=int.from_bytes(raw[30:], "little"))
+    assert (parsed.region, parsed.half, parsed.region_hi) == (2, 0, 1)
+    parsed.region = 1
+    assert region_field(model.build_header(parsed)) == 1 and model.build_header(parsed)[0] & 0x40
+
+    # a solid header keeps its colour in bytes 18 to 25 and its region and layout bits
+    solid = model.Header(mode=0, format=3, colour=0x8877665544332211, layout=1, region_hi=1)
+    raw = model.build_header(solid)
+    assert raw[18:26] == bytes(range(0x11, 0x99, 0x11)) and raw[29] >> 4 == 3
+    assert model.parse_header(raw).delta == 0 and model.parse_header(raw).colour == solid.colour
+
+
+def faults(header, fmt=3, plane=0, tile_elim=1):
+    return model.header_faults(model.build_header(header), fmt, plane, tile_elim)
+
+
+def test_three_region_faults():
+    lens = (10, 64) + tuple(range(12, 26))
+    good = compressed_header(layout=1, lens=lens, delta=0x00F0, raw=0x0002)
+    good.region = 2
+    assert faults(good) == []
+    assert faults(good, tile_elim=0) == [3, 5, 6]
+    assert faults(replace(good, delta=0x5555)) == [] and faults(replace(good, delta=0xFFFF, reserved=3)) == []
+    assert faults(replace(good, raw=0)) == []  # coded record in a raw-size reservation
+    assert faults(replace(good, raw=0x0003)) == [7]
+    assert faults(replace(good, raw=0x8000, lens=lens[:15] + (0,))) == [4, 7]
+    assert faults(replace(good, half=1, region_hi=1)) == [5]
+    assert faults(replace(good, format=4)) == [3]
+    assert faults(replace(good, mode=2)) == [2]
+    assert faults(replace(good, layout=0, delta=0, raw=0, region_hi=0)) == [3]
+
+    two = compressed_header(half=1)
+    assert faults(two, tile_elim=0) == [] and faults(two) == [3]
+    assert faults(replace(two, raw=0xFFFF), tile_elim=0) == []  # raw mask never read
+    assert faults(replace(two, delta=0x0001), tile_elim=0) == [6]
+    assert faults(replace(two, region_hi=1), tile_elim=0) == [5]
+    assert faults(replace(two, lens=(64,) * 16), tile_elim=0) == []
+
+    # regions of solid headers, and the layout bit that a solid header does not check
+    solid = model.Header(mode=0, format=5, colour=0x1234, layout=1)
+    assert faults(solid, tile_elim=0) == [] and faults(solid) == []
+    assert faults(replace(solid, region_hi=1), tile_elim=0) == [5] and faults(replace(solid, region_hi=1)) == []
+    assert faults(replace(solid, region_hi=1, half=1)) == [5]
+
+    for fmt, plane in surface_planes():
+        assert model.header_faults(bytes(32), fmt, plane, 1) == []
+        assert model.header_faults(model.POISONED_HEADER, fmt, plane, 1) == [1]
+    flipped = bytearray(model.build_header(good))
+    flipped[23] ^= 0x40
+    assert model.header_faults(flipped, 3, 0, 1) == [1]
+
+
+def test_mask_runs():
+    rng = np.random.default_rng(4)
+    for mask in [0, 0xFFFF, 0x5555, 0x0F0F, 0x0001, 0x0002, 0x8000] + list(rng.integers(0, 1 << 16, 200)):
+        bits = [int(mask) >> t & 1 for t in range(16)]
+        assert model.mask_runs(int(mask)) == len(list(itertools.groupby(bits)))
+    assert [model.mask_runs(m) for m in (0, 0x5555, 0x0F0F, 0x0002)] == [1, 16, 4, 3]
+    assert [model.region_next(r) for r in range(3)] == [1, 2, 0]
+    assert [model.region_free(r) for r in range(3)] == [2, 0, 1]
+
+
+def test_three_region_memory_map():
+    d = replace(descriptor("RGBA8", pages=2), tile_elim=1)
+    assert d.buffer_sizes() == (256, 3 * 8192, 512)
+    addresses = [d.body_addr(j, r) for j, r in ((0, 0), (0, 2), (5, 1))]
+    assert addresses == [d.body, d.body + 2048, d.body + 15 * 1024 + 1024]
+    spans = sorted((d.body_addr(j, r), d.body_addr(j, r) + 1024) for j in range(8) for r in range(3))
+    assert spans[0][0] == d.body and spans[-1][1] == d.body + 3 * 8192
+    assert all(a[1] == b[0] for a, b in zip(spans, spans[1:]))
+
+    for fmt in (6, 7):
+        v = replace(video(fmt, pages=5, plane=2), tile_elim=1)
+        assert v.buffer_sizes()[1] == 3 * 4096 * 5
+        assert v.plane_body_page(1) == (v.body >> 12) - 6 and v.plane_body_page(0) == v.body >> 12
+        spans = []
+        for j in range(v.sb_count):
+            size = v.sb_format(j).sb_bytes
+            folded = (v.body >> 12) - (3 * v.plane if j >= v.plane_sbs(0) else 0)
+            assert v.body_addr(j, 0) == 4096 * folded + 3 * size * j
+            spans += [(v.body_addr(j, r), v.body_addr(j, r) + size) for r in range(3)]
+        spans.sort()
+        assert spans[0][0] == v.body and spans[-1][1] == v.body + 3 * 4096 * 5
+        assert all(a[1] == b[0] for a, b in zip(spans, spans[1:]))
+    low = replace(video(6, pages=4, plane=2, elim=1), body=0x1000, tile_elim=1)
+    assert low.plane_body_page(1) == (1 - 6) & 0xFFFFFFF
+
+
+@pytest.mark.parametrize("fmt, plane", surface_planes(), ids=lambda x: str(x))
+def test_three_region_round_trip(fmt, plane):
+    rng = np.random.default_rng(300 + 2 * fmt + plane)
+    fbc = model.Fbc()
+    d = model.Descriptor(fmt, 1, SURFACE, 2, 0x8000_0000, 0x9000_0000, 0xA000_0000, plane=1, tile_elim=1)
+    fbc.program(0, d)
+    fbc.frame()
+    j = d.first_j(plane)
+    coding = d.coding(plane)
+    size = coding.tile_bytes
+    kinds = [k for k in vectors.kinds_of(coding) if k is not vectors.solid_sb]
+    for trial in range(8):
+        data = kinds[trial % len(kinds)](coding, rng).tobytes()
+        code = model.encode_sb(coding, data)
+        if code.mode != model.MODE_COMPRESSED:
+            continue
+        if trial % 3 == 0:
+            reserve = code.lens
+        else:
+            reserve = tuple(length if length == size else int(rng.integers(length, size + 1)) for length in code.lens)
+        delta = (0x5555, 0xAAAA, 0xFFFF)[trial] if trial < 3 else int(rng.integers(0, 1 << 16))
+        base = trial % 3
+        fbc.craft_sb(0, j, data, base, delta, reserve, pad=int(rng.integers(0, 256)), fill=int(rng.integers(0, 256)))
+        raw = hdr_raw(fbc, j)
+        assert model.header_faults(raw, fmt, plane, 1) == []
+        assert tuple(raw[2:18]) == reserve and delta_field(raw) == delta and region_field(raw) == base
+        assert raw_field(raw) == sum(1 << t for t, length in enumerate(code.lens) if length == size)
+        reads = fbc.body_reads(0, j)
+        assert reads == expected_runs(d, j, raw)
+        assert max(beats for _, beats in reads) <= coding.sb_bytes // 32
+        assert sum(beats for _, beats in reads) <= coding.sb_bytes // 32 + model.mask_runs(delta) - 1
+        records = model.encode_tiles(coding, np.frombuffer(data, np.uint8).reshape(16, size))
+        slot = d.body + 3 * d.sb_offset(j)
+        for t, record in enumerate(records):
+            region = (base + 1) % 3 if delta >> t & 1 else base
+            assert peek(fbc.dram, slot + region * coding.sb_bytes + sum(reserve[:t]), len(record)) == record
+        assert fbc.read(d.base + d.sb_offset(j), coding.sb_bytes) == (data, 0)
+
+
+def test_partial_commit_sixteen_runs_fetch():
+    fmt = model.BY_NAME["RGBA16F"]
+    rng = np.random.default_rng(9)
+    tiles = vectors.random_sb(fmt, rng).reshape(16, fmt.tile_bytes)
+    tiles[0] = vectors.tuned_tile(fmt, 101, rng)
+    data = tiles.tobytes()
+    fbc = tile_fbc("RGBA16F")
+    fbc.craft_sb(0, 0, data)
+    assert [beats for _, beats in fbc.body_reads(0, 0)] == [64]
+
+    # the review's case: tiles 4-7 and 12-15 change and stay raw, four runs over 67 beats
+    changed = with_tiles(fmt, data, {t: noise_tile(fmt, rng) for t in (4, 5, 6, 7, 12, 13, 14, 15)})
+    commit = committed(fbc, SURFACE, changed, "partial")
+    assert commit.changed == 0xF0F0 and delta_field(hdr_raw(fbc)) == 0xF0F0
+    assert [beats for _, beats in fbc.body_reads(0, 0)] == [16, 17, 17, 17]
+    assert fbc.read(SURFACE, 2048) == (changed, 0)
+
+    fbc.craft_sb(0, 0, data, base=1, delta=0x5555, fill=0xA5)
+    reads = fbc.body_reads(0, 0)
+    assert len(reads) == 16 and sum(beats for _, beats in reads) == 79
+    assert reads == expected_runs(fbc.active[0], 0, hdr_raw(fbc))
+    assert fbc.read(SURFACE, 2048) == (data, 0)
+
+
+@pytest.mark.parametrize("t", [0, 7, 15])
+def test_partial_commit_bytes(t):
+    fmt = model.BY_NAME["RGBA8"]
+    fbc = tile_fbc()
+    old = sb_data(60)
+    assert committed(fbc, SURFACE, old, "written").region == 2
+    before = copy.deepcopy(fbc.dram)
+    hdr_before = hdr_raw(fbc)
+    saved = fbc.counters(0)
+    live = live_ranges(fbc)
+
+    tile = flat_tile(fmt, 200)
+    new = with_tiles(fmt, old, {t: tile})
+    commit = committed(fbc, SURFACE, new, "partial")
+    assert commit.kind == "partial" and commit.changed == 1 << t
+    assert [b.kind for b in commit.bursts] == ["tile", "sig", "header"]
+
+    # the tile burst, from the reservations of the old header
+    reserve = list(hdr_before[2:18])
+    offset = sum(reserve[:t])
+    region = (region_field(hdr_before) + 1) % 3
+    lo = 0x9000_0000 + region * 1024 + offset
+    first = offset // 32
+    beats = (offset + reserve[t] + 31) // 32 - first
+    assert commit.body_bursts() == [(0x9000_0000 + region * 1024 + 32 * first, beats)]
+    record = model.encode_tiles(fmt, tile[None])[0]
+    assert fbc.dram.read(lo - offset, 1024)[offset:offset + reserve[t]] == record + bytes(reserve[t] - len(record))
+    strobe = np.asarray(commit.bursts[0].strobe)
+    assert strobe.sum() == reserve[t] and strobe[offset - 32 * first]
+
+    # nothing else of the body changed, and no live byte at all
+    body = np.frombuffer(fbc.dram.read(0x9000_0000, 3072), np.uint8)
+    changed = (body != np.frombuffer(before.read(0x9000_0000, 3072), np.uint8)).nonzero()[0] + 0x9000_0000
+    assert changed.size and changed.min() >= lo and changed.max() < lo + reserve[t]
+    for addr, length in live:
+        assert peek(fbc.dram, addr, length) == peek(before, addr, length)
+
+    # signature words: only word t, with zlib's CRC-32 of the new tile
+    sigs = fbc.dram.read(0xA000_0000, 64)
+    old_sigs = before.read(0xA000_0000, 64)
+    for u in range(16):
+        word = int.from_bytes(sigs[4 * u:4 * u + 4], "little")
+        assert word == (zlib.crc32(new[64 * u:64 * u + 64]) if u == t else int.from_bytes(old_sigs[4 * u:4 * u + 4],
+                                                                                          "little"))
+    sig_burst = commit.bursts[1]
+    assert (sig_burst.addr, sig_burst.beats) == (0xA000_0000 + 32 * (t >= 8), 1)
+    assert np.asarray(sig_burst.strobe).nonzero()[0].tolist() == [4 * (t % 8) + i for i in range(4)]
+
+    # the new header
+    raw = hdr_raw(fbc)
+    assert model.header_faults(raw, 3, 0, 1) == []
+    assert raw[2:18] == hdr_before[2:18] and region_field(raw) == region_field(hdr_before)
+    assert delta_field(raw) == 1 << t and raw_field(raw) == raw_field(hdr_before)
+    assert int.from_bytes(raw[18:22], "little") == zlib.crc32(sigs) and raw[29] >> 5 & 1 and raw[0] >> 5 & 1
+
+    assert fbc.counters(0) == (saved[0] + 1024 - 32 * beats, 0) and fbc.tile_elim_count(0) == 15
+    assert fbc.read(SURFACE, 1024) == (new, 0)
+
+    # the same tile again goes back into the base region and clears its delta bit
+    newer = with_tiles(fmt, old, {t: flat_tile(fmt, 100)})
+    commit = committed(fbc, SURFACE, newer, "partial")
+    assert commit.body_bursts()[0][0] == 0x9000_0000 + region_field(raw) * 1024 + 32 * first
+    assert delta_field(hdr_raw(fbc)) == 0 and fbc.tile_elim_count(0) == 30
+    assert fbc.read(SURFACE, 1024) == (newer, 0)
+
+
+def signature_bursts(commit):
+    return [(b.addr - 0xA000_0000, b.beats) for b in commit.bursts if b.kind == "sig"]
+
+
+def test_partial_signature_bursts():
+    fmt = model.BY_NAME["RGBA8"]
+    old = sb_data(61)
+    for tiles, expected in (((7, 8), [(0, 2)]), ((0, 2), [(0, 1)]), ((9, 10), [(32, 1)])):
+        fbc = tile_fbc()
+        fbc.write(SURFACE, old)
+        commit = committed(fbc, SURFACE, with_tiles(fmt, old, {t: flat_tile(fmt, t) for t in tiles}), "partial")
+        assert signature_bursts(commit) == expected
+        strobe = np.asarray(commit.bursts[-2].strobe).reshape(-1, 4)
+        words = [t - 8 * (expected[0][0] // 32) for t in tiles]
+        assert strobe.all(axis=1).nonzero()[0].tolist() == words and strobe.sum() == 4 * len(tiles)
+
+
+@pytest.mark.parametrize("name", ["R8", "RGBA8", "RGBA16F"])
+def test_beat_rule(name):
+    fmt = model.BY_NAME[name]
+    fbc = tile_fbc(name)
+    old = flat_sb(fmt)
+    shortest = len(model.encode_tiles(fmt, flat_tile(fmt, 0)[None])[0])
+    full_beats = (16 * shortest + 31) // 32
+    assert committed(fbc, SURFACE, old, "written").body_bursts()[0][1] == full_beats
+
+    # every tile changes and fits: a full commit in one burst
+    new = flat_sb(fmt, 1)
+    saved = fbc.counters(0)[0]
+    commit = committed(fbc, SURFACE, new, "written")
+    assert (commit.kind, commit.reason, commit.changed) == ("full", "beats", 0xFFFF)
+    assert len(commit.body_bursts()) == 1 and commit.body_bursts()[0][1] == full_beats
+    assert fbc.counters(0)[0] == saved + fmt.sb_bytes - 32 * full_beats
+
+    # one changed tile: partial when its burst is shorter than the full body
+    one = with_tiles(fmt, new, {5: flat_tile(fmt, 250)})
+    commit = committed(fbc, SURFACE, one, "written" if name == "R8" else "partial")
+    if name == "R8":
+        assert (commit.kind, commit.reason) == ("full", "beats") and full_beats == 1
+    else:
+        assert len(commit.body_bursts()) == 1 and commit.body_bursts()[0][1] <= 2
+    assert fbc.read(SURFACE, fmt.sb_bytes) == (one, 0)
+
+    # with a longer body, one R8 tile is rewritten alone
+    if name == "R8":
+        old = sb_data(62, "R8")
+        fbc.write(SURFACE, old)
+        commit = committed(fbc, SURFACE, with_tiles(fmt, old, {5: flat_tile(fmt, 9)}), "partial")
+        assert len(commit.body_bursts()) == 1
+
+
+def test_run_limit():
+    fmt = model.BY_NAME["RGBA8"]
+    old = sb_data(63)
+    fbc = tile_fbc()
+    fbc.write(SURFACE, old)
+    five = with_tiles(fmt, old, {1: flat_tile(fmt, 1), 3: flat_tile(fmt, 3)})
+    commit = committed(fbc, SURFACE, five, "written")
+    assert (commit.kind, commit.reason, model.mask_runs(commit.changed)) == ("full", "runs", 5)
+    assert delta_field(hdr_raw(fbc)) == 0
+
+    fbc = tile_fbc(max_runs=5)
+    fbc.write(SURFACE, old)
+    assert committed(fbc, SURFACE, five, "partial").changed == 0x000A
+
+    fbc = tile_fbc()
+    fbc.write(SURFACE, old)
+    four = with_tiles(fmt, old, {0: flat_tile(fmt, 1), 2: flat_tile(fmt, 3)})
+    assert committed(fbc, SURFACE, four, "partial").changed == 0x0005
+    base = region_field(hdr_raw(fbc))
+
+    # a later tile adds two runs to the mask in memory
+    six = with_tiles(fmt, four, {9: flat_tile(fmt, 9)})
+    commit = committed(fbc, SURFACE, six, "written")
+    assert (commit.reason, commit.changed, commit.region) == ("runs", 0x0200, (base + 2) % 3)
+    assert delta_field(hdr_raw(fbc)) == 0 and fbc.read(SURFACE, 1024) == (six, 0)
+
+
+def test_fit_rules():
+    fmt = model.BY_NAME["RGBA8"]
+    rng = np.random.default_rng(64)
+    old = with_tiles(fmt, sb_data(64), {t: noise_tile(fmt, rng) for t in range(4)})
+    fbc = tile_fbc()
+    fbc.write(SURFACE, old)
+    hdr = hdr_raw(fbc)
+    assert raw_field(hdr) == 0x000F and list(hdr[2:6]) == [64] * 4
+
+    # coded into a raw-size reservation: written coded, padded with zeros, raw bit cleared
+    coded = with_tiles(fmt, old, {1: flat_tile(fmt, 7)})
+    commit = committed(fbc, SURFACE, coded, "partial")
+    record = model.encode_tiles(fmt, flat_tile(fmt, 7)[None])[0]
+    burst = commit.bursts[0]
+    start = 64 % 32
+    assert bytes(burst.data[start:start + 64]) == record + bytes(64 - len(record))
+    hdr = hdr_raw(fbc)
+    assert raw_field(hdr) == 0x000D and hdr[3] == 64
+    assert model.header_faults(hdr, 3, 0, 1) == [] and fbc.read(SURFACE, 1024) == (coded, 0)
+
+    # raw into raw, and raw back into the coded one's raw-size reservation
+    raw_into_raw = with_tiles(fmt, coded, {2: noise_tile(fmt, rng), 1: noise_tile(fmt, rng)})
+    commit = committed(fbc, SURFACE, raw_into_raw, "partial")
+    assert commit.changed == 0x0006 and raw_field(hdr_raw(fbc)) == 0x000F
+    assert fbc.read(SURFACE, 1024) == (raw_into_raw, 0)
+
+    # raw into a coded reservation does not fit
+    commit = committed(fbc, SURFACE, with_tiles(fmt, raw_into_raw, {8: noise_tile(fmt, rng)}), "written")
+    assert (commit.kind, commit.reason) == ("full", "no_fit")
+    assert raw_field(hdr_raw(fbc)) == 0x010F and delta_field(hdr_raw(fbc)) == 0
+
+    # a longer coded record does not fit either
+    old = sb_data(65)
+    fbc = tile_fbc()
+    fbc.write(SURFACE, old)
+    reserve = hdr_raw(fbc)[2 + 6]
+    lengths = sorted(set(vectors.coded_lengths(fmt)))
+    longer = vectors.tuned_tile(fmt, min(n for n in lengths if n > reserve), rng)
+    commit = committed(fbc, SURFACE, with_tiles(fmt, old, {6: longer}), "written")
+    assert commit.reason == "no_fit"
+    shorter = vectors.tuned_tile(fmt, max(n for n in lengths if n < reserve), rng)
+    fbc.write(SURFACE, old)
+    assert committed(fbc, SURFACE, with_tiles(fmt, old, {6: shorter}), "partial").changed == 1 << 6
+
+
+def test_region_rotation():
+    fmt = model.BY_NAME["RGBA8"]
+    fbc = tile_fbc()
+    regions = []
+    for seed in range(4):
+        data = sb_data(70 + seed)
+        commit = committed(fbc, SURFACE, data, "written")
+        regions.append(commit.region)
+        assert region_field(hdr_raw(fbc)) == commit.region
+        assert commit.body_bursts()[0][0] == 0x9000_0000 + 1024 * commit.region
+        assert fbc.read(SURFACE, 1024) == (data, 0)
+    assert regions == [2, 1, 0, 2]
+
+    # a partial commit keeps the base, the next full commit takes the region that holds no live byte
+    data = with_tiles(fmt, sb_data(73), {4: flat_tile(fmt, 4)})
+    assert committed(fbc, SURFACE, data, "partial").body_bursts()[0][0] // 1024 * 1024 == 0x9000_0000
+    assert region_field(hdr_raw(fbc)) == 2 and delta_field(hdr_raw(fbc)) == 0x0010
+    data = sb_data(74)
+    assert committed(fbc, SURFACE, data, "written").region == 1
+
+    # a solid commit names the region a full commit would have written
+    solid = bytes([1, 2, 3, 4]) * 256
+    commit = committed(fbc, SURFACE, solid, "written")
+    assert (commit.kind, commit.region, commit.body_bursts()) == ("solid", 0, [])
+    assert region_field(hdr_raw(fbc)) == 0 and hdr_raw(fbc)[29] >> 5 & 1
+    assert committed(fbc, SURFACE, data, "written").region == 2
+    assert committed(fbc, SURFACE, data, "eliminated").kind == "eliminated"
+
+
+def partial_setup(seed=80, tiles=(0, 1, 12)):
+    fmt = model.BY_NAME["RGBA8"]
+    fbc = tile_fbc()
+    old = sb_data(seed)
+    fbc.write(SURFACE, old)
+    new = with_tiles(fmt, old, {t: flat_tile(fmt, 3 * t) for t in tiles})
+    return fbc, old, new
+
+
+def test_cut_between_writes():
+    fbc, old, new = partial_setup()
+    trial = copy.deepcopy(fbc)
+    bursts = len(committed(trial, SURFACE, new, "partial").bursts)
+    assert bursts == 5
+    for n in range(bursts):
+        trial = copy.deepcopy(fbc)
+        trial.cut_after = n
+        live = live_ranges(trial)
+        assert trial.write(SURFACE, new) == ["cut"] and trial.last_commit.result == "cut"
+        assert trial.read(SURFACE, 1024) == (old, 0) and live_ranges(trial) == live
+        assert trial.counters(0) == fbc.counters(0) and trial.tile_elim_count(0) == 0
+        # signature words without their header break the digest, so the retry is written in full
+        retry = committed(trial, SURFACE, new, "written" if n == 4 else "partial")
+        assert retry.reason == ("trust" if n == 4 else None)
+        assert trial.read(SURFACE, 1024) == (new, 0)
+
+    # a full commit out of a spread layout
+    fmt = model.BY_NAME["RGBA8"]
+    fbc = tile_fbc()
+    old = sb_data(81)
+    fbc.craft_sb(0, 0, old, base=1, delta=0x0F0F)
+    new = sb_data(82)
+    for n in range(3):
+        trial = copy.deepcopy(fbc)
+        trial.cut_after = n
+        assert trial.write(SURFACE, new) == ["cut"]
+        assert trial.read(SURFACE, 1024) == (old, 0)
+    commit = committed(fbc, SURFACE, new, "written")
+    assert commit.region == 0 and fmt.sb_bytes == 1024
+
+
+def test_tile_write_error():
+    fbc, old, new = partial_setup()
+    trial = copy.deepcopy(fbc)
+    target = committed(trial, SURFACE, new, "partial").body_bursts()[2][0]
+    fbc.write_errors.append([target, target + 32, 1])
+    saved = fbc.counters(0)
+    assert fbc.write(SURFACE, new) == ["error"]
+    assert [b.kind for b in fbc.last_commit.bursts] == ["tile", "tile", "tile", "sig"]
+    assert [b.ok for b in fbc.last_commit.bursts] == [True, True, False, True]
+    assert fbc.irq == model.IRQ_MST_WR_ERR and fbc.counters(0) == saved and fbc.tile_elim_count(0) == 0
+    assert fbc.read(SURFACE, 1024) == (old, 0)
+    commit = committed(fbc, SURFACE, new, "written")
+    assert (commit.kind, commit.reason) == ("full", "trust") and fbc.read(SURFACE, 1024) == (new, 0)
+
+
+def test_double_header_error_three_region():
+    fmt = model.BY_NAME["RGBA8"]
+    old, new = sb_data(83), sb_data(84)
+
+    def spread():
+        fbc = tile_fbc()
+        fbc.craft_sb(0, 0, old, base=1, delta=0x0F0F)
+        fbc.read_errors.append([0x8000_0000, 0x8000_0020, 2])
+        return fbc
+
+    fbc = spread()
+    commit = committed(fbc, SURFACE, new, "written")
+    assert [b.kind for b in commit.bursts] == ["poison", "body", "sig", "header"]
+    assert (commit.reason, commit.region, commit.body_bursts()[0][0]) == ("trust", 0, 0x9000_0000)
+    assert fbc.irq == model.IRQ_MST_RD_ERR and fbc.read(SURFACE, 1024) == (new, 0)
+
+    # a signature write error or a reset before the header leaves the poisoned header
+    fbc = spread()
+    fbc.write_errors.append([0xA000_0000, 0xA000_0040, 1])
+    assert fbc.write(SURFACE, new) == ["error"]
+    assert fbc.read(SURFACE, 1024) == (bytes(1024), 2)
+    fbc = spread()
+    fbc.cut_after = 3
+    assert fbc.write(SURFACE, new) == ["cut"] and fbc.read(SURFACE, 1024) == (bytes(1024), 2)
+    assert committed(fbc, SURFACE, new, "written").region == 0 and fmt.code == 3
+
+
+def test_merges_three_region():
+    fmt = model.BY_NAME["RGBA8"]
+    fbc = tile_fbc()
+    old = sb_data(85)
+    fbc.write(SURFACE, old)
+
+    # a client write of one tile rewrites that tile alone
+    tile = flat_tile(fmt, 42).tobytes()
+    assert fbc.write(SURFACE + 5 * 64, tile) == ["merged"]
+    commit = fbc.last_commit
+    assert (commit.merged, commit.kind, commit.changed) == (True, "partial", 1 << 5)
+    merged = with_tiles(fmt, old, {5: tile})
+    assert fbc.read(SURFACE, 1024) == (merged, 0) and fbc.tile_elim_count(0) == 15
+
+    # bytes equal to memory change no tile, and a merge is never eliminated
+    assert fbc.write(SURFACE + 100, merged[100:140]) == ["merged"]
+    assert (fbc.last_commit.kind, fbc.last_commit.reason) == ("full", "unchanged")
+
+    # merges over the four-run and sixteen-run RGBA16F layouts
+    big = model.BY_NAME["RGBA16F"]
+    rng = np.random.default_rng(86)
+    tiles = vectors.random_sb(big, rng).reshape(16, 128)
+    tiles[0] = vectors.tuned_tile(big, 101, rng)
+    data = tiles.tobytes()
+    fbc = tile_fbc("RGBA16F")
+    fbc.craft_sb(0, 0, data, delta=0xF0F0)
+    patch = noise_tile(big, rng).tobytes()
+    assert fbc.write(SURFACE + 4 * 128, patch) == ["merged"]
+    assert fbc.last_commit.kind == "partial" and delta_field(hdr_raw(fbc)) == 0xF0E0
+    data = with_tiles(big, data, {4: patch})
+    assert fbc.read(SURFACE, 2048) == (data, 0)
+
+    fbc.craft_sb(0, 0, data, base=2, delta=0x5555, fill=0x5A)
+    assert fbc.write(SURFACE + 2 * 128 + 8, bytes(16)) == ["merged"]
+    assert (fbc.last_commit.kind, fbc.last_commit.reason, fbc.last_commit.region) == ("full", "runs", 1)
+    data = data[:264] + bytes(16) + data[280:]
+    assert fbc.read(SURFACE, 2048) == (data, 0)
+
+    # a spread R8 layout, read and merged
+    small = model.BY_NAME["R8"]
+    fbc = tile_fbc("R8")
+    r8 = sb_data(87, "R8")
+    fbc.craft_sb(0, 0, r8, base=1, delta=0xAAAA, fill=0xFF)
+    assert len(fbc.body_reads(0, 0)) == 16 and fbc.read(SURFACE, 256) == (r8, 0)
+    assert fbc.write(SURFACE + 16, flat_tile(small, 1).tobytes()) == ["merged"]
+    assert fbc.read(SURFACE, 256) == (with_tiles(small, r8, {1: flat_tile(small, 1)}), 0)
+
+
+def test_tile_elim_toggle():
+    fbc = make_fbc(pages=2)
+    data = sb_data(88) + bytes([9, 8, 7, 6]) * 256
+    fbc.write(SURFACE, data)
+    fbc.program(0, replace(descriptor(pages=2), tile_elim=1))
+    fbc.frame()
+    assert fbc.epoch[0] == 2
+    assert fbc.read(SURFACE, 1024) == (bytes(1024), 2)
+    assert fbc.read(SURFACE + 1024, 1024) == (bytes([9, 8, 7, 6]) * 256, 0)
+
+    # software clears the surface
+    for k in range(8):
+        fbc.dram.write(fbc.header_addr(0, k), bytes(32), poke=True)
+    fbc.invalidate(0x1)
+    assert fbc.read(SURFACE, 2048) == (bytes(2048), 0)
+    commit = committed(fbc, SURFACE, sb_data(89), "written")
+    assert commit.region == 2 and fbc.read(SURFACE, 1024) == (sb_data(89), 0)
+
+    fbc.program(0, descriptor(pages=2))
+    fbc.frame()
+    assert fbc.read(SURFACE, 1024) == (bytes(1024), 2)
+
+
+def test_three_region_counters():
+    fmt = model.BY_NAME["RGBA8"]
+    fbc = tile_fbc(pages=2)
+    old = sb_data(90)
+    beats = model.encode_sb(fmt, old).body_beats
+    fbc.write(SURFACE, old)
+    assert fbc.counters(0) == (1024 - 32 * beats, 0)
+    fbc.write(SURFACE, old)
+    assert fbc.counters(0) == (2048 - 32 * beats, 1) and fbc.tile_elim_count(0) == 0
+
+    new = with_tiles(fmt, old, {3: flat_tile(fmt, 3), 4: flat_tile(fmt, 4)})
+    commit = committed(fbc, SURFACE, new, "partial")
+    partial = sum(b for _, b in commit.body_bursts())
+    assert commit.saved == 1024 - 32 * partial
+    assert fbc.counters(0) == (3072 - 32 * (beats + partial), 1) and fbc.tile_elim_count(0) == 14
+
+    fbc.write(SURFACE + 1024, bytes(1024))
+    assert fbc.counters(0)[0] == 4096 - 32 * (beats + partial)
+
+    fbc.write_errors.append([0xA000_0000, 0xA000_0040, 1])
+    assert fbc.write(SURFACE, with_tiles(fmt, new, {5: flat_tile(fmt, 5)})) == ["error"]
+    assert fbc.tile_elim_count(0) == 14
+    fbc.tiles_kept[0] += (1 << 32) - 14
+    assert fbc.tile_elim_count(0) == 0
+    fbc.reset()
+    assert fbc.tile_elim_count(0) == 0 and fbc.counters(0) == (0, 0)
+
+
+@pytest.mark.parametrize("fmt", [6, 7])
+def test_video_three_region(fmt):
+    fbc = model.Fbc()
+    d = replace(video(fmt, pages=4, plane=2), tile_elim=1)
+    fbc.program(0, d)
+    fbc.frame()
+    uv_fmt = d.coding(1)
+    j = d.first_j(1) + 1
+    addr = d.base + d.sb_offset(j)
+    old = vectors.smooth_sb(uv_fmt, np.random.default_rng(fmt)).tobytes()
+    commit = committed(fbc, addr, old, "written")
+    assert commit.body_bursts()[0][0] == d.body + 3 * d.sb_offset(j) + 2 * uv_fmt.sb_bytes
+    raw = fbc.dram.read(d.hdr_addr(j), 32)
+    assert int.from_bytes(raw[26:30], "little") & 0xFFFFFFF == (d.body >> 12) - 6 and raw[0] >> 7
+    new = with_tiles(uv_fmt, old, {9: flat_tile(uv_fmt, 9)})
+    assert committed(fbc, addr, new, "partial").changed == 1 << 9
+    assert fbc.read(addr, uv_fmt.sb_bytes) == (new, 0)
+
+    # a plane move renames the SBs, so the headers are no longer trusted
+    moved = replace(d, plane=3)
+    fbc.program(0, moved)
+    fbc.frame()
+    k = moved.first_j(1)
+    commit = committed(fbc, moved.base + moved.sb_offset(k), old, "written")
+    assert commit.reason == "trust"
+
+
+def test_two_region_surface_unchanged():
+    fmt = model.BY_NAME["RGBA8"]
+    rng = np.random.default_rng(91)
+    old = with_tiles(fmt, sb_data(91), {0: noise_tile(fmt, rng)})
+    fbc = make_fbc()
+    fbc.write(SURFACE, old)
+    raw = hdr_raw(fbc)
+    assert raw[2] == 64 and raw[22:26] == bytes(4) and raw[29] >> 4 == 0
+    commit = committed(fbc, SURFACE, with_tiles(fmt, old, {3: flat_tile(fmt, 3)}), "written")
+    assert (commit.kind, commit.reason, commit.region) == ("full", "two_region", 0)
+    assert [b.kind for b in commit.bursts] == ["body", "sig", "header"] and fbc.tile_elim_count(0) == 0
+
+    fbc = tile_fbc(elim=0)
+    fbc.write(SURFACE, old)
+    commit = committed(fbc, SURFACE, with_tiles(fmt, old, {3: flat_tile(fmt, 3)}), "written")
+    assert commit.reason == "elim_off"
+
+
+def test_random_traffic_keeps_live_bytes():
+    """Random full and partial writes with errors and resets: no write before a header touches a byte that
+    the header in memory makes live, and reads follow the writes that committed."""
+    rng = np.random.default_rng(92)
+    for name, pages in (("RGBA8", 1), ("R8", 1)):
+        fmt = model.BY_NAME[name]
+        fbc = tile_fbc(name, pages)
+        count = 4096 // fmt.sb_bytes
+        shadow = bytearray(4096)
+        kinds = {}
+        for step in range(120):
+            j = int(rng.integers(0, count))
+            sb = bytes(shadow[j * fmt.sb_bytes:(j + 1) * fmt.sb_bytes])
+            choice = rng.random()
+            if choice < 0.3:
+                data = vectors.smooth_sb(fmt, rng).tobytes()
+            else:
+                tiles = {int(t): (flat_tile(fmt, int(rng.integers(0, 256))) if rng.random() < 0.6
+                                  else noise_tile(fmt, rng) if rng.random() < 0.5
+                                  else vectors.smooth_sb(fmt, rng)[:fmt.tile_bytes])
+                         for t in rng.choice(16, int(rng.integers(1, 6)), replace=False)}
+                data = with_tiles(fmt, sb, tiles)
+            lo, hi = 0, fmt.sb_bytes
+            if rng.random() < 0.3:
+                lo = int(rng.integers(0, fmt.sb_bytes // 32)) * 32
+                hi = int(rng.integers(lo // 32 + 1, fmt.sb_bytes // 32 + 1)) * 32
+            if rng.random() < 0.05:
+                fbc.write_errors.append([0x9000_0000, 0x9000_3000, 1])
+            if rng.random() < 0.05:
+                fbc.cut_after = int(rng.integers(0, 4))
+            live = live_ranges(fbc, j)
+            outcome = fbc.write(SURFACE + j * fmt.sb_bytes + lo, data[lo:hi])[0]
+            commit = fbc.last_commit
+            for burst in commit.bursts:
+                if burst.kind in ("header", "sig", "poison"):
+                    continue
+                written = np.ones(len(burst.data), bool) if burst.strobe is None else np.asarray(burst.strobe)
+                for addr, length in live:
+                    start = max(addr, burst.addr) - burst.addr
+                    stop = min(addr + length, burst.addr + len(burst.data)) - burst.addr
+                    assert stop <= start or not written[start:stop].any(), (step, commit)
+            if outcome == "cut":
+                fbc.reset()
+                fbc.program(0, replace(descriptor(name, pages), tile_elim=1))
+                fbc.frame()
+            elif outcome != "error":
+                shadow[j * fmt.sb_bytes + lo:j * fmt.sb_bytes + hi] = data[lo:hi]
+            fbc.write_errors.clear()
+            kinds[commit.kind] = kinds.get(commit.kind, 0) + 1
+            assert fbc.read(SURFACE, 4096) == (bytes(shadow), 0)
+        assert kinds.get("partial", 0) > 10 and kinds.get("full", 0) > 10
 
 
 # VECTOR FILES
