@@ -346,25 +346,31 @@ package skf_pkg;
 
   // Raw tiles: the raw mask of a three-region header, length T in a two-region one
   function automatic logic [NUM_TILES-1:0] hdr_tile_raw(skf_hdr_t hdr, logic [LEN_W:0] tile_bytes);
+    logic [NUM_TILES-1:0][LEN_W-1:0] lengths;
     logic [NUM_TILES-1:0] raw;
+    lengths = hdr.len;
     for (int tile = 0; tile < NUM_TILES; tile++) begin
-      raw[tile] = ({1'b0, hdr.len[tile]} == tile_bytes);
+      raw[tile] = ({1'b0, lengths[tile]} == tile_bytes);
     end
     return hdr.layout ? hdr_raw(hdr) : raw;
   endfunction
 
   // Header faults 2 to 7 of the format specification. Fault 1, the check code, is tested apart.
   function automatic logic hdr_field_fault(skf_hdr_t hdr, skf_sb_fmt_t sb_fmt, logic tile_elim);
+    logic [NUM_TILES-1:0][LEN_W-1:0] lengths;
+    logic [NUM_TILES-1:0] raw_mask;
     logic [LEN_W:0] tile_bytes;
     logic len_fault;
     logic raw_fault;
     logic comp_fault;
+    lengths    = hdr.len;
+    raw_mask   = hdr_raw(hdr);
     tile_bytes = sb_tile_bytes(sb_fmt);
     len_fault  = 1'b0;
     raw_fault  = 1'b0;
     for (int tile = 0; tile < NUM_TILES; tile++) begin
-      len_fault |= (hdr.len[tile] == '0) || ({1'b0, hdr.len[tile]} > tile_bytes);
-      raw_fault |= hdr_raw(hdr)[tile] && ({1'b0, hdr.len[tile]} != tile_bytes);
+      len_fault |= (lengths[tile] == '0) || ({1'b0, lengths[tile]} > tile_bytes);
+      raw_fault |= raw_mask[tile] && ({1'b0, lengths[tile]} != tile_bytes);
     end
     comp_fault = (hdr_sb_fmt(hdr) != sb_fmt) || (hdr.layout != tile_elim) || len_fault ||
         (tile_elim ? raw_fault : (hdr_delta(hdr) != '0));
