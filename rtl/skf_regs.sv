@@ -119,8 +119,7 @@ module skf_regs #(
   assign surf_offset = address - SurfBlock;
   assign surf_sel = surf_offset[5+:SURF_W];
   assign surf_reg = address[4:2];
-  assign count_hit = (address >= CountBlock) && (address < CountBlock + 12'(NumSurf * 16)) &&
-      (address[3:2] != 2'd3);
+  assign count_hit = (address >= CountBlock) && (address < CountBlock + 12'(NumSurf * 16));
   assign count_offset = address - CountBlock;
   assign count_sel = count_offset[4+:SURF_W];
   assign count_reg = address[3:2];
@@ -157,7 +156,7 @@ module skf_regs #(
   function automatic logic [31:0] surf_read(skf_desc_t desc, logic [2:0] reg_index,
                                             logic [EPOCH_W-1:0] epoch);
     unique case (reg_index)
-      3'd0: return {27'd0, desc.elim_en, desc.format, desc.enable};
+      3'd0: return {26'd0, desc.tile_elim, desc.elim_en, desc.format, desc.enable};
       3'd1: return {4'd0, desc.base_page};
       3'd2: return {16'd0, desc.size_pages};
       3'd3: return {4'd0, desc.hdr_page};
@@ -177,9 +176,10 @@ module skf_regs #(
     merged  = merge_write(surf_read(desc, reg_index, '0), value, strobe);
     unique case (reg_index)
       3'd0: begin
-        updated.enable  = merged[0];
-        updated.format  = skf_fmt_e'(merged[3:1]);
+        updated.enable = merged[0];
+        updated.format = skf_fmt_e'(merged[3:1]);
         updated.elim_en = merged[4];
+        updated.tile_elim = merged[5];
       end
       3'd1: updated.base_page = merged[PAGE_W-1:0];
       3'd2: updated.size_pages = merged[SIZE_W-1:0];
@@ -288,7 +288,8 @@ module skf_regs #(
     result.split_page = {1'b0, desc.base_page} +
         (PAGE_W + 1)'(fmt_video(desc.format) ? desc.plane_pages : desc.size_pages);
     result.uv_base_page = desc.base_page - plane_offset;
-    result.uv_body_page = desc.body_page - (plane_offset << 1);
+    result.uv_body_page = desc.body_page - (plane_offset << 1) -
+        (desc.tile_elim ? plane_offset : '0);
     return result;
   endfunction
 
@@ -388,6 +389,7 @@ module skf_regs #(
   // COUNTERS
   logic [SavedW-1:0] saved_q[NUM_SURF];
   logic [31:0] elim_q[NUM_SURF];
+  logic [31:0] tile_elim_q[NUM_SURF];
   logic [15:0] saved_snapshot_q[NUM_SURF];
 
   logic saved_lo_read;
@@ -399,6 +401,7 @@ module skf_regs #(
       for (int surf = 0; surf < NUM_SURF; surf++) begin
         saved_q[surf]          <= '0;
         elim_q[surf]           <= '0;
+        tile_elim_q[surf]      <= '0;
         saved_snapshot_q[surf] <= '0;
       end
     end else begin
@@ -407,6 +410,7 @@ module skf_regs #(
         if (count_valid_i && count_i.surf == SURF_W'(surf)) begin
           saved_q[surf] <= saved_q[surf] + SavedW'(count_i.bytes_saved);
           if (count_i.eliminated) elim_q[surf] <= elim_q[surf] + 1'b1;
+          tile_elim_q[surf] <= tile_elim_q[surf] + 32'(count_i.tiles_kept);
         end
       end
       if (saved_lo_read) saved_snapshot_q[count_sel] <= saved_q[count_sel][47:32];
@@ -435,7 +439,8 @@ module skf_regs #(
           unique case (count_reg)
             2'd0: read_data = saved_q[count_sel][31:0];
             2'd1: read_data = {16'd0, saved_snapshot_q[count_sel]};
-            default: read_data = elim_q[count_sel];
+            2'd2: read_data = elim_q[count_sel];
+            default: read_data = tile_elim_q[count_sel];
           endcase
         end else begin
           address_ok = 1'b0;
@@ -477,6 +482,10 @@ module skf_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.psel |-> !$isunknown(
       {apb_req_i.paddr, apb_req_i.pwrite}
   ));
+  a_tiles_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   count_valid_i |-> (count_i.tiles_kept < 5'(NUM_TILES)) &&
+                   (!count_i.eliminated || (count_i.tiles_kept == '0)));
   a_apb_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable);

@@ -1,4 +1,4 @@
-// Old signature and header prefetch, elimination and header completion for the assembly buffers.
+// Old signature and header prefetch, commit decision and header completion for the assembly buffers.
 module skf_sig_cache #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
 ) (
@@ -36,29 +36,136 @@ module skf_sig_cache #(
   import skf_pkg::*;
 
   localparam int unsigned NumAb = cfg_field(Cfg, CfgNumAb);
+  localparam int unsigned MaxRuns = cfg_field(Cfg, CfgMaxRuns);
   localparam int unsigned ArReqs = 2 * NumAb;
   localparam int unsigned ArIndexW = $clog2(ArReqs);
   localparam int unsigned OrderCountW = $clog2(NumAb + 1);
   localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
   localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
   localparam int unsigned SigBytes = SIG_BEATS * BEAT_BYTES;
+  localparam int unsigned NumRegions = 3;
+  localparam int unsigned GroupTiles = 4;  // tiles per group of the offset scan
+  localparam int unsigned NumGroups = NUM_TILES / GroupTiles;
+  localparam int unsigned InnerW = LEN_W + 2;  // offset inside a group or group total, up to 512
+  localparam int unsigned SumW = SB_OFS_W + 1;  // sum of all sixteen lengths, up to 2048
+  localparam int unsigned TileBeatsW = 3;  // beats of one tile burst, up to 5
+  localparam int unsigned RunsW = 5;
 
   typedef logic [AB_IDX_W-1:0] ab_index_t;
+  typedef logic [NUM_TILES-1:0][LEN_W-1:0] tile_lens_t;
+  typedef logic [NUM_TILES-1:0][SB_OFS_W-1:0] tile_offsets_t;
+  typedef logic [NUM_TILES-1:0][TileBeatsW-1:0] tile_beats_t;
 
   // Descriptor view captured at prefetch start
   typedef struct packed {
     skf_key_t key;
     skf_sb_fmt_t sb_fmt;
     logic elim_en;
+    logic tile_elim;
     logic [EPOCH_W-1:0] epoch;
     logic [PAGE_W-1:0] body_page;
     logic [ADDR_W-1:0] hdr_address;
     logic [ADDR_W-1:0] sig_address;
-    logic [1:0][ADDR_W-1:0] body_address;  // per body half
   } slot_info_t;
+
+  // First half of a length prefix sum: offsets inside groups of four tiles, and group totals
+  typedef struct packed {
+    logic [NUM_TILES-1:0][InnerW-1:0] inner;
+    logic [NumGroups-1:0][InnerW-1:0] total;
+  } len_scan_t;
+
+  typedef struct packed {
+    logic [SumW-1:0] total;
+    tile_offsets_t   offset;
+  } len_prefix_t;
 
   function automatic logic [NumAb-1:0] ab_onehot(ab_index_t ab);
     return NumAb'(1) << ab;
+  endfunction
+
+  // LENGTH PREFIX SUMS
+  // Two stages of at most three dependent 11-bit adds, written as trees so that no add chain
+  // runs over all sixteen tiles. Struct members are copied to plain arrays before they are
+  // indexed by a loop variable, which Icarus Verilog needs.
+  function automatic len_scan_t scan_groups(tile_lens_t len);
+    len_scan_t scan;
+    logic [NUM_TILES-1:0][InnerW-1:0] inner;
+    logic [NumGroups-1:0][InnerW-1:0] total;
+    logic [InnerW-1:0] low_pair;
+    logic [InnerW-1:0] high_pair;
+    for (int group = 0; group < NumGroups; group++) begin
+      low_pair = InnerW'(len[GroupTiles*group]) + InnerW'(len[GroupTiles*group+1]);
+      high_pair = InnerW'(len[GroupTiles*group+2]) + InnerW'(len[GroupTiles*group+3]);
+      inner[GroupTiles*group] = '0;
+      inner[GroupTiles*group+1] = InnerW'(len[GroupTiles*group]);
+      inner[GroupTiles*group+2] = low_pair;
+      inner[GroupTiles*group+3] = low_pair + InnerW'(len[GroupTiles*group+2]);
+      total[group] = low_pair + high_pair;
+    end
+    scan.inner = inner;
+    scan.total = total;
+    return scan;
+  endfunction
+
+  function automatic len_prefix_t scan_offsets(len_scan_t scan);
+    len_prefix_t prefix;
+    logic [NUM_TILES-1:0][InnerW-1:0] inner;
+    logic [NumGroups-1:0][InnerW-1:0] total;
+    tile_offsets_t offset;
+    logic [NumGroups:0][SumW-1:0] base;
+    logic [SumW-1:0] first_pair;
+    inner = scan.inner;
+    total = scan.total;
+    first_pair = SumW'(total[0]) + SumW'(total[1]);
+    base[0] = '0;
+    base[1] = SumW'(total[0]);
+    base[2] = first_pair;
+    base[3] = first_pair + SumW'(total[2]);
+    base[4] = first_pair + (SumW'(total[2]) + SumW'(total[3]));
+    for (int group = 0; group < NumGroups; group++) begin
+      for (int tile = 0; tile < GroupTiles; tile++) begin
+        offset[GroupTiles*group+tile] =
+            SB_OFS_W'(base[group] + SumW'(inner[GroupTiles*group+tile]));
+      end
+    end
+    prefix.offset = offset;
+    prefix.total  = base[NumGroups];
+    return prefix;
+  endfunction
+
+  // Beats of each tile burst, ceil((O_t + R_t) / 32) - floor(O_t / 32)
+  function automatic tile_beats_t burst_beats(len_prefix_t prefix);
+    tile_beats_t beats;
+    tile_offsets_t offset;
+    logic [NUM_TILES:0][SumW-1:0] bound;
+    logic [SumW-1:0] tile_end;
+    logic [SumW-1:0] last_beat;
+    offset = prefix.offset;
+    for (int tile = 0; tile < NUM_TILES; tile++) bound[tile] = SumW'(offset[tile]);
+    bound[NUM_TILES] = prefix.total;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      tile_end = bound[tile+1];
+      last_beat = (tile_end >> BEAT_SHIFT) + SumW'(tile_end[BEAT_SHIFT-1:0] != '0);
+      beats[tile] = TileBeatsW'(last_beat - (bound[tile] >> BEAT_SHIFT));
+    end
+    return beats;
+  endfunction
+
+  // Sum of sixteen small terms as a four-level tree
+  function automatic logic [BEATS_W-1:0] tree_sum(tile_beats_t term);
+    logic [7:0][  TileBeatsW:0] level1;
+    logic [3:0][TileBeatsW+1:0] level2;
+    logic [1:0][TileBeatsW+2:0] level3;
+    for (int index = 0; index < 8; index++) begin
+      level1[index] = (TileBeatsW + 1)'(term[2*index]) + (TileBeatsW + 1)'(term[2*index+1]);
+    end
+    for (int index = 0; index < 4; index++) begin
+      level2[index] = (TileBeatsW + 2)'(level1[2*index]) + (TileBeatsW + 2)'(level1[2*index+1]);
+    end
+    for (int index = 0; index < 2; index++) begin
+      level3[index] = (TileBeatsW + 3)'(level2[2*index]) + (TileBeatsW + 3)'(level2[2*index+1]);
+    end
+    return BEATS_W'(level3[0]) + BEATS_W'(level3[1]);
   endfunction
 
   // SLOT CONTROL
@@ -76,6 +183,8 @@ module skf_sig_cache #(
   logic [NumAb-1:0] merge_pend_q;
   logic [NumAb-1:0] sig_result_q;
   logic [NumAb-1:0] enc_result_q;
+  logic [NumAb-1:0] hdr_plan_q;  // reservation offsets and tile burst beats written
+  logic [NumAb-1:0] enc_plan_q;  // packed offsets written
 
   // SLOT DATA
   slot_info_t [NumAb-1:0] info_q;
@@ -83,10 +192,14 @@ module skf_sig_cache #(
   logic [NumAb-1:0][DATA_W-1:0] old_sig_high_q;
   logic [NumAb-1:0][CRC_W-1:0] old_crc_q;  // running CRC after beat 0, digest after beat 1
   skf_hdr_t [NumAb-1:0] old_hdr_q;
-  logic [NumAb-1:0] hdr_corrupt_q;  // check code or mode bad: live half unknown
-  logic [NumAb-1:0] hdr_match_q;  // good, sig_valid, SB format, epoch and body_page current
+  logic [NumAb-1:0] hdr_corrupt_q;  // check code or mode bad: live region unknown
+  logic [NumAb-1:0] hdr_match_q;  // good, sig_valid, SB format, layout, epoch, body_page current
   logic [NumAb-1:0][SIG_BEATS-1:0][DATA_W-1:0] new_crc_q;
   skf_enc_result_t [NumAb-1:0] enc_q;
+  tile_offsets_t [NumAb-1:0] tile_offset_q;  // O_t of the old header
+  tile_beats_t [NumAb-1:0] tile_beats_q;  // tile burst beats at O_t
+  tile_offsets_t [NumAb-1:0] packed_offset_q;  // P_t of the new records
+  logic [NumAb-1:0][NumRegions-1:0][ADDR_W-1:0] body_address_q;  // per half or region
 
   // EVENT DECODE
   logic [NumAb-1:0] start_hit;
@@ -103,6 +216,8 @@ module skf_sig_cache #(
   logic [NumAb-1:0] ar_hdr_clear;
   logic [NumAb-1:0] merge_clear;
   logic [NumAb-1:0] commit_hit;
+  logic [NumAb-1:0] hdr_plan_hit;
+  logic [NumAb-1:0] enc_plan_hit;
 
   // PREFETCH ISSUE
   logic [ArReqs-1:0] ar_req;
@@ -121,14 +236,31 @@ module skf_sig_cache #(
   logic [CRC_W-1:0] r_crc_seed;
   logic [CRC_W-1:0] r_crc_next;
   skf_hdr_t r_hdr;
-  logic [15:0] r_check;
-  logic [LEN_W:0] r_tile_bytes;
-  logic [NUM_TILES-1:0][LEN_W-1:0] r_lens;
-  logic r_len_fault;
-  logic r_faulty;
-  logic r_corrupt;
-  logic r_match;
   logic rd_err_q;
+
+  // OLD HEADER CHECK
+  logic hdr_beat_valid_q;
+  ab_index_t hdr_beat_ab_q;
+  skf_hdr_t hdr_beat_q;
+  skf_sb_fmt_t check_sb_fmt;
+  logic check_tile_elim;
+  logic [15:0] check_code;
+  logic check_sb_fmt_equal;
+  logic check_faulty;
+  logic check_corrupt;
+  logic check_match;
+
+  // OFFSET PLANS
+  logic hdr_scan_valid_q;
+  ab_index_t hdr_scan_ab_q;
+  len_scan_t hdr_scan_q;
+  logic hdr_prefix_valid_q;
+  ab_index_t hdr_prefix_ab_q;
+  len_prefix_t hdr_prefix_q;
+  logic enc_scan_valid_q;
+  ab_index_t enc_scan_ab_q;
+  len_scan_t enc_scan_q;
+  len_prefix_t enc_prefix;
 
   // CAPTURE
   skf_desc_t start_desc;
@@ -138,6 +270,13 @@ module skf_sig_cache #(
   skf_sb_fmt_t capture_sb_fmt_q;
   skf_desc_t capture_desc_q;
   slot_info_t capture_info;
+  logic [NumRegions-1:0][SB_IDX_W+1:0] capture_body_index;
+  logic body_valid_q;
+  ab_index_t body_ab_q;
+  logic [PAGE_W-1:0] body_page_q;
+  logic [3:0] body_shift_q;
+  logic [NumRegions-1:0][SB_IDX_W+1:0] body_index_q;  // SB index times two or three, plus region
+  logic [NumRegions-1:0][ADDR_W-1:0] body_address_next;
 
   // MERGE
   logic [NumAb-1:0] merge_ready_slots;
@@ -154,24 +293,81 @@ module skf_sig_cache #(
   logic [OrderCountW-1:0] order_count;
   logic head_ready;
   logic issue;
+  logic compare_free;
+  logic compare_advance;
+  logic tally_free;
+  logic tally_advance;
   logic decision_free;
   logic decision_advance;
   logic commit_free;
+
+  // compare stage, from the order head
   logic [CRC_W-1:0] new_digest_raw;
+  logic [NUM_TILES-1:0] head_changed;
+  logic [NUM_TILES-1:0] head_fits;
   logic crc_equal;
   logic digest_equal;
+  logic head_trust;
   logic head_eliminate;
-  logic head_half;
+  logic compare_valid_q;
+  ab_index_t compare_ab_q;
+  logic compare_eliminate_q;
+  logic compare_trust_q;
+  logic [NUM_TILES-1:0] compare_changed_q;
+  logic [NUM_TILES-1:0] compare_fits_q;
+  logic [CRC_W-1:0] compare_digest_q;
+
+  // tally stage: runs, beats, placement
+  skf_hdr_t tally_old;
+  skf_region_t tally_old_region;
+  skf_region_t tally_free_region;
+  logic [NUM_TILES-1:0] tally_delta;
+  tile_beats_t tally_edges;
+  tile_beats_t tally_terms;
+  logic tally_fit;
+  logic tally_candidate;
+  logic tally_region_lost;
+  skf_region_t tally_full_region;
+  logic tally_valid_q;
+  ab_index_t tally_ab_q;
+  logic tally_eliminate_q;
+  logic tally_candidate_q;
+  logic [NUM_TILES-1:0] tally_changed_q;
+  logic [NUM_TILES-1:0] tally_delta_q;
+  logic [RunsW-1:0] tally_runs_q;
+  logic [BEATS_W-1:0] tally_beats_q;
+  skf_region_t tally_region_q;
+  logic [CRC_W-1:0] tally_digest_q;
+
+  // decision stage
+  logic [LEN_W:0] head_tile_bytes;
+  logic [NUM_TILES-1:0] head_old_raw;
+  skf_region_t head_old_region;
+  logic [NUM_TILES-1:0] head_raw;
+  logic [NUM_TILES-1:0] head_new_raw;
+  logic head_partial;
   logic decision_valid_q;
   ab_index_t decision_ab_q;
   logic decision_eliminate_q;
-  logic decision_half_q;
+  logic decision_partial_q;
+  logic [NUM_TILES-1:0] decision_changed_q;
+  logic [NUM_TILES-1:0] decision_delta_q;
+  logic [NUM_TILES-1:0] decision_raw_q;
+  logic [BEATS_W-1:0] decision_beats_q;
+  skf_region_t decision_region_q;
   logic [CRC_W-1:0] decision_digest_q;
+
+  // header completion and commit request
   skf_hdr_t new_fields;
   logic [15:0] new_check;
+  logic [ADDR_W-1:0] decision_body_address;
   logic commit_valid_q;
   ab_index_t commit_ab_q;
   logic commit_eliminate_q;
+  logic commit_partial_q;
+  logic [NUM_TILES-1:0] commit_changed_q;
+  logic [BEATS_W-1:0] commit_body_beats_q;
+  logic [ADDR_W-1:0] commit_body_addr_q;
   skf_hdr_t commit_hdr_q;
   logic commit_done;
 
@@ -195,6 +391,8 @@ module skf_sig_cache #(
   assign ar_hdr_clear = (ar_load && ar_pick_hdr) ? ab_onehot(ar_pick_ab) : '0;
   assign merge_clear = merge_load ? ab_onehot(merge_pick) : '0;
   assign commit_hit = commit_done ? ab_onehot(commit_ab_q) : '0;
+  assign hdr_plan_hit = hdr_prefix_valid_q ? ab_onehot(hdr_prefix_ab_q) : '0;
+  assign enc_plan_hit = enc_scan_valid_q ? ab_onehot(enc_scan_ab_q) : '0;
 
   // SLOT CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -213,6 +411,8 @@ module skf_sig_cache #(
       merge_pend_q   <= '0;
       sig_result_q   <= '0;
       enc_result_q   <= '0;
+      hdr_plan_q     <= '0;
+      enc_plan_q     <= '0;
     end else begin
       active_q <= (active_q | start_hit) & ~commit_hit;
       sig_ar_pend_q <= (sig_ar_pend_q | start_fill) & ~ar_sig_clear;
@@ -229,13 +429,17 @@ module skf_sig_cache #(
           ~merge_clear;
       sig_result_q <= (sig_result_q & ~start_hit) | sig_result_hit;
       enc_result_q <= (enc_result_q & ~start_hit) | enc_result_hit;
+      hdr_plan_q <= (hdr_plan_q & ~start_hit) | hdr_plan_hit;
+      enc_plan_q <= (enc_plan_q & ~start_hit) | enc_plan_hit;
     end
   end
 
   // CAPTURE
   // Addresses are taken from the active descriptor once, because it cannot change while a buffer
   // of the surface is in use. The descriptor is registered first and the addresses are summed a
-  // cycle later, so the slot's prefetch reads are requested one cycle after the start.
+  // cycle later, so the slot's prefetch reads are requested one cycle after the start. Body
+  // addresses take one more cycle: the slot index (two or three times the SB index, plus the
+  // region) is summed before the format shift, which keeps the add after the shift to one.
   assign start_desc = desc_i[prefetch_start_i.key.surf];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,21 +465,44 @@ module skf_sig_cache #(
     capture_info.key = capture_key_q;
     capture_info.sb_fmt = capture_sb_fmt_q;
     capture_info.elim_en = capture_desc_q.elim_en;
+    capture_info.tile_elim = capture_desc_q.tile_elim;
     capture_info.epoch = capture_desc_q.epoch;
     // The header of a UV SB keeps the UV body page, which moves with the plane offset.
-    capture_info.body_page =
-        capture_sb_fmt_q.plane ? capture_desc_q.uv_body_page : capture_desc_q.body_page;
+    capture_info.body_page = sb_body_page(capture_desc_q, capture_sb_fmt_q);
     capture_info.hdr_address = skf_pkg::hdr_addr(capture_desc_q, capture_key_q.sb);
     capture_info.sig_address = skf_pkg::sig_addr(capture_desc_q, capture_key_q.sb);
-    capture_info.body_address[0] =
-        skf_pkg::body_addr(capture_desc_q, capture_sb_fmt_q, capture_key_q.sb, 2'd0);
-    capture_info.body_address[1] =
-        skf_pkg::body_addr(capture_desc_q, capture_sb_fmt_q, capture_key_q.sb, 2'd1);
+    for (int region = 0; region < NumRegions; region++) begin
+      capture_body_index[region] = ((SB_IDX_W + 2)'(capture_key_q.sb) << 1) +
+          (capture_desc_q.tile_elim ? (SB_IDX_W + 2)'(capture_key_q.sb) : '0) +
+          (SB_IDX_W + 2)'(region);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      body_valid_q <= 1'b0;
+    end else begin
+      body_valid_q <= capture_valid_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (capture_valid_q) begin
       info_q[capture_ab_q] <= capture_info;
+      body_ab_q <= capture_ab_q;
+      body_page_q <= capture_info.body_page;
+      body_shift_q <= sb_shift(capture_sb_fmt_q);
+      body_index_q <= capture_body_index;
+    end
+    if (body_valid_q) begin
+      body_address_q[body_ab_q] <= body_address_next;
+    end
+  end
+
+  always_comb begin
+    for (int region = 0; region < NumRegions; region++) begin
+      body_address_next[region] = page_addr(body_page_q) +
+          (ADDR_W'(body_index_q[region]) << body_shift_q);
     end
   end
 
@@ -342,31 +569,7 @@ module skf_sig_cache #(
       .crc_o (r_crc_next)
   );
 
-  // old header check
   assign r_hdr = skf_hdr_t'(r_i.data);
-  assign r_check = hdr_check_code(r_hdr);
-  assign r_tile_bytes = sb_tile_bytes(info_q[r_ab].sb_fmt);
-
-  assign r_lens = r_hdr.len;
-
-  always_comb begin
-    r_len_fault = 1'b0;
-    for (int tile = 0; tile < NUM_TILES; tile++) begin
-      if ((r_lens[tile] == '0) || ({1'b0, r_lens[tile]} > r_tile_bytes)) begin
-        r_len_fault = 1'b1;
-      end
-    end
-  end
-
-  // A format or length fault keeps the old live half, because its body may be the only good one.
-  assign r_corrupt = (r_hdr.check != r_check) || r_hdr.mode[1];
-  assign r_faulty = r_corrupt || ((r_hdr.mode == MODE_COMP) && ((hdr_sb_fmt(
-      r_hdr
-  ) != info_q[r_ab].sb_fmt) || r_len_fault));
-  assign r_match = !r_faulty && r_hdr.sig_valid && (hdr_sb_fmt(
-      r_hdr
-  ) == info_q[r_ab].sb_fmt) && (r_hdr.epoch == info_q[r_ab].epoch) &&
-      (r_hdr.body_page == info_q[r_ab].body_page);
 
   always_ff @(posedge clk_i) begin
     if (r_valid_i && !r_kind_hdr) begin
@@ -378,9 +581,47 @@ module skf_sig_cache #(
       old_crc_q[r_ab] <= sig_beat_q[r_ab] ? ~r_crc_next : r_crc_next;
     end
     if (r_valid_i && r_kind_hdr) begin
-      old_hdr_q[r_ab]    <= r_hdr;
-      hdr_corrupt_q[r_ab] <= r_corrupt;
-      hdr_match_q[r_ab]  <= r_match;
+      old_hdr_q[r_ab] <= r_hdr;
+    end
+  end
+
+  // OLD HEADER CHECK
+  // The last header beat of a slot is registered and checked in the next cycle, which keeps the
+  // check code off the master R path. Only the decision reads the result, and it waits for the
+  // offset plan, which ends later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_beat_valid_q <= 1'b0;
+    end else begin
+      hdr_beat_valid_q <= (r_hdr_final != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i && r_kind_hdr) begin
+      hdr_beat_ab_q <= r_ab;
+      hdr_beat_q    <= r_hdr;
+    end
+  end
+
+  assign check_sb_fmt = info_q[hdr_beat_ab_q].sb_fmt;
+  assign check_tile_elim = info_q[hdr_beat_ab_q].tile_elim;
+  assign check_code = hdr_check_code(hdr_beat_q);
+  assign check_sb_fmt_equal = (hdr_sb_fmt(hdr_beat_q) == check_sb_fmt);
+
+  // A format, length or mask fault keeps the old live region, because its body may be the only
+  // good one.
+  assign check_corrupt = (hdr_beat_q.check != check_code) || hdr_beat_q.mode[1];
+  assign check_faulty = check_corrupt || hdr_field_fault(hdr_beat_q, check_sb_fmt, check_tile_elim);
+  assign check_match = !check_faulty && hdr_beat_q.sig_valid && check_sb_fmt_equal &&
+      (hdr_beat_q.layout == check_tile_elim) &&
+      (hdr_beat_q.epoch == info_q[hdr_beat_ab_q].epoch) &&
+      (hdr_beat_q.body_page == info_q[hdr_beat_ab_q].body_page);
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_beat_valid_q) begin
+      hdr_corrupt_q[hdr_beat_ab_q] <= check_corrupt;
+      hdr_match_q[hdr_beat_ab_q]   <= check_match;
     end
   end
 
@@ -401,6 +642,45 @@ module skf_sig_cache #(
     end
     if (enc_result_valid_i) begin
       enc_q[enc_result_i.ab] <= enc_result_i;
+    end
+  end
+
+  // OFFSET PLANS
+  // Reservation offsets and tile burst beats are written four cycles after the old header
+  // arrives, and packed offsets two cycles after the encoder result. The decision waits for both.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_scan_valid_q   <= 1'b0;
+      hdr_prefix_valid_q <= 1'b0;
+      enc_scan_valid_q   <= 1'b0;
+    end else begin
+      hdr_scan_valid_q   <= hdr_beat_valid_q;
+      hdr_prefix_valid_q <= hdr_scan_valid_q;
+      enc_scan_valid_q   <= enc_result_valid_i;
+    end
+  end
+
+  assign enc_prefix = scan_offsets(enc_scan_q);
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_beat_valid_q) begin
+      hdr_scan_ab_q <= hdr_beat_ab_q;
+      hdr_scan_q    <= scan_groups(hdr_beat_q.len);
+    end
+    if (hdr_scan_valid_q) begin
+      hdr_prefix_ab_q <= hdr_scan_ab_q;
+      hdr_prefix_q    <= scan_offsets(hdr_scan_q);
+    end
+    if (hdr_prefix_valid_q) begin
+      tile_offset_q[hdr_prefix_ab_q] <= hdr_prefix_q.offset;
+      tile_beats_q[hdr_prefix_ab_q]  <= burst_beats(hdr_prefix_q);
+    end
+    if (enc_result_valid_i) begin
+      enc_scan_ab_q <= enc_result_i.ab;
+      enc_scan_q    <= scan_groups(enc_result_i.len);
+    end
+    if (enc_scan_valid_q) begin
+      packed_offset_q[enc_scan_ab_q] <= enc_prefix.offset;
     end
   end
 
@@ -462,13 +742,32 @@ module skf_sig_cache #(
   );
 
   // DECISION
+  // Four registered stages: compare, tally, decision and header completion. Each stage reads the
+  // slot arrays by its own buffer number, because a slot stays put until its commit handshake.
   assign commit_free = !commit_valid_q || commit_req_ready_i;
   assign decision_advance = decision_valid_q && commit_free;
   assign decision_free = !decision_valid_q || decision_advance;
-  assign head_ready = order_valid && enc_result_q[order_head] && sig_done_q[order_head] &&
-      hdr_done_q[order_head];
-  assign issue = head_ready && decision_free;
+  assign tally_advance = tally_valid_q && decision_free;
+  assign tally_free = !tally_valid_q || tally_advance;
+  assign compare_advance = compare_valid_q && tally_free;
+  assign compare_free = !compare_valid_q || compare_advance;
+  assign head_ready = order_valid && enc_plan_q[order_head] && sig_done_q[order_head] &&
+      hdr_plan_q[order_head];
+  assign issue = head_ready && compare_free;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_valid_q  <= 1'b0;
+      tally_valid_q    <= 1'b0;
+      decision_valid_q <= 1'b0;
+    end else begin
+      if (compare_free) compare_valid_q <= issue;
+      if (tally_free) tally_valid_q <= compare_valid_q;
+      if (decision_free) decision_valid_q <= tally_valid_q;
+    end
+  end
+
+  // compare
   skf_crc32 #(
       .Bytes(SigBytes)
   ) u_new_digest (
@@ -477,28 +776,111 @@ module skf_sig_cache #(
       .crc_o (new_digest_raw)
   );
 
-  assign crc_equal = (new_crc_q[order_head] ==
-                      {old_sig_high_q[order_head], old_sig_low_q[order_head]});
-  assign digest_equal = (old_crc_q[order_head] == hdr_digest(old_hdr_q[order_head]));
-  assign head_eliminate = !partial_q[order_head] && info_q[order_head].elim_en &&
-      !prefetch_err_q[order_head] && hdr_match_q[order_head] && crc_equal && digest_equal;
-  assign head_half = (hdr_corrupt_q[order_head] || hdr_err_q[order_head]) ? 1'b0 :
-      !old_hdr_q[order_head].half;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      decision_valid_q <= 1'b0;
-    end else if (decision_free) begin
-      decision_valid_q <= issue;
+  always_comb begin
+    logic [SIG_BEATS*DATA_W-1:0] new_sig;
+    logic [SIG_BEATS*DATA_W-1:0] old_sig;
+    tile_lens_t new_len;
+    tile_lens_t reserved;
+    new_sig  = new_crc_q[order_head];
+    old_sig  = {old_sig_high_q[order_head], old_sig_low_q[order_head]};
+    new_len  = enc_q[order_head].len;
+    reserved = old_hdr_q[order_head].len;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      head_changed[tile] = (new_sig[CRC_W*tile+:CRC_W] != old_sig[CRC_W*tile+:CRC_W]);
+      head_fits[tile] = (new_len[tile] <= reserved[tile]);
     end
   end
 
+  assign crc_equal = (head_changed == '0);
+  assign digest_equal = (old_crc_q[order_head] == hdr_digest(old_hdr_q[order_head]));
+  assign head_trust = !prefetch_err_q[order_head] && hdr_match_q[order_head] && digest_equal;
+  assign head_eliminate = !partial_q[order_head] && info_q[order_head].elim_en && head_trust &&
+      crc_equal;
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      decision_ab_q        <= order_head;
-      decision_eliminate_q <= head_eliminate;
-      decision_half_q      <= head_half;
-      decision_digest_q    <= ~new_digest_raw;
+      compare_ab_q        <= order_head;
+      compare_eliminate_q <= head_eliminate;
+      compare_trust_q     <= head_trust;
+      compare_changed_q   <= head_changed;
+      compare_fits_q      <= head_fits;
+      compare_digest_q    <= ~new_digest_raw;
+    end
+  end
+
+  // tally
+  assign tally_old = old_hdr_q[compare_ab_q];
+  assign tally_old_region = hdr_region(tally_old);
+  assign tally_free_region = region_free(tally_old_region);
+  assign tally_delta = hdr_delta(tally_old) ^ compare_changed_q;
+
+  always_comb begin
+    tile_beats_t beats;
+    beats = tile_beats_q[compare_ab_q];
+    tally_edges[0] = '0;
+    for (int tile = 1; tile < NUM_TILES; tile++) begin
+      tally_edges[tile] = TileBeatsW'(tally_delta[tile] != tally_delta[tile-1]);
+    end
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      tally_terms[tile] = compare_changed_q[tile] ? beats[tile] : '0;
+    end
+  end
+
+  assign tally_fit = ((compare_fits_q | ~compare_changed_q) == '1);
+  assign tally_candidate = info_q[compare_ab_q].tile_elim && info_q[compare_ab_q].elim_en &&
+      compare_trust_q && (tally_old.mode == MODE_COMP) && !enc_q[compare_ab_q].solid &&
+      (compare_changed_q != '0) && tally_fit;
+
+  // A corrupt or unread old header names no live region, so the full body goes to region 0 (the
+  // poisoned header goes ahead of it when the read failed).
+  assign tally_region_lost = hdr_corrupt_q[compare_ab_q] || hdr_err_q[compare_ab_q] ||
+      (info_q[compare_ab_q].tile_elim && (tally_old_region == 2'd3));
+  assign tally_full_region = tally_region_lost ? 2'd0 :
+      info_q[compare_ab_q].tile_elim ? tally_free_region : {1'b0, !tally_old.half};
+
+  always_ff @(posedge clk_i) begin
+    if (compare_advance) begin
+      tally_ab_q        <= compare_ab_q;
+      tally_eliminate_q <= compare_eliminate_q;
+      tally_candidate_q <= tally_candidate;
+      tally_changed_q   <= compare_changed_q;
+      tally_delta_q     <= tally_delta;
+      tally_runs_q      <= RunsW'(tree_sum(tally_edges)) + RunsW'(1);
+      tally_beats_q     <= tree_sum(tally_terms);
+      tally_region_q    <= tally_full_region;
+      tally_digest_q    <= compare_digest_q;
+    end
+  end
+
+  // decision
+  assign head_partial = tally_candidate_q && (32'(tally_runs_q) <= MaxRuns) &&
+      (tally_beats_q < enc_q[tally_ab_q].body_beats);
+  assign head_tile_bytes = sb_tile_bytes(info_q[tally_ab_q].sb_fmt);
+  assign head_old_raw = hdr_raw(old_hdr_q[tally_ab_q]);
+  assign head_old_region = hdr_region(old_hdr_q[tally_ab_q]);
+  assign head_raw = head_partial ?
+      (head_old_raw & ~tally_changed_q) | (head_new_raw & tally_changed_q) : head_new_raw;
+
+  always_comb begin
+    tile_lens_t new_len;
+    new_len = enc_q[tally_ab_q].len;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      head_new_raw[tile] = ({1'b0, new_len[tile]} == head_tile_bytes);
+    end
+  end
+
+  // A full or solid commit rewrites every tile, so its changed mask is all ones.
+  always_ff @(posedge clk_i) begin
+    if (tally_advance) begin
+      decision_ab_q        <= tally_ab_q;
+      decision_eliminate_q <= tally_eliminate_q;
+      decision_partial_q   <= head_partial;
+      decision_changed_q   <= head_partial ? tally_changed_q : {NUM_TILES{!tally_eliminate_q}};
+      decision_delta_q     <= head_partial ? tally_delta_q : '0;
+      decision_raw_q       <= head_raw;
+      decision_beats_q     <= head_partial ? tally_beats_q : enc_q[tally_ab_q].body_beats;
+      decision_region_q    <= head_partial ? head_old_region : tally_region_q;
+      decision_digest_q    <= tally_digest_q;
     end
   end
 
@@ -509,19 +891,33 @@ module skf_sig_cache #(
     new_fields.format    = info_q[decision_ab_q].sb_fmt.format;
     new_fields.plane     = info_q[decision_ab_q].sb_fmt.plane;
     new_fields.sig_valid = 1'b1;
-    new_fields.half      = decision_half_q;
+    new_fields.half      = decision_region_q[0];
+    new_fields.region_hi = decision_region_q[1];
+    new_fields.layout    = info_q[decision_ab_q].tile_elim;
     new_fields.epoch     = info_q[decision_ab_q].epoch;
     new_fields.body_page = info_q[decision_ab_q].body_page;
     if (enc_q[decision_ab_q].solid) begin
       new_fields.len[3:0] = decision_digest_q;
       new_fields.colour   = enc_q[decision_ab_q].colour;
     end else begin
-      new_fields.len               = enc_q[decision_ab_q].len;
-      new_fields.colour[CRC_W-1:0] = decision_digest_q;
+      new_fields.len = decision_partial_q ? old_hdr_q[decision_ab_q].len : enc_q[decision_ab_q].len;
+      // masks are zero in a two-region header
+      new_fields.colour = info_q[decision_ab_q].tile_elim ?
+          {decision_raw_q, decision_delta_q, decision_digest_q} :
+          COLOUR_W'(decision_digest_q);
     end
   end
 
   assign new_check = hdr_check_code(new_fields);
+
+  // A partial commit names region 0 of the slot, and its tile bursts add their own region.
+  always_comb begin
+    logic [NumRegions-1:0][ADDR_W-1:0] addresses;
+    skf_region_t region;
+    addresses = body_address_q[decision_ab_q];
+    region = decision_partial_q ? 2'd0 : decision_region_q;
+    decision_body_address = addresses[region];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -533,10 +929,14 @@ module skf_sig_cache #(
 
   always_ff @(posedge clk_i) begin
     if (decision_advance) begin
-      commit_ab_q        <= decision_ab_q;
-      commit_eliminate_q <= decision_eliminate_q;
-      commit_hdr_q       <= new_fields;
-      commit_hdr_q.check <= new_check;
+      commit_ab_q         <= decision_ab_q;
+      commit_eliminate_q  <= decision_eliminate_q;
+      commit_partial_q    <= decision_partial_q;
+      commit_changed_q    <= decision_changed_q;
+      commit_body_beats_q <= enc_q[decision_ab_q].solid ? '0 : decision_beats_q;
+      commit_body_addr_q  <= decision_body_address;
+      commit_hdr_q        <= new_fields;
+      commit_hdr_q.check  <= new_check;
     end
   end
 
@@ -550,11 +950,16 @@ module skf_sig_cache #(
     commit_req_o.eliminate = commit_eliminate_q;
     commit_req_o.merged = partial_q[commit_ab_q];
     commit_req_o.poison = hdr_err_q[commit_ab_q];
+    commit_req_o.partial = commit_partial_q;
+    commit_req_o.changed = commit_changed_q;
+    commit_req_o.new_len = enc_q[commit_ab_q].len;
+    commit_req_o.packed_offset = packed_offset_q[commit_ab_q];
+    commit_req_o.tile_offset = commit_partial_q ? tile_offset_q[commit_ab_q] :
+        packed_offset_q[commit_ab_q];
     commit_req_o.hdr_addr = info_q[commit_ab_q].hdr_address;
     commit_req_o.sig_addr = info_q[commit_ab_q].sig_address;
-    commit_req_o.body_addr  = commit_hdr_q.half ? info_q[commit_ab_q].body_address[1] :
-        info_q[commit_ab_q].body_address[0];
-    commit_req_o.body_beats = enc_q[commit_ab_q].solid ? '0 : enc_q[commit_ab_q].body_beats;
+    commit_req_o.body_addr = commit_body_addr_q;
+    commit_req_o.body_beats = commit_body_beats_q;
     commit_req_o.sb_bytes = (SB_OFS_W + 1)'(1) << sb_shift(info_q[commit_ab_q].sb_fmt);
     commit_req_o.hdr = commit_hdr_q;
     commit_req_o.sig = new_crc_q[commit_ab_q];
@@ -648,6 +1053,126 @@ module skf_sig_cache #(
   a_ar_after_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ar_load |-> !start_fill[ar_pick_ab] && !start_hit[ar_pick_ab]);
+
+  // offset plans
+  a_hdr_check_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hdr_beat_valid_q |-> active_q[hdr_beat_ab_q] && hdr_done_q[hdr_beat_ab_q] &&
+                   !hdr_plan_q[hdr_beat_ab_q]);
+  a_hdr_plan_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hdr_prefix_valid_q |-> active_q[hdr_prefix_ab_q] &&
+                   hdr_done_q[hdr_prefix_ab_q] && !hdr_plan_q[hdr_prefix_ab_q]);
+  a_enc_plan_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   enc_scan_valid_q |-> active_q[enc_scan_ab_q] &&
+                   enc_result_q[enc_scan_ab_q] && !enc_plan_q[enc_scan_ab_q]);
+  a_packed_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   enc_scan_valid_q && !enc_q[enc_scan_ab_q].solid |->
+                   ((enc_prefix.total + SumW'(BEAT_BYTES - 1)) >> BEAT_SHIFT) ==
+                   SumW'(enc_q[enc_scan_ab_q].body_beats));
+
+  // commit invariants
+  function automatic logic changed_fit(logic [NUM_TILES-1:0] changed, tile_lens_t new_len,
+                                       tile_lens_t reserved);
+    logic fit;
+    fit = 1'b1;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      if (changed[tile] && (new_len[tile] > reserved[tile])) fit = 1'b0;
+    end
+    return fit;
+  endfunction
+
+  logic commit_three;
+  logic commit_written;
+  logic commit_fit;
+  logic [RunsW-1:0] commit_runs;
+  skf_region_t commit_region;
+  skf_region_t commit_old_region;
+  skf_region_t commit_body_region;
+  logic [NUM_TILES-1:0] commit_delta;
+  logic [NUM_TILES-1:0] commit_old_delta;
+  logic commit_fault;
+  logic [15:0] commit_check;
+  logic [ADDR_W-1:0] commit_body_expect;
+
+  assign commit_three = info_q[commit_ab_q].tile_elim;
+  assign commit_written = commit_req_valid_o && !commit_req_o.eliminate;
+  assign commit_fit = changed_fit(commit_req_o.changed, commit_req_o.new_len, commit_req_o.hdr.len);
+  assign commit_runs = mask_runs(commit_delta);
+  assign commit_region = hdr_region(commit_req_o.hdr);
+  assign commit_old_region = hdr_region(old_hdr_q[commit_ab_q]);
+  assign commit_body_region = commit_req_o.partial ? 2'd0 : commit_region;
+  assign commit_delta = hdr_delta(commit_req_o.hdr);
+  assign commit_old_delta = hdr_delta(old_hdr_q[commit_ab_q]);
+  assign commit_fault = hdr_field_fault(commit_req_o.hdr, info_q[commit_ab_q].sb_fmt, commit_three);
+  assign commit_check = hdr_check_code(commit_req_o.hdr);
+  assign commit_body_expect = skf_pkg::body_addr(
+      desc_i[commit_req_o.key.surf],
+      info_q[commit_ab_q].sb_fmt,
+      commit_req_o.key.sb,
+      commit_body_region
+  );
+
+  a_partial_changed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && commit_req_o.partial |->
+                   (commit_req_o.changed != '0) && commit_fit);
+  a_partial_plain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && commit_req_o.partial |->
+                   !commit_req_o.poison && !commit_req_o.eliminate &&
+                   !enc_q[commit_ab_q].solid && (commit_req_o.hdr.mode == MODE_COMP) &&
+                   commit_three && info_q[commit_ab_q].elim_en && !prefetch_err_q[commit_ab_q]);
+  a_partial_runs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && commit_req_o.partial |->
+                   32'(commit_runs) <= MaxRuns);
+  a_partial_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && commit_req_o.partial |->
+                   commit_req_o.body_beats < enc_q[commit_ab_q].body_beats);
+  a_partial_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && commit_req_o.partial |->
+                   (commit_req_o.body_addr == body_address_q[commit_ab_q][0]) &&
+                   (commit_region == commit_old_region) &&
+                   (commit_req_o.hdr.len == old_hdr_q[commit_ab_q].len) &&
+                   (commit_delta == (commit_old_delta ^ commit_req_o.changed)));
+  a_full_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_written && !commit_req_o.partial |->
+                   (commit_req_o.body_addr == body_address_q[commit_ab_q][commit_region]) &&
+                   (commit_req_o.changed == '1));
+  a_body_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_written |-> commit_req_o.body_addr == commit_body_expect);
+  a_body_fill_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   body_valid_q |-> active_q[body_ab_q] && !start_hit[body_ab_q]);
+  a_region_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_written |-> (commit_region != 2'd3) &&
+                   (commit_three || !commit_req_o.hdr.region_hi));
+  a_layout_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_written |-> commit_req_o.hdr.layout == commit_three);
+  a_two_region_masks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_written && !commit_three && (commit_req_o.hdr.mode == MODE_COMP) |->
+                   commit_req_o.hdr.colour[COLOUR_W-1:CRC_W] == '0);
+  a_header_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_written |-> !commit_fault && (commit_req_o.hdr.check == commit_check));
+  a_poison_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && commit_req_o.poison |->
+                   (commit_region == 2'd0) && !commit_req_o.partial);
+  a_elim_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && commit_req_o.eliminate |->
+                   !commit_req_o.partial && (commit_req_o.changed == '0));
 `endif
 
 endmodule

@@ -1,13 +1,16 @@
-// Unit testbench of skf_regs: interrupts, plane offsets, FRAME and the derived descriptor fields.
+// Unit testbench of skf_regs: interrupts, plane offsets, tile elimination, FRAME and counters.
 `timescale 1ns / 1ps
 module tb_regs;
   import skf_pkg::*;
 
   localparam skf_cfg_t Cfg = SKF_CFG_DEFAULT;
+  localparam int unsigned FewSurf = 4;
   localparam logic [11:0] RegCtrl = 12'h004;
   localparam logic [11:0] RegIrqStatus = 12'h010;
   localparam logic [11:0] RegIrqEnable = 12'h014;
   localparam logic [11:0] RegSavedLo = 12'h400;
+  localparam logic [11:0] RegElim = 12'h408;
+  localparam logic [11:0] RegTileElim = 12'h40c;
   localparam int Watchdog = 5000;
 
   // IRQ_STATUS bits
@@ -23,6 +26,15 @@ module tb_regs;
   localparam int SurfBody = 'h10;
   localparam int SurfEpoch = 'h18;
   localparam int SurfPlane = 'h1c;
+
+  function automatic skf_cfg_t cfg_surfaces(int unsigned num_surf);
+    skf_cfg_t cfg;
+    cfg = SKF_CFG_DEFAULT;
+    cfg.num_surf = num_surf;
+    return cfg;
+  endfunction
+
+  localparam skf_cfg_t FewCfg = cfg_surfaces(FewSurf);
 
   logic clk;
   logic rst_n;
@@ -69,6 +81,35 @@ module tb_regs;
       .illegal_i      (illegal)
   );
 
+  // Second instance with four surfaces, for the unmapped counter offsets
+  skf_apb_rsp_t few_apb_rsp;
+  logic few_select;
+
+  skf_regs #(
+      .Cfg(FewCfg)
+  ) few_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .apb_req_i      (few_select ? apb_req : '0),
+      .apb_rsp_o      (few_apb_rsp),
+      .irq_o          (),
+      .desc_o         (),
+      .hold_o         (),
+      .close_all_o    (),
+      .flush_o        (),
+      .flush_mask_o   (),
+      .qos_o          (),
+      .fetch_lead_o   (),
+      .idle_i         (1'b1),
+      .count_i        (count),
+      .count_valid_i  (count_valid),
+      .hdr_err_i      ('0),
+      .hdr_err_valid_i(1'b0),
+      .wr_err_i       (1'b0),
+      .rd_err_i       (1'b0),
+      .illegal_i      (1'b0)
+  );
+
   initial clk = 1'b0;
   always #1.5 clk = !clk;
 
@@ -87,8 +128,10 @@ module tb_regs;
   end
 
   // APB MASTER
-  task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
-                            output logic [31:0] read_data);
+  task automatic apb_transfer(input logic write, input logic [11:0] address,
+                              input logic [31:0] data, output logic [31:0] read_data,
+                              output logic slave_error);
+    skf_apb_rsp_t response;
     @(negedge clk);
     apb_req        = '0;
     apb_req.psel   = 1'b1;
@@ -99,14 +142,32 @@ module tb_regs;
     @(negedge clk);
     apb_req.penable = 1'b1;
     #0.5;
-    while (!apb_rsp.pready) begin
+    response = few_select ? few_apb_rsp : apb_rsp;
+    while (!response.pready) begin
       @(negedge clk);
       #0.5;
+      response = few_select ? few_apb_rsp : apb_rsp;
     end
-    read_data = apb_rsp.prdata;
-    if (apb_rsp.pslverr) fail($sformatf("PSLVERR at offset %h", address));
+    read_data   = response.prdata;
+    slave_error = response.pslverr;
     @(negedge clk);
     apb_req = '0;
+  endtask
+
+  task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
+                            output logic [31:0] read_data);
+    logic slave_error;
+    apb_transfer(write, address, data, read_data, slave_error);
+    if (slave_error) fail($sformatf("PSLVERR at offset %h", address));
+  endtask
+
+  task automatic expect_slverr(input logic [11:0] address, input logic want, input string step);
+    logic [31:0] value;
+    logic slave_error;
+    apb_transfer(1'b0, address, '0, value, slave_error);
+    if (slave_error !== want) begin
+      fail($sformatf("%s: offset %h PSLVERR %b, expected %b", step, address, slave_error, want));
+    end
   endtask
 
   task automatic reg_write(input logic [11:0] address, input logic [31:0] data);
@@ -123,6 +184,24 @@ module tb_regs;
   function automatic logic [11:0] surf_reg(input int surf, input int offset);
     return 12'('h100 + 'h20 * surf + offset);
   endfunction
+
+  function automatic logic [11:0] count_reg(input logic [11:0] offset, input int surf);
+    return 12'(offset + 'h10 * surf);
+  endfunction
+
+  // one count event per cycle
+  task automatic count_event(input int surf, input logic eliminated, input int bytes_saved,
+                             input int tiles_kept);
+    @(negedge clk);
+    count.surf = SURF_W'(surf);
+    count.eliminated = eliminated;
+    count.bytes_saved = (SB_OFS_W + 1)'(bytes_saved);
+    count.tiles_kept = 5'(tiles_kept);
+    count_valid = 1'b1;
+    @(negedge clk);
+    count_valid = 1'b0;
+    count = '0;
+  endtask
 
   task automatic expect_read(input logic [11:0] address, input logic [31:0] want,
                              input string step);
@@ -173,11 +252,13 @@ module tb_regs;
   endtask
 
   logic [NUM_SURF-1:0] mask;
+  string step;
 
   initial begin
     failures = 0;
     cycle = 0;
     apb_req = '0;
+    few_select = 1'b0;
     wr_err = 1'b0;
     rd_err = 1'b0;
     illegal = 1'b0;
@@ -282,15 +363,92 @@ module tb_regs;
 
     // SAVED takes the bytes of the count event as given
     @(negedge clk);
-    count = '{surf: SURF_W'(2), eliminated: 1'b1, bytes_saved: 12'd512};
+    count = '{surf: SURF_W'(2), eliminated: 1'b1, bytes_saved: 12'd512, tiles_kept: 5'd0};
     count_valid = 1'b1;
     @(negedge clk);
-    count = '{surf: SURF_W'(2), eliminated: 1'b1, bytes_saved: 12'd1024};
+    count = '{surf: SURF_W'(2), eliminated: 1'b1, bytes_saved: 12'd1024, tiles_kept: 5'd0};
     @(negedge clk);
-    count = '{surf: SURF_W'(2), eliminated: 1'b1, bytes_saved: 12'd256};
+    count = '{surf: SURF_W'(2), eliminated: 1'b1, bytes_saved: 12'd256, tiles_kept: 5'd0};
     @(negedge clk);
     count_valid = 1'b0;
     expect_read(RegSavedLo + 12'h20, 32'd1792, "SAVED of three eliminations");
+    expect_read(count_reg(RegTileElim, 2), 32'd0, "TILE_ELIM after whole eliminations");
+
+    // SURF_CFG.tile_elim: bit 5, shadowed, unlisted bits read as zero
+    reg_write(surf_reg(5, SurfCfg), 32'hffff_ffff);
+    expect_read(surf_reg(5, SurfCfg), 32'h0000_003f, "SURF_CFG with every bit written");
+    reg_write(surf_reg(5, SurfCfg), 32'h0000_003d);
+    expect_read(surf_reg(5, SurfCfg), 32'h0000_003d, "YUV420_8 with tile_elim");
+    reg_write(surf_reg(5, SurfBase), 32'h0000_3000);
+    reg_write(surf_reg(5, SurfSize), 32'h0000_0020);
+    reg_write(surf_reg(5, SurfBody), 32'h0000_2000);
+    reg_write(surf_reg(5, SurfPlane), 32'h0000_000c);
+    // tile_elim on a surface whose UV body page wraps below page 0
+    reg_write(surf_reg(6, SurfCfg), 32'h0000_002f);
+    reg_write(surf_reg(6, SurfBase), 32'h0000_0100);
+    reg_write(surf_reg(6, SurfSize), 32'h0000_0008);
+    reg_write(surf_reg(6, SurfBody), 32'h0000_0010);
+    reg_write(surf_reg(6, SurfPlane), 32'h0000_0010);
+    if (desc[5].enable || desc[5].tile_elim) fail("tile_elim reached the active copy before FRAME");
+    frame(mask);
+    if (mask[6:2] != 5'b11000) fail($sformatf("tile_elim FRAME flush mask %h", mask));
+    if (!desc[5].tile_elim || !desc[6].tile_elim || !desc[5].elim_en || desc[6].elim_en) begin
+      fail("tile_elim not applied by FRAME");
+    end
+    if (desc[2].tile_elim) fail("tile_elim set on a surface that did not program it");
+    // UV body page is the body base less three plane offsets
+    expect_desc(5, 29'h0000_300c, 28'h000_2ff4, 28'h000_1fdc, "YUV420_8 three-region");
+    expect_desc(6, 29'h0000_0110, 28'h000_00f0, 28'hfff_ffe0, "YUV420_10 three-region wrap");
+    expect_read(surf_reg(5, SurfEpoch), 32'd1, "epoch after tile_elim is first applied");
+
+    // a change of tile_elim alone is a descriptor change
+    reg_write(surf_reg(5, SurfCfg), 32'h0000_001d);
+    expect_read(surf_reg(5, SurfCfg), 32'h0000_001d, "tile_elim cleared in the shadow");
+    if (!desc[5].tile_elim) fail("shadow write cleared the active tile_elim");
+    frame(mask);
+    if (mask[6:2] != 5'b01000) fail($sformatf("tile_elim clear flush mask %h", mask));
+    if (desc[5].tile_elim) fail("tile_elim still set after FRAME cleared it");
+    expect_read(surf_reg(5, SurfEpoch), 32'd2, "epoch after tile_elim is cleared");
+    expect_read(surf_reg(6, SurfEpoch), 32'd1, "epoch of a surface that kept tile_elim");
+    expect_desc(5, 29'h0000_300c, 28'h000_2ff4, 28'h000_1fe8, "YUV420_8 back to two regions");
+    reg_write(surf_reg(5, SurfCfg), 32'h0000_003d);
+    frame(mask);
+    if (mask[6:2] != 5'b01000) fail($sformatf("tile_elim set again flush mask %h", mask));
+    expect_read(surf_reg(5, SurfEpoch), 32'd3, "epoch after tile_elim is set again");
+    expect_desc(5, 29'h0000_300c, 28'h000_2ff4, 28'h000_1fdc, "YUV420_8 three regions again");
+    expect_read(RegIrqStatus, FrameDone, "FRAME_DONE of the tile_elim changes");
+    reg_write(RegIrqStatus, FrameDone);
+
+    // TILE_ELIM: read-only, adds the tiles kept by each count event of its surface
+    for (int surf = 0; surf < NUM_SURF; surf++) begin
+      step = $sformatf("TILE_ELIM(%0d) after reset", surf);
+      expect_read(count_reg(RegTileElim, surf), 32'd0, step);
+    end
+    count_event(5, 1'b0, 224, 13);
+    count_event(5, 1'b0, 192, 15);
+    count_event(5, 1'b0, 0, 0);
+    count_event(6, 1'b0, 448, 9);
+    count_event(5, 1'b1, 512, 0);
+    count_event(15, 1'b0, 32, 1);
+    expect_read(count_reg(RegTileElim, 5), 32'd28, "TILE_ELIM of partial and full commits");
+    expect_read(count_reg(RegTileElim, 6), 32'd9, "TILE_ELIM of another surface");
+    expect_read(count_reg(RegTileElim, 15), 32'd1, "TILE_ELIM of the last surface");
+    expect_read(count_reg(RegTileElim, 4), 32'd0, "TILE_ELIM of a surface without events");
+    expect_read(count_reg(RegElim, 5), 32'd1, "ELIM beside partial commits");
+    expect_read(count_reg(RegSavedLo, 5), 32'd928, "SAVED beside partial commits");
+    reg_write(count_reg(RegTileElim, 5), 32'h1234_5678);
+    expect_read(count_reg(RegTileElim, 5), 32'd28, "TILE_ELIM after a write to it");
+
+    // counters of surfaces at or above num_surf are not mapped
+    few_select = 1'b1;
+    count_event(3, 1'b0, 64, 7);
+    expect_slverr(count_reg(RegTileElim, FewSurf - 1), 1'b0, "last mapped TILE_ELIM");
+    expect_read(count_reg(RegTileElim, FewSurf - 1), 32'd7, "TILE_ELIM with four surfaces");
+    expect_slverr(count_reg(RegTileElim, FewSurf), 1'b1, "TILE_ELIM beyond num_surf");
+    expect_slverr(count_reg(RegTileElim, 15), 1'b1, "TILE_ELIM of surface 15 beyond num_surf");
+    expect_slverr(count_reg(RegElim, FewSurf), 1'b1, "ELIM beyond num_surf");
+    expect_slverr(surf_reg(FewSurf, SurfCfg), 1'b1, "SURF_CFG beyond num_surf");
+    few_select = 1'b0;
 
     if (failures != 0) $fatal(1, "FAIL tb_regs %0d errors", failures);
     $display("PASS tb_regs (%0d cycles)", cycle);
