@@ -20,6 +20,7 @@ rtl/skf_rd_front.sv
 rtl/skf_hdr_cache_tags.sv
 rtl/skf_hdr_cache.sv
 rtl/skf_dec_body.sv
+rtl/skf_dec_gather.sv
 rtl/skf_dec_unpack.sv
 rtl/skf_dec_predict.sv
 rtl/skf_dec_pack.sv

@@ -38,14 +38,14 @@ module skf_dec #(
     skf_code_e code;
     logic solid;
     logic error;
-    logic [NUM_TILES-1:0][LEN_W-1:0] length;
+    logic [NUM_TILES-1:0] raw;
     logic [COLOUR_W-1:0] colour;
-    logic [BEATS_W-1:0] body_beats;
+    logic [BEATS_W-1:0] body_beats;  // packed beats
   } job_t;
 
   typedef struct packed {
     job_t job;
-    logic [NUM_TILES-1:0][OffsetW-1:0] tile_end;  // body byte after each record
+    logic [NUM_TILES-1:0][OffsetW-1:0] tile_end;  // packed body byte after each reservation
   } job_entry_t;
 
   typedef struct packed {
@@ -56,20 +56,9 @@ module skf_dec #(
     logic error;
   } tag_t;
 
-  function automatic logic [2:0] group_beats(skf_code_e code);
-    unique case (code)
-      CODE_RGBA8, CODE_RGB10A2, CODE_UV10: return 3'd2;
-      CODE_RGBA16F: return 3'd4;
-      default: return 3'd1;
-    endcase
-  endfunction
-
+  // log2 of the group beats
   function automatic logic [1:0] group_shift(skf_code_e code);
-    unique case (code)
-      CODE_RGBA8, CODE_RGB10A2, CODE_UV10: return 2'd1;
-      CODE_RGBA16F: return 2'd2;
-      default: return 2'd0;
-    endcase
+    return 2'(code_group_beats(code) >> 1);
   endfunction
 
   // JOB INTAKE
@@ -77,11 +66,13 @@ module skf_dec #(
   logic job_accept;
   logic job_pop;
   logic [BEATS_W-1:0] job_beats;
+  logic [BEATS_W-1:0] job_fetch_beats;
   logic [JobCountW-1:0] jobs_pending_q;
 
   assign job_ready_o = jobs_pending_q < JobCountW'(JobDepth);
-  assign job_accept  = job_valid_i && job_ready_o;
-  assign job_beats   = (job_i.solid || job_i.err) ? '0 : job_i.body_beats;
+  assign job_accept = job_valid_i && job_ready_o;
+  assign job_beats = (job_i.solid || job_i.err) ? '0 : job_i.body_beats;
+  assign job_fetch_beats = (job_i.solid || job_i.err) ? '0 : job_i.fetch_beats;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) jobs_pending_q <= '0;
@@ -89,9 +80,10 @@ module skf_dec #(
   end
 
   // PREFIX SUMS, STAGE 1
-  // From here on body_beats holds the beats that the job takes, zero without a body.
+  // From here on body_beats holds the packed beats of the job, zero without a body.
   logic prefix_valid_q;
   job_t prefix_job_q;
+  logic [NUM_TILES-1:0] prefix_run_start_q;
   logic [NUM_TILES-1:0][PrefixW-1:0] prefix_sum_q;  // inclusive sum inside each group of four
   logic [NUM_TILES-1:0][PrefixW-1:0] prefix;
   logic [NUM_TILES-1:0][LEN_W-1:0] job_length;
@@ -121,9 +113,10 @@ module skf_dec #(
       prefix_job_q.code <= sb_code(job_i.sb_fmt);
       prefix_job_q.solid <= job_i.solid;
       prefix_job_q.error <= job_i.err;
-      prefix_job_q.length <= job_i.len;
+      prefix_job_q.raw <= job_i.raw;
       prefix_job_q.colour <= job_i.colour;
       prefix_job_q.body_beats <= job_beats;
+      prefix_run_start_q <= job_i.run_start;
       prefix_sum_q <= prefix;
     end
   end
@@ -131,6 +124,7 @@ module skf_dec #(
   // PREFIX SUMS, STAGE 2
   logic entry_valid_q;
   job_entry_t entry_q;
+  logic [NUM_TILES-1:0] entry_run_start_q;
   logic [NUM_TILES-1:0][OffsetW-1:0] tile_end;
 
   logic [3:0][OffsetW-1:0] group_base;
@@ -155,6 +149,7 @@ module skf_dec #(
     if (prefix_valid_q) begin
       entry_q.job <= prefix_job_q;
       entry_q.tile_end <= tile_end;
+      entry_run_start_q <= prefix_run_start_q;
     end
   end
 
@@ -180,6 +175,31 @@ module skf_dec #(
       .count_o    (queue_count)
   );
 
+  // RUN PLAN
+  // Fetched beats of one packed beat index come from the runs that share it, and the plan gives
+  // each its byte range.
+  logic gather_ready;
+  logic [STRB_W-1:0] gather_mask;
+  logic gather_emit;
+  logic gather_job_last;
+  logic gather_idle;
+
+  skf_dec_gather #(
+      .PlanDepth(JobDepth)
+  ) u_gather (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .plan_valid_i    (entry_valid_q && (entry_q.job.body_beats != '0)),
+      .tile_end_i      (entry_q.tile_end),
+      .run_start_i     (entry_run_start_q),
+      .fetch_ready_o   (gather_ready),
+      .fetch_mask_o    (gather_mask),
+      .fetch_emit_o    (gather_emit),
+      .fetch_job_last_o(gather_job_last),
+      .fetch_take_i    (body_pop_o),
+      .idle_o          (gather_idle)
+  );
+
   // BODY FIFO AND WINDOW
   logic [CountW-1:0] head_q;
   logic [CountW-1:0] tail;
@@ -192,18 +212,22 @@ module skf_dec #(
       .WindowBeats(WindowBeats),
       .CountW     (CountW)
   ) u_body (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .body_i        (body_i),
-      .body_valid_i  (body_valid_i),
-      .body_pop_o    (body_pop_o),
-      .assign_valid_i(job_accept),
-      .assign_beats_i(job_beats),
-      .head_i        (head_q),
-      .tail_o        (tail),
-      .window_o      (window),
-      .window_error_o(window_error),
-      .empty_o       (body_empty)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .body_i           (body_i),
+      .body_valid_i     (body_valid_i),
+      .body_pop_o       (body_pop_o),
+      .gather_ready_i   (gather_ready),
+      .gather_mask_i    (gather_mask),
+      .gather_emit_i    (gather_emit),
+      .gather_job_last_i(gather_job_last),
+      .assign_valid_i   (job_accept),
+      .assign_beats_i   (job_fetch_beats),
+      .head_i           (head_q),
+      .tail_o           (tail),
+      .window_o         (window),
+      .window_error_o   (window_error),
+      .empty_o          (body_empty)
   );
 
   // CURRENT JOB
@@ -252,11 +276,10 @@ module skf_dec #(
   logic [WindowBeats-1:0] group_slots;
   logic body_error;
   logic [Lanes-1:0] raw;
-  logic [LEN_W:0] tile_bytes;
-  logic [NUM_TILES-1:0][LEN_W-1:0] current_length;
+  logic [NUM_TILES-1:0] current_raw;
   logic [COLOUR_W-1:0] current_colour;
 
-  assign current_length = current_job_q.length;
+  assign current_raw = current_job_q.raw;
   assign current_colour = current_job_q.colour;
   assign pair = (current_job_q.code == CODE_R8);
   assign no_body = current_job_q.solid || current_job_q.error;
@@ -267,7 +290,6 @@ module skf_dec #(
   assign second_offset = 8'(current_end_q[tile_first]);
   assign end_offset = current_end_q[tile_last];
   assign group_need = current_need_q[tile_last];
-  assign tile_bytes = code_tile_bytes(current_job_q.code);
 
   always_comb begin
     logic [BEATS_W-1:0] start_floor;
@@ -301,13 +323,9 @@ module skf_dec #(
     if (no_body) begin
       raw = '1;
     end else if (pair) begin
-      raw = {
-        2'b11,
-        {1'b0, current_length[tile_last]} == tile_bytes,
-        {1'b0, current_length[tile_first]} == tile_bytes
-      };
+      raw = {2'b11, current_raw[tile_last], current_raw[tile_first]};
     end else begin
-      raw = {Lanes{{1'b0, current_length[tile_first]} == tile_bytes}};
+      raw = {Lanes{current_raw[tile_first]}};
     end
   end
 
@@ -322,7 +340,7 @@ module skf_dec #(
       error_sticky_q <= 1'b0;
     end else begin
       if (issue) begin
-        spacing_q <= 2'(group_beats(current_job_q.code) - 3'd1);
+        spacing_q <= 2'(code_group_beats(current_job_q.code) - 3'd1);
         group_q <= last_group ? '0 : group_q + 1'b1;
         error_sticky_q <= error_sticky_q || body_error;
         if (last_group) begin
@@ -493,7 +511,7 @@ module skf_dec #(
   );
 
   assign idle_o = !prefix_valid_q && !entry_valid_q && !queue_valid && !current_valid_q &&
-      !align_valid_q && !unpack_busy && !predict_busy && !pack_busy && body_empty;
+      !align_valid_q && !unpack_busy && !predict_busy && !pack_busy && body_empty && gather_idle;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -510,8 +528,12 @@ module skf_dec #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) jobs_pending_q <= JobCountW'(JobDepth));
   a_job_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> !$isunknown(
-      {job_i.sb_fmt, job_i.solid, job_i.err, job_i.body_beats}
+      {job_i.sb_fmt, job_i.solid, job_i.err, job_i.body_beats, job_i.fetch_beats, job_i.run_start}
   ));
+  a_job_runs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   job_accept && (job_beats != '0) |->
+                   job_i.run_start[0] && (job_fetch_beats >= job_beats));
   a_issue_loaded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue && !no_body |-> $signed(
       tail - base_q

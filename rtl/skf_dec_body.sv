@@ -1,4 +1,4 @@
-// Decoder body FIFO and the eight-beat window that the record aligner reads.
+// Decoder body FIFO, the merge of fetched run beats into packed beats, and the eight-beat window.
 module skf_dec_body #(
     parameter int unsigned FifoBeats = 128,
     parameter int unsigned WindowBeats = 8,
@@ -13,10 +13,15 @@ module skf_dec_body #(
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                                                body_valid_i,
     output logic                                                                body_pop_o,
-    // beats owed by accepted jobs
+    // bytes that the next fetched beat supplies, and whether it completes a packed beat
+    input  logic                                                                gather_ready_i,
+    input  logic                    [ skf_pkg::STRB_W-1:0]                      gather_mask_i,
+    input  logic                                                                gather_emit_i,
+    input  logic                                                                gather_job_last_i,
+    // fetched beats owed by accepted jobs
     input  logic                                                                assign_valid_i,
     input  logic                    [skf_pkg::BEATS_W-1:0]                      assign_beats_i,
-    // oldest beat still needed, and beats loaded so far
+    // oldest packed beat still needed, and packed beats loaded so far
     input  logic                    [          CountW-1:0]                      head_i,
     output logic                    [          CountW-1:0]                      tail_o,
     output logic                    [     WindowBeats-1:0][skf_pkg::DATA_W-1:0] window_o,
@@ -38,25 +43,36 @@ module skf_dec_body #(
   logic read_pending_q;  // RAM read issued last cycle
   logic read_error_q;
   logic [DATA_W-1:0] read_data;
-  logic [OwedW-1:0] owed_q;  // beats of accepted jobs not yet taken
+  logic [OwedW-1:0] owed_q;  // fetched beats of accepted jobs not yet taken
   logic [CountW-1:0] tail_q;
+  logic [STRB_W-1:0] read_mask_q;  // gather control of the beat being read
+  logic read_emit_q;
 
   logic window_room;
+  logic take_ok;
   logic fifo_write;
   logic fifo_read;
   logic bypass;
   logic load;
   logic [CountW-1:0] in_window;
+  logic [STRB_W-1:0] load_mask;
+  logic load_emit;
+  logic [DATA_W-1:0] load_data;
+  logic load_error;
+  logic [DATA_W-1:0] partial_q;  // packed beat merged so far
+  logic partial_error_q;
+  logic [DATA_W-1:0] merged;
+  logic merged_error;
 
   // The window may take a beat while fewer than WindowBeats beats at or above head are loaded or
   // on their way. Beats below head are dead and their slots are free.
-  assign in_window = tail_q + CountW'(read_pending_q) - head_i;
+  assign in_window = tail_q + CountW'(read_pending_q && read_emit_q) - head_i;
   assign window_room = $signed(in_window) < $signed(CountW'(WindowBeats));
+  assign take_ok = (owed_q != '0) && gather_ready_i && window_room;
 
-  assign bypass = body_valid_i && (fill_q == '0) && !read_pending_q && (owed_q != '0) &&
-      window_room;
+  assign bypass = body_valid_i && (fill_q == '0) && !read_pending_q && take_ok;
   assign fifo_write = body_valid_i && !bypass;
-  assign fifo_read = (fill_q != '0) && (owed_q != '0) && window_room;
+  assign fifo_read = (fill_q != '0) && take_ok;
   assign load = read_pending_q || bypass;
 
   assign body_pop_o = bypass || fifo_read;
@@ -84,6 +100,7 @@ module skf_dec_body #(
       read_pointer_q <= '0;
       fill_q <= '0;
       read_pending_q <= 1'b0;
+      read_emit_q <= 1'b0;
       owed_q <= '0;
       tail_q <= '0;
     end else begin
@@ -91,23 +108,52 @@ module skf_dec_body #(
       if (fifo_read) read_pointer_q <= read_pointer_q + 1'b1;
       fill_q <= fill_q + FillW'(fifo_write) - FillW'(fifo_read);
       read_pending_q <= fifo_read;
+      if (fifo_read) read_emit_q <= gather_emit_i;
       owed_q <= owed_q + (assign_valid_i ? OwedW'(assign_beats_i) : '0) - OwedW'(body_pop_o);
-      if (load) tail_q <= tail_q + 1'b1;
+      if (load && load_emit) tail_q <= tail_q + 1'b1;
     end
   end
 
   // ERROR FLAGS
   always_ff @(posedge clk_i) begin
     if (fifo_write) error_q[write_pointer_q] <= body_i.err;
-    if (fifo_read) read_error_q <= error_q[read_pointer_q];
+    if (fifo_read) begin
+      read_error_q <= error_q[read_pointer_q];
+      read_mask_q  <= gather_mask_i;
+    end
+  end
+
+  // RUN MERGE
+  // Fetched beats of one packed beat index arrive one after another, one per run that has bytes
+  // in it. Each supplies its own byte range, and the last of them completes the packed beat.
+  assign load_mask  = read_pending_q ? read_mask_q : gather_mask_i;
+  assign load_emit  = read_pending_q ? read_emit_q : gather_emit_i;
+  assign load_data  = read_pending_q ? read_data : body_i.data;
+  assign load_error = read_pending_q ? read_error_q : body_i.err;
+
+  always_comb begin
+    for (int unsigned index = 0; index < STRB_W; index++) begin
+      merged[8*index+:8] = load_mask[index] ? load_data[8*index+:8] : partial_q[8*index+:8];
+    end
+    merged_error = partial_error_q || load_error;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partial_q <= '0;
+      partial_error_q <= 1'b0;
+    end else if (load) begin
+      partial_q <= load_emit ? '0 : merged;
+      partial_error_q <= !load_emit && merged_error;
+    end
   end
 
   // WINDOW
-  // Beat b of the body stream lands in slot b mod WindowBeats.
+  // Packed beat b of the body stream lands in slot b mod WindowBeats.
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      window_o[tail_q[SlotW-1:0]] <= read_pending_q ? read_data : body_i.data;
-      window_error_o[tail_q[SlotW-1:0]] <= read_pending_q ? read_error_q : body_i.err;
+    if (load && load_emit) begin
+      window_o[tail_q[SlotW-1:0]] <= merged;
+      window_error_o[tail_q[SlotW-1:0]] <= merged_error;
     end
   end
 
@@ -131,6 +177,37 @@ module skf_dec_body #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) body_valid_i |-> !$isunknown(body_i.err));
   a_window_pow2 :
   assert property (@(posedge clk_i) (2 ** SlotW) == WindowBeats);
+
+  // bytes of the partial packed beat supplied so far
+  logic read_job_last_q;
+  logic load_job_last;
+  logic [STRB_W-1:0] covered_q;
+  logic [STRB_W-1:0] covered;
+
+  always_ff @(posedge clk_i) begin
+    if (fifo_read) read_job_last_q <= gather_job_last_i;
+  end
+
+  assign load_job_last = read_pending_q ? read_job_last_q : gather_job_last_i;
+  assign covered = covered_q | load_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) covered_q <= '0;
+    else if (load) covered_q <= load_emit ? '0 : covered;
+  end
+
+  a_take_gathered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) body_pop_o |-> gather_ready_i);
+  a_merge_disjoint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> (covered_q & load_mask) == '0);
+  a_emit_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load && load_emit && !load_job_last |-> covered == '1);
+  a_emit_from_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load && load_emit |-> (covered & (covered + 1'b1)) == '0);
+  a_job_last_emits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load && load_job_last |-> load_emit);
 `endif
 
 endmodule

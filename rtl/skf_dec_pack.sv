@@ -25,14 +25,6 @@ module skf_dec_pack (
 
   typedef logic [Lanes-1:0][TILE_PIX-1:0][WordW-1:0] word_grid_t;
 
-  function automatic logic [2:0] group_beats(skf_code_e code);
-    unique case (code)
-      CODE_RGBA8, CODE_RGB10A2, CODE_UV10: return 3'd2;
-      CODE_RGBA16F: return 3'd4;
-      default: return 3'd1;
-    endcase
-  endfunction
-
   // (N+1)-bit chroma pattern as a signed number
   function automatic logic signed [SignedW-1:0] chroma(logic [SAMPLE_W-1:0] value, skf_code_e code);
     unique case (code)
@@ -206,12 +198,12 @@ module skf_dec_pack (
       out_error_q <= 1'b0;
     end else if (transform_valid_q) begin
       out_valid_q <= 1'b1;
-      remaining_q <= 2'(group_beats(transform_code_q) - 3'd1);
+      remaining_q <= 2'(code_group_beats(transform_code_q) - 3'd1);
       job_last_q <= transform_last_q;
       out_to_ab_q <= transform_to_ab_q;
       out_destination_q <= transform_destination_q;
       out_beat_q <= transform_beat_q;
-      out_last_q <= transform_last_q && (group_beats(transform_code_q) == 3'd1);
+      out_last_q <= transform_last_q && (code_group_beats(transform_code_q) == 3'd1);
       out_error_q <= transform_error_q;
     end else if (remaining_q != '0) begin
       out_valid_q <= 1'b1;

@@ -25,15 +25,9 @@ module skf_dec_predict #(
 
   typedef logic [Lanes-1:0][TILE_PIX-1:0][SAMPLE_W-1:0] grid_t;
 
+  // Lane 1 of an R8 pair holds the second tile, which has the width of channel 0.
   function automatic int unsigned channel_bits(skf_code_e code, int unsigned lane);
-    unique case (code)
-      CODE_RGB565: return (lane == 0) ? 6 : 7;
-      CODE_RGBA8: return (lane == 1 || lane == 2) ? 9 : 8;
-      CODE_RGB10A2: return (lane == 3) ? 2 : ((lane == 0) ? 10 : 11);
-      CODE_RGBA16F: return (lane == 1 || lane == 2) ? 17 : 16;
-      CODE_Y10, CODE_UV10: return 10;
-      default: return 8;
-    endcase
+    return int'(code_channel_bits(code, (code == CODE_R8) ? 0 : lane));
   endfunction
 
   // STAGES

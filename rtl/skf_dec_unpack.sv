@@ -28,24 +28,18 @@ module skf_dec_unpack #(
   localparam int unsigned MaxWidth = SAMPLE_W;
 
   // FORMAT TABLES
+  // Lane 1 of an R8 pair holds the second tile, which has the width of channel 0.
   function automatic int unsigned channel_bits(skf_code_e code, int unsigned lane);
-    unique case (code)
-      CODE_RGB565: return (lane == 0) ? 6 : 7;
-      CODE_RGBA8: return (lane == 1 || lane == 2) ? 9 : 8;
-      CODE_RGB10A2: return (lane == 3) ? 2 : ((lane == 0) ? 10 : 11);
-      CODE_RGBA16F: return (lane == 1 || lane == 2) ? 17 : 16;
-      CODE_Y10, CODE_UV10: return 10;
-      default: return 8;
-    endcase
+    return int'(code_channel_bits(code, (code == CODE_R8) ? 0 : lane));
   endfunction
 
   function automatic int unsigned channel_count(skf_code_e code);
-    unique case (code)
-      CODE_R8, CODE_Y10: return 1;
-      CODE_RG8, CODE_UV10: return 2;
-      CODE_RGB565: return 3;
-      default: return 4;
-    endcase
+    int unsigned count;
+    count = 0;
+    for (int unsigned channel = 0; channel < CH_MAX; channel++) begin
+      if (code_channel_bits(code, channel) != '0) count++;
+    end
+    return count;
   endfunction
 
   function automatic int unsigned width_code_bits(skf_code_e code);

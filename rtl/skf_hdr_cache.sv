@@ -45,6 +45,9 @@ module skf_hdr_cache #(
   localparam int unsigned BodyFifoBeats = cfg_field(Cfg, CfgBodyFifoBeats);
   localparam int unsigned CreditW = $clog2(BodyFifoBeats + 1);
   localparam int unsigned WorkW = 10;
+  localparam int unsigned PrefixW = LEN_W + 2;
+  localparam int unsigned OffsetW = SB_OFS_W + 1;
+  localparam int unsigned RankW = $clog2(NUM_TILES);
   localparam int unsigned JobQueueDepth = 4;
   localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
   localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
@@ -59,10 +62,19 @@ module skf_hdr_cache #(
     logic fetch_err;
   } check_in_t;
 
-  // decoder job with its body fetch
+  // body read of one run: beats first_beat to first_beat + beats - 1 of its region
+  typedef struct packed {
+    logic [BEAT_W-1:0]  first_beat;
+    logic [BEATS_W-1:0] beats;
+  } run_t;
+
+  // decoder job with its body runs
   typedef struct packed {
     skf_dec_job_t job;
-    logic [ADDR_W-1:0] body_addr;
+    run_t [NUM_TILES-1:0] run;
+    logic [RankW-1:0] last_run;
+    logic delta_first;  // run 0 lies in the delta region
+    logic [1:0][ADDR_W-1:0] region_addr;  // base region, delta region
   } issue_t;
 
   // TAGS, LINES AND MSHRS
@@ -178,14 +190,14 @@ module skf_hdr_cache #(
     endcase
   end
 
-  // CHECK STAGE 1: CHECK CODE, LENGTH SUM, FIELD TESTS
+  // CHECK STAGE 1: CHECK CODE, FIELD TESTS, RUN STARTS, OFFSET SUMS IN GROUPS OF FOUR
   logic check1_valid_q;
   check_in_t check1_q;
   logic check1_ready;
   logic check1_fault;
-  logic [11:0] length_sum;
-  logic lengths_bad;
-  logic [LEN_W:0] tile_bytes;
+  logic [NUM_TILES-1:0] check1_raw;
+  logic [NUM_TILES-1:0] check1_run_start;
+  logic [NUM_TILES-1:0][PrefixW-1:0] check1_prefix;
 
   assign check_in_ready = !check1_valid_q || check1_ready;
 
@@ -202,32 +214,38 @@ module skf_hdr_cache #(
   end
 
   always_comb begin
+    logic [NUM_TILES-1:0] delta;
     logic [NUM_TILES-1:0][LEN_W-1:0] lengths;
-    lengths     = check1_q.hdr.len;
-    tile_bytes  = sb_tile_bytes(check1_q.sb_fmt);
-    length_sum  = '0;
-    lengths_bad = 1'b0;
-    for (int tile = 0; tile < NUM_TILES; tile++) begin
-      length_sum = length_sum + 12'(lengths[tile]);
-      if ((lengths[tile] == '0) || ((LEN_W + 1)'(lengths[tile]) > tile_bytes)) lengths_bad = 1'b1;
-    end
+    lengths = check1_q.hdr.len;
     check1_fault = (check1_q.hdr.check != hdr_check_code(check1_q.hdr)) ||
-        (check1_q.hdr.mode == MODE_RSVD2) || (check1_q.hdr.mode == MODE_RSVD3) ||
-        ((check1_q.hdr.mode == MODE_COMP) &&
-         ((hdr_sb_fmt(check1_q.hdr) != check1_q.sb_fmt) || lengths_bad));
+        hdr_field_fault(check1_q.hdr, check1_q.sb_fmt, desc_i[check1_q.key.surf].tile_elim);
+    check1_raw = hdr_tile_raw(check1_q.hdr, sb_tile_bytes(check1_q.sb_fmt));
+    delta = check1_q.hdr.layout ? hdr_delta(check1_q.hdr) : '0;
+    check1_run_start = {delta[NUM_TILES-1:1] ^ delta[NUM_TILES-2:0], 1'b1};
+    for (int unsigned group = 0; group < NUM_TILES / 4; group++) begin
+      logic [PrefixW-1:0] sum;
+      sum = '0;
+      for (int unsigned index = 0; index < 4; index++) begin
+        sum += PrefixW'(lengths[4*group+index]);
+        check1_prefix[4*group+index] = sum;
+      end
+    end
   end
 
-  // CHECK STAGE 2: JOB BUILD
+  // CHECK STAGE 2: TILE OFFSETS, RUN RANKS, BODY PAGE
   logic check2_valid_q;
   logic check2_ready;
   check_in_t check2_q;
   logic check2_fault_q;
-  logic [11:0] length_sum_q;
-  issue_t check2_issue;
-  logic job_queue_ready;
+  logic [NUM_TILES-1:0] check2_raw_q;
+  logic [NUM_TILES-1:0] check2_run_start_q;
+  logic [NUM_TILES-1:0][PrefixW-1:0] check2_prefix_q;
+  logic [NUM_TILES-1:0][OffsetW-1:0] check2_end;  // packed byte after each reservation
+  logic [NUM_TILES-1:0][RankW-1:0] check2_rank;  // run of each tile that opens one
+  logic [PAGE_W-1:0] check2_page;
+  logic [1:0][ADDR_W-1:0] check2_region_offset;  // base and delta region from the body page
 
   assign check1_ready = !check2_valid_q || check2_ready;
-  assign check2_ready = job_queue_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,36 +257,162 @@ module skf_hdr_cache #(
 
   always_ff @(posedge clk_i) begin
     if (check1_ready && check1_valid_q) begin
-      check2_q       <= check1_q;
-      check2_fault_q <= check1_fault;
-      length_sum_q   <= length_sum;
+      check2_q           <= check1_q;
+      check2_fault_q     <= check1_fault;
+      check2_raw_q       <= check1_raw;
+      check2_run_start_q <= check1_run_start;
+      check2_prefix_q    <= check1_prefix;
     end
   end
 
   always_comb begin
-    check2_issue                = '0;
-    check2_issue.job.to_ab      = check2_q.to_ab;
-    check2_issue.job.dest       = check2_q.dest;
-    check2_issue.job.sb_fmt     = check2_q.sb_fmt;
-    check2_issue.job.err        = check2_fault_q || check2_q.fetch_err;
-    check2_issue.job.solid      = (check2_q.hdr.mode == MODE_SOLID);
-    check2_issue.job.len        = check2_q.hdr.len;
-    check2_issue.job.colour     = check2_q.hdr.colour;
-    check2_issue.job.body_beats = '0;
-    if (!check2_issue.job.err && !check2_issue.job.solid) begin
-      check2_issue.job.body_beats = BEATS_W'((length_sum_q + 12'(BEAT_BYTES - 1)) >> BEAT_SHIFT);
+    logic [3:0][OffsetW-1:0] group_base;
+    logic [RankW:0] count;
+    group_base[0] = '0;
+    group_base[1] = OffsetW'(check2_prefix_q[3]);
+    group_base[2] = group_base[1] + OffsetW'(check2_prefix_q[7]);
+    group_base[3] = group_base[2] + OffsetW'(check2_prefix_q[11]);
+    count = '0;
+    for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+      check2_end[tile] = group_base[tile/4] + OffsetW'(check2_prefix_q[tile]);
+      count += (RankW + 1)'(check2_run_start_q[tile]);
+      check2_rank[tile] = RankW'(count - 1'b1);
     end
-    check2_issue.body_addr = body_addr(desc_i[check2_q.key.surf], check2_q.sb_fmt, check2_q.key.sb,
-                                       hdr_region(check2_q.hdr));
   end
 
-  assign hdr_err_valid_o = check2_valid_q && check2_ready && check2_fault_q && !check2_q.fetch_err;
-  assign hdr_err_o.key   = check2_q.key;
-  assign hdr_err_o.merge = check2_q.to_ab;
+  // Region r of SB j starts (2 or 3) * j + r SBs above the body page. The SB count is formed
+  // before the shift, which keeps the carry chain of the page add alone in the next stage.
+  always_comb begin
+    logic tile_elim;
+    logic [SB_IDX_W+1:0] slot;
+    logic [SB_IDX_W+1:0] base_index;
+    logic [SB_IDX_W+1:0] next_index;
+    skf_region_t region;
+    tile_elim = desc_i[check2_q.key.surf].tile_elim;
+    check2_page = sb_body_page(desc_i[check2_q.key.surf], check2_q.sb_fmt);
+    region = hdr_region(check2_q.hdr);
+    slot = (SB_IDX_W + 2)'(check2_q.key.sb) << 1;
+    if (tile_elim) slot += (SB_IDX_W + 2)'(check2_q.key.sb);
+    base_index = slot + (SB_IDX_W + 2)'(tile_elim ? region : {1'b0, region[0]});
+    next_index = slot + (SB_IDX_W + 2)'(region_next(region));
+    check2_region_offset[0] = ADDR_W'(base_index) << sb_shift(check2_q.sb_fmt);
+    check2_region_offset[1] = ADDR_W'(next_index) << sb_shift(check2_q.sb_fmt);
+  end
+
+  // CHECK STAGE 3: RUN TABLE, REGION ADDRESSES, JOB BUILD
+  logic check3_valid_q;
+  logic check3_ready;
+  check_in_t check3_q;
+  logic check3_fault_q;
+  logic [NUM_TILES-1:0] check3_raw_q;
+  logic [NUM_TILES-1:0] check3_run_start_q;
+  logic [NUM_TILES-1:0][OffsetW-1:0] check3_end_q;
+  logic [NUM_TILES-1:0][RankW-1:0] check3_rank_q;
+  logic [PAGE_W-1:0] check3_page_q;
+  logic [1:0][ADDR_W-1:0] check3_region_offset_q;
+  issue_t check3_issue;
+  logic job_queue_ready;
+
+  assign check2_ready = !check3_valid_q || check3_ready;
+  assign check3_ready = job_queue_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check3_valid_q <= 1'b0;
+    end else if (check2_ready) begin
+      check3_valid_q <= check2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check2_ready && check2_valid_q) begin
+      check3_q               <= check2_q;
+      check3_fault_q         <= check2_fault_q;
+      check3_raw_q           <= check2_raw_q;
+      check3_run_start_q     <= check2_run_start_q;
+      check3_end_q           <= check2_end;
+      check3_rank_q          <= check2_rank;
+      check3_page_q          <= check2_page;
+      check3_region_offset_q <= check2_region_offset;
+    end
+  end
+
+  always_comb begin
+    logic [NUM_TILES-1:0][OffsetW-1:0] start;
+    logic [NUM_TILES:0][OffsetW-1:0] run_first;
+    logic [NUM_TILES:0] run_exists;
+    logic [OffsetW-1:0] run_end;
+    logic [OffsetW-1:0] total;
+    logic [BEATS_W-1:0] shared_beats;
+    run_t [NUM_TILES-1:0] runs;
+
+    total = check3_end_q[NUM_TILES-1];
+    for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+      start[tile] = (tile == 0) ? '0 : check3_end_q[tile-1];
+    end
+
+    // run k starts at the tile of rank k that opens a run
+    run_first  = '0;
+    run_exists = '0;
+    for (int unsigned run = 0; run < NUM_TILES; run++) begin
+      for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+        if (check3_run_start_q[tile] && (check3_rank_q[tile] == RankW'(run))) begin
+          run_first[run]  = run_first[run] | start[tile];
+          run_exists[run] = 1'b1;
+        end
+      end
+    end
+
+    for (int unsigned run = 0; run < NUM_TILES; run++) begin
+      run_t entry;
+      run_end = run_exists[run+1] ? run_first[run+1] : total;
+      entry.first_beat = BEAT_W'(run_first[run] >> BEAT_SHIFT);
+      entry.beats = BEATS_W'(run_end >> BEAT_SHIFT) + BEATS_W'(run_end[BEAT_SHIFT-1:0] != '0) -
+          BEATS_W'(run_first[run] >> BEAT_SHIFT);
+      runs[run] = entry;
+    end
+
+    // A run boundary inside a beat fetches that beat twice.
+    shared_beats = '0;
+    for (int unsigned tile = 1; tile < NUM_TILES; tile++) begin
+      shared_beats += BEATS_W'(check3_run_start_q[tile] &&
+                               ((start[tile] & OffsetW'(BEAT_BYTES - 1)) != '0));
+    end
+
+    check3_issue = '0;
+    check3_issue.run = runs;
+    check3_issue.last_run = check3_rank_q[NUM_TILES-1];
+
+    check3_issue.job.to_ab = check3_q.to_ab;
+    check3_issue.job.dest = check3_q.dest;
+    check3_issue.job.sb_fmt = check3_q.sb_fmt;
+    check3_issue.job.err = check3_fault_q || check3_q.fetch_err;
+    check3_issue.job.solid = (check3_q.hdr.mode == MODE_SOLID);
+    check3_issue.job.len = check3_q.hdr.len;
+    check3_issue.job.raw = check3_raw_q;
+    check3_issue.job.run_start = check3_run_start_q;
+    check3_issue.job.colour = check3_q.hdr.colour;
+    if (!check3_issue.job.err && !check3_issue.job.solid) begin
+      check3_issue.job.body_beats = BEATS_W'(total >> BEAT_SHIFT) +
+          BEATS_W'(total[BEAT_SHIFT-1:0] != '0);
+      check3_issue.job.fetch_beats = check3_issue.job.body_beats + shared_beats;
+    end
+
+    // Run k lies in the delta region when its delta bit, that of tile 0 (colour bit 32) flipped k
+    // times, is set.
+    check3_issue.delta_first = check3_q.hdr.layout && check3_q.hdr.colour[CRC_W];
+    check3_issue.region_addr[0] = page_addr(check3_page_q) + check3_region_offset_q[0];
+    check3_issue.region_addr[1] = page_addr(check3_page_q) + check3_region_offset_q[1];
+  end
+
+  assign hdr_err_valid_o = check3_valid_q && check3_ready && check3_fault_q && !check3_q.fetch_err;
+  assign hdr_err_o.key   = check3_q.key;
+  assign hdr_err_o.merge = check3_q.to_ab;
 
   // JOB QUEUE AND BODY ISSUE
-  // A body read is issued with its job only when the body FIFO has room for all its beats and
-  // the decode work already queued is within the fetch lead, so bodies arrive just in time.
+  // Each run of a body is read by its own AR, in tile order, once the body FIFO has room for that
+  // run's beats. The job goes to the decoder with the first AR, and only when the decode work
+  // already queued is within the fetch lead, so bodies arrive just in time.
   issue_t head;
   logic head_valid;
   logic head_ready;
@@ -277,9 +421,16 @@ module skf_hdr_cache #(
   logic job_push_ready;
   logic [CreditW-1:0] body_credit_q;
   logic [WorkW-1:0] queued_work_q;
+  logic [RankW-1:0] run_q;  // next run of the head job to issue
+  run_t [NUM_TILES-1:0] head_runs;
+  logic [1:0][ADDR_W-1:0] head_region_addr;
+  run_t run;
+  logic run_first;
+  logic run_last;
   logic room_ok;
   logic lead_ok;
-  logic issue;
+  logic job_issue;
+  logic run_issue;
   skf_axi_mst_ax_t body_ar;
 
   skf_fifo #(
@@ -289,8 +440,8 @@ module skf_hdr_cache #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (check2_issue),
-      .in_valid_i (check2_valid_q),
+      .in_data_i  (check3_issue),
+      .in_valid_i (check3_valid_q),
       .in_ready_o (job_queue_ready),
       .out_data_o (head),
       .out_valid_o(head_valid),
@@ -298,19 +449,28 @@ module skf_hdr_cache #(
       .count_o    ()
   );
 
-  assign head_needs_body = (head.job.body_beats != '0);
-  assign room_ok = (body_credit_q >= CreditW'(head.job.body_beats));
+  assign head_runs = head.run;
+  assign head_region_addr = head.region_addr;
+  assign run = head_runs[run_q];
+  assign run_first = (run_q == '0);
+  assign run_last = (run_q == head.last_run);
+  assign head_needs_body = (head.job.fetch_beats != '0);
+  assign room_ok = (body_credit_q >= CreditW'(run.beats));
   assign lead_ok = (queued_work_q <= WorkW'(fetch_lead_i));
-  assign issue = head_valid && job_push_ready &&
+  assign job_issue = head_valid && run_first && job_push_ready &&
       (!head_needs_body || (room_ok && lead_ok && body_ar_push_ready));
-  assign head_ready = issue;
+  assign run_issue = head_valid && head_needs_body && room_ok && body_ar_push_ready &&
+      (!run_first || (job_push_ready && lead_ok));
+  assign head_ready = head_needs_body ? (run_issue && run_last) : job_issue;
 
+  // The region base is aligned to S and the run's first byte lies below S, so the OR is the sum.
   always_comb begin
-    body_ar       = '0;
-    body_ar.id    = mst_id(ID_BODY, '0);
-    body_ar.addr  = head.body_addr;
-    body_ar.len   = 8'(head.job.body_beats - 1'b1);
-    body_ar.size  = AxSizeBeat;
+    body_ar = '0;
+    body_ar.id = mst_id(ID_BODY, '0);
+    body_ar.addr  = head_region_addr[head.delta_first^run_q[0]] |
+        ADDR_W'({run.first_beat, {BEAT_SHIFT{1'b0}}});
+    body_ar.len = 8'(run.beats - 1'b1);
+    body_ar.size = AxSizeBeat;
     body_ar.burst = BURST_INCR;
     body_ar.cache = AxCache;
   end
@@ -323,7 +483,7 @@ module skf_hdr_cache #(
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_data_i  (body_ar),
-      .in_valid_i (issue && head_needs_body),
+      .in_valid_i (run_issue),
       .in_ready_o (body_ar_push_ready),
       .out_data_o (body_ar_o),
       .out_valid_o(body_ar_valid_o),
@@ -339,7 +499,7 @@ module skf_hdr_cache #(
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_data_i  (head.job),
-      .in_valid_i (issue),
+      .in_valid_i (job_issue),
       .in_ready_o (job_push_ready),
       .out_data_o (job_o),
       .out_valid_o(job_valid_o),
@@ -351,18 +511,22 @@ module skf_hdr_cache #(
     if (!rst_ni) begin
       body_credit_q <= CreditW'(BodyFifoBeats);
       queued_work_q <= '0;
+      run_q <= '0;
     end else begin
-      body_credit_q <= body_credit_q - ((issue && head_needs_body) ?
-          CreditW'(head.job.body_beats) : '0) + CreditW'(body_pop_i);
-      queued_work_q <= queued_work_q + (issue ? WorkW'(sb_beats(
+      body_credit_q <= body_credit_q - (run_issue ? CreditW'(run.beats) : '0) +
+          CreditW'(body_pop_i);
+      queued_work_q <= queued_work_q + (job_issue ? WorkW'(sb_beats(
           head.job.sb_fmt
       )) : '0) - WorkW'(dec_beat_i);
+      if (head_ready) run_q <= '0;
+      else if (run_issue) run_q <= run_q + 1'b1;
     end
   end
 
   // STATUS
-  assign idle_o = tags_idle && !check1_valid_q && !check2_valid_q && !head_valid && !job_valid_o &&
-      !body_ar_valid_o && (queued_work_q == '0) && (body_credit_q == CreditW'(BodyFifoBeats));
+  assign idle_o = tags_idle && !check1_valid_q && !check2_valid_q && !check3_valid_q &&
+      !head_valid && !job_valid_o && !body_ar_valid_o && (queued_work_q == '0) &&
+      (body_credit_q == CreditW'(BodyFifoBeats));
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -375,6 +539,60 @@ module skf_hdr_cache #(
                    job_valid_o && !job_ready_i |=> job_valid_o && $stable(
       job_o
   ));
+
+  // beats issued for the head job so far, and the end of its last run
+  logic [BEATS_W-1:0] issued_q;
+  logic [BEATS_W-1:0] issued_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+      issued_end_q <= '0;
+    end else if (head_ready) begin
+      issued_q <= '0;
+      issued_end_q <= '0;
+    end else if (run_issue) begin
+      issued_q <= issued_q + run.beats;
+      issued_end_q <= BEATS_W'(run.first_beat) + run.beats;
+    end
+  end
+
+  a_credit_covers_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run_issue |-> body_credit_q >= CreditW'(run.beats));
+  a_run_nonempty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run_issue |-> run.beats != '0 && run.beats <= BEATS_W'(SB_BEATS_MAX));
+  a_run_first_at_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_issue && run_first |->
+                   run.first_beat == '0);
+  a_run_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_issue && !run_first |->
+                   (BEATS_W'(run.first_beat) == issued_end_q) ||
+                   (BEATS_W'(run.first_beat) + 1'b1 == issued_end_q));
+  a_run_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid |-> run_q <= head.last_run);
+  a_run_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_issue && run_last |->
+                   issued_q + run.beats == head.job.fetch_beats);
+  a_job_with_first_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   job_issue && head_needs_body |-> run_issue && run_first);
+  a_region_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check3_valid_q && (check3_issue.job.fetch_beats != '0) |->
+                   check3_issue.region_addr[0] == body_addr(
+      desc_i[check3_q.key.surf], check3_q.sb_fmt, check3_q.key.sb, hdr_region(check3_q.hdr)
+  ) && (!check3_q.hdr.layout || check3_issue.region_addr[1] == body_addr(
+      desc_i[check3_q.key.surf],
+      check3_q.sb_fmt,
+      check3_q.key.sb,
+      region_next(
+          hdr_region(check3_q.hdr))
+  )));
+  a_body_beats_gathered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid && head_needs_body |->
+                   head.job.body_beats != '0 && head.job.body_beats <= head.job.fetch_beats);
 `endif
 
 endmodule

@@ -10,6 +10,15 @@
 # A solid record has zero lengths and no body beats. A compressed record has a zero
 # colour, because the digest that shares the field is not the packer's to make.
 # enc and dec files share the layout and differ only in the random draw.
+#
+# The dec mode also writes NAME_regions.txt next to the output, with SBs in the three-region
+# layout as the decoder receives them:
+#
+#   fmt F COUNT                      first line, coding format code and record count
+#   then COUNT records of:
+#     S/32 lines of 64 digits        client bytes of the SB, byte 0 rightmost
+#     lay R0 .. R15 RAW DELTA BB FB  reservations, raw and delta masks, packed and fetched beats
+#     FB lines of "G DATA"           fetched beats in run order, each with its packed beat index G
 import argparse
 import sys
 from pathlib import Path
@@ -263,6 +272,134 @@ def generate(mode, fmt, count, seed):
     return lines
 
 
+# THREE-REGION LAYOUTS
+# Tile t owns bytes [O_t, O_t + R_t) of every region, O_t being the sum of the reservations before
+# it. Its record lies in the base region when its delta bit is 0 and in the next region when it is
+# 1. A run of tiles with equal delta bits is read by one burst over its beats, so neighbouring runs
+# can both read the beat that holds their boundary.
+
+
+def delta_with_runs(rng, runs):
+    """Delta mask over 16 tiles with the given number of runs of equal bits."""
+    cuts = sorted(rng.choice(np.arange(1, 16), runs - 1, replace=False)) if runs > 1 else []
+    mask, bit, start = 0, int(rng.integers(0, 2)), 0
+    for end in list(cuts) + [16]:
+        if bit:
+            mask |= ((1 << (end - start)) - 1) << start
+        bit, start = 1 - bit, end
+    return mask
+
+
+def run_spans(offsets, delta):
+    """(first tile, end tile, delta bit) of every run."""
+    spans, first = [], 0
+    for t in range(1, 17):
+        if t == 16 or (delta >> t & 1) != (delta >> first & 1):
+            spans.append((first, t, delta >> first & 1))
+            first = t
+    return spans
+
+
+def region_layout(fmt, data, rng, reserve="exact", delta=0, pad="zero"):
+    """Layout lines of one compressed SB, with the fetched beats that its runs read.
+
+    reserve: "exact" (R = L), "random" (L <= R <= T) or "raw" (coded records in raw-size
+    reservations as well). pad: "zero" or "junk" for the reservation bytes after a coded record.
+    Region bytes that no live record owns hold junk.
+    """
+    fmt = model.fmt_of(fmt)
+    size = fmt.tile_bytes
+    records = model.encode_tiles(fmt, np.frombuffer(bytes(data), np.uint8).reshape(16, size))
+    lens = [len(r) for r in records]
+    raw = sum(1 << t for t, length in enumerate(lens) if length == size)
+    if reserve == "exact":
+        res = lens
+    elif reserve == "random":
+        res = [length if length == size else int(rng.integers(length, size + 1)) for length in lens]
+    else:
+        res = [size if length == size or rng.random() < 0.5 else int(rng.integers(length, size + 1))
+               for length in lens]
+    offsets = [0]
+    for r in res:
+        offsets.append(offsets[-1] + r)
+
+    regions = [bytearray(rng.integers(0, 256, fmt.sb_bytes, dtype=np.uint8).tobytes()) for _ in range(2)]
+    for t, record in enumerate(records):
+        spare = res[t] - len(record)
+        fill = bytes(spare) if pad == "zero" else rng.integers(0, 256, spare, dtype=np.uint8).tobytes()
+        regions[delta >> t & 1][offsets[t]:offsets[t + 1]] = record + fill
+
+    fetched = []
+    packed = bytearray(-(-offsets[16] // model.BEAT) * model.BEAT)
+    for first, end, bit in run_spans(offsets, delta):
+        lo, hi = offsets[first], offsets[end]
+        for beat in range(lo // model.BEAT, -(-hi // model.BEAT)):
+            fetched.append((beat, bytes(regions[bit][model.BEAT * beat:model.BEAT * (beat + 1)])))
+        packed[lo:hi] = regions[bit][lo:hi]
+
+    # The records read back from the packed body at O_t must decode to the SB.
+    body = b"".join(bytes(packed[offsets[t]:offsets[t] + lens[t]]) for t in range(16))
+    assert model.decode_body(fmt, lens, body) == bytes(data)
+
+    fields = " ".join(f"{r:02x}" for r in res)
+    lines = [f"lay {fields} {raw:04x} {delta:04x} {len(packed) // model.BEAT:02x} {len(fetched):02x}"]
+    lines += [f"{beat:02x} {beat_lines(chunk)[0]}" for beat, chunk in fetched]
+    return lines
+
+
+def compressed_sb(fmt, rng, kinds):
+    while True:
+        data = kinds[int(rng.integers(0, len(kinds)))](fmt, rng)
+        if model.encode_sb(fmt, data.tobytes()).mode == model.MODE_COMPRESSED:
+            return data
+
+
+def flat_small_sb(fmt, rng):
+    """Every tile flat with its own value, so every record is as short as it gets."""
+    while True:
+        data = flat_tiles_sb(fmt, rng)
+        if model.encode_sb(fmt, data.tobytes()).mode == model.MODE_COMPRESSED:
+            return data
+
+
+def pe1_sb(fmt, rng):
+    """RGBA16F SB with tile 0 coded in 101 bytes and every other tile raw."""
+    tiles = random_sb(fmt, rng).reshape(16, fmt.tile_bytes)
+    tiles[0] = tuned_tile(fmt, 101, rng)
+    return tiles.reshape(-1)
+
+
+def generate_regions(fmt, count, seed):
+    fmt = model.fmt_of(fmt)
+    rng = np.random.default_rng([seed, fmt.code, 2])
+    kinds = [k for k in kinds_of(fmt) if k is not solid_sb]
+    jobs = []
+
+    # sixteen runs of the shortest records, every reservation rule, then every run count
+    jobs.append((flat_small_sb(fmt, rng), "exact", 0x5555, "zero"))
+    jobs.append((flat_small_sb(fmt, rng), "exact", 0xAAAA, "junk"))
+    jobs.append((compressed_sb(fmt, rng, kinds), "random", 0x5555, "junk"))
+    jobs.append((compressed_sb(fmt, rng, kinds), "raw", 0xAAAA, "zero"))
+    jobs.append((compressed_sb(fmt, rng, kinds), "exact", 0, "zero"))
+    jobs.append((compressed_sb(fmt, rng, kinds), "random", 0xFFFF, "junk"))
+    if fmt.code == 5:
+        # four runs over 67 beats, and sixteen runs over 79
+        jobs.append((pe1_sb(fmt, rng), "exact", 0xF0F0, "zero"))
+        jobs.append((pe1_sb(fmt, rng), "exact", 0x5555, "junk"))
+    for runs in range(1, 17):
+        jobs.append((compressed_sb(fmt, rng, kinds), ("exact", "random", "raw")[runs % 3],
+                     delta_with_runs(rng, runs), ("zero", "junk")[runs % 2]))
+    while len(jobs) < count:
+        jobs.append((compressed_sb(fmt, rng, kinds), ("exact", "random", "raw")[int(rng.integers(0, 3))],
+                     int(rng.integers(0, 1 << 16)), ("zero", "junk")[int(rng.integers(0, 2))]))
+
+    lines = [f"fmt {fmt.code:x} {len(jobs):x}"]
+    for data, reserve, delta, pad in jobs:
+        lines += beat_lines(data)
+        lines += region_layout(fmt, data, rng, reserve, delta, pad)
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description="Encoder and decoder unit test vectors.")
     parser.add_argument("mode", choices=["enc", "dec"])
@@ -273,7 +410,11 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     fmt = model.fmt_of(int(args.format) if args.format.isdigit() else args.format.upper())
-    Path(args.out).write_text("\n".join(generate(args.mode, fmt, args.count, args.seed)) + "\n")
+    out = Path(args.out)
+    out.write_text("\n".join(generate(args.mode, fmt, args.count, args.seed)) + "\n")
+    if args.mode == "dec":
+        regions = out.with_name(f"{out.stem}_regions{out.suffix}")
+        regions.write_text("\n".join(generate_regions(fmt, args.count, args.seed)) + "\n")
 
 
 if __name__ == "__main__":

@@ -1,4 +1,4 @@
-// Unit testbench of the decoder against reference-model vectors in every coding format.
+// Unit testbench of the decoder against reference-model vectors in every coding format and layout.
 module tb_dec;
 
   import skf_pkg::*;
@@ -102,13 +102,19 @@ module tb_dec;
   logic record_solid[MaxRecords];
   logic [NUM_TILES*LEN_W-1:0] record_length[MaxRecords];
   logic [COLOUR_W-1:0] record_colour[MaxRecords];
-  int unsigned record_body_beats[MaxRecords];
+  logic [NUM_TILES-1:0] record_raw[MaxRecords];
+  logic [NUM_TILES-1:0] record_run_start[MaxRecords];
+  int unsigned record_body_beats[MaxRecords];  // packed beats
+  int unsigned record_fetch_beats[MaxRecords];  // beats of the body stream
   int unsigned record_client[MaxRecords];
   int unsigned record_body[MaxRecords];
   logic [DATA_W-1:0] client_memory[MaxBeats];
   logic [DATA_W-1:0] body_memory[MaxBeats];
+  int unsigned body_index[MaxBeats];  // packed beat of each fetched beat
   int unsigned format_first[Formats];
   int unsigned format_count[Formats];
+  int unsigned layout_first[Formats];  // three-region records
+  int unsigned layout_count[Formats];
 
   task automatic load_vectors(input string path, input int unsigned code);
     int file;
@@ -146,11 +152,77 @@ module tb_dec;
       if (status != 2) $fatal(1, "FAIL tb_dec bad hdr line in %s", path);
       record_colour[record_count] = colour;
       record_body_beats[record_count] = beats;
+      record_fetch_beats[record_count] = beats;
+      record_run_start[record_count] = 16'h0001;
+      for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+        record_raw[record_count][tile] = (mode != 0) &&
+            ({1'b0, record_length[record_count][LEN_W*tile+:LEN_W]} ==
+             code_tile_bytes(skf_code_e'(code)));
+      end
       record_body[record_count] = body_used;
       for (int unsigned beat = 0; beat < beats; beat++) begin
         status = $fscanf(file, "%h", data);
         if (status != 1) $fatal(1, "FAIL tb_dec short body in %s", path);
         body_memory[body_used] = data;
+        body_index[body_used] = beat;
+        body_used++;
+      end
+      record_count++;
+    end
+    $fclose(file);
+  endtask
+
+  // Three-region records: reservations, raw and delta masks, and the fetched beats of every run
+  // with their packed beat index.
+  task automatic load_layouts(input string path, input int unsigned code);
+    int file;
+    int status;
+    int unsigned file_format;
+    int unsigned count;
+    int unsigned length;
+    int unsigned beats;
+    int unsigned fetched;
+    int unsigned index;
+    logic [NUM_TILES-1:0] raw;
+    logic [NUM_TILES-1:0] delta;
+    logic [DATA_W-1:0] data;
+    string word;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "FAIL tb_dec cannot open %s", path);
+    status = $fscanf(file, "fmt %h %h", file_format, count);
+    if (status != 2 || file_format != code) $fatal(1, "FAIL tb_dec bad header in %s", path);
+    layout_first[code] = record_count;
+    layout_count[code] = count;
+    for (int unsigned record = 0; record < count; record++) begin
+      record_format[record_count] = 3'(code);
+      record_client[record_count] = client_used;
+      for (int unsigned beat = 0; beat < 32'(code_sb_beats(skf_code_e'(code))); beat++) begin
+        status = $fscanf(file, "%h", data);
+        if (status != 1) $fatal(1, "FAIL tb_dec short client data in %s", path);
+        client_memory[client_used] = data;
+        client_used++;
+      end
+      status = $fscanf(file, " %s", word);
+      if (status != 1 || word != "lay") $fatal(1, "FAIL tb_dec missing lay line in %s", path);
+      for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+        status = $fscanf(file, "%h", length);
+        if (status != 1) $fatal(1, "FAIL tb_dec bad lay line in %s", path);
+        record_length[record_count][LEN_W*tile+:LEN_W] = LEN_W'(length);
+      end
+      status = $fscanf(file, "%h %h %h %h", raw, delta, beats, fetched);
+      if (status != 4) $fatal(1, "FAIL tb_dec bad lay line in %s", path);
+      record_solid[record_count] = 1'b0;
+      record_colour[record_count] = '0;
+      record_raw[record_count] = raw;
+      record_run_start[record_count] = {delta[NUM_TILES-1:1] ^ delta[NUM_TILES-2:0], 1'b1};
+      record_body_beats[record_count] = beats;
+      record_fetch_beats[record_count] = fetched;
+      record_body[record_count] = body_used;
+      for (int unsigned beat = 0; beat < fetched; beat++) begin
+        status = $fscanf(file, "%h %h", index, data);
+        if (status != 2) $fatal(1, "FAIL tb_dec short body in %s", path);
+        body_memory[body_used] = data;
+        body_index[body_used] = index;
         body_used++;
       end
       record_count++;
@@ -173,7 +245,7 @@ module tb_dec;
 
   function automatic logic has_body(int unsigned index);
     return !record_solid[job_record[index]] && (job_kind[index] != KindJobError) &&
-        (record_body_beats[job_record[index]] != 0);
+        (record_fetch_beats[job_record[index]] != 0);
   endfunction
 
   task automatic add_job(input int unsigned record, input int unsigned error_percent);
@@ -188,9 +260,9 @@ module tb_dec;
     if (roll < error_percent) begin
       job_kind[job_total] = KindJobError;
     end else if (roll < 2 * error_percent && !record_solid[record] &&
-                 record_body_beats[record] != 0) begin
+                 record_fetch_beats[record] != 0) begin
       job_kind[job_total] = KindBodyError;
-      job_error_beat[job_total] = next_random() % record_body_beats[record];
+      job_error_beat[job_total] = next_random() % record_fetch_beats[record];
     end
     job_first_write[job_total] = -1;
     job_total++;
@@ -220,8 +292,11 @@ module tb_dec;
         job.solid <= record_solid[job_record[jobs_presented]];
         job.err <= job_kind[jobs_presented] == KindJobError;
         job.len <= record_length[job_record[jobs_presented]];
+        job.raw <= record_raw[job_record[jobs_presented]];
+        job.run_start <= record_run_start[job_record[jobs_presented]];
         job.colour <= record_colour[job_record[jobs_presented]];
         job.body_beats <= BEATS_W'(record_body_beats[job_record[jobs_presented]]);
+        job.fetch_beats <= BEATS_W'(record_fetch_beats[job_record[jobs_presented]]);
         job_valid <= 1'b1;
         jobs_presented++;
       end
@@ -239,14 +314,14 @@ module tb_dec;
         body.data <= body_memory[record_body[job_record[body_job]]+body_beat];
         body.err <= (job_kind[body_job] == KindBodyError) &&
             (body_beat == job_error_beat[body_job]);
-        body.last <= body_beat + 1 == record_body_beats[job_record[body_job]];
+        body.last <= body_beat + 1 == record_fetch_beats[job_record[body_job]];
         // the DUT takes the beat at the next edge
         if (body_beat == 0) job_body_first[body_job] = cycle + 1;
         job_body_last[body_job] = cycle + 1;
         if (body_job == 0) body_cycle[body_beat] = cycle + 1;
         body_sent++;
         body_beat++;
-        if (body_beat == record_body_beats[job_record[body_job]]) begin
+        if (body_beat == record_fetch_beats[job_record[body_job]]) begin
           body_beat = 0;
           body_job++;
         end
@@ -263,7 +338,8 @@ module tb_dec;
   int first_write_cycle;
   int last_write_cycle;
 
-  // true when output beat `beat` of the record holds a tile with bytes in body beat `body_beat`
+  // true when output beat `beat` of the record holds a tile whose reservation has bytes in packed
+  // body beat `body_beat`
   function automatic logic touches(int unsigned record, int unsigned beat, int unsigned body_beat);
     int unsigned tile_bytes;
     int unsigned first_tile;
@@ -321,7 +397,9 @@ module tb_dec;
         end else if (job_kind[monitor_job] == KindBodyError) begin
           // Beats ahead of the faulty body beat may still be good, every later one is faulty.
           if (monitor_error_seen || write.err || touches(
-                  record, monitor_beat, job_error_beat[monitor_job]
+                  record,
+                  monitor_beat,
+                  body_index[record_body[record]+job_error_beat[monitor_job]]
               ) || monitor_beat + 1 == beats) begin
             expected_error = 1'b1;
           end
@@ -484,6 +562,9 @@ module tb_dec;
     for (int unsigned code = 0; code < Formats; code++) begin
       load_vectors($sformatf("%s/dec_%0d.txt", path, code), code);
     end
+    for (int unsigned code = 0; code < Formats; code++) begin
+      load_layouts($sformatf("%s/dec_%0d_regions.txt", path, code), code);
+    end
     check_yuv_coverage();
 
     rst_n = 1'b0;
@@ -515,7 +596,32 @@ module tb_dec;
       run_phase($sformatf("gaps %s", format_name(3'(code))));
     end
 
-    // formats mixed, back to back and with gaps
+    // three-region layouts, back to back and then with gaps, job errors and body errors
+    for (int unsigned code = 0; code < Formats; code++) begin
+      int unsigned fetched;
+      start_phase();
+      job_gap  = 0;
+      body_gap = 0;
+      fetched  = 0;
+      for (int unsigned index = 0; index < layout_count[code]; index++) begin
+        add_job(layout_first[code] + index, 0);
+        fetched += record_fetch_beats[layout_first[code]+index];
+      end
+      run_phase($sformatf("regions %s", format_name(3'(code))));
+      $display("regions    %-8s %0d beats from %0d fetched beats in %0d cycles", format_name(3'(code)
+               ), beats_seen, fetched, last_write_cycle - first_write_cycle + 1);
+    end
+    for (int unsigned code = 0; code < Formats; code++) begin
+      start_phase();
+      job_gap  = 30;
+      body_gap = 40;
+      for (int unsigned index = 0; index < 2 * layout_count[code]; index++) begin
+        add_job(layout_first[code] + next_random() % layout_count[code], 10);
+      end
+      run_phase($sformatf("regions gaps %s", format_name(3'(code))));
+    end
+
+    // formats and layouts mixed, back to back and with gaps
     for (int unsigned round = 0; round < 2; round++) begin
       start_phase();
       job_gap  = (round == 0) ? 0 : 20;
