@@ -10,6 +10,7 @@ rtl/skf_ab_enc.sv
 rtl/skf_wr_front_pt.sv
 rtl/skf_wr_front.sv
 rtl/skf_sig.sv
+rtl/skf_sig_decide.sv
 rtl/skf_sig_cache.sv
 rtl/skf_enc_xform.sv
 rtl/skf_enc_pack_width.sv

@@ -1,4 +1,4 @@
-// Old signature and header prefetch, commit decision and header completion for the assembly buffers.
+// Old signature and header prefetch, merge and commit requests for the assembly buffers.
 module skf_sig_cache #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
 ) (
@@ -42,19 +42,11 @@ module skf_sig_cache #(
   localparam int unsigned OrderCountW = $clog2(NumAb + 1);
   localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
   localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
-  localparam int unsigned SigBytes = SIG_BEATS * BEAT_BYTES;
   localparam int unsigned NumRegions = 3;
-  localparam int unsigned GroupTiles = 4;  // tiles per group of the offset scan
-  localparam int unsigned NumGroups = NUM_TILES / GroupTiles;
-  localparam int unsigned InnerW = LEN_W + 2;  // offset inside a group or group total, up to 512
-  localparam int unsigned SumW = SB_OFS_W + 1;  // sum of all sixteen lengths, up to 2048
-  localparam int unsigned TileBeatsW = 3;  // beats of one tile burst, up to 5
   localparam int unsigned RunsW = 5;
 
   typedef logic [AB_IDX_W-1:0] ab_index_t;
   typedef logic [NUM_TILES-1:0][LEN_W-1:0] tile_lens_t;
-  typedef logic [NUM_TILES-1:0][SB_OFS_W-1:0] tile_offsets_t;
-  typedef logic [NUM_TILES-1:0][TileBeatsW-1:0] tile_beats_t;
 
   // Descriptor view captured at prefetch start
   typedef struct packed {
@@ -68,104 +60,8 @@ module skf_sig_cache #(
     logic [ADDR_W-1:0] sig_address;
   } slot_info_t;
 
-  // First half of a length prefix sum: offsets inside groups of four tiles, and group totals
-  typedef struct packed {
-    logic [NUM_TILES-1:0][InnerW-1:0] inner;
-    logic [NumGroups-1:0][InnerW-1:0] total;
-  } len_scan_t;
-
-  typedef struct packed {
-    logic [SumW-1:0] total;
-    tile_offsets_t   offset;
-  } len_prefix_t;
-
   function automatic logic [NumAb-1:0] ab_onehot(ab_index_t ab);
     return NumAb'(1) << ab;
-  endfunction
-
-  // LENGTH PREFIX SUMS
-  // Two stages of at most three dependent 11-bit adds, written as trees so that no add chain
-  // runs over all sixteen tiles. Struct members are copied to plain arrays before they are
-  // indexed by a loop variable, which Icarus Verilog needs.
-  function automatic len_scan_t scan_groups(tile_lens_t len);
-    len_scan_t scan;
-    logic [NUM_TILES-1:0][InnerW-1:0] inner;
-    logic [NumGroups-1:0][InnerW-1:0] total;
-    logic [InnerW-1:0] low_pair;
-    logic [InnerW-1:0] high_pair;
-    for (int group = 0; group < NumGroups; group++) begin
-      low_pair = InnerW'(len[GroupTiles*group]) + InnerW'(len[GroupTiles*group+1]);
-      high_pair = InnerW'(len[GroupTiles*group+2]) + InnerW'(len[GroupTiles*group+3]);
-      inner[GroupTiles*group] = '0;
-      inner[GroupTiles*group+1] = InnerW'(len[GroupTiles*group]);
-      inner[GroupTiles*group+2] = low_pair;
-      inner[GroupTiles*group+3] = low_pair + InnerW'(len[GroupTiles*group+2]);
-      total[group] = low_pair + high_pair;
-    end
-    scan.inner = inner;
-    scan.total = total;
-    return scan;
-  endfunction
-
-  function automatic len_prefix_t scan_offsets(len_scan_t scan);
-    len_prefix_t prefix;
-    logic [NUM_TILES-1:0][InnerW-1:0] inner;
-    logic [NumGroups-1:0][InnerW-1:0] total;
-    tile_offsets_t offset;
-    logic [NumGroups:0][SumW-1:0] base;
-    logic [SumW-1:0] first_pair;
-    inner = scan.inner;
-    total = scan.total;
-    first_pair = SumW'(total[0]) + SumW'(total[1]);
-    base[0] = '0;
-    base[1] = SumW'(total[0]);
-    base[2] = first_pair;
-    base[3] = first_pair + SumW'(total[2]);
-    base[4] = first_pair + (SumW'(total[2]) + SumW'(total[3]));
-    for (int group = 0; group < NumGroups; group++) begin
-      for (int tile = 0; tile < GroupTiles; tile++) begin
-        offset[GroupTiles*group+tile] =
-            SB_OFS_W'(base[group] + SumW'(inner[GroupTiles*group+tile]));
-      end
-    end
-    prefix.offset = offset;
-    prefix.total  = base[NumGroups];
-    return prefix;
-  endfunction
-
-  // Beats of each tile burst, ceil((O_t + R_t) / 32) - floor(O_t / 32)
-  function automatic tile_beats_t burst_beats(len_prefix_t prefix);
-    tile_beats_t beats;
-    tile_offsets_t offset;
-    logic [NUM_TILES:0][SumW-1:0] bound;
-    logic [SumW-1:0] tile_end;
-    logic [SumW-1:0] last_beat;
-    offset = prefix.offset;
-    for (int tile = 0; tile < NUM_TILES; tile++) bound[tile] = SumW'(offset[tile]);
-    bound[NUM_TILES] = prefix.total;
-    for (int tile = 0; tile < NUM_TILES; tile++) begin
-      tile_end = bound[tile+1];
-      last_beat = (tile_end >> BEAT_SHIFT) + SumW'(tile_end[BEAT_SHIFT-1:0] != '0);
-      beats[tile] = TileBeatsW'(last_beat - (bound[tile] >> BEAT_SHIFT));
-    end
-    return beats;
-  endfunction
-
-  // Sum of sixteen small terms as a four-level tree
-  function automatic logic [BEATS_W-1:0] tree_sum(tile_beats_t term);
-    logic [7:0][  TileBeatsW:0] level1;
-    logic [3:0][TileBeatsW+1:0] level2;
-    logic [1:0][TileBeatsW+2:0] level3;
-    for (int index = 0; index < 8; index++) begin
-      level1[index] = (TileBeatsW + 1)'(term[2*index]) + (TileBeatsW + 1)'(term[2*index+1]);
-    end
-    for (int index = 0; index < 4; index++) begin
-      level2[index] = (TileBeatsW + 2)'(level1[2*index]) + (TileBeatsW + 2)'(level1[2*index+1]);
-    end
-    for (int index = 0; index < 2; index++) begin
-      level3[index] = (TileBeatsW + 3)'(level2[2*index]) + (TileBeatsW + 3)'(level2[2*index+1]);
-    end
-    return BEATS_W'(level3[0]) + BEATS_W'(level3[1]);
   endfunction
 
   // SLOT CONTROL
@@ -196,9 +92,6 @@ module skf_sig_cache #(
   logic [NumAb-1:0] hdr_match_q;  // good, sig_valid, SB format, layout, epoch, body_page current
   logic [NumAb-1:0][SIG_BEATS-1:0][DATA_W-1:0] new_crc_q;
   skf_enc_result_t [NumAb-1:0] enc_q;
-  tile_offsets_t [NumAb-1:0] tile_offset_q;  // O_t of the old header
-  tile_beats_t [NumAb-1:0] tile_beats_q;  // tile burst beats at O_t
-  tile_offsets_t [NumAb-1:0] packed_offset_q;  // P_t of the new records
   logic [NumAb-1:0][NumRegions-1:0][ADDR_W-1:0] body_address_q;  // per half or region
 
   // EVENT DECODE
@@ -250,18 +143,6 @@ module skf_sig_cache #(
   logic check_corrupt;
   logic check_match;
 
-  // OFFSET PLANS
-  logic hdr_scan_valid_q;
-  ab_index_t hdr_scan_ab_q;
-  len_scan_t hdr_scan_q;
-  logic hdr_prefix_valid_q;
-  ab_index_t hdr_prefix_ab_q;
-  len_prefix_t hdr_prefix_q;
-  logic enc_scan_valid_q;
-  ab_index_t enc_scan_ab_q;
-  len_scan_t enc_scan_q;
-  len_prefix_t enc_prefix;
-
   // CAPTURE
   skf_desc_t start_desc;
   logic capture_valid_q;
@@ -286,96 +167,43 @@ module skf_sig_cache #(
   logic merge_valid_q;
   ab_index_t merge_ab_q;
 
-  // DECISION PIPELINE
+  // ENCODE ORDER
   logic order_push_ready;
   ab_index_t order_head;
   logic order_valid;
   logic [OrderCountW-1:0] order_count;
   logic head_ready;
+  logic issue_ready;
   logic issue;
-  logic compare_free;
-  logic compare_advance;
-  logic tally_free;
-  logic tally_advance;
-  logic decision_free;
-  logic decision_advance;
-  logic commit_free;
 
-  // compare stage, from the order head
-  logic [CRC_W-1:0] new_digest_raw;
-  logic [NUM_TILES-1:0] head_changed;
-  logic [NUM_TILES-1:0] head_fits;
-  logic crc_equal;
-  logic digest_equal;
-  logic head_trust;
-  logic head_eliminate;
-  logic compare_valid_q;
-  ab_index_t compare_ab_q;
-  logic compare_eliminate_q;
-  logic compare_trust_q;
-  logic [NUM_TILES-1:0] compare_changed_q;
-  logic [NUM_TILES-1:0] compare_fits_q;
-  logic [CRC_W-1:0] compare_digest_q;
-
-  // tally stage: runs, beats, placement
-  skf_hdr_t tally_old;
-  skf_region_t tally_old_region;
-  skf_region_t tally_free_region;
-  logic [NUM_TILES-1:0] tally_delta;
-  tile_beats_t tally_edges;
-  tile_beats_t tally_terms;
-  logic tally_fit;
-  logic tally_candidate;
-  logic tally_region_lost;
-  skf_region_t tally_full_region;
-  logic tally_valid_q;
-  ab_index_t tally_ab_q;
-  logic tally_eliminate_q;
-  logic tally_candidate_q;
-  logic [NUM_TILES-1:0] tally_changed_q;
-  logic [NUM_TILES-1:0] tally_delta_q;
-  logic [RunsW-1:0] tally_runs_q;
-  logic [BEATS_W-1:0] tally_beats_q;
-  skf_region_t tally_region_q;
-  logic [CRC_W-1:0] tally_digest_q;
-
-  // decision stage
-  logic [LEN_W:0] head_tile_bytes;
-  logic [NUM_TILES-1:0] head_old_raw;
-  skf_region_t head_old_region;
-  logic [NUM_TILES-1:0] head_raw;
-  logic [NUM_TILES-1:0] head_new_raw;
-  logic head_partial;
-  logic decision_valid_q;
-  ab_index_t decision_ab_q;
-  logic decision_eliminate_q;
-  logic decision_partial_q;
-  logic [NUM_TILES-1:0] decision_changed_q;
-  logic [NUM_TILES-1:0] decision_delta_q;
-  logic [NUM_TILES-1:0] decision_raw_q;
-  logic [BEATS_W-1:0] decision_beats_q;
-  skf_region_t decision_region_q;
-  logic [CRC_W-1:0] decision_digest_q;
-
-  // header completion and commit request
-  skf_hdr_t new_fields;
-  logic [15:0] new_check;
-  logic [ADDR_W-1:0] decision_body_address;
-  logic commit_valid_q;
-  ab_index_t commit_ab_q;
-  logic commit_eliminate_q;
-  logic commit_partial_q;
-  logic [NUM_TILES-1:0] commit_changed_q;
-  logic [BEATS_W-1:0] commit_body_beats_q;
-  logic [ADDR_W-1:0] commit_body_addr_q;
-  skf_hdr_t commit_hdr_q;
+  // DECISION
+  logic hdr_plan_valid;
+  ab_index_t hdr_plan_ab;
+  logic enc_plan_valid;
+  ab_index_t enc_plan_ab;
+  skf_sb_fmt_t [NumAb-1:0] slot_sb_fmt;
+  logic [NumAb-1:0] slot_elim_en;
+  logic [NumAb-1:0] slot_tile_elim;
+  logic [NumAb-1:0][EPOCH_W-1:0] slot_epoch;
+  logic [NumAb-1:0][PAGE_W-1:0] slot_body_page;
+  logic [NumAb-1:0][SIG_BEATS-1:0][DATA_W-1:0] slot_old_sig;
+  logic commit_valid;
+  ab_index_t commit_ab;
+  logic commit_eliminate;
+  logic commit_partial;
+  logic [NUM_TILES-1:0] commit_changed;
+  logic [NUM_TILES-1:0][SB_OFS_W-1:0] commit_packed_offset;
+  logic [NUM_TILES-1:0][SB_OFS_W-1:0] commit_tile_offset;
+  logic [ADDR_W-1:0] commit_body_addr;
+  logic [BEATS_W-1:0] commit_body_beats;
+  skf_hdr_t commit_hdr;
   logic commit_done;
 
   // EVENT DECODE
   assign r_kind_hdr = r_i.id[AB_IDX_W];
   assign r_ab = r_i.id[AB_IDX_W-1:0];
   assign r_err = r_i.resp[1];
-  assign commit_done = commit_valid_q && commit_req_ready_i;
+  assign commit_done = commit_valid && commit_req_ready_i;
 
   assign start_hit = prefetch_start_valid_i ? ab_onehot(prefetch_start_i.ab) : '0;
   assign start_fill = capture_valid_q ? ab_onehot(capture_ab_q) : '0;
@@ -390,9 +218,9 @@ module skf_sig_cache #(
   assign ar_sig_clear = (ar_load && !ar_pick_hdr) ? ab_onehot(ar_pick_ab) : '0;
   assign ar_hdr_clear = (ar_load && ar_pick_hdr) ? ab_onehot(ar_pick_ab) : '0;
   assign merge_clear = merge_load ? ab_onehot(merge_pick) : '0;
-  assign commit_hit = commit_done ? ab_onehot(commit_ab_q) : '0;
-  assign hdr_plan_hit = hdr_prefix_valid_q ? ab_onehot(hdr_prefix_ab_q) : '0;
-  assign enc_plan_hit = enc_scan_valid_q ? ab_onehot(enc_scan_ab_q) : '0;
+  assign commit_hit = commit_done ? ab_onehot(commit_ab) : '0;
+  assign hdr_plan_hit = hdr_plan_valid ? ab_onehot(hdr_plan_ab) : '0;
+  assign enc_plan_hit = enc_plan_valid ? ab_onehot(enc_plan_ab) : '0;
 
   // SLOT CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -645,45 +473,6 @@ module skf_sig_cache #(
     end
   end
 
-  // OFFSET PLANS
-  // Reservation offsets and tile burst beats are written four cycles after the old header
-  // arrives, and packed offsets two cycles after the encoder result. The decision waits for both.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hdr_scan_valid_q   <= 1'b0;
-      hdr_prefix_valid_q <= 1'b0;
-      enc_scan_valid_q   <= 1'b0;
-    end else begin
-      hdr_scan_valid_q   <= hdr_beat_valid_q;
-      hdr_prefix_valid_q <= hdr_scan_valid_q;
-      enc_scan_valid_q   <= enc_result_valid_i;
-    end
-  end
-
-  assign enc_prefix = scan_offsets(enc_scan_q);
-
-  always_ff @(posedge clk_i) begin
-    if (hdr_beat_valid_q) begin
-      hdr_scan_ab_q <= hdr_beat_ab_q;
-      hdr_scan_q    <= scan_groups(hdr_beat_q.len);
-    end
-    if (hdr_scan_valid_q) begin
-      hdr_prefix_ab_q <= hdr_scan_ab_q;
-      hdr_prefix_q    <= scan_offsets(hdr_scan_q);
-    end
-    if (hdr_prefix_valid_q) begin
-      tile_offset_q[hdr_prefix_ab_q] <= hdr_prefix_q.offset;
-      tile_beats_q[hdr_prefix_ab_q]  <= burst_beats(hdr_prefix_q);
-    end
-    if (enc_result_valid_i) begin
-      enc_scan_ab_q <= enc_result_i.ab;
-      enc_scan_q    <= scan_groups(enc_result_i.len);
-    end
-    if (enc_scan_valid_q) begin
-      packed_offset_q[enc_scan_ab_q] <= enc_prefix.offset;
-    end
-  end
-
   // MERGE
   assign merge_ready_slots = merge_pend_q & hdr_done_q;
   assign merge_load = merge_grant_valid && (!merge_valid_q || merge_req_ready_i);
@@ -741,231 +530,95 @@ module skf_sig_cache #(
       .count_o    (order_count)
   );
 
-  // DECISION
-  // Four registered stages: compare, tally, decision and header completion. Each stage reads the
-  // slot arrays by its own buffer number, because a slot stays put until its commit handshake.
-  assign commit_free = !commit_valid_q || commit_req_ready_i;
-  assign decision_advance = decision_valid_q && commit_free;
-  assign decision_free = !decision_valid_q || decision_advance;
-  assign tally_advance = tally_valid_q && decision_free;
-  assign tally_free = !tally_valid_q || tally_advance;
-  assign compare_advance = compare_valid_q && tally_free;
-  assign compare_free = !compare_valid_q || compare_advance;
+  // The head goes to the decision once its prefetch and both offset plans are complete.
   assign head_ready = order_valid && enc_plan_q[order_head] && sig_done_q[order_head] &&
       hdr_plan_q[order_head];
-  assign issue = head_ready && compare_free;
+  assign issue = head_ready && issue_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      compare_valid_q  <= 1'b0;
-      tally_valid_q    <= 1'b0;
-      decision_valid_q <= 1'b0;
-    end else begin
-      if (compare_free) compare_valid_q <= issue;
-      if (tally_free) tally_valid_q <= compare_valid_q;
-      if (decision_free) decision_valid_q <= tally_valid_q;
+  // DECISION
+  always_comb begin
+    for (int ab = 0; ab < NumAb; ab++) begin
+      slot_sb_fmt[ab] = info_q[ab].sb_fmt;
+      slot_elim_en[ab] = info_q[ab].elim_en;
+      slot_tile_elim[ab] = info_q[ab].tile_elim;
+      slot_epoch[ab] = info_q[ab].epoch;
+      slot_body_page[ab] = info_q[ab].body_page;
+      slot_old_sig[ab] = {old_sig_high_q[ab], old_sig_low_q[ab]};
     end
   end
 
-  // compare
-  skf_crc32 #(
-      .Bytes(SigBytes)
-  ) u_new_digest (
-      .crc_i ('1),
-      .data_i(new_crc_q[order_head]),
-      .crc_o (new_digest_raw)
+  skf_sig_decide #(
+      .Cfg(Cfg)
+  ) u_decide (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .hdr_len_valid_i       (hdr_beat_valid_q),
+      .hdr_len_ab_i          (hdr_beat_ab_q),
+      .hdr_len_i             (hdr_beat_q.len),
+      .enc_len_valid_i       (enc_result_valid_i),
+      .enc_len_ab_i          (enc_result_i.ab),
+      .enc_len_i             (enc_result_i.len),
+      .hdr_plan_valid_o      (hdr_plan_valid),
+      .hdr_plan_ab_o         (hdr_plan_ab),
+      .enc_plan_valid_o      (enc_plan_valid),
+      .enc_plan_ab_o         (enc_plan_ab),
+      .slot_sb_fmt_i         (slot_sb_fmt),
+      .slot_elim_en_i        (slot_elim_en),
+      .slot_tile_elim_i      (slot_tile_elim),
+      .slot_epoch_i          (slot_epoch),
+      .slot_body_page_i      (slot_body_page),
+      .slot_body_addr_i      (body_address_q),
+      .slot_merged_i         (partial_q),
+      .slot_prefetch_err_i   (prefetch_err_q),
+      .slot_hdr_err_i        (hdr_err_q),
+      .slot_hdr_corrupt_i    (hdr_corrupt_q),
+      .slot_hdr_match_i      (hdr_match_q),
+      .slot_old_hdr_i        (old_hdr_q),
+      .slot_old_digest_i     (old_crc_q),
+      .slot_old_sig_i        (slot_old_sig),
+      .slot_new_sig_i        (new_crc_q),
+      .slot_enc_i            (enc_q),
+      .issue_valid_i         (head_ready),
+      .issue_ab_i            (order_head),
+      .issue_ready_o         (issue_ready),
+      .commit_valid_o        (commit_valid),
+      .commit_ready_i        (commit_req_ready_i),
+      .commit_ab_o           (commit_ab),
+      .commit_eliminate_o    (commit_eliminate),
+      .commit_partial_o      (commit_partial),
+      .commit_changed_o      (commit_changed),
+      .commit_packed_offset_o(commit_packed_offset),
+      .commit_tile_offset_o  (commit_tile_offset),
+      .commit_body_addr_o    (commit_body_addr),
+      .commit_body_beats_o   (commit_body_beats),
+      .commit_hdr_o          (commit_hdr)
   );
-
-  always_comb begin
-    logic [SIG_BEATS*DATA_W-1:0] new_sig;
-    logic [SIG_BEATS*DATA_W-1:0] old_sig;
-    tile_lens_t new_len;
-    tile_lens_t reserved;
-    new_sig  = new_crc_q[order_head];
-    old_sig  = {old_sig_high_q[order_head], old_sig_low_q[order_head]};
-    new_len  = enc_q[order_head].len;
-    reserved = old_hdr_q[order_head].len;
-    for (int tile = 0; tile < NUM_TILES; tile++) begin
-      head_changed[tile] = (new_sig[CRC_W*tile+:CRC_W] != old_sig[CRC_W*tile+:CRC_W]);
-      head_fits[tile] = (new_len[tile] <= reserved[tile]);
-    end
-  end
-
-  assign crc_equal = (head_changed == '0);
-  assign digest_equal = (old_crc_q[order_head] == hdr_digest(old_hdr_q[order_head]));
-  assign head_trust = !prefetch_err_q[order_head] && hdr_match_q[order_head] && digest_equal;
-  assign head_eliminate = !partial_q[order_head] && info_q[order_head].elim_en && head_trust &&
-      crc_equal;
-
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      compare_ab_q        <= order_head;
-      compare_eliminate_q <= head_eliminate;
-      compare_trust_q     <= head_trust;
-      compare_changed_q   <= head_changed;
-      compare_fits_q      <= head_fits;
-      compare_digest_q    <= ~new_digest_raw;
-    end
-  end
-
-  // tally
-  assign tally_old = old_hdr_q[compare_ab_q];
-  assign tally_old_region = hdr_region(tally_old);
-  assign tally_free_region = region_free(tally_old_region);
-  assign tally_delta = hdr_delta(tally_old) ^ compare_changed_q;
-
-  always_comb begin
-    tile_beats_t beats;
-    beats = tile_beats_q[compare_ab_q];
-    tally_edges[0] = '0;
-    for (int tile = 1; tile < NUM_TILES; tile++) begin
-      tally_edges[tile] = TileBeatsW'(tally_delta[tile] != tally_delta[tile-1]);
-    end
-    for (int tile = 0; tile < NUM_TILES; tile++) begin
-      tally_terms[tile] = compare_changed_q[tile] ? beats[tile] : '0;
-    end
-  end
-
-  assign tally_fit = ((compare_fits_q | ~compare_changed_q) == '1);
-  assign tally_candidate = info_q[compare_ab_q].tile_elim && info_q[compare_ab_q].elim_en &&
-      compare_trust_q && (tally_old.mode == MODE_COMP) && !enc_q[compare_ab_q].solid &&
-      (compare_changed_q != '0) && tally_fit;
-
-  // A corrupt or unread old header names no live region, so the full body goes to region 0 (the
-  // poisoned header goes ahead of it when the read failed).
-  assign tally_region_lost = hdr_corrupt_q[compare_ab_q] || hdr_err_q[compare_ab_q] ||
-      (info_q[compare_ab_q].tile_elim && (tally_old_region == 2'd3));
-  assign tally_full_region = tally_region_lost ? 2'd0 :
-      info_q[compare_ab_q].tile_elim ? tally_free_region : {1'b0, !tally_old.half};
-
-  always_ff @(posedge clk_i) begin
-    if (compare_advance) begin
-      tally_ab_q        <= compare_ab_q;
-      tally_eliminate_q <= compare_eliminate_q;
-      tally_candidate_q <= tally_candidate;
-      tally_changed_q   <= compare_changed_q;
-      tally_delta_q     <= tally_delta;
-      tally_runs_q      <= RunsW'(tree_sum(tally_edges)) + RunsW'(1);
-      tally_beats_q     <= tree_sum(tally_terms);
-      tally_region_q    <= tally_full_region;
-      tally_digest_q    <= compare_digest_q;
-    end
-  end
-
-  // decision
-  assign head_partial = tally_candidate_q && (32'(tally_runs_q) <= MaxRuns) &&
-      (tally_beats_q < enc_q[tally_ab_q].body_beats);
-  assign head_tile_bytes = sb_tile_bytes(info_q[tally_ab_q].sb_fmt);
-  assign head_old_raw = hdr_raw(old_hdr_q[tally_ab_q]);
-  assign head_old_region = hdr_region(old_hdr_q[tally_ab_q]);
-  assign head_raw = head_partial ?
-      (head_old_raw & ~tally_changed_q) | (head_new_raw & tally_changed_q) : head_new_raw;
-
-  always_comb begin
-    tile_lens_t new_len;
-    new_len = enc_q[tally_ab_q].len;
-    for (int tile = 0; tile < NUM_TILES; tile++) begin
-      head_new_raw[tile] = ({1'b0, new_len[tile]} == head_tile_bytes);
-    end
-  end
-
-  // A full or solid commit rewrites every tile, so its changed mask is all ones.
-  always_ff @(posedge clk_i) begin
-    if (tally_advance) begin
-      decision_ab_q        <= tally_ab_q;
-      decision_eliminate_q <= tally_eliminate_q;
-      decision_partial_q   <= head_partial;
-      decision_changed_q   <= head_partial ? tally_changed_q : {NUM_TILES{!tally_eliminate_q}};
-      decision_delta_q     <= head_partial ? tally_delta_q : '0;
-      decision_raw_q       <= head_raw;
-      decision_beats_q     <= head_partial ? tally_beats_q : enc_q[tally_ab_q].body_beats;
-      decision_region_q    <= head_partial ? head_old_region : tally_region_q;
-      decision_digest_q    <= tally_digest_q;
-    end
-  end
-
-  // HEADER COMPLETION
-  always_comb begin
-    new_fields           = '0;
-    new_fields.mode      = enc_q[decision_ab_q].solid ? MODE_SOLID : MODE_COMP;
-    new_fields.format    = info_q[decision_ab_q].sb_fmt.format;
-    new_fields.plane     = info_q[decision_ab_q].sb_fmt.plane;
-    new_fields.sig_valid = 1'b1;
-    new_fields.half      = decision_region_q[0];
-    new_fields.region_hi = decision_region_q[1];
-    new_fields.layout    = info_q[decision_ab_q].tile_elim;
-    new_fields.epoch     = info_q[decision_ab_q].epoch;
-    new_fields.body_page = info_q[decision_ab_q].body_page;
-    if (enc_q[decision_ab_q].solid) begin
-      new_fields.len[3:0] = decision_digest_q;
-      new_fields.colour   = enc_q[decision_ab_q].colour;
-    end else begin
-      new_fields.len = decision_partial_q ? old_hdr_q[decision_ab_q].len : enc_q[decision_ab_q].len;
-      // masks are zero in a two-region header
-      new_fields.colour = info_q[decision_ab_q].tile_elim ?
-          {decision_raw_q, decision_delta_q, decision_digest_q} :
-          COLOUR_W'(decision_digest_q);
-    end
-  end
-
-  assign new_check = hdr_check_code(new_fields);
-
-  // A partial commit names region 0 of the slot, and its tile bursts add their own region.
-  always_comb begin
-    logic [NumRegions-1:0][ADDR_W-1:0] addresses;
-    skf_region_t region;
-    addresses = body_address_q[decision_ab_q];
-    region = decision_partial_q ? 2'd0 : decision_region_q;
-    decision_body_address = addresses[region];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_valid_q <= 1'b0;
-    end else if (commit_free) begin
-      commit_valid_q <= decision_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (decision_advance) begin
-      commit_ab_q         <= decision_ab_q;
-      commit_eliminate_q  <= decision_eliminate_q;
-      commit_partial_q    <= decision_partial_q;
-      commit_changed_q    <= decision_changed_q;
-      commit_body_beats_q <= enc_q[decision_ab_q].solid ? '0 : decision_beats_q;
-      commit_body_addr_q  <= decision_body_address;
-      commit_hdr_q        <= new_fields;
-      commit_hdr_q.check  <= new_check;
-    end
-  end
 
   // COMMIT REQUEST
   // Signatures, addresses and lengths stay in the slot until the handshake, because the buffer
   // cannot start a new prefetch before the commit engine has taken it.
   always_comb begin
     commit_req_o = '0;
-    commit_req_o.ab = commit_ab_q;
-    commit_req_o.key = info_q[commit_ab_q].key;
-    commit_req_o.eliminate = commit_eliminate_q;
-    commit_req_o.merged = partial_q[commit_ab_q];
-    commit_req_o.poison = hdr_err_q[commit_ab_q];
-    commit_req_o.partial = commit_partial_q;
-    commit_req_o.changed = commit_changed_q;
-    commit_req_o.new_len = enc_q[commit_ab_q].len;
-    commit_req_o.packed_offset = packed_offset_q[commit_ab_q];
-    commit_req_o.tile_offset = commit_partial_q ? tile_offset_q[commit_ab_q] :
-        packed_offset_q[commit_ab_q];
-    commit_req_o.hdr_addr = info_q[commit_ab_q].hdr_address;
-    commit_req_o.sig_addr = info_q[commit_ab_q].sig_address;
-    commit_req_o.body_addr = commit_body_addr_q;
-    commit_req_o.body_beats = commit_body_beats_q;
-    commit_req_o.sb_bytes = (SB_OFS_W + 1)'(1) << sb_shift(info_q[commit_ab_q].sb_fmt);
-    commit_req_o.hdr = commit_hdr_q;
-    commit_req_o.sig = new_crc_q[commit_ab_q];
+    commit_req_o.ab = commit_ab;
+    commit_req_o.key = info_q[commit_ab].key;
+    commit_req_o.eliminate = commit_eliminate;
+    commit_req_o.merged = partial_q[commit_ab];
+    commit_req_o.poison = hdr_err_q[commit_ab];
+    commit_req_o.partial = commit_partial;
+    commit_req_o.changed = commit_changed;
+    commit_req_o.new_len = enc_q[commit_ab].len;
+    commit_req_o.packed_offset = commit_packed_offset;
+    commit_req_o.tile_offset = commit_tile_offset;
+    commit_req_o.hdr_addr = info_q[commit_ab].hdr_address;
+    commit_req_o.sig_addr = info_q[commit_ab].sig_address;
+    commit_req_o.body_addr = commit_body_addr;
+    commit_req_o.body_beats = commit_body_beats;
+    commit_req_o.sb_bytes = (SB_OFS_W + 1)'(1) << sb_shift(info_q[commit_ab].sb_fmt);
+    commit_req_o.hdr = commit_hdr;
+    commit_req_o.sig = new_crc_q[commit_ab];
   end
 
-  assign commit_req_valid_o = commit_valid_q;
+  assign commit_req_valid_o = commit_valid;
 
   // STATUS
   assign idle_o = (active_q == '0);
@@ -1037,14 +690,14 @@ module skf_sig_cache #(
   ));
   a_commit_prefetched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_req_valid_o |-> active_q[commit_ab_q] && sig_done_q[commit_ab_q] &&
-                   hdr_done_q[commit_ab_q] && enc_result_q[commit_ab_q]);
+                   commit_req_valid_o |-> active_q[commit_ab] && sig_done_q[commit_ab] &&
+                   hdr_done_q[commit_ab] && enc_result_q[commit_ab]);
   a_no_elim_merged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_req_valid_o && commit_req_o.merged |-> !commit_req_o.eliminate);
   a_no_elim_failed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_req_valid_o && prefetch_err_q[commit_ab_q] |-> !commit_req_o.eliminate);
+                   commit_req_valid_o && prefetch_err_q[commit_ab] |-> !commit_req_o.eliminate);
   a_order_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= OrderCountW'(NumAb));
   a_prefetch_fill_active :
@@ -1061,17 +714,15 @@ module skf_sig_cache #(
                    !hdr_plan_q[hdr_beat_ab_q]);
   a_hdr_plan_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hdr_prefix_valid_q |-> active_q[hdr_prefix_ab_q] &&
-                   hdr_done_q[hdr_prefix_ab_q] && !hdr_plan_q[hdr_prefix_ab_q]);
+                   hdr_plan_valid |-> active_q[hdr_plan_ab] && hdr_done_q[hdr_plan_ab] &&
+                   !hdr_plan_q[hdr_plan_ab]);
   a_enc_plan_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   enc_scan_valid_q |-> active_q[enc_scan_ab_q] &&
-                   enc_result_q[enc_scan_ab_q] && !enc_plan_q[enc_scan_ab_q]);
-  a_packed_total :
+                   enc_plan_valid |-> active_q[enc_plan_ab] && enc_result_q[enc_plan_ab] &&
+                   !enc_plan_q[enc_plan_ab]);
+  a_commit_planned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   enc_scan_valid_q && !enc_q[enc_scan_ab_q].solid |->
-                   ((enc_prefix.total + SumW'(BEAT_BYTES - 1)) >> BEAT_SHIFT) ==
-                   SumW'(enc_q[enc_scan_ab_q].body_beats));
+                   commit_req_valid_o |-> hdr_plan_q[commit_ab] && enc_plan_q[commit_ab]);
 
   // commit invariants
   function automatic logic changed_fit(logic [NUM_TILES-1:0] changed, tile_lens_t new_len,
@@ -1097,20 +748,20 @@ module skf_sig_cache #(
   logic [15:0] commit_check;
   logic [ADDR_W-1:0] commit_body_expect;
 
-  assign commit_three = info_q[commit_ab_q].tile_elim;
+  assign commit_three = info_q[commit_ab].tile_elim;
   assign commit_written = commit_req_valid_o && !commit_req_o.eliminate;
   assign commit_fit = changed_fit(commit_req_o.changed, commit_req_o.new_len, commit_req_o.hdr.len);
   assign commit_runs = mask_runs(commit_delta);
   assign commit_region = hdr_region(commit_req_o.hdr);
-  assign commit_old_region = hdr_region(old_hdr_q[commit_ab_q]);
+  assign commit_old_region = hdr_region(old_hdr_q[commit_ab]);
   assign commit_body_region = commit_req_o.partial ? 2'd0 : commit_region;
   assign commit_delta = hdr_delta(commit_req_o.hdr);
-  assign commit_old_delta = hdr_delta(old_hdr_q[commit_ab_q]);
-  assign commit_fault = hdr_field_fault(commit_req_o.hdr, info_q[commit_ab_q].sb_fmt, commit_three);
+  assign commit_old_delta = hdr_delta(old_hdr_q[commit_ab]);
+  assign commit_fault = hdr_field_fault(commit_req_o.hdr, info_q[commit_ab].sb_fmt, commit_three);
   assign commit_check = hdr_check_code(commit_req_o.hdr);
   assign commit_body_expect = skf_pkg::body_addr(
       desc_i[commit_req_o.key.surf],
-      info_q[commit_ab_q].sb_fmt,
+      info_q[commit_ab].sb_fmt,
       commit_req_o.key.sb,
       commit_body_region
   );
@@ -1123,8 +774,8 @@ module skf_sig_cache #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_req_valid_o && commit_req_o.partial |->
                    !commit_req_o.poison && !commit_req_o.eliminate &&
-                   !enc_q[commit_ab_q].solid && (commit_req_o.hdr.mode == MODE_COMP) &&
-                   commit_three && info_q[commit_ab_q].elim_en && !prefetch_err_q[commit_ab_q]);
+                   !enc_q[commit_ab].solid && (commit_req_o.hdr.mode == MODE_COMP) &&
+                   commit_three && info_q[commit_ab].elim_en && !prefetch_err_q[commit_ab]);
   a_partial_runs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_req_valid_o && commit_req_o.partial |->
@@ -1132,18 +783,18 @@ module skf_sig_cache #(
   a_partial_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_req_valid_o && commit_req_o.partial |->
-                   commit_req_o.body_beats < enc_q[commit_ab_q].body_beats);
+                   commit_req_o.body_beats < enc_q[commit_ab].body_beats);
   a_partial_place :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_req_valid_o && commit_req_o.partial |->
-                   (commit_req_o.body_addr == body_address_q[commit_ab_q][0]) &&
+                   (commit_req_o.body_addr == body_address_q[commit_ab][0]) &&
                    (commit_region == commit_old_region) &&
-                   (commit_req_o.hdr.len == old_hdr_q[commit_ab_q].len) &&
+                   (commit_req_o.hdr.len == old_hdr_q[commit_ab].len) &&
                    (commit_delta == (commit_old_delta ^ commit_req_o.changed)));
   a_full_place :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_written && !commit_req_o.partial |->
-                   (commit_req_o.body_addr == body_address_q[commit_ab_q][commit_region]) &&
+                   (commit_req_o.body_addr == body_address_q[commit_ab][commit_region]) &&
                    (commit_req_o.changed == '1));
   a_body_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
