@@ -1,15 +1,16 @@
 # CLOCKS
 # The SoC registers behind the ports hang on the same clock tree as ours, so they see the clock as late as our
-# registers do. Two virtual clocks carry that edge as source latency, which stays once the tree is built. Their
-# figures are the routed tree's insertion delay at the registers behind the ports: 385 ps at WC for the -max
-# delays, because setup is signed off there, and 248 ps at BC for the -min delays, because hold is. The tree is
-# 137 ps slower at WC, so a single figure would ease setup or hold at one corner. The cost is 137 ps of extra hold
-# on the inputs at WC.
+# registers at the ports do. Two virtual clocks carry that edge as source latency, which stays once the tree is
+# built: 423 ps at WC for the -max delays, because setup is signed off there, and 246 ps at BC for the -min
+# delays, because hold is. The release 1.1 layout (make pnr) measures the tree at 423 to 489 ps at WC and 246 to
+# 296 ps at BC.
+# The figures are the early end of each range, because the registers at the ports sit at the early end of the
+# tree and the register files at its late end. The cost is 177 ps of extra hold on the inputs at WC.
 # Before the tree clk_i is ideal, and the WC figure as its network latency gives setup the relation that the
 # tree will give. Hold is repaired only on the built tree.
 # Each -min delay names the other SoC clock, with -add_delay so that the port keeps its -max delay.
-set soc_latency_late 385
-set soc_latency_early 248
+set soc_latency_late 423
+set soc_latency_early 246
 create_clock -name clk_i -period 3000 [get_ports clk_i]
 set_clock_latency $soc_latency_late [get_clocks clk_i]
 create_clock -name clk_soc_late -period 3000
@@ -38,32 +39,34 @@ set unit_outputs [delete_from_list [all_outputs] \
 # 30% of the period (900 ps). The earliest change is that slice's clock-to-q (50 ps).
 set_input_delay -clock clk_soc_late -max 900 $slave_inputs
 set_input_delay -clock clk_soc_early -add_delay -min 50 $slave_inputs
-# The responses go back through the crossbar to a register slice, 900 ps with its setup. Its hold time is 20 ps.
+# The responses go back through the crossbar to a register slice, 900 ps with its setup. Its hold time of 20 ps
+# is a -min delay of -20 ps, because no minimum delay of the crossbar is counted on.
 set_output_delay -clock clk_soc_late -max 900 $slave_outputs
-set_output_delay -clock clk_soc_early -add_delay -min 20 $slave_outputs
+set_output_delay -clock clk_soc_early -add_delay -min -20 $slave_outputs
 
 # AXI MASTER
 # The memory responses come from the interconnect's register slice towards DRAM, 900 ps through its
 # crossbar, earliest at its clock-to-q (50 ps).
 set_input_delay -clock clk_soc_late -max 900 $master_inputs
 set_input_delay -clock clk_soc_early -add_delay -min 50 $master_inputs
-# The requests cross the interconnect to its input slice, 900 ps with setup, and hold 20 ps.
+# The requests cross the interconnect to its input slice, 900 ps with setup, and hold 20 ps (-min -20).
 set_output_delay -clock clk_soc_late -max 900 $master_outputs
-set_output_delay -clock clk_soc_early -add_delay -min 20 $master_outputs
+set_output_delay -clock clk_soc_early -add_delay -min -20 $master_outputs
 
 # APB
 # The bridge decodes the peripheral select after its own registers, 900 ps, earliest at clock-to-q (50 ps).
 set_input_delay -clock clk_soc_late -max 900 $apb_inputs
 set_input_delay -clock clk_soc_early -add_delay -min 50 $apb_inputs
-# PRDATA, PREADY and PSLVERR go through the bridge's read multiplexer, 900 ps with setup, and hold 20 ps.
+# PRDATA, PREADY and PSLVERR go through the bridge's read multiplexer, 900 ps with setup, and hold 20 ps
+# (-min -20).
 set_output_delay -clock clk_soc_late -max 900 $apb_outputs
-set_output_delay -clock clk_soc_early -add_delay -min 20 $apb_outputs
+set_output_delay -clock clk_soc_early -add_delay -min -20 $apb_outputs
 
 # INTERRUPT
 # The interrupt controller samples irq_o in this clock domain after its wire across the SoC (900 ps), with a
-# hold time of 20 ps.
+# hold time of 20 ps (-min -20).
 set_output_delay -clock clk_soc_late -max 900 $irq_output
-set_output_delay -clock clk_soc_early -add_delay -min 20 $irq_output
+set_output_delay -clock clk_soc_early -add_delay -min -20 $irq_output
 
 # RESET
 # The deasserting edge comes from the SoC's reset synchronizer on this clock and its distribution (900 ps),
@@ -77,7 +80,7 @@ set_input_delay -clock clk_soc_early -add_delay -min 50 $reset_input
 set_input_delay -clock clk_soc_late -max 900 $unit_inputs
 set_input_delay -clock clk_soc_early -add_delay -min 50 $unit_inputs
 set_output_delay -clock clk_soc_late -max 900 $unit_outputs
-set_output_delay -clock clk_soc_early -add_delay -min 20 $unit_outputs
+set_output_delay -clock clk_soc_early -add_delay -min -20 $unit_outputs
 
 # PORT LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk_i]]
