@@ -2,6 +2,7 @@ const
   WRITES: 2;                 -- client writes of X
   READS: 2;                  -- client reads of X, one in flight at a time
   READ_ERRORS: 2;            -- on old header reads, so the retry can fail too
+  RESETS: 1;
 
   -- 1 registers a reader at acceptance instead of at the end of its hazard
   -- wait, the earlier form, which deadlocks
@@ -11,75 +12,99 @@ const
   -- 1 drains every unit.
   GLOBAL_DRAIN: 1;
 
+  -- 1 is a surface with tile_elim set (three regions, partial commits),
+  -- 0 the two-half surface of the first release
+  TILE_ELIM: 1;
+
+  -- A commit that may go partial may also go full, which covers the beat
+  -- rule and the run limit. 0 always takes the partial commit.
+  EITHER_COMMIT: 1;
+
+  -- Checks of the checks. 1 sets WSTRB on whole beats of a tile burst, 1
+  -- ends a reader's registration with its first body run.
+  WHOLE_BEAT_STROBE: 0;
+  UNREGISTER_PER_RUN: 0;
+
+  -- Start layouts, first 1 to 4 of: tiles in base and delta region, tile 0
+  -- in the delta region over a padded tile 1, one base region, solid.
+  START_LAYOUTS: 4;
+  RAW_TILE_0: 0;             -- 1 lets client writes store tile 0 raw
+
 type
-  -- Bit 0 is the low half of the SB and bit 1 the high half. Values 0 and 3
-  -- are solid. A partial write sets bit 1 only and merges bit 0 from memory.
-  value_t: 0..3;
+  -- An SB has two tiles. A tile holds 0 (flat), 1 (coded) or 2 (noise,
+  -- stored raw). The SB is solid when both tiles are flat. A partial client
+  -- write sets tile 1 only and merges tile 0 from memory.
+  tile_t: 0..1;
+  value_t: 0..2;
+  seen_t: 0..3;              -- 3 is bytes that decode to no tile record
+  sb_t: array [tile_t] of value_t;
+  seen_sb_t: array [tile_t] of seen_t;
+
+  -- A region is four units, T is two units and a beat two units. A unit
+  -- holds tile * 3 + value of the record that wrote it, and is undefined
+  -- when it holds padding, a tail or bytes no header can reach.
+  region_t: 0..2;
+  unit_t: 0..3;
+  length_t: 1..2;
+  tag_t: 0..5;
+
   -- two descriptor images, so FRAME can move the surface to other buffers
   image_t: 0..1;
-  half_t: 0..1;
   version_t: 0..WRITES;
   entry_t: 1..2;             -- assembly buffer and its commit entry
 
+  -- Length is the reservation R of a three-region header. A solid header
+  -- leaves length, delta and raw undefined, and its colour is flat.
   header_t: record
     corrupt: boolean;        -- bad check code, as the poisoned header has
     solid: boolean;
-    half: half_t;
-    colour: value_t;
-    digest: value_t;         -- content the signatures were computed from
+    region: region_t;
+    len: array [tile_t] of length_t;
+    delta: array [tile_t] of boolean;
+    raw: array [tile_t] of boolean;
+    digest: sb_t;            -- content the signatures were computed from
     sig_valid: boolean;
     epoch: 0..1;
   end;
 
   memory_t: record
     header: header_t;
-    body: array [half_t] of value_t;
-    sig: value_t;
+    body: array [region_t] of array [unit_t] of tag_t;
+    sig: sb_t;
   end;
 
-  -- request in flight, response in flight, error response in flight
-  msg_t: enum { M_IDLE, M_REQ, M_RSP, M_ERR };
+  msg_t: enum { M_IDLE, M_REQ, M_DONE };
 
-  read_msg_t: record
-    state: msg_t;
-    data: value_t;
-  end;
+  kind_t: enum { K_FULL, K_PARTIAL, K_SOLID };
 
-  header_msg_t: record
-    state: msg_t;
-    header: header_t;
-  end;
-
-  phase_t: enum { P_FREE, P_FILL, P_MERGE, P_WAIT_READER, P_POISON, P_WRITE, P_HEADER };
+  phase_t: enum { P_FREE, P_FILL, P_MERGE, P_WAIT_READER, P_POISON, P_WRITE };
 
   entry_rec_t: record
     phase: phase_t;
     image: image_t;
     epoch: 0..1;
     first: version_t;        -- first B posted into this buffer
-    data: value_t;
-    low_valid: boolean;
+    data: sb_t;
+    low_valid: boolean;      -- tile 0 written or merged
     closed: boolean;
     merged: boolean;
     older_write: boolean;    -- the other entry holds an older write of X
     prefetched: boolean;
-    sig_fetch: read_msg_t;
-    hdr_fetch: header_msg_t;
+    prefetch: msg_t;         -- old signatures and header
     hdr_retried: boolean;
     hdr_failed: boolean;     -- both old header reads failed
-    old_sig: value_t;
+    old_sig: sb_t;
     old_header: header_t;
-    body_fetch: read_msg_t;
+    body_fetch: msg_t;
+    kind: kind_t;
+    changed: array [tile_t] of boolean;
     new_header: header_t;
     poison_write: msg_t;
-    body_write: msg_t;
+    body_write: array [tile_t] of msg_t;   -- tile bursts, or the body in 0
     sig_write: msg_t;
-    hdr_write: msg_t;
-    body_done: boolean;
-    sig_done: boolean;
   end;
 
-  read_phase_t: enum { R_IDLE, R_HAZARD, R_SLOT, R_HEADER, R_BODY, R_RETURN };
+  read_phase_t: enum { R_IDLE, R_HAZARD, R_HEADER, R_BODY };
 
   reader_t: record
     phase: read_phase_t;
@@ -87,25 +112,27 @@ type
     oldest: version_t;       -- version of the last B at acceptance
     waits: array [entry_t] of boolean;
     registered: boolean;
-    half: half_t;
-    hdr_fetch: header_msg_t;
-    body_fetch: read_msg_t;
+    header: header_t;        -- header the body fetch follows
+    run: tile_t;             -- first tile of the run in flight
+    tiles: seen_sb_t;
   end;
 
   slot_t: record
     valid: boolean;
     stale: boolean;
     ready: boolean;
-    data: value_t;
+    data: sb_t;
   end;
 
 var
   memory: array [image_t] of memory_t;
-  history: array [image_t] of array [version_t] of value_t;
+  history: array [image_t] of array [version_t] of sb_t;
+  history_error: array [image_t] of array [version_t] of boolean;   -- reads as SLVERR
   last_b: array [image_t] of version_t;
   writes_done: 0..WRITES;
   reads_done: 0..READS;
   read_errors_done: 0..READ_ERRORS;
+  resets_done: 0..RESETS;
 
   active: image_t;
   epoch: 0..1;
@@ -118,35 +145,106 @@ var
   cache_valid: boolean;
   cache_header: header_t;
 
--- HELPERS
+-- LAYOUT
 
-function is_solid(v: value_t): boolean;
+function is_solid(d: sb_t): boolean;
 begin
-  return v = 0 | v = 3;
+  return d[0] = 0 & d[1] = 0;
 end;
 
-function decoded(m: memory_t): value_t;
-var v: value_t;
+function record_length(v: value_t): length_t;
 begin
-  if m.header.corrupt then
-    error "decode of the poisoned header";
-  endif;
-  if m.header.solid then
-    return m.header.colour;
-  endif;
-  if isundefined(m.body[m.header.half]) then
-    error "header names a body half that was never written";
-  endif;
-  v := m.body[m.header.half];
-  return v;
+  return (v = 2) ? 2 : 1;
 end;
 
-function seen_since(i: image_t; oldest: version_t; v: value_t): boolean;
+function tag(t: tile_t; v: value_t): tag_t;
 begin
-  return exists k: version_t do
-    k >= oldest & k <= last_b[i] & history[i][k] = v
+  return t * 3 + v;
+end;
+
+function offset(h: header_t; t: tile_t): unit_t;
+begin
+  return (t = 0) ? 0 : h.len[0];
+end;
+
+function tile_region(h: header_t; t: tile_t): region_t;
+begin
+  if TILE_ELIM = 1 & h.delta[t] then
+    return (h.region + 1) % 3;
+  endif;
+  return h.region;
+end;
+
+function stored_raw(h: header_t; t: tile_t): boolean;
+begin
+  if TILE_ELIM = 1 then
+    return h.raw[t];
+  endif;
+  return h.len[t] = 2;
+end;
+
+-- A header makes live the reservation of every tile in the region that
+-- holds it. A corrupt or solid header makes no byte live.
+function live(h: header_t; g: region_t; u: unit_t): boolean;
+begin
+  if h.corrupt | h.solid then
+    return false;
+  endif;
+  return exists t: tile_t do
+    tile_region(h, t) = g & offset(h, t) <= u & u < offset(h, t) + h.len[t]
   endexists;
 end;
+
+function single_run(h: header_t): boolean;
+begin
+  return TILE_ELIM = 0 | h.delta[0] = h.delta[1];
+end;
+
+function tile_at(i: image_t; h: header_t; t: tile_t): seen_t;
+var g: region_t;
+    o: unit_t;
+    u: tag_t;
+begin
+  g := tile_region(h, t);
+  o := offset(h, t);
+  if isundefined(memory[i].body[g][o]) then
+    return 3;
+  endif;
+  u := memory[i].body[g][o];
+  if stored_raw(h, t) then
+    if u != tag(t, 2) | isundefined(memory[i].body[g][o + 1]) then
+      return 3;
+    endif;
+    if memory[i].body[g][o + 1] != tag(t, 2) then
+      return 3;
+    endif;
+    return 2;
+  endif;
+  if u / 3 != t | u % 3 = 2 then
+    return 3;
+  endif;
+  return u % 3;
+end;
+
+function decode(i: image_t; h: header_t): seen_sb_t;
+var d: seen_sb_t;
+begin
+  for t: tile_t do
+    if h.solid then
+      d[t] := h.digest[t];
+    else
+      d[t] := tile_at(i, h, t);
+    endif;
+  endfor;
+  return d;
+end;
+
+function same(d: seen_sb_t; v: sb_t): boolean;
+begin
+  return forall t: tile_t do d[t] = v[t] endforall;
+end;
+
+-- HELPERS
 
 function entry_busy(e: entry_t): boolean;
 begin
@@ -171,14 +269,73 @@ begin
   endexists;
 end;
 
+function image_matches(i: image_t; k: version_t; failed: boolean; d: seen_sb_t): boolean;
+begin
+  if history_error[i][k] then
+    return failed;
+  endif;
+  return !failed & same(d, history[i][k]);
+end;
+
+function memory_matches(i: image_t; k: version_t): boolean;
+begin
+  if memory[i].header.corrupt then
+    return history_error[i][k];
+  endif;
+  return image_matches(i, k, false, decode(i, memory[i].header));
+end;
+
 -- SLVERR from the poisoned header stands for no image while its commit is
 -- in flight.
 function holds_posted_image(i: image_t): boolean;
 begin
-  if memory[i].header.corrupt then
-    return poison_in_flight(i);
+  if memory[i].header.corrupt & poison_in_flight(i) then
+    return true;
   endif;
-  return exists k: version_t do k <= last_b[i] & history[i][k] = decoded(memory[i]) endexists;
+  return exists k: version_t do k <= last_b[i] & memory_matches(i, k) endexists;
+end;
+
+function seen_since(i: image_t; oldest: version_t; failed: boolean; d: seen_sb_t): boolean;
+begin
+  return exists k: version_t do
+    k >= oldest & k <= last_b[i] & image_matches(i, k, failed, d)
+  endexists;
+end;
+
+-- A unit is kept while a header anywhere in the block or in memory can
+-- reach it. Bytes no header reaches are forgotten, so states differ only in
+-- bytes that some read can return.
+function reachable(i: image_t; g: region_t; u: unit_t): boolean;
+begin
+  if live(memory[i].header, g, u) then
+    return true;
+  endif;
+  if i = active & cache_valid then
+    if live(cache_header, g, u) then return true; endif;
+  endif;
+  if reader.phase = R_BODY & reader.image = i then
+    if live(reader.header, g, u) then return true; endif;
+  endif;
+  return exists e: entry_t do
+    entry_busy(e) & entry[e].image = i
+    & ((!isundefined(entry[e].old_header.solid) & live(entry[e].old_header, g, u))
+       | (!isundefined(entry[e].new_header.solid) & live(entry[e].new_header, g, u)))
+  endexists;
+end;
+
+procedure forget_unreachable();
+begin
+  for i: image_t do
+    if !isundefined(memory[i].header.corrupt) then
+      for g: region_t do
+        for u: unit_t do
+          if !isundefined(memory[i].body[g][u]) & !reachable(i, g, u) then
+            undefine memory[i].body[g][u];
+          endif;
+        endfor;
+      endfor;
+    endif;
+  endfor;
 end;
 
 procedure clear_entry(e: entry_t);
@@ -193,23 +350,20 @@ begin
   undefine entry[e].first;
   undefine entry[e].older_write;
   undefine entry[e].prefetched;
-  entry[e].sig_fetch.state := M_IDLE;
-  undefine entry[e].sig_fetch.data;
-  entry[e].hdr_fetch.state := M_IDLE;
-  undefine entry[e].hdr_fetch.header;
+  entry[e].prefetch := M_IDLE;
   undefine entry[e].hdr_retried;
   undefine entry[e].hdr_failed;
   undefine entry[e].old_sig;
   undefine entry[e].old_header;
-  entry[e].body_fetch.state := M_IDLE;
-  undefine entry[e].body_fetch.data;
+  entry[e].body_fetch := M_IDLE;
+  undefine entry[e].kind;
+  undefine entry[e].changed;
   undefine entry[e].new_header;
   entry[e].poison_write := M_IDLE;
-  entry[e].body_write := M_IDLE;
+  for t: tile_t do
+    entry[e].body_write[t] := M_IDLE;
+  endfor;
   entry[e].sig_write := M_IDLE;
-  entry[e].hdr_write := M_IDLE;
-  undefine entry[e].body_done;
-  undefine entry[e].sig_done;
 end;
 
 procedure clear_reader();
@@ -221,11 +375,9 @@ begin
     reader.waits[e] := false;
   endfor;
   reader.registered := false;
-  undefine reader.half;
-  reader.hdr_fetch.state := M_IDLE;
-  undefine reader.hdr_fetch.header;
-  reader.body_fetch.state := M_IDLE;
-  undefine reader.body_fetch.data;
+  undefine reader.header;
+  undefine reader.run;
+  undefine reader.tiles;
 end;
 
 procedure drop_slot();
@@ -264,11 +416,11 @@ begin
   end_wait(e);
 end;
 
--- A partial write whose old header read failed twice fills its low half with
--- zeros, so the golden image takes them from its first B on. Every B in
--- that buffer was partial. A later B sits in the other buffer, which waits in
--- FILL, and was partial when that buffer still lacks its low half.
-procedure zero_low_half(e: entry_t);
+-- A partial write whose old header is corrupt or could not be read fills
+-- tile 0 with zeros, so the golden image takes them from its first B on.
+-- Every B in that buffer was partial. A later B sits in the other buffer,
+-- which waits in FILL, and was partial when that buffer still lacks tile 0.
+procedure zero_tile_0(e: entry_t);
 var i: image_t;
 begin
   i := entry[e].image;
@@ -279,10 +431,11 @@ begin
             & entry[o].low_valid
           endexists then
       if k = entry[e].first then
-        history[i][k] := 2 * (history[i][k] / 2);
+        history[i][k][0] := 0;
       else
-        history[i][k] := (history[i][k - 1] % 2) + 2 * (history[i][k] / 2);
+        history[i][k][0] := history[i][k - 1][0];
       endif;
+      history_error[i][k] := false;
     endif;
   endfor;
 end;
@@ -292,35 +445,59 @@ var h: header_t;
 begin
   h.corrupt := true;
   h.solid := false;
-  h.half := 0;
-  h.colour := 0;
-  h.digest := 0;
+  h.region := 0;
+  for t: tile_t do
+    h.len[t] := 1;
+    h.delta[t] := false;
+    h.raw[t] := false;
+    h.digest[t] := 0;
+  endfor;
   h.sig_valid := false;
   h.epoch := 0;
   return h;
 end;
 
-procedure init_image(i: image_t; v: value_t);
+procedure write_record(i: image_t; g: region_t; o: unit_t; t: tile_t; v: value_t);
 begin
-  memory[i].header.corrupt := false;
-  memory[i].header.solid := is_solid(v);
-  memory[i].header.half := 0;
-  memory[i].header.digest := v;
-  memory[i].header.sig_valid := true;
-  memory[i].header.epoch := 0;
+  memory[i].body[g][o] := tag(t, v);
+  if v = 2 then
+    memory[i].body[g][o + 1] := tag(t, v);
+  endif;
+end;
+
+-- Memory image of an SB written by a full commit into region b, with delta
+-- bits d and tiles padded to raw size where p is set.
+procedure init_image(i: image_t; v: sb_t; b: region_t; d: array [tile_t] of boolean;
+                     p: array [tile_t] of boolean);
+var h: header_t;
+begin
+  h.corrupt := false;
+  h.solid := is_solid(v);
+  h.region := b;
+  h.digest := v;
+  h.sig_valid := true;
+  h.epoch := 0;
+  if !h.solid then
+    for t: tile_t do
+      h.len[t] := (p[t] | v[t] = 2) ? 2 : 1;
+      h.delta[t] := d[t];
+      h.raw[t] := TILE_ELIM = 1 & v[t] = 2;
+    endfor;
+  endif;
+  memory[i].header := h;
   memory[i].sig := v;
-  undefine memory[i].body[1];
-  if is_solid(v) then
-    memory[i].header.colour := v;
-    undefine memory[i].body[0];
-  else
-    memory[i].header.colour := 0;
-    memory[i].body[0] := v;
+  undefine memory[i].body;
+  if !h.solid then
+    for t: tile_t do
+      write_record(i, tile_region(h, t), offset(h, t), t, v[t]);
+    endfor;
   endif;
   history[i][0] := v;
+  history_error[i][0] := false;
   for k: version_t do
     if k != 0 then
       undefine history[i][k];
+      undefine history_error[i][k];
     endif;
   endfor;
   last_b[i] := 0;
@@ -333,16 +510,41 @@ end;
 
 -- START
 
-ruleset a: value_t do
+-- Region 0 is the base of every start layout, so a poisoned commit's body
+-- lands on live tiles of the base, of the delta region, or on none.
+ruleset layout: 1..START_LAYOUTS do
 startstate "memory holds an earlier frame"
+var v: sb_t;
+    d: array [tile_t] of boolean;
+    p: array [tile_t] of boolean;
 begin
-  init_image(0, a);
+  d[0] := TILE_ELIM = 1 & layout = 2;
+  d[1] := TILE_ELIM = 1 & layout = 1;
+  p[0] := false;
+  p[1] := TILE_ELIM = 1 & layout = 2;
+  switch layout
+  case 1:
+    v[0] := 1;
+    v[1] := 2;
+  case 2:
+    v[0] := 1;
+    v[1] := 1;
+  case 3:
+    v[0] := 0;
+    v[1] := 1;
+  else
+    v[0] := 0;
+    v[1] := 0;
+  endswitch;
+  init_image(0, v, 0, d, p);
   undefine memory[1];
   undefine history[1];
+  undefine history_error[1];
   undefine last_b[1];
   writes_done := 0;
   reads_done := 0;
   read_errors_done := 0;
+  resets_done := 0;
   active := 0;
   epoch := 0;
   hold := false;
@@ -359,32 +561,25 @@ endruleset;
 -- CLIENT WRITES
 
 -- The B of a write is posted once its data is in a buffer, so the golden
--- image advances here.
-ruleset full: boolean; v: value_t do
+-- image advances here. A partial write sets tile 1 (v1).
+ruleset full: boolean; v0: value_t; v1: value_t do
 rule "write accepted"
-  writes_done < WRITES & !hold & (full | v <= 1)
+  writes_done < WRITES & !hold & (full | v0 = 0) & (v0 != 2 | RAW_TILE_0 = 1)
 ==>
 var joined: boolean;
-    new_value: value_t;
-    prior: value_t;
+    prior: sb_t;
+    i: image_t;
 begin
-  prior := history[active][last_b[active]];
-  if full then
-    new_value := v;
-  else
-    new_value := (prior % 2) + 2 * v;
-  endif;
-
+  i := active;
   joined := false;
   for e: entry_t do
     if entry[e].phase = P_FILL & !entry[e].closed & !joined then
       joined := true;
       if full then
-        entry[e].data := v;
+        entry[e].data[0] := v0;
         entry[e].low_valid := true;
-      else
-        entry[e].data := (entry[e].data % 2) + 2 * v;
       endif;
+      entry[e].data[1] := v1;
       entry[e].closed := entry[e].low_valid;
     endif;
   endfor;
@@ -394,14 +589,13 @@ begin
       if !entry_busy(e) & !joined then
         joined := true;
         entry[e].phase := P_FILL;
-        entry[e].image := active;
+        entry[e].image := i;
         entry[e].epoch := epoch;
-        entry[e].first := last_b[active] + 1;
+        entry[e].first := last_b[i] + 1;
         if full then
-          entry[e].data := v;
-        else
-          entry[e].data := 2 * v;
+          entry[e].data[0] := v0;
         endif;
+        entry[e].data[1] := v1;
         entry[e].low_valid := full;
         entry[e].closed := full;
         entry[e].merged := false;
@@ -415,8 +609,17 @@ begin
   endif;
   assert joined "no free assembly buffer for the second write";
 
-  last_b[active] := last_b[active] + 1;
-  history[active][last_b[active]] := new_value;
+  -- A partial write over an image that reads as SLVERR merges zeros.
+  prior := history[i][last_b[i]];
+  if full then
+    prior[0] := v0;
+  elsif history_error[i][last_b[i]] then
+    prior[0] := 0;
+  endif;
+  prior[1] := v1;
+  last_b[i] := last_b[i] + 1;
+  history[i][last_b[i]] := prior;
+  history_error[i][last_b[i]] := false;
   writes_done := writes_done + 1;
 end;
 endruleset;
@@ -433,78 +636,146 @@ endruleset;
 
 -- WRITE PIPELINE
 
+function trusted(e: entry_t): boolean;
+var h: header_t;
+begin
+  if entry[e].hdr_failed then
+    return false;
+  endif;
+  h := entry[e].old_header;
+  return !h.corrupt & entry[e].old_sig = h.digest & h.sig_valid & h.epoch = entry[e].epoch;
+end;
+
+function changed_tile(e: entry_t; t: tile_t): boolean;
+begin
+  return entry[e].data[t] != entry[e].old_sig[t];
+end;
+
+-- A changed tile fits when its record is no longer than the reservation,
+-- so a raw tile fits only a raw-size reservation.
+function partial_allowed(e: entry_t): boolean;
+var h: header_t;
+begin
+  if TILE_ELIM = 0 | !trusted(e) then
+    return false;
+  endif;
+  h := entry[e].old_header;
+  return !h.solid & !is_solid(entry[e].data)
+       & (exists t: tile_t do changed_tile(e, t) endexists)
+       & forall t: tile_t do
+           changed_tile(e, t) -> record_length(entry[e].data[t]) <= h.len[t]
+         endforall;
+end;
+
+-- Region of a full or solid commit: the free region, or region 0 after a
+-- failed or corrupt old header.
+function full_region(e: entry_t): region_t;
+var h: header_t;
+begin
+  if entry[e].hdr_failed then
+    return 0;
+  endif;
+  h := entry[e].old_header;
+  if h.corrupt then
+    return 0;
+  endif;
+  if TILE_ELIM = 1 then
+    return (h.region + 2) % 3;
+  endif;
+  return 1 - h.region;
+end;
+
 ruleset e: entry_t do
 rule "prefetch old signatures and header"
   entry[e].phase = P_FILL & !entry[e].prefetched & !entry[e].older_write
 ==>
 begin
   entry[e].prefetched := true;
-  entry[e].sig_fetch.state := M_REQ;
-  entry[e].hdr_fetch.state := M_REQ;
+  entry[e].prefetch := M_REQ;
   entry[e].hdr_retried := false;
   entry[e].hdr_failed := false;
 end;
 
-rule "merge or decide"
-  entry[e].phase = P_FILL & entry[e].closed & !entry[e].older_write
-  & entry[e].prefetched
-  & entry[e].sig_fetch.state = M_IDLE & entry[e].hdr_fetch.state = M_IDLE
+-- Tile 0 of a partial write comes from the old image: the colour of a solid
+-- header, zeros for a corrupt or unread one, or the old body.
+rule "merge"
+  entry[e].phase = P_FILL & entry[e].closed & !entry[e].older_write & !entry[e].low_valid
+  & entry[e].prefetched & entry[e].prefetch = M_DONE
+==>
+begin
+  if entry[e].hdr_failed | entry[e].old_header.corrupt then
+    entry[e].data[0] := 0;
+    entry[e].low_valid := true;
+    entry[e].merged := true;
+    zero_tile_0(e);
+  elsif entry[e].old_header.solid then
+    entry[e].data[0] := entry[e].old_header.digest[0];
+    entry[e].low_valid := true;
+    entry[e].merged := true;
+  else
+    entry[e].phase := P_MERGE;
+    entry[e].body_fetch := M_REQ;
+  endif;
+end;
+
+-- Elimination, then a partial commit, then a full or solid one.
+ruleset go_full: boolean do
+rule "decide"
+  entry[e].phase = P_FILL & entry[e].closed & !entry[e].older_write & entry[e].low_valid
+  & entry[e].prefetched & entry[e].prefetch = M_DONE
+  & (go_full -> EITHER_COMMIT = 1 & partial_allowed(e))
 ==>
 var h: header_t;
-    elim: boolean;
-    failed: boolean;
+    n: header_t;
+    d: sb_t;
 begin
   h := entry[e].old_header;
-  failed := entry[e].hdr_failed;
-  if !entry[e].low_valid then
-    if failed then
-      entry[e].data := 2 * (entry[e].data / 2);
-      entry[e].low_valid := true;
-      entry[e].merged := true;
-      zero_low_half(e);
-    elsif h.solid then
-      entry[e].data := (h.colour % 2) + 2 * (entry[e].data / 2);
-      entry[e].low_valid := true;
-      entry[e].merged := true;
-    else
-      entry[e].phase := P_MERGE;
-      entry[e].body_fetch.state := M_REQ;
-      return;
-    endif;
-  endif;
+  d := entry[e].data;
 
-  elim := false;
-  if !failed then
-    elim := !entry[e].merged & !h.corrupt & entry[e].data = entry[e].old_sig
-            & entry[e].old_sig = h.digest & h.sig_valid & h.epoch = entry[e].epoch;
-  endif;
-  if elim then
-    if decoded(memory[entry[e].image]) != entry[e].data then
+  if !entry[e].merged & trusted(e) & d = entry[e].old_sig then
+    if !same(decode(entry[e].image, memory[entry[e].image].header), d)
+       | memory[entry[e].image].header.corrupt then
       error "elimination dropped a needed write";
     endif;
     drop_hazard(e);
     clear_entry(e);
+    forget_unreachable();
     return;
   endif;
 
-  -- After a failed old header read the body goes to half 0, which may be live.
-  entry[e].new_header.corrupt := false;
-  entry[e].new_header.solid := is_solid(entry[e].data);
-  if failed then
-    entry[e].new_header.half := 0;
+  n.corrupt := false;
+  n.digest := d;
+  n.sig_valid := true;
+  n.epoch := entry[e].epoch;
+  if partial_allowed(e) & !go_full then
+    entry[e].kind := K_PARTIAL;
+    n.solid := false;
+    n.region := h.region;
+    n.len := h.len;
+    for t: tile_t do
+      entry[e].changed[t] := changed_tile(e, t);
+      n.delta[t] := h.delta[t] != changed_tile(e, t);
+      if changed_tile(e, t) then
+        n.raw[t] := d[t] = 2;
+      else
+        n.raw[t] := h.raw[t];
+      endif;
+    endfor;
+  elsif is_solid(d) then
+    entry[e].kind := K_SOLID;
+    n.solid := true;
+    n.region := full_region(e);
   else
-    entry[e].new_header.half := 1 - h.half;
+    entry[e].kind := K_FULL;
+    n.solid := false;
+    n.region := full_region(e);
+    for t: tile_t do
+      n.len[t] := record_length(d[t]);
+      n.delta[t] := false;
+      n.raw[t] := TILE_ELIM = 1 & d[t] = 2;
+    endfor;
   endif;
-  if is_solid(entry[e].data) then
-    entry[e].new_header.colour := entry[e].data;
-  else
-    entry[e].new_header.colour := 0;
-  endif;
-  entry[e].new_header.digest := entry[e].data;
-  entry[e].new_header.sig_valid := true;
-  entry[e].new_header.epoch := entry[e].epoch;
-  entry[e].body_done := is_solid(entry[e].data);
-  entry[e].sig_done := false;
+  entry[e].new_header := n;
   entry[e].phase := P_WAIT_READER;
   undefine entry[e].old_sig;
   undefine entry[e].old_header;
@@ -516,10 +787,14 @@ begin
   undefine entry[e].hdr_retried;
   undefine entry[e].first;
   undefine entry[e].epoch;
+  entry[e].prefetch := M_IDLE;
+  forget_unreachable();
 end;
+endruleset;
 
--- The first write (poisoned header, body, or signatures of a solid SB) waits
--- while a reader of X is registered.
+-- The first write (poisoned header, first tile burst or body, or signatures
+-- of a solid SB) waits while a reader of X is registered. The rest of the
+-- data writes are issued with it, and memory may serve them in any order.
 rule "issue first write"
   entry[e].phase = P_WAIT_READER & !reader.registered
 ==>
@@ -527,240 +802,248 @@ begin
   if entry[e].hdr_failed then
     entry[e].poison_write := M_REQ;
     entry[e].phase := P_POISON;
-  elsif entry[e].new_header.solid then
-    entry[e].sig_write := M_REQ;
-    entry[e].phase := P_WRITE;
-  else
-    entry[e].body_write := M_REQ;
-    entry[e].phase := P_WRITE;
+    return;
   endif;
-end;
-
-rule "issue signature write"
-  entry[e].phase = P_WRITE & (entry[e].body_write != M_IDLE | entry[e].body_done)
-  & entry[e].sig_write = M_IDLE & !entry[e].sig_done
-==>
-begin
+  entry[e].phase := P_WRITE;
+  switch entry[e].kind
+  case K_FULL:
+    entry[e].body_write[0] := M_REQ;
+  case K_PARTIAL:
+    for t: tile_t do
+      if entry[e].changed[t] then
+        entry[e].body_write[t] := M_REQ;
+      endif;
+    endfor;
+  else
+  endswitch;
   entry[e].sig_write := M_REQ;
 end;
 
-rule "issue header write"
-  entry[e].phase = P_WRITE & entry[e].body_done & entry[e].sig_done
-==>
-begin
-  entry[e].hdr_write := M_REQ;
-  entry[e].phase := P_HEADER;
-end;
 endruleset;
 
 -- MEMORY
 
 -- The memory serves every request in any order, which covers every AXI
--- reordering across IDs.
+-- reordering across IDs. A write's B reaches its entry as the write lands.
+procedure store(i: image_t; g: region_t; u: unit_t; x: tag_t; blank: boolean);
+begin
+  if live(memory[i].header, g, u) then
+    error "write touches a byte that the header in memory makes live";
+  endif;
+  if blank then
+    undefine memory[i].body[g][u];
+  else
+    memory[i].body[g][u] := x;
+  endif;
+end;
+
 ruleset e: entry_t do
-rule "memory serves signature prefetch"
-  entry[e].sig_fetch.state = M_REQ
+-- Nothing writes X while a buffer prefetches, so the signature and header
+-- reads are served together. Read errors meet neither FRAME nor a second
+-- client read in one run, and only the retry of the failed read can fail
+-- again.
+ruleset fail: boolean do
+rule "memory serves prefetch"
+  entry[e].prefetch = M_REQ
+  & (fail -> read_errors_done < READ_ERRORS & frames_done = 0 & !hold & reads_done < READS
+             & (read_errors_done = 1 -> entry[e].hdr_retried))
 ==>
 begin
-  entry[e].sig_fetch.data := memory[entry[e].image].sig;
-  entry[e].sig_fetch.state := M_RSP;
-end;
-
-rule "memory serves header prefetch"
-  entry[e].hdr_fetch.state = M_REQ
-==>
-begin
-  entry[e].hdr_fetch.header := memory[entry[e].image].header;
-  entry[e].hdr_fetch.state := M_RSP;
-end;
-
--- Read errors and FRAME never meet in one run, and only the retry of the
--- failed read can fail again.
-rule "memory fails header prefetch"
-  entry[e].hdr_fetch.state = M_REQ & read_errors_done < READ_ERRORS & frames_done = 0 & !hold
-  & reads_done < READS & (read_errors_done = 1 -> entry[e].hdr_retried)
-==>
-begin
-  entry[e].hdr_fetch.state := M_ERR;
-  read_errors_done := read_errors_done + 1;
-end;
-
-rule "memory serves poisoned header write"
-  entry[e].poison_write = M_REQ
-==>
-begin
-  memory[entry[e].image].header := poisoned_header();
-  entry[e].poison_write := M_RSP;
-end;
-
-rule "memory serves merge body read"
-  entry[e].body_fetch.state = M_REQ
-==>
-var h: header_t;
-begin
-  h := entry[e].old_header;
-  if isundefined(memory[entry[e].image].body[h.half]) then
-    error "merge reads a body half that was never written";
+  if entry[e].phase != P_FILL then
+    error "prefetch response in an unexpected state";
   endif;
-  entry[e].body_fetch.data := memory[entry[e].image].body[h.half];
-  entry[e].body_fetch.state := M_RSP;
-end;
-
-rule "memory serves body write"
-  entry[e].body_write = M_REQ
-==>
-begin
-  if entry[e].hdr_failed & !memory[entry[e].image].header.corrupt then
-    error "body written into half 0 over a header that is not poisoned";
+  entry[e].old_sig := memory[entry[e].image].sig;
+  if !fail then
+    entry[e].old_header := memory[entry[e].image].header;
+    entry[e].prefetch := M_DONE;
+  elsif entry[e].hdr_retried then
+    read_errors_done := read_errors_done + 1;
+    entry[e].hdr_failed := true;
+    entry[e].prefetch := M_DONE;
+  else
+    read_errors_done := read_errors_done + 1;
+    entry[e].hdr_retried := true;
   endif;
-  memory[entry[e].image].body[entry[e].new_header.half] := entry[e].data;
-  entry[e].body_write := M_RSP;
-end;
-
-rule "memory serves signature write"
-  entry[e].sig_write = M_REQ
-==>
-begin
-  memory[entry[e].image].sig := entry[e].data;
-  entry[e].sig_write := M_RSP;
-end;
-
-rule "memory serves header write"
-  entry[e].hdr_write = M_REQ
-==>
-begin
-  assert entry[e].body_done & entry[e].sig_done "header before its body and signature responses";
-  assert !entry[e].hdr_failed | entry[e].poison_write = M_IDLE "header before the poisoned header's response";
-  memory[entry[e].image].header := entry[e].new_header;
-  entry[e].hdr_write := M_RSP;
+  forget_unreachable();
 end;
 endruleset;
 
-rule "memory serves header fetch"
-  reader.hdr_fetch.state = M_REQ
-==>
-begin
-  reader.hdr_fetch.header := memory[reader.image].header;
-  reader.hdr_fetch.state := M_RSP;
-end;
-
-rule "memory serves body fetch"
-  reader.body_fetch.state = M_REQ
-==>
-begin
-  if isundefined(memory[reader.image].body[reader.half]) then
-    error "read fetches a body half that was never written";
-  endif;
-  reader.body_fetch.data := memory[reader.image].body[reader.half];
-  reader.body_fetch.state := M_RSP;
-end;
-
--- RESPONSES
-
-ruleset e: entry_t do
-rule "signature prefetch response"
-  entry[e].sig_fetch.state = M_RSP
-==>
-begin
-  if entry[e].phase != P_FILL then
-    error "signature response in an unexpected state";
-  endif;
-  entry[e].old_sig := entry[e].sig_fetch.data;
-  entry[e].sig_fetch.state := M_IDLE;
-  undefine entry[e].sig_fetch.data;
-end;
-
-rule "header prefetch response"
-  entry[e].hdr_fetch.state = M_RSP | entry[e].hdr_fetch.state = M_ERR
-==>
-begin
-  if entry[e].phase != P_FILL then
-    error "header response in an unexpected state";
-  endif;
-  if entry[e].hdr_fetch.state = M_RSP then
-    entry[e].old_header := entry[e].hdr_fetch.header;
-    entry[e].hdr_fetch.state := M_IDLE;
-    undefine entry[e].hdr_fetch.header;
-  elsif !entry[e].hdr_retried then
-    entry[e].hdr_retried := true;
-    entry[e].hdr_fetch.state := M_REQ;
-  else
-    entry[e].hdr_failed := true;
-    entry[e].hdr_fetch.state := M_IDLE;
-  endif;
-end;
-
--- The poisoned header's OKAY lets the body go, or the signatures of a solid SB.
-rule "poisoned header write response"
-  entry[e].poison_write = M_RSP
+-- The poisoned header's OKAY lets the data writes go.
+rule "memory serves poisoned header write"
+  entry[e].poison_write = M_REQ
 ==>
 begin
   if entry[e].phase != P_POISON then
     error "poisoned header B in an unexpected state";
   endif;
-  entry[e].poison_write := M_IDLE;
-  if entry[e].new_header.solid then
-    entry[e].sig_write := M_REQ;
-  else
-    entry[e].body_write := M_REQ;
-  endif;
+  memory[entry[e].image].header := poisoned_header();
+  entry[e].poison_write := M_DONE;
   entry[e].phase := P_WRITE;
+  if entry[e].kind = K_FULL then
+    entry[e].body_write[0] := M_REQ;
+  endif;
+  entry[e].sig_write := M_REQ;
+  forget_unreachable();
 end;
 
-rule "merge body response"
-  entry[e].body_fetch.state = M_RSP
+-- The merge fetches every run of the old body at once: nothing else of X
+-- moves while a buffer merges.
+rule "memory serves merge body read"
+  entry[e].body_fetch = M_REQ
 ==>
+var t0: seen_t;
 begin
   if entry[e].phase != P_MERGE then
     error "merge body in an unexpected state";
   endif;
-  entry[e].data := (entry[e].body_fetch.data % 2) + 2 * (entry[e].data / 2);
+  t0 := tile_at(entry[e].image, entry[e].old_header, 0);
+  if t0 = 3 | t0 != entry[e].old_header.digest[0] then
+    error "merge read a tile of another image";
+  endif;
+  entry[e].data[0] := t0;
   entry[e].low_valid := true;
   entry[e].merged := true;
   entry[e].phase := P_FILL;
-  entry[e].body_fetch.state := M_IDLE;
-  undefine entry[e].body_fetch.data;
+  entry[e].body_fetch := M_IDLE;
 end;
 
-rule "body write response"
-  entry[e].body_write = M_RSP
+-- A full commit writes its packed body and the tail of the last beat. A
+-- tile burst writes the record at its reservation and zeros up to its end,
+-- with WSTRB on the reservation only.
+ruleset t: tile_t do
+rule "memory serves body write"
+  entry[e].body_write[t] = M_REQ
 ==>
+var i: image_t;
+    n: header_t;
+    g: region_t;
+    o: unit_t;
+    last: unit_t;
+    first: unit_t;
 begin
-  if entry[e].phase != P_WRITE | entry[e].body_done then
+  if entry[e].phase != P_WRITE then
     error "body B in an unexpected state";
   endif;
-  entry[e].body_done := true;
-  entry[e].body_write := M_IDLE;
-end;
+  i := entry[e].image;
+  n := entry[e].new_header;
+  if entry[e].hdr_failed & !memory[i].header.corrupt then
+    error "body written into region 0 over a header that is not poisoned";
+  endif;
 
-rule "signature write response"
-  entry[e].sig_write = M_RSP
+  if entry[e].kind = K_FULL then
+    g := n.region;
+    last := ((n.len[0] + n.len[1] + 1) / 2) * 2 - 1;
+    for u: unit_t do
+      if u <= last then
+        if u < n.len[0] then
+          store(i, g, u, tag(0, entry[e].data[0]), false);
+        elsif u < n.len[0] + n.len[1] then
+          store(i, g, u, tag(1, entry[e].data[1]), false);
+        else
+          store(i, g, u, 0, true);
+        endif;
+      endif;
+    endfor;
+  else
+    g := tile_region(n, t);
+    o := offset(n, t);
+    first := o;
+    last := o + n.len[t] - 1;
+    if WHOLE_BEAT_STROBE = 1 then
+      first := (o / 2) * 2;
+      last := ((o + n.len[t] + 1) / 2) * 2 - 1;
+    endif;
+    for u: unit_t do
+      if u >= first & u <= last then
+        if u >= o & u < o + record_length(entry[e].data[t]) then
+          store(i, g, u, tag(t, entry[e].data[t]), false);
+        else
+          store(i, g, u, 0, true);
+        endif;
+      endif;
+    endfor;
+  endif;
+  entry[e].body_write[t] := M_DONE;
+end;
+endruleset;
+
+-- WSTRB covers the changed words of a partial commit.
+rule "memory serves signature write"
+  entry[e].sig_write = M_REQ
 ==>
 begin
-  if entry[e].phase != P_WRITE | entry[e].sig_done then
+  if entry[e].phase != P_WRITE then
     error "signature B in an unexpected state";
   endif;
-  entry[e].sig_done := true;
-  entry[e].sig_write := M_IDLE;
+  for t: tile_t do
+    if entry[e].kind != K_PARTIAL | entry[e].changed[t] then
+      memory[entry[e].image].sig[t] := entry[e].data[t];
+    endif;
+  endfor;
+  entry[e].sig_write := M_DONE;
 end;
 
--- Retirement updates a cached header in place and drops the hazard.
-rule "header write response"
-  entry[e].hdr_write = M_RSP
+-- The header goes once every data B has returned, and nothing else of X
+-- moves until it lands. Retirement updates a cached header in place and
+-- drops the hazard.
+rule "header write"
+  entry[e].phase = P_WRITE & entry[e].sig_write = M_DONE
+  & forall t: tile_t do entry[e].body_write[t] != M_REQ endforall
 ==>
+var i: image_t;
 begin
-  if entry[e].phase != P_HEADER then
-    error "header B in an unexpected state";
+  assert !entry[e].hdr_failed | entry[e].poison_write = M_DONE
+         "header before the poisoned header's response";
+  assert entry[e].sig_write = M_DONE
+         & forall t: tile_t do entry[e].body_write[t] != M_REQ endforall
+         "header before its body and signature responses";
+  i := entry[e].image;
+  memory[i].header := entry[e].new_header;
+  if !same(decode(i, memory[i].header), entry[e].data) then
+    if entry[e].kind = K_PARTIAL then
+      error "partial commit dropped a needed write";
+    else
+      error "header names a body that does not hold its image";
+    endif;
   endif;
   if cache_valid then
     cache_header := entry[e].new_header;
   endif;
   drop_hazard(e);
   clear_entry(e);
+  forget_unreachable();
 end;
 endruleset;
 
 -- CLIENT READS
+
+-- The read is checked when its data is complete, against every image
+-- posted from its acceptance on.
+procedure finish_read(failed: boolean);
+begin
+  if !seen_since(reader.image, reader.oldest, failed, reader.tiles) then
+    error "read returned data older than the last B";
+  endif;
+  reads_done := reads_done + 1;
+  clear_reader();
+end;
+
+procedure fill_slot(d: sb_t);
+begin
+  for t: tile_t do
+    reader.tiles[t] := d[t];
+  endfor;
+  slot.data := d;
+  slot.ready := true;
+  finish_read(false);
+end;
+
+procedure start_body_fetch(h: header_t);
+begin
+  reader.header := h;
+  reader.run := 0;
+  reader.phase := R_BODY;
+end;
 
 -- A run with a read error has one client read.
 rule "read accepted"
@@ -786,8 +1069,10 @@ begin
   assert reader.registered "reader past its hazard wait is not registered";
   if slot.valid & !slot.stale then
     assert slot.ready "hit on a slot still fetching";
-    reader.registered := false;
-    reader.phase := R_RETURN;
+    for t: tile_t do
+      reader.tiles[t] := slot.data[t];
+    endfor;
+    finish_read(false);
     return;
   endif;
 
@@ -795,87 +1080,88 @@ begin
   slot.stale := any_write();
   slot.ready := false;
   undefine slot.data;
-  if cache_valid then
-    if cache_header.solid then
-      slot.data := cache_header.colour;
-      slot.ready := true;
-      reader.registered := false;
-      reader.phase := R_RETURN;
-    else
-      reader.body_fetch.state := M_REQ;
-      reader.half := cache_header.half;
-      reader.phase := R_BODY;
-    endif;
-  else
-    reader.hdr_fetch.state := M_REQ;
+  if !cache_valid then
     reader.phase := R_HEADER;
+  elsif cache_header.solid then
+    fill_slot(cache_header.digest);
+  else
+    start_body_fetch(cache_header);
   endif;
 end;
 
-rule "header fetch response"
-  reader.hdr_fetch.state = M_RSP
+-- A corrupt header returns SLVERR and fills neither the cache nor the slot.
+rule "memory serves header fetch"
+  reader.phase = R_HEADER
 ==>
 var h: header_t;
 begin
-  if reader.phase != R_HEADER then
-    error "header fill in an unexpected state";
-  endif;
-  h := reader.hdr_fetch.header;
+  h := memory[reader.image].header;
   if h.corrupt then
-    error "read saw the poisoned header";
+    drop_slot();
+    finish_read(true);
+    return;
   endif;
   cache_valid := true;
   cache_header := h;
-  reader.hdr_fetch.state := M_IDLE;
-  undefine reader.hdr_fetch.header;
   if h.solid then
-    slot.data := h.colour;
-    slot.ready := true;
-    reader.registered := false;
-    reader.phase := R_RETURN;
+    fill_slot(h.digest);
   else
-    reader.body_fetch.state := M_REQ;
-    reader.half := h.half;
-    reader.phase := R_BODY;
+    start_body_fetch(h);
   endif;
 end;
 
-rule "body fetch response"
-  reader.body_fetch.state = M_RSP
+-- One body AR per run of tiles in one region, in tile order. The reader
+-- stays registered until the last run ends.
+rule "memory serves body run"
+  reader.phase = R_BODY
 ==>
+var h: header_t;
+    d: sb_t;
 begin
-  if reader.phase != R_BODY then
-    error "body beat in an unexpected state";
+  h := reader.header;
+  for t: tile_t do
+    if t = reader.run | (t > reader.run & single_run(h)) then
+      reader.tiles[t] := tile_at(reader.image, h, t);
+      if reader.tiles[t] != h.digest[t] then
+        error "reader saw a tile of another image";
+      endif;
+    endif;
+  endfor;
+  if reader.run = 0 & !single_run(h) then
+    reader.run := 1;
+    if UNREGISTER_PER_RUN = 1 then
+      reader.registered := false;
+    endif;
+    return;
   endif;
-  slot.data := reader.body_fetch.data;
+  for t: tile_t do
+    d[t] := reader.tiles[t];
+  endfor;
+  slot.data := d;
   slot.ready := true;
-  reader.body_fetch.state := M_IDLE;
-  undefine reader.body_fetch.data;
-  reader.registered := false;
-  reader.phase := R_RETURN;
-end;
-
-rule "read data returned"
-  reader.phase = R_RETURN
-==>
-begin
-  if !seen_since(reader.image, reader.oldest, slot.data) then
-    error "read returned data older than the last B";
-  endif;
-  reads_done := reads_done + 1;
-  clear_reader();
+  finish_read(false);
+  forget_unreachable();
 end;
 
 -- FRAME
 
--- The second set of buffers holds a solid (0) or a compressed (1) image,
--- taken here so that runs without FRAME do not carry it.
-ruleset b: 0..1 do
+-- The second set of buffers holds a solid or a compressed image with a
+-- delta mask, taken here so that runs without FRAME do not carry it.
+ruleset b: boolean do
 rule "FRAME written"
-  frames_done = 0 & !hold & read_errors_done = 0
+  frames_done = 0 & !hold & read_errors_done = 0 & resets_done = 0
 ==>
+var v: sb_t;
+    d: array [tile_t] of boolean;
+    p: array [tile_t] of boolean;
 begin
-  init_image(1, b);
+  v[0] := b ? 1 : 0;
+  v[1] := b ? 2 : 0;
+  d[0] := false;
+  d[1] := TILE_ELIM = 1;
+  p[0] := false;
+  p[1] := false;
+  init_image(1, v, 1, d, p);
   hold := true;
   for e: entry_t do
     if entry[e].phase = P_FILL then
@@ -899,11 +1185,52 @@ begin
     slot.stale := true;
   endif;
   hold := false;
+  forget_unreachable();
+end;
+
+-- RESET
+
+-- Memory keeps what it has written and the block forgets the rest,
+-- including posted writes and a read in flight. Software programs the same
+-- descriptor again, so the epoch comes back to the one in memory.
+rule "reset"
+  resets_done < RESETS & frames_done = 0 & !hold
+==>
+var i: image_t;
+begin
+  i := active;
+  for e: entry_t do
+    clear_entry(e);
+  endfor;
+  if reader.phase != R_IDLE then
+    reads_done := reads_done + 1;
+  endif;
+  clear_reader();
+  drop_slot();
+  drop_cache();
+  resets_done := resets_done + 1;
+
+  for k: version_t do
+    undefine history[i][k];
+    undefine history_error[i][k];
+  endfor;
+  last_b[i] := 0;
+  history_error[i][0] := memory[i].header.corrupt;
+  if memory[i].header.corrupt then
+  elsif memory[i].header.solid then
+    history[i][0] := memory[i].header.digest;
+  else
+    for t: tile_t do
+      history[i][0][t] := tile_at(i, memory[i].header, t);
+    endfor;
+  endif;
+  forget_unreachable();
 end;
 
 rule "quiescent"
   idle() & writes_done = WRITES
-  & ((reads_done = READS & frames_done = 1) | (read_errors_done > 0 & reads_done > 0))
+  & ((reads_done = READS & frames_done = 1) | (read_errors_done > 0 & reads_done > 0)
+     | (resets_done > 0 & reads_done = READS))
 ==>
 begin
 end;
@@ -914,14 +1241,15 @@ invariant "memory holds a whole image that was written"
   forall i: image_t do in_use(i) -> holds_posted_image(i) endforall;
 
 invariant "quiescent memory holds the last B"
-  idle() -> forall i: image_t do in_use(i) -> decoded(memory[i]) = history[i][last_b[i]] endforall;
+  idle() -> forall i: image_t do in_use(i) -> memory_matches(i, last_b[i]) endforall;
 
 invariant "quiescent cache matches memory"
   (idle() & cache_valid) -> cache_header = memory[active].header;
 
 invariant "quiescent slot holds the last B"
   (idle() & slot.valid & !slot.stale)
-  -> (slot.ready & slot.data = history[active][last_b[active]]);
+  -> (slot.ready & !history_error[active][last_b[active]]
+      & slot.data = history[active][last_b[active]]);
 
 liveness "everything can drain"
   idle();

@@ -4,7 +4,10 @@
 -- or neither, two read errors only hit one old header read and its retry, a
 -- retry that succeeds is followed by no write error, signature writes never
 -- fail, and only header writes can be stored in spite of an error B.
--- Signature prefetch, merge body and client header reads never fail.
+-- Signature prefetch, merge body and client reads never fail. A read and
+-- FRAME never start in one cycle, FRAME changes the format or the body page
+-- but not both, and the client writes and start layouts are the first ones
+-- of the lists below.
 
 const
   WRITES: 2;
@@ -23,23 +26,51 @@ const
   -- wait, the earlier form, which deadlocks
   REGISTER_AT_ACCEPT: 0;
 
-  -- 1 places the body in half 0 under a header of another format
+  -- 1 places the body in region 0 under a header of another format
   PLACE_BY_FORMAT: 0;
 
+  -- 1 is a surface with tile_elim set (three regions, partial commits),
+  -- 0 the two-half surface of the first release
+  TILE_ELIM: 1;
+
+  -- A commit that may go partial may also go full, which covers the beat
+  -- rule and the run limit. 0 always takes the partial commit.
+  EITHER_COMMIT: 0;
+
+  -- Start layouts, first 1 to 3 of: tiles in base and delta region, solid,
+  -- tile 0 in the delta region over a padded tile 1.
+  START_LAYOUTS: 2;
+
+  -- Client writes, the first 1 to 6 of the full writes (1,2), (0,2), (1,1),
+  -- (0,0), (0,1), (1,0) and the first 1 to 3 of the partial writes of tile 1
+  -- 2, 1, 0. RAW_TILE_0 adds the full writes (2,1), (2,0) and (2,2).
+  FULL_INPUTS: 4;
+  PARTIAL_INPUTS: 2;
+  RAW_TILE_0: 0;
+
+  -- 1 lets FRAME change format and body page together, as a reset can
+  FRAME_BOTH: 0;
+
 type
-  -- The SB is one beat with a low and a high half. A half holds 0 or 1, or 2
-  -- when its bytes are unknown (garbage under a changed descriptor). A full
-  -- write sets both halves and a partial write sets the high half only.
-  half_value_t: 0..2;
-  content_t: record
-    low: half_value_t;
-    high: half_value_t;
-  end;
+  -- An SB has two tiles. A tile holds 0 (flat), 1 (coded) or 2 (noise,
+  -- stored raw), or 3 when its bytes are unknown (garbage under a changed
+  -- descriptor). The SB is solid when both tiles are flat. A full write sets
+  -- both tiles and a partial write sets tile 1 only.
+  tile_t: 0..1;
+  value_t: 0..3;
+  content_t: array [tile_t] of value_t;
+
+  -- A region is four units, T is two units and a beat two units. A unit
+  -- holds tile * 3 + value of the record that wrote it, and is undefined
+  -- when it holds padding, a tail or bytes no header can reach.
+  region_t: 0..2;
+  unit_t: 0..3;
+  length_t: 1..2;
+  tag_t: 0..5;
 
   format_t: 0..1;
   page_t: 0..1;
   epoch_t: 0..1;             -- wraps, as the 8-bit epoch does
-  half_t: 0..1;
   version_t: 0..WRITES;
   token_t: 1..WRITES;        -- allocation number of a write of X
   buffer_t: 0..1;
@@ -51,21 +82,20 @@ type
     epoch: epoch_t;
   end;
 
+  -- Length is the reservation R of a three-region header. A solid header
+  -- leaves length, delta and raw undefined, and its colour is flat.
   header_t: record
     corrupt: boolean;        -- bad check code, as the poisoned header has
     solid: boolean;
     format: format_t;
     sig_valid: boolean;
-    half: half_t;
+    region: region_t;
+    len: array [tile_t] of length_t;
+    delta: array [tile_t] of boolean;
+    raw: array [tile_t] of boolean;
     epoch: epoch_t;
     page: page_t;
-    colour: content_t;
     digest: content_t;       -- content the signatures were computed from
-  end;
-
-  body_t: record
-    format: format_t;
-    data: content_t;
   end;
 
   status_t: enum { S_NONE, S_PEND, S_RETRY, S_OKAY, S_ERROR };   -- S_RETRY is the second attempt
@@ -80,17 +110,18 @@ type
     first: version_t;        -- first B posted into this buffer
     version: version_t;      -- last B posted into this buffer
     data: content_t;
-    low_valid: boolean;
+    low_valid: boolean;      -- tile 0 written or merged
     closed: boolean;
     merged: boolean;
     older_write: boolean;
     prefetched: boolean;
-    sig_fetch: status_t;
-    hdr_fetch: status_t;
+    prefetch: status_t;      -- old signatures and header
     body_fetch: status_t;
     old_sig: content_t;
     old_header: header_t;
   end;
+
+  kind_t: enum { K_FULL, K_PARTIAL, K_SOLID };
 
   commit_state_t: enum { C_FREE, C_WAIT_READER, C_POISON, C_SIG, C_WAIT_B, C_HEADER };
 
@@ -100,40 +131,48 @@ type
     version: version_t;
     buffer: buffer_t;
     data: content_t;
+    kind: kind_t;
+    changed: array [tile_t] of boolean;
     header: header_t;
     poison: boolean;         -- both old header reads failed
     poison_write: status_t;
-    body_write: status_t;
+    body_write: array [tile_t] of status_t;   -- tile bursts, or the body in 0
     sig_write: status_t;
     hdr_write: status_t;
   end;
 
-  reader_state_t: enum { R_IDLE, R_HAZARD, R_FETCH, R_FILLED };
+  reader_state_t: enum { R_IDLE, R_HAZARD, R_FETCH, R_BODY, R_FILLED };
 
   reader_rec_t: record
     state: reader_state_t;
     oldest: version_t;       -- last B at acceptance
     waits: array [token_t] of boolean;
-    fetch: status_t;
+    fetch: status_t;         -- header, then body runs
     header: header_t;
+    run: tile_t;             -- first tile of the run in flight
+    failed: boolean;         -- SLVERR
+    tiles: content_t;
   end;
 
   -- requests the memory can complete in a cycle
   request_t: enum {
     Q_NONE,
-    Q_SIG_FETCH_0, Q_SIG_FETCH_1, Q_HDR_FETCH_0, Q_HDR_FETCH_1,
+    Q_PREFETCH_0, Q_PREFETCH_1,
     Q_MERGE_BODY_0, Q_MERGE_BODY_1,
-    Q_BODY_WRITE_0, Q_BODY_WRITE_1, Q_SIG_WRITE_0, Q_SIG_WRITE_1,
+    Q_BODY_WRITE_0_0, Q_BODY_WRITE_0_1, Q_BODY_WRITE_1_0, Q_BODY_WRITE_1_1,
+    Q_SIG_WRITE_0, Q_SIG_WRITE_1,
     Q_HDR_WRITE_0, Q_HDR_WRITE_1, Q_POISON_WRITE_0, Q_POISON_WRITE_1,
-    Q_READER_HEADER
+    Q_READER_HEADER, Q_READER_BODY
   };
 
-  input_t: enum { I_NONE, I_FULL, I_PARTIAL, I_OTHER_SB };  -- I_OTHER_SB needs a buffer
+  -- none, a write to another SB that needs a buffer, full writes, partial
+  -- writes, full writes with a raw tile 0
+  input_t: 0..13;
 
 var
   -- memory
   mem_header: header_t;
-  mem_body: array [page_t] of array [half_t] of body_t;
+  mem_body: array [region_t] of array [unit_t] of tag_t;   -- at the active body page
   mem_sig: content_t;
 
   -- golden image
@@ -164,38 +203,120 @@ var
   read_errors_done: 0..READ_ERRORS;
   write_errors_done: 0..WRITE_ERRORS;
 
--- HELPERS
+-- CONTENT
 
 function known(c: content_t): boolean;
 begin
-  return c.low != 2 & c.high != 2;
+  return c[0] != 3 & c[1] != 3;
 end;
 
 function is_solid(c: content_t): boolean;
 begin
-  return known(c) & c.low = c.high;
+  return c[0] = 0 & c[1] = 0;
 end;
 
 function matches(golden: content_t; c: content_t): boolean;
 begin
-  return (golden.low = 2 | golden.low = c.low) & (golden.high = 2 | golden.high = c.high);
+  return forall t: tile_t do golden[t] = 3 | golden[t] = c[t] endforall;
 end;
 
 function unknown(): content_t;
 var c: content_t;
 begin
-  c.low := 2;
-  c.high := 2;
+  for t: tile_t do
+    c[t] := 3;
+  endfor;
   return c;
 end;
 
 function zero(): content_t;
 var c: content_t;
 begin
-  c.low := 0;
-  c.high := 0;
+  for t: tile_t do
+    c[t] := 0;
+  endfor;
   return c;
 end;
+
+-- LAYOUT
+
+function record_length(v: value_t): length_t;
+begin
+  return (v = 2) ? 2 : 1;
+end;
+
+function tag(t: tile_t; v: value_t): tag_t;
+begin
+  return t * 3 + v;
+end;
+
+function offset(h: header_t; t: tile_t): unit_t;
+begin
+  return (t = 0) ? 0 : h.len[0];
+end;
+
+function tile_region(h: header_t; t: tile_t): region_t;
+begin
+  if TILE_ELIM = 1 & h.delta[t] then
+    return (h.region + 1) % 3;
+  endif;
+  return h.region;
+end;
+
+function stored_raw(h: header_t; t: tile_t): boolean;
+begin
+  if TILE_ELIM = 1 then
+    return h.raw[t];
+  endif;
+  return h.len[t] = 2;
+end;
+
+function single_run(h: header_t): boolean;
+begin
+  return TILE_ELIM = 0 | h.delta[0] = h.delta[1];
+end;
+
+-- A header makes live the reservation of every tile in the region that
+-- holds it, at its own body page. A corrupt or solid header makes no byte
+-- live. A header of another format or epoch still does, because its body is
+-- the image that a reset to the old descriptor brings back.
+function live(h: header_t; g: region_t; u: unit_t): boolean;
+begin
+  if h.corrupt | h.solid | h.page != active.page then
+    return false;
+  endif;
+  return exists t: tile_t do
+    tile_region(h, t) = g & offset(h, t) <= u & u < offset(h, t) + h.len[t]
+  endexists;
+end;
+
+function tile_at(h: header_t; t: tile_t): value_t;
+var g: region_t;
+    o: unit_t;
+    u: tag_t;
+begin
+  g := tile_region(h, t);
+  o := offset(h, t);
+  if isundefined(mem_body[g][o]) then
+    return 3;
+  endif;
+  u := mem_body[g][o];
+  if stored_raw(h, t) then
+    if u != tag(t, 2) | isundefined(mem_body[g][o + 1]) then
+      return 3;
+    endif;
+    if mem_body[g][o + 1] != tag(t, 2) then
+      return 3;
+    endif;
+    return 2;
+  endif;
+  if u / 3 != t | u % 3 = 2 then
+    return 3;
+  endif;
+  return u % 3;
+end;
+
+-- HELPERS
 
 function faulty(h: header_t): boolean;
 begin
@@ -210,31 +331,33 @@ begin
   h.solid := false;
   h.format := 0;
   h.sig_valid := false;
-  h.half := 0;
+  h.region := 0;
+  for t: tile_t do
+    h.len[t] := 1;
+    h.delta[t] := false;
+    h.raw[t] := false;
+  endfor;
   h.epoch := 0;
   h.page := 0;
-  h.colour := zero();
   h.digest := zero();
   return h;
 end;
 
 -- Bytes a header that is not faulty decodes to under the active descriptor.
--- The tile lengths in a header fit only the body packed with it, so a body
--- of other content decodes to unknown bytes.
+-- A header of another body page finds unknown bytes.
 function decode(h: header_t): content_t;
-var b: body_t;
+var c: content_t;
 begin
   if h.solid then
-    return h.colour;
+    return h.digest;
   endif;
-  b := mem_body[active.page][h.half];
-  if isundefined(b.format) then
+  if h.page != active.page then
     return unknown();
   endif;
-  if b.format != h.format | b.data != h.digest then
-    return unknown();
-  endif;
-  return b.data;
+  for t: tile_t do
+    c[t] := tile_at(h, t);
+  endfor;
+  return c;
 end;
 
 -- A read of X gets SLVERR with zero data on a faulty header.
@@ -291,6 +414,34 @@ begin
   return !write_in_flight() & reader.state = R_IDLE & !hold;
 end;
 
+-- A unit is kept while a header anywhere in the block or in memory can
+-- reach it. Bytes no header reaches are forgotten, so states differ only in
+-- bytes that some read can return.
+function held(h: header_t; g: region_t; u: unit_t): boolean;
+begin
+  return !isundefined(h.solid) & live(h, g, u);
+end;
+
+function reachable(g: region_t; u: unit_t): boolean;
+begin
+  return live(mem_header, g, u)
+       | (cache_valid & held(cache_header, g, u))
+       | (reader.state = R_BODY & held(reader.header, g, u))
+       | (exists b: buffer_t do buffer_busy(b) & held(buffer[b].old_header, g, u) endexists)
+       | (exists c: commit_t do commit_busy(c) & held(commit[c].header, g, u) endexists);
+end;
+
+procedure forget_unreachable();
+begin
+  for g: region_t do
+    for u: unit_t do
+      if !isundefined(mem_body[g][u]) & !reachable(g, u) then
+        undefine mem_body[g][u];
+      endif;
+    endfor;
+  endfor;
+end;
+
 procedure clear_buffer(b: buffer_t);
 begin
   buffer[b].state := A_FREE;
@@ -303,8 +454,7 @@ begin
   undefine buffer[b].merged;
   undefine buffer[b].older_write;
   undefine buffer[b].prefetched;
-  buffer[b].sig_fetch := S_NONE;
-  buffer[b].hdr_fetch := S_NONE;
+  buffer[b].prefetch := S_NONE;
   buffer[b].body_fetch := S_NONE;
   undefine buffer[b].old_sig;
   undefine buffer[b].old_header;
@@ -324,8 +474,7 @@ procedure enter_readout(b: buffer_t);
 begin
   buffer[b].state := A_READOUT;
   undefine buffer[b].merged;
-  buffer[b].sig_fetch := S_NONE;
-  buffer[b].hdr_fetch := S_NONE;
+  buffer[b].prefetch := S_NONE;
   undefine buffer[b].old_sig;
   undefine buffer[b].old_header;
 end;
@@ -337,10 +486,14 @@ begin
   undefine commit[c].version;
   undefine commit[c].buffer;
   undefine commit[c].data;
+  undefine commit[c].kind;
+  undefine commit[c].changed;
   undefine commit[c].header;
   undefine commit[c].poison;
   commit[c].poison_write := S_NONE;
-  commit[c].body_write := S_NONE;
+  for t: tile_t do
+    commit[c].body_write[t] := S_NONE;
+  endfor;
   commit[c].sig_write := S_NONE;
   commit[c].hdr_write := S_NONE;
 end;
@@ -354,12 +507,25 @@ begin
   endfor;
   reader.fetch := S_NONE;
   undefine reader.header;
+  undefine reader.run;
+  undefine reader.failed;
+  undefine reader.tiles;
 end;
 
 procedure drop_cache();
 begin
   cache_valid := false;
   undefine cache_header;
+end;
+
+-- A new descriptor with another body page sees none of the old bytes.
+procedure set_descriptor(f: format_t; p: page_t);
+begin
+  if p != active.page then
+    undefine mem_body;
+  endif;
+  active.format := f;
+  active.page := p;
 end;
 
 -- Golden image restarts from what memory holds.
@@ -380,8 +546,11 @@ function apply(prior: content_t; full: boolean; d: content_t): content_t;
 var c: content_t;
 begin
   c := d;
-  if !full then
-    c.low := prior.low;
+  if full then
+  elsif isundefined(prior[0]) then
+    undefine c[0];
+  else
+    c[0] := prior[0];
   endif;
   return c;
 end;
@@ -434,18 +603,17 @@ begin
   if REGISTER_AT_ACCEPT = 1 then
     return reader.state != R_IDLE;
   endif;
-  return reader.state = R_FETCH | reader.state = R_FILLED;
+  return reader.state = R_FETCH | reader.state = R_BODY | reader.state = R_FILLED;
 end;
 
 -- START
 
--- A compressed old SB differs from every compressed SB a full write makes.
-ruleset high: 0..1 do
+-- A compressed old SB differs from every compressed SB a full write makes
+-- only in its layout, so the first commit sees both tiles change or stay.
+ruleset layout: 1..START_LAYOUTS do
 startstate "memory holds the previous frame"
 var c: content_t;
 begin
-  c.low := 1;
-  c.high := high;
   active.format := 0;
   active.page := 0;
   active.epoch := 1;
@@ -453,25 +621,38 @@ begin
   undefine next_format;
   undefine next_page;
 
+  switch layout
+  case 1:
+    c[0] := 1;
+    c[1] := 2;
+  case 2:
+    c := zero();
+  else
+    c[0] := 1;
+    c[1] := 1;
+  endswitch;
   mem_header.corrupt := false;
   mem_header.solid := is_solid(c);
   mem_header.format := 0;
   mem_header.sig_valid := true;
-  mem_header.half := 0;
+  mem_header.region := 0;
   mem_header.epoch := 1;
   mem_header.page := 0;
   mem_header.digest := c;
-  for p: page_t do
-    for h: half_t do
-      undefine mem_body[p][h];
+  undefine mem_body;
+  if !is_solid(c) then
+    for t: tile_t do
+      mem_header.len[t] := ((layout = 3 & t = 1) | c[t] = 2) ? 2 : 1;
+      mem_header.raw[t] := TILE_ELIM = 1 & c[t] = 2;
     endfor;
-  endfor;
-  if is_solid(c) then
-    mem_header.colour := c;
-  else
-    mem_header.colour := zero();
-    mem_body[0][0].format := 0;
-    mem_body[0][0].data := c;
+    mem_header.delta[0] := TILE_ELIM = 1 & layout = 3;
+    mem_header.delta[1] := TILE_ELIM = 1 & layout = 1;
+    for t: tile_t do
+      mem_body[tile_region(mem_header, t)][offset(mem_header, t)] := tag(t, c[t]);
+      if c[t] = 2 then
+        mem_body[tile_region(mem_header, t)][offset(mem_header, t) + 1] := tag(t, c[t]);
+      endif;
+    endfor;
   endif;
   mem_sig := c;
 
@@ -512,30 +693,44 @@ begin
   drop_hazard(t);
 end;
 
+-- The body, or every tile burst, leaves the buffer, then the buffer is
+-- free. A solid SB writes its signatures only.
 procedure data_write(c: commit_t);
 var b: buffer_t;
 begin
-  if commit[c].header.solid then
-    commit[c].body_write := S_OKAY;
+  if commit[c].kind = K_SOLID then
     commit[c].sig_write := S_PEND;
     commit[c].state := C_WAIT_B;
-  else
-    -- the body leaves the buffer as one burst, then the buffer is free
-    commit[c].body_write := S_PEND;
-    b := commit[c].buffer;
-    assert buffer[b].state = A_READOUT "read-out from a buffer in the wrong state";
-    clear_buffer(b);
-    undefine commit[c].buffer;
-    commit[c].state := C_SIG;
+    return;
   endif;
+  for t: tile_t do
+    if (commit[c].kind = K_FULL) ? (t = 0) : commit[c].changed[t] then
+      commit[c].body_write[t] := S_PEND;
+    endif;
+  endfor;
+  b := commit[c].buffer;
+  assert buffer[b].state = A_READOUT "read-out from a buffer in the wrong state";
+  clear_buffer(b);
+  undefine commit[c].buffer;
+  commit[c].state := C_SIG;
+end;
+
+function body_pending(c: commit_t): boolean;
+begin
+  return exists t: tile_t do commit[c].body_write[t] = S_PEND endexists;
+end;
+
+function body_failed(c: commit_t): boolean;
+begin
+  return exists t: tile_t do commit[c].body_write[t] = S_ERROR endexists;
 end;
 
 procedure commit_step(c: commit_t);
 var t: token_t;
 begin
   switch commit[c].state
-  -- The first write (poisoned header, body, or signatures of a solid SB)
-  -- waits while a reader of X is registered.
+  -- The first write (poisoned header, body or first tile burst, or
+  -- signatures of a solid SB) waits while a reader of X is registered.
   case C_WAIT_READER:
     if reader_registered() then
       return;
@@ -563,10 +758,10 @@ begin
     commit[c].state := C_WAIT_B;
 
   case C_WAIT_B:
-    if commit[c].body_write = S_PEND | commit[c].sig_write = S_PEND then
+    if body_pending(c) | commit[c].sig_write = S_PEND then
       return;
     endif;
-    if commit[c].body_write = S_ERROR | commit[c].sig_write = S_ERROR then
+    if body_failed(c) | commit[c].sig_write = S_ERROR then
       -- header skipped
       lose_commit(c);
       return;
@@ -592,15 +787,15 @@ end;
 
 -- BUFFER STEP
 
-function eliminate(b: buffer_t): boolean;
+-- Elimination and partial commits trust the old header and signatures.
+function trusted(b: buffer_t): boolean;
 var h: header_t;
 begin
-  if buffer[b].hdr_fetch != S_OKAY then
+  if buffer[b].prefetch != S_OKAY then
     return false;
   endif;
   h := buffer[b].old_header;
-  return !buffer[b].merged & known(buffer[b].data) & !h.corrupt
-       & buffer[b].data = buffer[b].old_sig
+  return known(buffer[b].data) & !h.corrupt
        & (CHECK_DIGEST = 1 -> buffer[b].old_sig = h.digest)
        & h.sig_valid
        & (CHECK_FORMAT = 1 -> h.format = active.format)
@@ -608,8 +803,56 @@ begin
        & (CHECK_PAGE = 1 -> h.page = active.page);
 end;
 
-procedure buffer_step(b: buffer_t);
+function eliminate(b: buffer_t): boolean;
+begin
+  return !buffer[b].merged & trusted(b) & buffer[b].data = buffer[b].old_sig;
+end;
+
+function changed_tile(b: buffer_t; t: tile_t): boolean;
+begin
+  return buffer[b].data[t] != buffer[b].old_sig[t];
+end;
+
+-- A changed tile fits when its record is no longer than the reservation,
+-- so a raw tile fits only a raw-size reservation.
+function partial_allowed(b: buffer_t): boolean;
 var h: header_t;
+begin
+  if TILE_ELIM = 0 | !trusted(b) then
+    return false;
+  endif;
+  h := buffer[b].old_header;
+  return !h.solid & !is_solid(buffer[b].data)
+       & (exists t: tile_t do changed_tile(b, t) endexists)
+       & forall t: tile_t do
+           changed_tile(b, t) -> record_length(buffer[b].data[t]) <= h.len[t]
+         endforall;
+end;
+
+-- Region of a full or solid commit: the free region, or region 0 after a
+-- failed or corrupt old header. A format mismatch leaves the region field
+-- valid. Taking region 0 for it could overwrite the live body, which a
+-- reset then exposes.
+function full_region(b: buffer_t): region_t;
+var h: header_t;
+begin
+  if buffer[b].prefetch = S_ERROR then
+    return 0;
+  endif;
+  h := buffer[b].old_header;
+  if h.corrupt | (PLACE_BY_FORMAT = 1 & faulty(h)) then
+    return 0;
+  endif;
+  if TILE_ELIM = 1 then
+    return (h.region + 2) % 3;
+  endif;
+  return 1 - h.region;
+end;
+
+procedure buffer_step(b: buffer_t; go_full: boolean);
+var h: header_t;
+    n: header_t;
+    d: content_t;
     k: commit_t;
     found: boolean;
     whole: boolean;
@@ -622,12 +865,10 @@ begin
     endif;
     if !buffer[b].prefetched then
       buffer[b].prefetched := true;
-      buffer[b].sig_fetch := S_PEND;
-      buffer[b].hdr_fetch := S_PEND;
+      buffer[b].prefetch := S_PEND;
       return;
     endif;
-    if !buffer[b].closed | buffer[b].sig_fetch != S_OKAY
-       | (buffer[b].hdr_fetch != S_OKAY & buffer[b].hdr_fetch != S_ERROR) then
+    if !buffer[b].closed | (buffer[b].prefetch != S_OKAY & buffer[b].prefetch != S_ERROR) then
       return;
     endif;
     whole := buffer[b].low_valid;
@@ -638,8 +879,8 @@ begin
     endif;
 
     -- merge
-    if buffer[b].hdr_fetch = S_ERROR then
-      buffer[b].data.low := 0;
+    if buffer[b].prefetch = S_ERROR then
+      buffer[b].data[0] := 0;
       buffer[b].merged := true;
       buffer[b].state := A_ENCODE;
 
@@ -647,7 +888,7 @@ begin
       -- takes the zeros.
       for v: version_t do
         if v >= buffer[b].first & v <= buffer[b].version then
-          history[v].low := 0;
+          history[v][0] := 0;
           history_error[v] := false;
         endif;
       endfor;
@@ -656,11 +897,11 @@ begin
     endif;
     h := buffer[b].old_header;
     if h.solid then
-      buffer[b].data.low := h.colour.low;
+      buffer[b].data[0] := h.digest[0];
       buffer[b].merged := true;
       buffer[b].state := A_ENCODE;
     elsif faulty(h) then
-      buffer[b].data.low := 0;
+      buffer[b].data[0] := 0;
       buffer[b].merged := true;
       buffer[b].state := A_ENCODE;
     else
@@ -678,6 +919,7 @@ begin
   case A_ENCODE:
     buffer[b].state := A_DECIDE;
 
+  -- elimination, then a partial commit, then a full or solid one
   case A_DECIDE:
     if eliminate(b) then
       if slverr() | !matches(buffer[b].data, decoded()) | !known(decoded()) then
@@ -686,6 +928,7 @@ begin
       t := buffer[b].token;
       clear_buffer(b);
       drop_hazard(t);
+      forget_unreachable();
       return;
     endif;
 
@@ -700,38 +943,56 @@ begin
       return;
     endif;
 
+    h := buffer[b].old_header;
+    d := buffer[b].data;
+    n.corrupt := false;
+    n.format := active.format;
+    n.sig_valid := true;
+    n.epoch := active.epoch;
+    n.page := active.page;
+    n.digest := d;
+    if partial_allowed(b) & !go_full then
+      commit[k].kind := K_PARTIAL;
+      n.solid := false;
+      n.region := h.region;
+      n.len := h.len;
+      for t: tile_t do
+        commit[k].changed[t] := changed_tile(b, t);
+        n.delta[t] := h.delta[t] != changed_tile(b, t);
+        if changed_tile(b, t) then
+          n.raw[t] := d[t] = 2;
+        else
+          n.raw[t] := h.raw[t];
+        endif;
+      endfor;
+    elsif is_solid(d) then
+      commit[k].kind := K_SOLID;
+      n.solid := true;
+      n.region := full_region(b);
+    else
+      commit[k].kind := K_FULL;
+      n.solid := false;
+      n.region := full_region(b);
+      for t: tile_t do
+        n.len[t] := record_length(d[t]);
+        n.delta[t] := false;
+        n.raw[t] := TILE_ELIM = 1 & d[t] = 2;
+      endfor;
+    endif;
+
     commit[k].state := C_WAIT_READER;
     commit[k].token := buffer[b].token;
     commit[k].version := buffer[b].version;
-    commit[k].data := buffer[b].data;
-    commit[k].poison := buffer[b].hdr_fetch = S_ERROR;
-    commit[k].header.corrupt := false;
-    commit[k].header.solid := is_solid(buffer[b].data);
-    commit[k].header.format := active.format;
-    commit[k].header.sig_valid := true;
-    -- A format mismatch leaves the half field valid. Taking half 0 for it
-    -- could overwrite the live body, which a reset then exposes.
-    if commit[k].poison then
-      commit[k].header.half := 0;
-    else
-      h := buffer[b].old_header;
-      if h.corrupt | (PLACE_BY_FORMAT = 1 & faulty(h)) then
-        commit[k].header.half := 0;
-      else
-        commit[k].header.half := 1 - h.half;
-      endif;
-    endif;
-    commit[k].header.epoch := active.epoch;
-    commit[k].header.page := active.page;
-    if is_solid(buffer[b].data) then
-      commit[k].header.colour := buffer[b].data;
+    commit[k].data := d;
+    commit[k].poison := buffer[b].prefetch = S_ERROR;
+    commit[k].header := n;
+    if is_solid(d) then
       clear_buffer(b);
     else
-      commit[k].header.colour := zero();
       commit[k].buffer := b;
       enter_readout(b);
     endif;
-    commit[k].header.digest := commit[k].data;
+    forget_unreachable();
 
   else
   endswitch;
@@ -739,13 +1000,73 @@ end;
 
 -- MEMORY
 
+procedure store(g: region_t; u: unit_t; x: tag_t; blank: boolean);
+begin
+  if live(mem_header, g, u) then
+    error "write touches a byte that the header in memory makes live";
+  endif;
+  if blank then
+    undefine mem_body[g][u];
+  else
+    mem_body[g][u] := x;
+  endif;
+end;
+
+-- A tile of unknown bytes is written as unknown bytes.
+procedure store_tile(g: region_t; u: unit_t; t: tile_t; v: value_t);
+begin
+  store(g, u, (v = 3) ? 0 : tag(t, v), v = 3);
+end;
+
+-- A full commit writes its packed body and the tail of the last beat. A
+-- tile burst writes the record at its reservation and zeros up to its end,
+-- with WSTRB on the reservation only.
+procedure write_body(c: commit_t; t: tile_t);
+var n: header_t;
+    g: region_t;
+    o: unit_t;
+    last: unit_t;
+    d: content_t;
+begin
+  n := commit[c].header;
+  d := commit[c].data;
+  if commit[c].kind = K_FULL then
+    g := n.region;
+    last := ((n.len[0] + n.len[1] + 1) / 2) * 2 - 1;
+    for u: unit_t do
+      if u <= last then
+        if u < n.len[0] then
+          store_tile(g, u, 0, d[0]);
+        elsif u < n.len[0] + n.len[1] then
+          store_tile(g, u, 1, d[1]);
+        else
+          store(g, u, 0, true);
+        endif;
+      endif;
+    endfor;
+  else
+    g := tile_region(n, t);
+    o := offset(n, t);
+    for u: unit_t do
+      if u >= o & u < o + n.len[t] then
+        if u < o + record_length(d[t]) then
+          store_tile(g, u, t, d[t]);
+        else
+          store(g, u, 0, true);
+        endif;
+      endif;
+    endfor;
+  endif;
+end;
+
 -- A request completes at once: a read returns its data, a write is applied
 -- and its B returns. An error B may come after memory stored the write.
 procedure serve(q: request_t; outcome: outcome_t);
 var b: buffer_t;
     c: commit_t;
+    t: tile_t;
     h: header_t;
-    merged: content_t;
+    v: content_t;
     stored: boolean;
     status: status_t;
 begin
@@ -753,35 +1074,37 @@ begin
   status := (outcome = O_OKAY) ? S_OKAY : S_ERROR;
 
   switch q
-  case Q_SIG_FETCH_0, Q_SIG_FETCH_1:
-    b := (q = Q_SIG_FETCH_0) ? 0 : 1;
-    if buffer[b].sig_fetch != S_PEND then error "signature data with no fetch"; endif;
-    buffer[b].old_sig := mem_sig;
-    buffer[b].sig_fetch := S_OKAY;
-
-  -- the first error reissues the read from the same slot
-  case Q_HDR_FETCH_0, Q_HDR_FETCH_1:
-    b := (q = Q_HDR_FETCH_0) ? 0 : 1;
-    if buffer[b].hdr_fetch != S_PEND & buffer[b].hdr_fetch != S_RETRY then
-      error "header data with no fetch";
+  -- Nothing writes X while a buffer prefetches, so the signature and header
+  -- reads complete together. The first error reissues the header read from
+  -- the same slot.
+  case Q_PREFETCH_0, Q_PREFETCH_1:
+    b := (q = Q_PREFETCH_0) ? 0 : 1;
+    if buffer[b].prefetch != S_PEND & buffer[b].prefetch != S_RETRY then
+      error "prefetch data with no fetch";
     endif;
+    buffer[b].old_sig := mem_sig;
     if outcome = O_OKAY then
       buffer[b].old_header := mem_header;
-      buffer[b].hdr_fetch := S_OKAY;
-    elsif buffer[b].hdr_fetch = S_PEND then
-      buffer[b].hdr_fetch := S_RETRY;
+      buffer[b].prefetch := S_OKAY;
+    elsif buffer[b].prefetch = S_PEND then
+      buffer[b].prefetch := S_RETRY;
     else
-      buffer[b].hdr_fetch := S_ERROR;
+      buffer[b].prefetch := S_ERROR;
     endif;
 
+  -- The merge fetches every run of the old body at once: nothing else of X
+  -- moves while a buffer merges.
   case Q_MERGE_BODY_0, Q_MERGE_BODY_1:
     b := (q = Q_MERGE_BODY_0) ? 0 : 1;
     if buffer[b].body_fetch != S_PEND | buffer[b].state != A_MERGE then
       error "merge body with no fetch";
     endif;
     h := buffer[b].old_header;
-    merged := decode(h);
-    buffer[b].data.low := merged.low;
+    v := decode(h);
+    buffer[b].data[0] := v[0];
+    if h.page = active.page & buffer[b].data[0] != h.digest[0] then
+      error "merge read a tile of another image";
+    endif;
     buffer[b].body_fetch := S_OKAY;
 
   case Q_POISON_WRITE_0, Q_POISON_WRITE_1:
@@ -792,18 +1115,19 @@ begin
     endif;
     commit[c].poison_write := status;
 
-  case Q_BODY_WRITE_0, Q_BODY_WRITE_1:
-    c := (q = Q_BODY_WRITE_0) ? 0 : 1;
-    if commit[c].body_write != S_PEND then error "body B with no write"; endif;
+  case Q_BODY_WRITE_0_0, Q_BODY_WRITE_0_1, Q_BODY_WRITE_1_0, Q_BODY_WRITE_1_1:
+    c := (q = Q_BODY_WRITE_0_0 | q = Q_BODY_WRITE_0_1) ? 0 : 1;
+    t := (q = Q_BODY_WRITE_0_0 | q = Q_BODY_WRITE_1_0) ? 0 : 1;
+    if commit[c].body_write[t] != S_PEND then error "body B with no write"; endif;
     if commit[c].poison & commit[c].poison_write != S_OKAY then
       error "body written before the poisoned header's OKAY";
     endif;
     if stored then
-      mem_body[active.page][commit[c].header.half].format := commit[c].header.format;
-      mem_body[active.page][commit[c].header.half].data := commit[c].data;
+      write_body(c, t);
     endif;
-    commit[c].body_write := status;
+    commit[c].body_write[t] := status;
 
+  -- WSTRB covers the changed words of a partial commit.
   case Q_SIG_WRITE_0, Q_SIG_WRITE_1:
     c := (q = Q_SIG_WRITE_0) ? 0 : 1;
     if commit[c].sig_write != S_PEND then error "signature B with no write"; endif;
@@ -811,61 +1135,94 @@ begin
       error "signatures written before the poisoned header's OKAY";
     endif;
     if stored then
-      mem_sig := commit[c].data;
+      for t: tile_t do
+        if commit[c].kind != K_PARTIAL | commit[c].changed[t] then
+          mem_sig[t] := commit[c].data[t];
+        endif;
+      endfor;
     endif;
     commit[c].sig_write := status;
 
   case Q_HDR_WRITE_0, Q_HDR_WRITE_1:
     c := (q = Q_HDR_WRITE_0) ? 0 : 1;
     if commit[c].hdr_write != S_PEND then error "header B with no write"; endif;
-    if commit[c].body_write != S_OKAY | commit[c].sig_write != S_OKAY then
+    if commit[c].sig_write != S_OKAY
+       | exists t: tile_t do commit[c].body_write[t] != S_NONE & commit[c].body_write[t] != S_OKAY endexists then
       error "header written before its body and signature responses";
     endif;
     if stored then
       mem_header := commit[c].header;
+      if decode(mem_header) != commit[c].data then
+        if commit[c].kind = K_PARTIAL then
+          error "partial commit dropped a needed write";
+        else
+          error "header names a body that does not hold its image";
+        endif;
+      endif;
     endif;
     commit[c].hdr_write := status;
 
   case Q_READER_HEADER:
-    if reader.fetch != S_PEND then error "header fill with no fetch"; endif;
+    if reader.fetch != S_PEND | reader.state != R_FETCH then error "header fill with no fetch"; endif;
     reader.header := mem_header;
     reader.fetch := S_OKAY;
 
+  -- Runs of tiles in one region, one AR each in tile order on one ID, so
+  -- they return in order.
+  case Q_READER_BODY:
+    if reader.fetch != S_PEND | reader.state != R_BODY then error "body beat with no fetch"; endif;
+    h := reader.header;
+    for t: tile_t do
+      if t = reader.run | (t > reader.run & single_run(h)) then
+        reader.tiles[t] := tile_at(h, t);
+        if h.page = active.page & reader.tiles[t] != h.digest[t] then
+          error "reader saw a tile of another image";
+        endif;
+      endif;
+    endfor;
+    if reader.run = 0 & !single_run(h) then
+      reader.run := 1;
+    else
+      reader.fetch := S_OKAY;
+    endif;
+
   else
   endswitch;
+  forget_unreachable();
 end;
 
 function pending(q: request_t): boolean;
 begin
   switch q
   case Q_NONE: return true;
-  case Q_SIG_FETCH_0: return buffer[0].sig_fetch = S_PEND;
-  case Q_SIG_FETCH_1: return buffer[1].sig_fetch = S_PEND;
-  case Q_HDR_FETCH_0: return buffer[0].hdr_fetch = S_PEND | buffer[0].hdr_fetch = S_RETRY;
-  case Q_HDR_FETCH_1: return buffer[1].hdr_fetch = S_PEND | buffer[1].hdr_fetch = S_RETRY;
+  case Q_PREFETCH_0: return buffer[0].prefetch = S_PEND | buffer[0].prefetch = S_RETRY;
+  case Q_PREFETCH_1: return buffer[1].prefetch = S_PEND | buffer[1].prefetch = S_RETRY;
   case Q_MERGE_BODY_0: return buffer[0].body_fetch = S_PEND;
   case Q_MERGE_BODY_1: return buffer[1].body_fetch = S_PEND;
   case Q_POISON_WRITE_0: return commit[0].poison_write = S_PEND;
   case Q_POISON_WRITE_1: return commit[1].poison_write = S_PEND;
-  case Q_BODY_WRITE_0: return commit[0].body_write = S_PEND;
-  case Q_BODY_WRITE_1: return commit[1].body_write = S_PEND;
+  case Q_BODY_WRITE_0_0: return commit[0].body_write[0] = S_PEND;
+  case Q_BODY_WRITE_0_1: return commit[0].body_write[1] = S_PEND;
+  case Q_BODY_WRITE_1_0: return commit[1].body_write[0] = S_PEND;
+  case Q_BODY_WRITE_1_1: return commit[1].body_write[1] = S_PEND;
   case Q_SIG_WRITE_0: return commit[0].sig_write = S_PEND;
   case Q_SIG_WRITE_1: return commit[1].sig_write = S_PEND;
   case Q_HDR_WRITE_0: return commit[0].hdr_write = S_PEND;
   case Q_HDR_WRITE_1: return commit[1].hdr_write = S_PEND;
-  case Q_READER_HEADER: return reader.fetch = S_PEND;
+  case Q_READER_HEADER: return reader.state = R_FETCH & reader.fetch = S_PEND;
+  case Q_READER_BODY: return reader.state = R_BODY & reader.fetch = S_PEND;
   endswitch;
 end;
 
 function is_header_fetch(q: request_t): boolean;
 begin
-  return q = Q_HDR_FETCH_0 | q = Q_HDR_FETCH_1;
+  return q = Q_PREFETCH_0 | q = Q_PREFETCH_1;
 end;
 
 function retrying(q: request_t): boolean;
 begin
-  return (q = Q_HDR_FETCH_0 & buffer[0].hdr_fetch = S_RETRY)
-       | (q = Q_HDR_FETCH_1 & buffer[1].hdr_fetch = S_RETRY);
+  return (q = Q_PREFETCH_0 & buffer[0].prefetch = S_RETRY)
+       | (q = Q_PREFETCH_1 & buffer[1].prefetch = S_RETRY);
 end;
 
 function is_header_write(q: request_t): boolean;
@@ -881,17 +1238,48 @@ end;
 function is_commit_write(q: request_t): boolean;
 begin
   return q = Q_POISON_WRITE_0 | q = Q_POISON_WRITE_1
-       | q = Q_BODY_WRITE_0 | q = Q_BODY_WRITE_1
+       | q = Q_BODY_WRITE_0_0 | q = Q_BODY_WRITE_0_1 | q = Q_BODY_WRITE_1_0 | q = Q_BODY_WRITE_1_1
        | q = Q_SIG_WRITE_0 | q = Q_SIG_WRITE_1
        | q = Q_HDR_WRITE_0 | q = Q_HDR_WRITE_1;
 end;
 
 -- SLAVE WRITE FRONT
 
-function can_accept(kind: input_t): boolean;
+function input_full(i: input_t): boolean;
 begin
-  if kind = I_NONE then return true; endif;
-  if kind = I_OTHER_SB then
+  return (i >= 2 & i <= 7) | i >= 11;
+end;
+
+function input_enabled(i: input_t): boolean;
+begin
+  return i <= 1 | (i >= 2 & i <= 7 & i - 2 < FULL_INPUTS) | (i >= 8 & i <= 10 & i - 8 < PARTIAL_INPUTS)
+       | (i >= 11 & RAW_TILE_0 = 1);
+end;
+
+function input_data(i: input_t): content_t;
+var c: content_t;
+begin
+  switch i
+  case 2:  c[0] := 1; c[1] := 2;
+  case 3:  c[0] := 0; c[1] := 2;
+  case 4:  c[0] := 1; c[1] := 1;
+  case 5:  c[0] := 0; c[1] := 0;
+  case 6:  c[0] := 0; c[1] := 1;
+  case 7:  c[0] := 1; c[1] := 0;
+  case 8:  c[0] := 0; c[1] := 2;
+  case 9:  c[0] := 0; c[1] := 1;
+  case 10: c[0] := 0; c[1] := 0;
+  case 11: c[0] := 2; c[1] := 1;
+  case 12: c[0] := 2; c[1] := 0;
+  else     c[0] := 2; c[1] := 2;
+  endswitch;
+  return c;
+end;
+
+function can_accept(i: input_t): boolean;
+begin
+  if i = 0 then return true; endif;
+  if i = 1 then
     return exists b: buffer_t do buffer[b].state = A_FILL & !buffer[b].closed endexists;
   endif;
   if hold | writes_done = WRITES then return false; endif;
@@ -899,15 +1287,16 @@ begin
        | (exists b: buffer_t do !buffer_busy(b) endexists);
 end;
 
-procedure accept(kind: input_t; v: content_t);
+procedure accept(i: input_t);
 var joined: boolean;
     full: boolean;
     older: boolean;
+    v: content_t;
 begin
-  if kind = I_NONE then return; endif;
+  if i = 0 then return; endif;
 
   -- a write to another SB finds no free buffer and closes the FILL one
-  if kind = I_OTHER_SB then
+  if i = 1 then
     for b: buffer_t do
       if buffer[b].state = A_FILL then
         buffer[b].closed := true;
@@ -916,7 +1305,8 @@ begin
     return;
   endif;
 
-  full := kind = I_FULL;
+  full := input_full(i);
+  v := input_data(i);
   older := write_in_flight();
 
   joined := false;
@@ -939,7 +1329,7 @@ begin
       buffer[b].version := last_b + 1;
       buffer[b].data := v;
       if !full then
-        buffer[b].data.low := 0;
+        undefine buffer[b].data[0];
       endif;
       buffer[b].low_valid := full;
       buffer[b].closed := full;
@@ -960,24 +1350,15 @@ end;
 
 -- READER
 
--- The body is read while the reader is registered, so it is taken from
--- memory when the body fetch ends.
 function read_is_current(): boolean;
-var failed: boolean;
-    c: content_t;
 begin
-  failed := faulty(reader.header);
-  if failed then
-    c := unknown();
-  else
-    c := decode(reader.header);
-  endif;
   return exists k: version_t do
-    k >= reader.oldest & k <= last_b & image_matches(k, failed, c)
+    k >= reader.oldest & k <= last_b & image_matches(k, reader.failed, reader.tiles)
   endexists;
 end;
 
 procedure reader_step(start: boolean);
+var h: header_t;
 begin
   switch reader.state
   case R_IDLE:
@@ -991,8 +1372,24 @@ begin
     endif;
   case R_FETCH:
     if reader.fetch = S_OKAY then
+      h := reader.header;
       cache_valid := true;
-      cache_header := reader.header;
+      cache_header := h;
+      reader.failed := faulty(h);
+      if reader.failed then
+        reader.tiles := unknown();
+        reader.state := R_FILLED;
+      elsif h.solid then
+        reader.tiles := h.digest;
+        reader.state := R_FILLED;
+      else
+        reader.run := 0;
+        reader.fetch := S_PEND;
+        reader.state := R_BODY;
+      endif;
+    endif;
+  case R_BODY:
+    if reader.fetch = S_OKAY then
       reader.state := R_FILLED;
     endif;
   case R_FILLED:
@@ -1007,12 +1404,12 @@ end;
 
 -- FRAME
 
-procedure frame_step(start: boolean; f: format_t; p: page_t);
+procedure frame_step(frame: 0..4);
 begin
-  if start & !hold & frames_done < FRAMES then
+  if frame != 0 & !hold & frames_done < FRAMES then
     hold := true;
-    next_format := f;
-    next_page := p;
+    next_format := (frame - 1) / 2;
+    next_page := (frame - 1) % 2;
     for b: buffer_t do
       if buffer[b].state = A_FILL then
         buffer[b].closed := true;
@@ -1021,8 +1418,7 @@ begin
     return;
   endif;
   if hold & !write_in_flight() & reader.state = R_IDLE then
-    active.format := next_format;
-    active.page := next_page;
+    set_descriptor(next_format, next_page);
     active.epoch := 1 - active.epoch;
     undefine next_format;
     undefine next_page;
@@ -1030,6 +1426,7 @@ begin
     hold := false;
     frames_done := frames_done + 1;
     rebase_history();
+    forget_unreachable();
   endif;
 end;
 
@@ -1067,31 +1464,28 @@ begin
 end;
 endruleset;
 
-ruleset kind: input_t; low: 0..1; high: 0..1; read: boolean;
-        frame: boolean; f: format_t; p: page_t do
+-- Event 1 starts a read and 2 to 5 write FRAME with the new format and
+-- page (frame 1 to 4), so a read and FRAME never start in one cycle.
+ruleset input: input_t; event: 0..5; go_full: boolean do
 rule "cycle"
-  can_accept(kind)
-  & (kind = I_FULL -> high = 1)
-  & (kind = I_PARTIAL -> low = 0)
-  & ((kind = I_NONE | kind = I_OTHER_SB) -> low = 0 & high = 0)
-  & (read -> reader.state = R_IDLE & reads_done < READS & !hold)
-  & (frame -> !hold & frames_done < FRAMES & read_errors_done = 0 & write_errors_done = 0 & resets_done = 0)
-  & (!frame -> f = 0 & p = 0)
+  input_enabled(input) & can_accept(input)
+  & (event = 1 -> reader.state = R_IDLE & reads_done < READS & !hold)
+  & (event = 5 -> FRAME_BOTH = 1)
+  & (event >= 2 -> !hold & frames_done < FRAMES & read_errors_done = 0 & write_errors_done = 0
+                   & resets_done = 0)
+  & (go_full -> EITHER_COMMIT = 1
+                & exists b: buffer_t do buffer[b].state = A_DECIDE & partial_allowed(b) endexists)
 ==>
-var v: content_t;
 begin
-  v.low := low;
-  v.high := high;
-
   for c: commit_t do
     commit_step(c);
   endfor;
   for b: buffer_t do
-    buffer_step(b);
+    buffer_step(b, go_full);
   endfor;
-  accept(kind, v);
-  reader_step(read);
-  frame_step(frame, f, p);
+  accept(input);
+  reader_step(event = 1);
+  frame_step((event >= 2) ? event - 1 : 0);
 end;
 endruleset;
 
@@ -1100,10 +1494,9 @@ endruleset;
 -- Memory keeps the writes it has completed. Software then programs the
 -- surface again, with the same descriptor or with another format and body
 -- page, and the epoch restarts at 1, as the first FRAME would set it.
-ruleset f: format_t; p: page_t do
+ruleset f: format_t do
 rule "reset"
   resets_done < RESETS & frames_done = 0 & !hold & write_errors_done = 0 & reader.state = R_IDLE
-  & f = p
 ==>
 begin
   for b: buffer_t do
@@ -1117,11 +1510,11 @@ begin
   hold := false;
   undefine next_format;
   undefine next_page;
-  active.format := f;
-  active.page := p;
+  set_descriptor(f, f);
   active.epoch := 1;
   resets_done := resets_done + 1;
   rebase_history();
+  forget_unreachable();
 end;
 endruleset;
 
