@@ -74,7 +74,7 @@ Units
      - none across SBs
    * - ``skf_sig_cache``
      - old signature and old header prefetch per assembly buffer with one retry of a failed header read, compare,
-       elimination decision, signature write data, header completion, poison flag
+       elimination and partial commit decision, signature write data, header completion, poison flag
      - 4 signature and header slots
    * - ``skf_enc_xform``
      - beat and coding format register, format unpack, low-bit flag of Y10 and UV10, YCoCg-R, FP16 mapping,
@@ -85,17 +85,19 @@ Units
        fields
      - tile length prefix
    * - ``skf_wr_engine``
-     - commit table, body read-out, poisoned header, body, signature and header writes, B tracking, retirement
+     - commit table, body read-out, poisoned header, body or tile, signature and header writes, B tracking,
+       retirement
      - 8 commit entries
    * - ``skf_rd_front``
      - AXI read slave with 16 IDs, surface decode, split into SB pieces, hazard check, pass-through part split and
        AR
      - hazard snapshot, pass-through part queue, free beats of the return queue
    * - ``skf_hdr_cache``
-     - header cache, MSHRs, header checks, body fetch, decoder job issue
+     - header cache, MSHRs, header checks, body fetch in runs, decoder job issue
      - tags, header RAM, MSHRs
    * - ``skf_dec``
-     - body unpack, inverse prediction, inverse transforms, format pack, 32 output bytes a cycle
+     - gather of body runs, body unpack, inverse prediction, inverse transforms, format pack, 32 output bytes a
+       cycle
      - job FIFO, 128-beat body FIFO
    * - ``skf_rd_buf``
      - 8 slots, slot tags and stale bits, per-ID reorder and return, SLVERR return, pass-through R in acceptance
@@ -130,6 +132,10 @@ The larger units are split into sub-modules, each in its own file.
      - ``skf_enc_pack``
      - width selection and the raw and solid escapes, which hand each tile group with its residual fields to the
        bit and byte packing
+   * - ``skf_sig_decide``
+     - ``skf_sig_cache``
+     - reservation offsets and tile burst beats, packed offsets, and the compare, tally, decision and header
+       completion stages of the commit decision
    * - ``skf_wr_engine_bus``
      - ``skf_wr_engine``
      - commit AW register, W beats in AW order from the buffers and the entries, buffer release
@@ -139,7 +145,12 @@ The larger units are split into sub-modules, each in its own file.
        used at retirement
    * - ``skf_dec_body``
      - ``skf_dec``
-     - body FIFO and the eight-beat window that the record aligner reads
+     - body FIFO and the eight-beat window that the record aligner reads, with fetched beats merged into it by
+       byte mask
+   * - ``skf_dec_gather``
+     - ``skf_dec``
+     - run plan of each job: the bytes that every fetched beat supplies to the gathered body, and which fetched
+       beat completes a gathered one
    * - ``skf_dec_unpack``
      - ``skf_dec``
      - field extraction: width codes, bases and residuals per channel lane
@@ -245,7 +256,8 @@ header write retires the entry, drops the cached header and raises MST_WR_ERR. A
 write also raises MST_WR_ERR and ends the commit as described above. None of these cases updates the counters.
 
 Counters. An eliminated SB adds S to the surface's body bytes saved and 1 to its eliminated count. A written SB
-adds ``S - 32 * body_beats``.
+adds ``S - 32 * body_beats``, where a partial commit counts the beats of all its tile bursts (see "Partial
+elimination").
 
 Read path
 ---------
@@ -267,14 +279,17 @@ Read path
    no piece is attached and its decoder job has finished. A slot allocated while any write of X is in flight starts
    stale, and a write allocation for X marks every slot holding X stale. A stale slot serves only the pieces
    already attached. Slots are allocated in piece order, so the oldest waiting piece always holds a slot.
-#. ``skf_hdr_cache`` merges secondary misses in its MSHRs and serves hits under misses. A good compressed header
-   issues one body AR with the body's beat count and pushes a decoder job in the same order. Solid, faulty and
+#. ``skf_hdr_cache`` merges secondary misses in its MSHRs and serves hits under misses. The header checks take
+   three stages. A good compressed header issues one body AR per run of its body, in tile order and at most one a
+   cycle, and pushes a decoder job with its first AR. A two-region header is one run. Solid, faulty and
    zero-length jobs are pushed without an AR. All body reads use one master ID, so bodies return in issue order
-   and never interleave. A body AR is issued only when the 128-beat body FIFO has room for all its beats and the
-   decode work queued ahead of it is within FETCH_LEAD cycles.
+   and never interleave. A run's AR is issued only when the 128-beat body FIFO has room for that run's beats, and
+   a job's first AR only when the decode work queued ahead of it is within FETCH_LEAD cycles.
 #. ``skf_dec`` takes jobs in order and writes decoded beats to the job's destination (a slot, or an assembly buffer
    for a merge). Its output never stalls, so the body stream always drains. Length prefix sums are computed when
-   the job is accepted, before its body arrives.
+   the job is accepted, before its body arrives, and so is the job's run plan, which tells for every fetched beat
+   the bytes it supplies. Fetched beats of one index from neighbouring runs are merged as they are loaded into the
+   record window, so the gather adds no cycle.
 #. ``skf_rd_buf`` returns pieces in order per ID. A beat can return as soon as the decoder has written it. A burst
    is returned without interleaving and starts only when all its pieces hold slots or it is the oldest unreturned
    burst. A faulty header returns SLVERR with zero data for the beats of that SB, raises RD_HDR_ERR and logs the
@@ -374,6 +389,63 @@ that captured the new one.
 Rates. Each SB costs a header and a signature round trip on the write path and a header round trip on the read
 path whatever its size, and an assembly buffer or decompressed SB buffer holds one SB. The small-SB planes
 therefore run at the rate of the single-plane formats with the same S, and the figures per plane are in the README.
+
+Partial elimination
+-------------------
+
+When only some of an SB's sixteen tile signatures differ from the stored ones, a surface with
+``SURF_CFG.tile_elim`` set rewrites only the records and signature words of the changed tiles and then the header.
+The commit still never writes a byte that the header in memory makes live, so the rules of the write path hold
+unchanged: header last, every SB wholly old or wholly new after a reset or a write error, and no reader following
+a new header into an old body.
+
+Three-region slots. With tile_elim set the body slot is three regions of S bytes. The header names a base region b
+and a delta mask, and tile t is live in b (mask bit 0) or in ``(b+1) mod 3`` (mask bit 1). The third region holds
+no live byte, and a full commit writes its packed body there and makes it the base with a zero mask. Each tile keeps
+a reservation R_t, its length field, from the last full commit, and its record always starts at
+``O_t = sum(R_u, u < t)`` in whichever region holds it. A partial commit writes a changed tile into the one of the
+two regions that does not hold it, at O_t, and flips its mask bit. No other tile has a byte in
+``[O_t, O_t + R_t)`` of either region, so the write cannot touch a live byte. "Compressed surface format", section
+"Three-region body slot", gives the bytes.
+
+Decision. ``skf_sig_cache`` prepares the sums as their inputs arrive and decides in four registered stages, so no
+compare chain is longer than the elimination compare of release 1.0:
+
+* When the old header arrives, its reservations are summed into the sixteen offsets O_t and the beats of every tile
+  burst, ``ceil((O_t + R_t) / 32) - floor(O_t / 32)``.
+* When the encoder result arrives, the new lengths L_t are summed into their packed offsets P_t, and the fit bits
+  ``L_t <= R_t`` are formed.
+* The compare stage registers the changed mask (tiles whose CRC differs from the stored word), the fit bits and
+  the trust conditions, the tally stage the run count of the new delta mask and the beat sum over the changed
+  tiles, the decision stage the kind of commit and its region, and the last stage the header with its check code.
+  The commit request leaves two cycles later than in the two-region design.
+
+A partial commit needs the trust conditions of elimination (with the layout bit), a compressed old header, a new
+SB that is not solid, at least one changed tile, every changed tile fitting, at most ``max_runs`` (4) runs of equal
+bits in the new delta mask, and fewer body beats than the full commit's ``ceil(sum(L) / 32)``. The run limit bounds
+the body reads of a partially rewritten SB, one AR per run. The beat rule keeps a partial commit from costing more
+than a full one, which happens with small tiles, where sixteen one-beat tile bursts replace one beat (PE4), and it
+keeps the SAVED increment positive. Merged SBs take the same decision, so a small client write rewrites only the
+tiles it touched.
+
+Tile bursts. The encoder packs the body at the offsets P_t of the new lengths before the decision exists, so
+``skf_wr_engine`` moves each record on its way out. A partial entry sends one burst per changed tile, in tile order.
+Each beat of a burst is built from two consecutive buffer beats, rotated by ``(O_t - P_t) mod 32`` bytes, with the
+bytes from L_t to R_t zeroed and WSTRB set to exactly ``[O_t, O_t + R_t)``. The signature write becomes a burst of
+one or two beats with strobes on the changed words only. Every body burst of an entry is counted, and the header AW
+waits until all of them and the signature write have returned OKAY.
+
+Body runs. ``skf_hdr_cache`` plans the body fetch of a three-region header as runs of consecutive tiles in one
+region and issues one AR per run in tile order, taking body FIFO credit for that run's beats only. The FIFO
+therefore needs room for the longest run, at most ``S/32`` beats because every reservation lies inside one region,
+and not for the sum of the runs, which reaches 79 beats for sixteen runs of RGBA16F (PE1). A two-region header is one run. Adjacent runs can fetch the same beat
+index, up to sixteen of them in R8, so a gather stage between the body FIFO and the record window merges the beats
+of one index by the byte ranges of their runs. The decoder behind it sees the body as if it were packed in one
+region at the offsets O_t, reads each coded record from O_t and ignores its padding, and copies T bytes for a tile
+whose raw bit is set.
+
+Counters. SAVED adds ``S - 32 * beats`` for every committed SB, with the beats of all tile bursts of a partial
+commit, and TILE_ELIM counts the tiles that partial commits left unwritten.
 
 Pass-through
 ------------
@@ -662,9 +734,10 @@ reached the client earlier, and the wait costs no throughput.
 Protocol models
 ---------------
 
-Two Murphi models check the ordering between the write commit and reads. ``make model`` builds them with rumur and
-runs them, outside CI. Each checks safety invariants and deadlock, in the sense that from every state a state with
-nothing in flight can be reached, and both pass.
+Two Murphi models check the ordering between the write commit and reads on a surface with tile_elim set, so
+with three body regions, the delta mask and partial commits. ``make model`` builds them with rumur and runs them,
+outside CI. Each checks safety invariants and deadlock, in the sense that from every state a state with nothing in
+flight can be reached, and both pass.
 
 .. list-table::
    :header-rows: 1
@@ -673,42 +746,154 @@ nothing in flight can be reached, and both pass.
      - states
      - run time
    * - ``skf_commit``
-     - 1,204,827
-     - 42 s
+     - 1,477,393
+     - 94 s
    * - ``skf_wrpipe``
-     - 332,649
-     - 50 s
+     - 546,612
+     - 102 s
 
-The figures come from ``make model``, and building each model takes about 15 s more.
+The figures come from ``make model`` with the verifier on two threads, and building each model takes about 30 s
+more.
+
+Both models shrink the SB to two tiles, which is enough for every delta mask, two body runs and the rotation of
+the base region:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - in the models
+   * - SB
+     - two tiles, solid when both are flat
+   * - tile
+     - flat or coded (a record of one unit), or noise (stored raw, two units)
+   * - body region
+     - four units, with T and a beat two units each
+   * - body unit
+     - the tile and content of the record that wrote it, or unknown bytes
+   * - signatures and digest
+     - the content of each tile
+
+Padding and the tail of a full body's last beat are written as unknown bytes. A unit that no header in memory or
+in the block can reach is forgotten after every step, so two states differ only in bytes that a read could return.
+
+The commit follows the specification:
+
+* elimination first, then a partial commit, then a full or solid one;
+* a partial commit writes each changed tile at its reservation in the one of base and delta region that does not
+  hold it, with WSTRB on the reservation, then the signature words of the changed tiles, and the header once every
+  B has returned OKAY;
+* a full commit writes the free region (b+2) mod 3, or region 0 after a corrupt or unread old header, and in the
+  last case the poisoned header goes first and must return OKAY;
+* a solid commit writes its signatures and a header whose region field is the region a full commit would have
+  written.
+
+The beat rule and the run limit can only turn a partial commit into a full one. ``skf_commit`` therefore lets
+every commit that may go partial go full instead (``EITHER_COMMIT``), while ``skf_wrpipe`` always takes the
+partial commit. Two tiles never make more than two runs.
 
 Both models follow the write-after-read rule of the RTL:
 
-* a read of X is registered from the end of its hazard wait until its body fetch has ended;
-* the first write of a commit waits while any reader of X is registered;
+* a read of X is registered from the end of its hazard wait until the last run of its body fetch has ended;
+* the first write of a commit (poisoned header, first tile burst, body, or the signatures of a solid SB) waits
+  while any reader of X is registered;
 * a slot allocated while a write of X is in flight starts stale.
 
 Setting ``REGISTER_AT_ACCEPT`` to 1 brings back the earlier rule, which registered a reader at acceptance, and both
 models then report its deadlock.
 
-``dv/protocol/skf_commit.m`` is the message model. It has one SB, two client writes (full or partial), two reads
-one after the other, one slot, one header cache entry and one FRAME, which moves the surface to a second set of
-buffers. Up to two errors hit one old header read, so the retry either succeeds or the commit ends in the poisoned
-header and a body in half 0. Memory serves requests in any order. The model checks that:
+Both models check that:
 
-* the header is written after its body, its signatures and the poisoned header;
-* a body goes into half 0 only over the poisoned header;
-* no read returns data older than the last B, and no read sees the poisoned header;
+* no write touches a byte that the header in memory makes live, that is the reservation of a tile in the region
+  that holds it (a corrupt or solid header makes no byte live, and a header of another format or epoch keeps its
+  bytes live);
+* every tile that a read or a merge takes from the body belongs to the image its header was committed with, so no
+  reader sees a mixed image;
+* the header is written after the responses of its body or tile bursts, its signatures and the poisoned header;
+* no read returns data older than the last B;
 * memory holds a posted image, or the poisoned header while its commit is in flight, and the last image when idle;
-* no elimination drops a needed write;
-* the header cache and a slot that is not stale match memory when idle.
+* no elimination drops a needed write, and the header of every commit lands over bytes that decode to its image,
+  so no partial commit drops a changed tile.
 
-It leaves out write errors, reset, slot pressure, several IDs, pass-through and corrupt headers other than the
-poisoned one. A run with a read error has no FRAME and only one read. A reader registers in the same step that ends
-its wait, where the RTL takes up to two cycles.
+``dv/protocol/skf_commit.m`` is the message model. It has one SB, two client writes (full or partial), two reads
+one after the other, one slot, one header cache entry, one FRAME, which moves the surface to a second set of
+buffers, and one reset. Memory serves requests in any order, and the reset can come at any point, so it falls
+between any two memory writes and in the middle of a read. Up to two errors hit one old header read, so the retry
+either succeeds or the commit ends in the poisoned header and a body in region 0. Region 0 is the base of all
+four start layouts: one tile in the base and one in the delta region, the same swapped over a padded tile, both
+tiles in the base, and a solid SB. The poisoned commit's body therefore lands on live tiles of the base, of the
+delta region, or on none. The model also checks that the header cache and a slot that is not stale match memory
+when idle.
+
+It leaves out write errors, slot pressure, several IDs, pass-through, body FIFO credits, counters and corrupt
+headers other than the poisoned one. A run with a read error has no FRAME and only one read, and a run with a
+reset has no FRAME. A header fault on a read fills no slot. A reader registers in the same step that ends its
+wait, where the RTL takes up to two cycles. Steps that nothing else of X can overtake are taken together: the
+signature and header prefetch, a read's header or body run and the use of its data, the header write and its B,
+and the runs of a merge's body fetch.
 
 ``dv/protocol/skf_wrpipe.m`` models the write pipeline, one rule per clock cycle, with memory completing requests
-between cycles in any order. It is cut as follows:
+between cycles in any order. It starts from a solid SB or from one tile in the base and one in the delta region,
+and has two writes, one read, one FRAME, one reset, two old header read errors and one write error. It also
+checks that the header cache matches memory when idle. It is cut as follows:
 
 * no run has a FRAME together with a master error or a reset, or a write error together with a reset;
 * a reset comes only while no read is in flight, and it changes both the format and the body page or neither;
-* signature writes never fail.
+* FRAME changes the format or the body page but not both, and a read and FRAME never start in the same cycle;
+* signature writes, signature prefetches, merge body reads and client reads never fail, and only header writes
+  can be stored in spite of an error B;
+* the client writes are the full writes (1,2), (0,2), (1,1) and (0,0) and the partial writes of tile 1 with 2
+  and 1, in tile values as above;
+* the tile bursts of a commit are issued in one cycle, and the signature and header prefetch complete together.
+
+The switches below plant known faults, and each is reported:
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - model
+     - reported
+   * - ``REGISTER_AT_ACCEPT`` = 1
+     - both
+     - nothing can drain (deadlock)
+   * - ``GLOBAL_DRAIN`` = 0
+     - ``skf_commit``
+     - cache differs from memory when idle
+   * - ``WHOLE_BEAT_STROBE`` = 1
+     - ``skf_commit``
+     - live byte written by a tile burst
+   * - ``UNREGISTER_PER_RUN`` = 1
+     - ``skf_commit``
+     - read sees a tile of another image
+   * - ``PLACE_BY_FORMAT`` = 1
+     - ``skf_wrpipe``
+     - live byte written by a full body
+   * - ``CHECK_DIGEST`` = 0
+     - ``skf_wrpipe``
+     - elimination drops a needed write
+
+Turning off one of the format, epoch and body page compares is not seen, because every descriptor change in these
+runs also fails one of the other two. The wider settings below were run by hand and pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - setting
+     - states
+   * - ``skf_commit``
+     - ``TILE_ELIM`` = 0 (two halves, release 1.1)
+     - 1,076,737
+   * - ``skf_commit``
+     - ``RAW_TILE_0`` = 1 (tile 0 may be raw)
+     - 2,583,514
+   * - ``skf_wrpipe``
+     - ``TILE_ELIM`` = 0
+     - 524,421
+   * - ``skf_wrpipe``
+     - ``EITHER_COMMIT`` = 1, ``START_LAYOUTS`` = 3
+     - 919,279
+   * - ``skf_wrpipe``
+     - every client write, start layout and FRAME, ``EITHER_COMMIT`` = 1, no deadlock check
+     - 3,843,569
