@@ -50,8 +50,14 @@ module skf_wr_engine #(
   localparam int unsigned CountW = $clog2(NumCommit + 1);
   localparam int unsigned WarSettle = 2;  // busy low for WarSettle + 1 cycles with one key
 
+  localparam int unsigned BurstCountW = $clog2(NUM_TILES + 1);
+  localparam int unsigned RegionOffsetW = SB_OFS_W + 2;  // up to two SBs and an SB offset
+
   typedef logic [EntryW-1:0] entry_t;
   typedef logic [AB_IDX_W-1:0] ab_index_t;
+  typedef logic [NUM_TILES-1:0] tile_mask_t;
+  typedef logic [BurstCountW-1:0] burst_count_t;
+  typedef logic [RegionOffsetW-1:0] region_offset_t;
 
   function automatic entry_t next_entry(entry_t ptr);
     return (ptr == entry_t'(NumCommit - 1)) ? '0 : ptr + 1'b1;
@@ -65,6 +71,18 @@ module skf_wr_engine #(
     return NumAb'(1) << ab;
   endfunction
 
+  // Start of a region in the body slot
+  function automatic region_offset_t region_offset(skf_region_t region,
+                                                   logic [SB_OFS_W:0] sb_bytes);
+    if (region[1]) return RegionOffsetW'(sb_bytes) << 1;
+    if (region[0]) return RegionOffsetW'(sb_bytes);
+    return '0;
+  endfunction
+
+  function automatic tile_mask_t lowest_tile(tile_mask_t mask);
+    return mask & (~mask + 1'b1);
+  endfunction
+
   // ENTRY CONTROL
   logic [NumCommit-1:0] valid_q;
   logic [NumCommit-1:0] has_body_q;
@@ -75,10 +93,14 @@ module skf_wr_engine #(
   logic [NumCommit-1:0] sig_aw_q;
   logic [NumCommit-1:0] hdr_aw_q;
   logic [NumCommit-1:0] poison_b_q;
-  logic [NumCommit-1:0] body_b_q;
   logic [NumCommit-1:0] sig_b_q;
   logic [NumCommit-1:0] err_q;
+  logic [NumCommit-1:0] partial_q;
+  logic [NumCommit-1:0] body_done;
   skf_key_t [NumCommit-1:0] key_q;
+  tile_mask_t [NumCommit-1:0] changed_q;
+  tile_mask_t [NumCommit-1:0] unsent_q;  // changed tiles whose burst is still to be issued
+  burst_count_t [NumCommit-1:0] body_open_q;  // body bursts issued and not yet answered
 
   // ENTRY DATA
   ab_index_t ab_q[NumCommit];
@@ -89,6 +111,13 @@ module skf_wr_engine #(
   logic [ADDR_W-1:0] body_address_q[NumCommit];
   logic [BEATS_W-1:0] body_beats_q[NumCommit];
   logic [SB_OFS_W:0] saved_q[NumCommit];
+  logic [4:0] kept_q[NumCommit];
+  logic sig_skip_q[NumCommit];  // partial commit with no changed word in signature beat 0
+  logic [BEATS_W-1:0] sig_beats_q[NumCommit];
+  logic [ADDR_W-1:0] region_address_q[NumCommit][2];  // base and delta region
+  logic [NUM_TILES-1:0][LEN_W-1:0] record_len_q[NumCommit];
+  logic [NUM_TILES-1:0][SB_OFS_W-1:0] packed_offset_q[NumCommit];
+  logic [NUM_TILES-1:0][SB_OFS_W-1:0] tile_offset_q[NumCommit];
 
   // ACCEPT
   logic accept;
@@ -101,6 +130,11 @@ module skf_wr_engine #(
   skf_count_event_t elim_count_q;
   logic ce_alloc_valid_q;
   skf_ce_alloc_t ce_alloc_q;
+  logic accept_sig_low;
+  logic accept_sig_high;
+  tile_mask_t accept_changed;
+  logic [4:0] accept_changed_count;
+  skf_region_t accept_region;
 
   // ENTRY ORDER
   entry_t order_q[NumCommit];
@@ -134,10 +168,32 @@ module skf_wr_engine #(
   logic [BEATS_W-1:0] aw_beats;
   skf_wr_burst_t aw_burst;
   logic [ADDR_W-1:0] aw_addr;
+  logic [BEAT_W-1:0] aw_first;
+  logic aw_release;
+  logic aw_partial;
   logic [NumCommit-1:0] poison_aw_hit;
   logic [NumCommit-1:0] body_aw_hit;
   logic [NumCommit-1:0] sig_aw_hit;
   logic [NumCommit-1:0] hdr_aw_hit;
+  logic [NumCommit-1:0] tile_aw_hit;
+  logic [NumCommit-1:0] body_b_hit;
+
+  // TILE BURSTS
+  tile_mask_t head_unsent;
+  tile_mask_t head_tile;
+  skf_hdr_t head_hdr;
+  tile_mask_t head_delta;
+  logic [NUM_TILES-1:0][LEN_W-1:0] head_reserve_len;
+  logic head_tile_last;
+  logic head_partial;
+  logic tile_delta;
+  logic [LEN_W-1:0] tile_record_len;
+  logic [LEN_W-1:0] tile_reserve_len;
+  logic [SB_OFS_W-1:0] tile_packed_offset;
+  logic [SB_OFS_W-1:0] tile_offset;
+  logic [LEN_W:0] tile_end;
+  logic [BEATS_W-1:0] body_beats;
+  logic [ADDR_W-1:0] tile_burst_addr;
 
   // W DATA
   skf_wr_beat_t w_beat;
@@ -146,6 +202,9 @@ module skf_wr_engine #(
   logic release_accept;
   logic release_poison;
   logic [NumAb-1:0] release_unread;
+  tile_mask_t w_changed;
+  logic [NUM_TILES/SIG_BEATS-1:0] w_beat_words;  // changed tiles of the signature beat
+  logic [STRB_W-1:0] w_beat_strb;
   logic wdata_idle;
 
   // RESPONSES
@@ -185,6 +244,21 @@ module skf_wr_engine #(
   assign accept_entry = accept && !commit_req_i.eliminate;
   assign alloc_hit = accept_entry ? entry_onehot(free_entry) : '0;
 
+  // Partial commits: signature beats with a changed word, tiles left alone, region offsets
+  assign accept_sig_low = !commit_req_i.partial || (commit_req_i.changed[NUM_TILES/2-1:0] != '0);
+  assign accept_sig_high = !commit_req_i.partial ||
+      (commit_req_i.changed[NUM_TILES-1:NUM_TILES/2] != '0);
+  assign accept_region = hdr_region(commit_req_i.hdr);
+
+  assign accept_changed = commit_req_i.changed;
+
+  always_comb begin
+    accept_changed_count = '0;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      accept_changed_count += 5'(accept_changed[tile]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ce_alloc_valid_q <= 1'b0;
@@ -206,11 +280,24 @@ module skf_wr_engine #(
       hdr_q[free_entry] <= commit_req_i.hdr;
       sig_q[free_entry] <= commit_req_i.sig;
       hdr_address_q[free_entry] <= commit_req_i.hdr_addr;
-      sig_address_q[free_entry] <= commit_req_i.sig_addr;
+      sig_address_q[free_entry] <= commit_req_i.sig_addr +
+          (accept_sig_low ? '0 : ADDR_W'(BEAT_BYTES));
       body_address_q[free_entry] <= commit_req_i.body_addr;
       body_beats_q[free_entry] <= commit_req_i.body_beats;
       saved_q[free_entry] <= commit_req_i.sb_bytes -
           ((SB_OFS_W + 1)'(commit_req_i.body_beats) << BEAT_SHIFT);
+      kept_q[free_entry] <= commit_req_i.partial ? 5'(NUM_TILES) - accept_changed_count : '0;
+      sig_skip_q[free_entry] <= !accept_sig_low;
+      sig_beats_q[free_entry] <= BEATS_W'(accept_sig_low) + BEATS_W'(accept_sig_high);
+      region_address_q[free_entry][0] <= commit_req_i.body_addr + ADDR_W'(region_offset(
+          accept_region, commit_req_i.sb_bytes
+      ));
+      region_address_q[free_entry][1] <= commit_req_i.body_addr + ADDR_W'(region_offset(
+          region_next(accept_region), commit_req_i.sb_bytes
+      ));
+      record_len_q[free_entry] <= commit_req_i.new_len;
+      packed_offset_q[free_entry] <= commit_req_i.packed_offset;
+      tile_offset_q[free_entry] <= commit_req_i.tile_offset;
     end
   end
 
@@ -294,7 +381,14 @@ module skf_wr_engine #(
     end
   end
 
-  assign hdr_req = valid_q & sig_b_q & (body_b_q | ~has_body_q) & ~err_q & ~hdr_aw_q;
+  // Body B responses of an entry are all back once its last body AW has gone out and no body
+  // burst is open.
+  for (genvar entry = 0; entry < NumCommit; entry++) begin : g_body_done
+    assign body_done[entry] = (body_open_q[entry] == '0) &&
+        (body_aw_q[entry] || !has_body_q[entry]);
+  end
+
+  assign hdr_req = valid_q & sig_b_q & body_done & ~err_q & ~hdr_aw_q;
 
   skf_rr_arb #(
       .NumReq(NumCommit)
@@ -324,16 +418,67 @@ module skf_wr_engine #(
   // A failed poisoned header retires the head entry, which leaves the queue with it.
   assign order_pop = (aw_load_data && (data_kind == WR_SIG)) || poison_fail;
 
+  // TILE BURSTS
+  // A partial entry sends its changed tiles lowest first, each to the region that does not hold
+  // it: the delta region when the new mask bit is set, else the base region. Region addresses are
+  // formed at acceptance. They are multiples of S and O_t is below S, so the burst address takes
+  // the tile's beat with an OR and the AW path has no adder.
+  assign head_partial = partial_q[head_entry];
+  assign head_unsent = unsent_q[head_entry];
+  assign head_tile = lowest_tile(head_unsent);
+  assign head_tile_last = ((head_unsent & ~head_tile) == '0);
+  assign head_hdr = hdr_q[head_entry];
+  assign head_delta = hdr_delta(head_hdr);
+  assign head_reserve_len = head_hdr.len;
+
+  always_comb begin
+    tile_delta = 1'b0;
+    tile_record_len = '0;
+    tile_reserve_len = '0;
+    tile_packed_offset = '0;
+    tile_offset = '0;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      if (head_tile[tile]) begin
+        tile_delta |= head_delta[tile];
+        tile_record_len |= record_len_q[head_entry][tile];
+        tile_reserve_len |= head_reserve_len[tile];
+        tile_packed_offset |= packed_offset_q[head_entry][tile];
+        tile_offset |= tile_offset_q[head_entry][tile];
+      end
+    end
+  end
+
+  assign tile_end = (LEN_W + 1)'(tile_offset[BEAT_SHIFT-1:0]) + (LEN_W + 1)'(tile_reserve_len) -
+      1'b1;
+  assign body_beats = head_partial ? BEATS_W'(tile_end >> BEAT_SHIFT) + 1'b1 :
+      body_beats_q[head_entry];
+  assign tile_burst_addr = head_partial ? (region_address_q[head_entry][tile_delta] |
+      ADDR_W'({tile_offset[SB_OFS_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}})) :
+      body_address_q[head_entry];
+
   always_comb begin
     unique case (aw_kind)
-      WR_BODY: aw_beats = body_beats_q[aw_entry];
-      WR_SIG:  aw_beats = BEATS_W'(SIG_BEATS);
+      WR_BODY: aw_beats = body_beats;
+      WR_SIG:  aw_beats = sig_beats_q[aw_entry];
       default: aw_beats = BEATS_W'(1);
     endcase
   end
 
+  always_comb begin
+    unique case (aw_kind)
+      WR_BODY: aw_addr = tile_burst_addr;
+      WR_SIG:  aw_addr = sig_address_q[aw_entry];
+      default: aw_addr = hdr_address_q[aw_entry];
+    endcase
+  end
+
+  assign aw_first = (aw_kind == WR_SIG && sig_skip_q[aw_entry]) ? BEAT_W'(1) : '0;
+  assign aw_partial = (aw_kind == WR_BODY) && head_partial;
+  assign aw_release = (aw_kind == WR_BODY) && (!head_partial || head_tile_last);
+
   assign poison_aw_hit = (aw_load && aw_kind == WR_POISON) ? entry_onehot(aw_entry) : '0;
-  assign body_aw_hit = (aw_load && aw_kind == WR_BODY) ? entry_onehot(aw_entry) : '0;
+  assign tile_aw_hit = (aw_load && aw_kind == WR_BODY) ? entry_onehot(aw_entry) : '0;
+  assign body_aw_hit = aw_release && aw_load ? entry_onehot(aw_entry) : '0;
   assign sig_aw_hit = (aw_load && aw_kind == WR_SIG) ? entry_onehot(aw_entry) : '0;
   assign hdr_aw_hit = (aw_load && aw_kind == WR_HDR) ? entry_onehot(aw_entry) : '0;
 
@@ -342,16 +487,9 @@ module skf_wr_engine #(
   assign aw_burst.kind = aw_kind;
   assign aw_burst.beats = aw_beats;
 
-  always_comb begin
-    unique case (aw_kind)
-      WR_BODY: aw_addr = body_address_q[aw_entry];
-      WR_SIG:  aw_addr = sig_address_q[aw_entry];
-      default: aw_addr = hdr_address_q[aw_entry];
-    endcase
-  end
-
   // W DATA
   // The signature or header beat of the entry is looked up here and registered in the W path.
+  // A partial commit writes only the signature words of its changed tiles.
   assign w_entry = entry_t'(w_beat.entry);
 
   always_comb begin
@@ -360,6 +498,19 @@ module skf_wr_engine #(
       WR_POISON: w_beat_data = HDR_POISON;
       default:   w_beat_data = hdr_q[w_entry];
     endcase
+  end
+
+  assign w_changed = changed_q[w_entry];
+  assign w_beat_words = w_beat.beat[0] ? w_changed[NUM_TILES-1:NUM_TILES/SIG_BEATS] :
+      w_changed[NUM_TILES/SIG_BEATS-1:0];
+
+  always_comb begin
+    w_beat_strb = '1;
+    if (partial_q[w_entry]) begin
+      for (int word = 0; word < NUM_TILES / SIG_BEATS; word++) begin
+        w_beat_strb[4*word+:4] = {4{w_beat_words[word]}};
+      end
+    end
   end
 
   // A buffer with nothing to read goes back at acceptance. A failed poisoned header leaves its
@@ -375,46 +526,55 @@ module skf_wr_engine #(
   skf_wr_engine_bus #(
       .Cfg(Cfg)
   ) u_wdata (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .burst_i           (aw_burst),
-      .burst_addr_i      (aw_addr),
-      .burst_valid_i     (aw_load),
-      .burst_ready_o     (aw_ready),
-      .beat_o            (w_beat),
-      .beat_data_i       (w_beat_data),
-      .ab_read_o         (ab_read_o),
-      .ab_read_valid_o   (ab_read_valid_o),
-      .ab_read_data_i    (ab_read_data_i),
-      .release_i         (release_unread),
-      .ab_release_o      (ab_release_o),
-      .ab_release_valid_o(ab_release_valid_o),
-      .idle_o            (wdata_idle),
-      .aw_o              (aw_o),
-      .aw_valid_o        (aw_valid_o),
-      .aw_ready_i        (aw_ready_i),
-      .w_o               (w_o),
-      .w_valid_o         (w_valid_o),
-      .w_ready_i         (w_ready_i)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .burst_i              (aw_burst),
+      .burst_addr_i         (aw_addr),
+      .burst_first_i        (aw_first),
+      .burst_release_i      (aw_release),
+      .burst_partial_i      (aw_partial),
+      .burst_tile_offset_i  (tile_offset),
+      .burst_packed_offset_i(tile_packed_offset),
+      .burst_record_len_i   (tile_record_len),
+      .burst_reserve_len_i  (tile_reserve_len),
+      .burst_valid_i        (aw_load),
+      .burst_ready_o        (aw_ready),
+      .beat_o               (w_beat),
+      .beat_data_i          (w_beat_data),
+      .beat_strb_i          (w_beat_strb),
+      .ab_read_o            (ab_read_o),
+      .ab_read_valid_o      (ab_read_valid_o),
+      .ab_read_data_i       (ab_read_data_i),
+      .release_i            (release_unread),
+      .ab_release_o         (ab_release_o),
+      .ab_release_valid_o   (ab_release_valid_o),
+      .idle_o               (wdata_idle),
+      .aw_o                 (aw_o),
+      .aw_valid_o           (aw_valid_o),
+      .aw_ready_i           (aw_ready_i),
+      .w_o                  (w_o),
+      .w_valid_o            (w_valid_o),
+      .w_ready_i            (w_ready_i)
   );
 
   // RESPONSES
-  // Per entry the B responses return in AW order: poisoned header, body, signatures, then the
-  // header. An entry whose body or signature write failed retires at its last data response, with
-  // no header, and one whose poisoned header failed retires at that response.
+  // Per entry the B responses return in AW order: poisoned header, body bursts, signatures, then
+  // the header. An entry whose body or signature write failed retires at its last data response,
+  // with no header, and one whose poisoned header failed retires at that response.
   assign b_entry = b_i.id[EntryW-1:0];
   assign b_err = b_i.resp[1];
   assign b_is_poison = poison_q[b_entry] && !poison_b_q[b_entry];
-  assign b_is_body = !b_is_poison && has_body_q[b_entry] && !body_b_q[b_entry];
+  assign b_is_body = !b_is_poison && (body_open_q[b_entry] != '0);
   assign b_is_sig = !b_is_poison && !b_is_body && !sig_b_q[b_entry];
   assign b_is_hdr = !b_is_poison && !b_is_body && !b_is_sig;
   assign b_err_after = err_q[b_entry] || (!b_is_hdr && b_err);
-  assign b_data_done_after = (!has_body_q[b_entry] || body_b_q[b_entry] || b_is_body) &&
-      (sig_b_q[b_entry] || b_is_sig);
+  assign b_data_done_after = (!has_body_q[b_entry] || body_aw_q[b_entry]) &&
+      (body_open_q[b_entry] == burst_count_t'(b_is_body)) && (sig_b_q[b_entry] || b_is_sig);
   assign poison_fail = b_valid_i && b_is_poison && b_err;
   assign retire_now = (b_valid_i && (b_is_hdr || (b_err_after && b_data_done_after))) ||
       poison_fail;
   assign b_hit = b_valid_i ? entry_onehot(b_entry) : '0;
+  assign body_b_hit = b_is_body ? b_hit : '0;
   assign retire_hit = retire_now ? entry_onehot(b_entry) : '0;
 
   // ENTRY CONTROL
@@ -429,9 +589,12 @@ module skf_wr_engine #(
       sig_aw_q    <= '0;
       hdr_aw_q    <= '0;
       poison_b_q  <= '0;
-      body_b_q    <= '0;
       sig_b_q     <= '0;
       err_q       <= '0;
+      partial_q   <= '0;
+      changed_q   <= '0;
+      unsent_q    <= '0;
+      body_open_q <= '0;
     end else begin
       valid_q     <= (valid_q | alloc_hit) & ~retire_hit;
       has_body_q  <= (has_body_q & ~alloc_hit) | ((commit_req_i.body_beats != '0) ? alloc_hit : '0);
@@ -442,9 +605,22 @@ module skf_wr_engine #(
       sig_aw_q    <= (sig_aw_q & ~alloc_hit) | sig_aw_hit;
       hdr_aw_q    <= (hdr_aw_q & ~alloc_hit) | hdr_aw_hit;
       poison_b_q  <= (poison_b_q & ~alloc_hit) | (b_is_poison ? b_hit : '0);
-      body_b_q    <= (body_b_q & ~alloc_hit) | (b_is_body ? b_hit : '0);
       sig_b_q     <= (sig_b_q & ~alloc_hit) | (b_is_sig ? b_hit : '0);
       err_q       <= (err_q & ~alloc_hit) | ((b_err && !b_is_hdr) ? b_hit : '0);
+      partial_q   <= (partial_q & ~alloc_hit) | (commit_req_i.partial ? alloc_hit : '0);
+      for (int entry = 0; entry < NumCommit; entry++) begin
+        if (alloc_hit[entry]) begin
+          changed_q[entry]   <= commit_req_i.changed;
+          unsent_q[entry]    <= commit_req_i.partial ? commit_req_i.changed : '0;
+          body_open_q[entry] <= '0;
+        end else begin
+          if (tile_aw_hit[entry]) begin
+            unsent_q[entry] <= unsent_q[entry] & ~head_tile;
+          end
+          body_open_q[entry] <= body_open_q[entry] + burst_count_t'(tile_aw_hit[entry]) -
+              burst_count_t'(body_b_hit[entry]);
+        end
+      end
     end
   end
 
@@ -484,6 +660,7 @@ module skf_wr_engine #(
       count_q.surf        <= key_q[b_entry].surf;
       count_q.eliminated  <= 1'b0;
       count_q.bytes_saved <= saved_q[b_entry];
+      count_q.tiles_kept  <= kept_q[b_entry];
     end else if (elim_hold_q) begin
       count_q <= elim_count_q;
     end
@@ -491,6 +668,7 @@ module skf_wr_engine #(
       elim_count_q.surf        <= commit_req_i.key.surf;
       elim_count_q.eliminated  <= 1'b1;
       elim_count_q.bytes_saved <= commit_req_i.sb_bytes;
+      elim_count_q.tiles_kept  <= '0;
     end
   end
 
@@ -536,8 +714,7 @@ module skf_wr_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_hit & valid_q) == '0);
   a_hdr_after_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_load_hdr |-> sig_b_q[hdr_entry] && !err_q[hdr_entry] &&
-                   (body_b_q[hdr_entry] || !has_body_q[hdr_entry]));
+                   aw_load_hdr |-> sig_b_q[hdr_entry] && !err_q[hdr_entry] && body_done[hdr_entry]);
   a_first_write_after_war :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    aw_load_data |-> war_ok_q[head_entry] && valid_q[head_entry]);
@@ -548,7 +725,7 @@ module skf_wr_engine #(
   a_poison_fail_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    poison_fail |-> queued_q != '0 && b_entry == head_entry &&
-                   !body_aw_q[b_entry] && !sig_aw_q[b_entry]);
+                   !body_aw_q[b_entry] && !sig_aw_q[b_entry] && body_open_q[b_entry] == '0);
   a_b_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    b_valid_i |-> b_i.id[MST_ID_W-1-:ID_CLASS_W] == ID_BODY);
@@ -556,7 +733,7 @@ module skf_wr_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    b_valid_i |-> valid_q[b_entry] &&
                    (b_is_poison ? poison_aw_q[b_entry] :
-                    b_is_body ? body_aw_q[b_entry] :
+                    b_is_body ? has_body_q[b_entry] :
                     b_is_sig ? sig_aw_q[b_entry] : hdr_aw_q[b_entry]));
   a_queue_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -566,6 +743,83 @@ module skf_wr_engine #(
                    war_key_valid_o && !war_pass |=> war_key_valid_o && $stable(
       war_key_o
   ));
+
+  // Partial commits
+  logic [5:0] data_open_q[NumCommit];  // poisoned header, body and signature bursts not answered
+  logic [SB_OFS_W:0] sb_bytes_q[NumCommit];
+  logic [NUM_TILES-1:0] request_fits;
+  skf_region_t tile_region;
+  logic [ADDR_W-1:0] tile_expect_addr;
+  int tile_expect_beats;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < NumCommit; entry++) begin
+        data_open_q[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < NumCommit; entry++) begin
+        if (alloc_hit[entry]) begin
+          data_open_q[entry] <= '0;
+        end else begin
+          data_open_q[entry] <= data_open_q[entry] +
+              6'(aw_load_data && aw_entry == entry_t'(entry)) -
+              6'(b_valid_i && !b_is_hdr && b_entry == entry_t'(entry));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_entry) begin
+      sb_bytes_q[free_entry] <= commit_req_i.sb_bytes;
+    end
+  end
+
+  always_comb begin
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      request_fits[tile] = !commit_req_i.changed[tile] || (commit_req_i.new_len[tile] != '0 &&
+          commit_req_i.new_len[tile] <= commit_req_i.hdr.len[tile]);
+    end
+  end
+
+  assign tile_region = tile_delta ? region_next(
+      hdr_region(hdr_q[head_entry])
+  ) : hdr_region(
+      hdr_q[head_entry]
+  );
+  assign tile_expect_addr = body_address_q[head_entry] +
+      ADDR_W'(tile_region) * ADDR_W'(sb_bytes_q[head_entry]) +
+      (ADDR_W'(tile_offset >> BEAT_SHIFT) << BEAT_SHIFT);
+  assign tile_expect_beats = (int'(tile_offset) + int'(tile_reserve_len) + BEAT_BYTES - 1) /
+      BEAT_BYTES - int'(tile_offset) / BEAT_BYTES;
+
+  a_partial_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept_entry && commit_req_i.partial |-> commit_req_i.changed != '0 &&
+                   !commit_req_i.poison && commit_req_i.body_beats != '0 && request_fits == '1 &&
+                   accept_region != 2'd3 && (commit_req_i.body_addr & ADDR_W'(
+      commit_req_i.sb_bytes - 1'b1
+  )) == '0);
+  a_hdr_after_every_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aw_load_hdr |-> data_open_q[hdr_entry] == '0 && sig_aw_q[hdr_entry] &&
+                   unsent_q[hdr_entry] == '0);
+  a_tile_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load_data && aw_partial |-> $onehot(
+      head_tile
+  ) && (head_tile & ~changed_q[head_entry]) == '0 &&
+      (changed_q[head_entry] & (head_tile - 1'b1) & unsent_q[head_entry]) == '0);
+  a_tile_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aw_load_data && aw_partial |-> aw_addr == tile_expect_addr &&
+                   int'(aw_beats) == tile_expect_beats);
+  a_sig_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aw_load_data && data_kind == WR_SIG && partial_q[head_entry] |->
+                   aw_addr[BEAT_SHIFT] == (changed_q[head_entry][NUM_TILES/2-1:0] == '0) &&
+                   aw_beats == BEATS_W'(changed_q[head_entry][NUM_TILES/2-1:0] != '0) +
+                   BEATS_W'(changed_q[head_entry][NUM_TILES-1:NUM_TILES/2] != '0));
 `endif
 
 endmodule

@@ -8,11 +8,19 @@ module skf_wr_engine_bus #(
     // commit bursts
     input skf_pkg::skf_wr_burst_t burst_i,
     input logic [skf_pkg::ADDR_W-1:0] burst_addr_i,
+    input logic [skf_pkg::BEAT_W-1:0] burst_first_i,  // first entry beat of a signature burst
+    input logic burst_release_i,  // last body burst of its entry
+    input logic burst_partial_i,  // tile burst of a partial commit
+    input logic [skf_pkg::SB_OFS_W-1:0] burst_tile_offset_i,
+    input logic [skf_pkg::SB_OFS_W-1:0] burst_packed_offset_i,
+    input logic [skf_pkg::LEN_W-1:0] burst_record_len_i,
+    input logic [skf_pkg::LEN_W-1:0] burst_reserve_len_i,
     input logic burst_valid_i,
     output logic burst_ready_o,
     // entry data of the beat being generated
     output skf_pkg::skf_wr_beat_t beat_o,
     input logic [skf_pkg::DATA_W-1:0] beat_data_i,
+    input logic [skf_pkg::STRB_W-1:0] beat_strb_i,
     // assembly buffer read-out and release
     output skf_pkg::skf_ab_read_t ab_read_o,
     output logic ab_read_valid_o,
@@ -40,31 +48,117 @@ module skf_wr_engine_bus #(
   localparam logic [SkidCountW:0] SkidLimit = (SkidCountW + 1)'(SkidDepth);
   localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
   localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
+  localparam int unsigned ByteW = BEAT_SHIFT;  // byte index inside a beat
+  localparam int unsigned EdgeW = BEAT_SHIFT + 1;  // byte count 0 to 32 inside a beat
 
   typedef logic [AB_IDX_W-1:0] ab_index_t;
+
+  // Accepted burst with the tile fields of a partial body burst
+  typedef struct packed {
+    skf_wr_burst_t burst;
+    logic [BEAT_W-1:0] first;
+    logic release_ab;
+    logic partial;
+    logic [SB_OFS_W-1:0] tile_offset;
+    logic [SB_OFS_W-1:0] packed_offset;
+    logic [LEN_W-1:0] record_len;
+    logic [LEN_W-1:0] reserve_len;
+  } aw_item_t;
+
+  // Slot plan of a queued burst. A slot reads one buffer or entry beat, and every slot but a
+  // preload sends one W beat.
+  typedef struct packed {
+    skf_wr_burst_t burst;
+    logic release_ab;
+    logic [BEAT_W-1:0] first;  // buffer or entry beat of slot 0
+    logic preload;  // slot 0 only loads the low half of the first rotation
+    logic [BEAT_W-1:0] slot_end;  // last slot
+    logic [BEATS_W-1:0] reads;  // slots that read the buffer
+    logic [ByteW-1:0] shift;  // rotation toward higher byte lanes
+    logic [ByteW-1:0] head_lo;  // first strobed byte of the first W beat
+    logic [EdgeW-1:0] tail_hi;  // strobed bytes of the last W beat
+    logic [BEAT_W-1:0] keep_end;  // last slot holding record bytes
+    logic [EdgeW-1:0] keep_hi;  // record bytes in that slot
+    // tile burst and its reservation, read by the assertions only
+    logic partial;
+    logic [SB_OFS_W-1:0] tile_offset;
+    logic [LEN_W-1:0] reserve_len;
+  } wr_item_t;
+
+  function automatic logic [STRB_W-1:0] bytes_below(logic [EdgeW-1:0] count);
+    logic [STRB_W-1:0] mask;
+    for (int lane = 0; lane < STRB_W; lane++) begin
+      mask[lane] = (EdgeW'(lane) < count);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] bytes_to_bits(logic [STRB_W-1:0] mask);
+    logic [DATA_W-1:0] bits;
+    for (int lane = 0; lane < STRB_W; lane++) begin
+      bits[8*lane+:8] = {8{mask[lane]}};
+    end
+    return bits;
+  endfunction
+
+  function automatic logic [NumAb-1:0] ab_onehot(ab_index_t ab);
+    return NumAb'(1) << ab;
+  endfunction
 
   // AW
   logic aw_valid_q;
   skf_axi_mst_ax_t aw_q;
-  skf_wr_burst_t aw_item_q;
+  aw_item_t aw_item_q;
   logic aw_done;
   logic room;
 
-  // W GENERATION
-  skf_wr_burst_t queue_head;
+  // SLOT PLAN
+  wr_item_t plan;
+  logic [ByteW-1:0] plan_head;
+  logic [ByteW-1:0] plan_packed_head;
+  logic [ByteW-1:0] plan_tail_lane;
+  logic [LEN_W:0] plan_keep_end;
+  logic [LEN_W:0] plan_read_end;
+
+  // SLOT GENERATION
+  wr_item_t queue_head;
   logic queue_valid;
   logic queue_push_ready;
   logic [WriteQueueCountW-1:0] queue_count;
-  logic beat_go;
-  logic beat_last;
-  logic beat_room;
-  logic [BEAT_W-1:0] beat_index_q;
+  logic slot_go;
+  logic slot_last;
+  logic slot_head;
+  logic slot_emit;
+  logic slot_read;
+  logic slot_room;
+  logic [BEAT_W-1:0] slot_q;
+  logic [BEAT_W-1:0] slot_beat;
+  logic [STRB_W-1:0] slot_strb;
+  logic [STRB_W-1:0] slot_keep;
+
+  // DATA CAPTURE
   logic fetch_valid_q;
+  logic fetch_emit_q;
   logic fetch_body_q;
   logic fetch_last_q;
   logic fetch_release_q;
   ab_index_t fetch_ab_q;
+  logic [ByteW-1:0] fetch_shift_q;
+  logic [STRB_W-1:0] fetch_strb_q;
+  logic [STRB_W-1:0] fetch_keep_q;
   logic [DATA_W-1:0] fetch_data_q;
+
+  // ROTATION
+  logic align_emit_q;
+  logic align_last_q;
+  logic [ByteW-1:0] align_shift_q;
+  logic [STRB_W-1:0] align_strb_q;
+  logic [STRB_W-1:0] align_keep_q;
+  logic [DATA_W-1:0] align_cur_q;
+  logic [DATA_W-1:0] align_prev_q;
+  logic [EdgeW-1:0] align_drop;
+  logic [DATA_W-1:0] align_window;
+  logic [DATA_W-1:0] align_data;
   skf_axi_w_t skid_in;
   logic skid_push_ready;
   logic [SkidCountW-1:0] skid_count;
@@ -77,10 +171,6 @@ module skf_wr_engine_bus #(
   logic ab_release_valid_q;
   ab_index_t ab_release_q;
 
-  function automatic logic [NumAb-1:0] ab_onehot(ab_index_t ab);
-    return NumAb'(1) << ab;
-  endfunction
-
   // AW
   // A burst is taken only when the write queue has room for it behind the AW in flight.
   assign room = ({1'b0, queue_count} + {{WriteQueueCountW{1'b0}}, aw_valid_q}) < WriteQueueLimit;
@@ -91,8 +181,15 @@ module skf_wr_engine_bus #(
       aw_valid_q <= 1'b0;
       aw_item_q  <= '0;
     end else if (burst_valid_i) begin
-      aw_valid_q <= 1'b1;
-      aw_item_q  <= burst_i;
+      aw_valid_q              <= 1'b1;
+      aw_item_q.burst         <= burst_i;
+      aw_item_q.first         <= burst_first_i;
+      aw_item_q.release_ab    <= burst_release_i;
+      aw_item_q.partial       <= burst_partial_i;
+      aw_item_q.tile_offset   <= burst_tile_offset_i;
+      aw_item_q.packed_offset <= burst_packed_offset_i;
+      aw_item_q.record_len    <= burst_record_len_i;
+      aw_item_q.reserve_len   <= burst_reserve_len_i;
     end else if (aw_ready_i) begin
       aw_valid_q <= 1'b0;
     end
@@ -116,69 +213,163 @@ module skf_wr_engine_bus #(
   assign aw_valid_o = aw_valid_q;
   assign aw_done = aw_valid_q && aw_ready_i;
 
+  // SLOT PLAN
+  // Tile t's record sits at P_t in the buffer and goes to O_t in its region. Buffer beat
+  // floor(P_t/32) + s is read in slot s and rotated up by (O_t - P_t) mod 32 bytes over the beat
+  // read before it. When the rotation wraps (O_t mod 32 below P_t mod 32), W beat k needs buffer
+  // beats k and k + 1, so the burst spends one slot reading beat 0 first.
+  assign plan_head = aw_item_q.tile_offset[ByteW-1:0];
+  assign plan_packed_head = aw_item_q.packed_offset[ByteW-1:0];
+  assign plan_tail_lane = plan_head + aw_item_q.reserve_len[ByteW-1:0] - 1'b1;
+  assign plan_keep_end = (LEN_W + 1)'(plan_head) + (LEN_W + 1)'(aw_item_q.record_len) - 1'b1;
+  assign plan_read_end = (LEN_W + 1)'(plan_packed_head) + (LEN_W + 1)'(aw_item_q.record_len) - 1'b1;
+
+  always_comb begin
+    plan.burst = aw_item_q.burst;
+    plan.release_ab = aw_item_q.release_ab;
+    plan.partial = aw_item_q.partial;
+    plan.tile_offset = aw_item_q.tile_offset;
+    plan.reserve_len = aw_item_q.reserve_len;
+    plan.first = aw_item_q.first;
+    plan.preload = 1'b0;
+    plan.slot_end = BEAT_W'(aw_item_q.burst.beats - 1'b1);
+    plan.reads = (aw_item_q.burst.kind == WR_BODY) ? aw_item_q.burst.beats : '0;
+    plan.shift = '0;
+    plan.head_lo = '0;
+    plan.tail_hi = EdgeW'(BEAT_BYTES);
+    plan.keep_end = BEAT_W'(aw_item_q.burst.beats - 1'b1);
+    plan.keep_hi = EdgeW'(BEAT_BYTES);
+    if (aw_item_q.partial) begin
+      plan.first = aw_item_q.packed_offset[SB_OFS_W-1:BEAT_SHIFT];
+      plan.preload = (plan_head < plan_packed_head);
+      plan.slot_end = BEAT_W'(aw_item_q.burst.beats) - BEAT_W'(!plan.preload);
+      plan.reads = BEATS_W'(plan_read_end >> BEAT_SHIFT) + 1'b1;
+      plan.shift = plan_head - plan_packed_head;
+      plan.head_lo = plan_head;
+      plan.tail_hi = {1'b0, plan_tail_lane} + 1'b1;
+      plan.keep_end = BEAT_W'(plan_keep_end >> BEAT_SHIFT) + BEAT_W'(plan.preload);
+      plan.keep_hi = {1'b0, plan_keep_end[ByteW-1:0]} + 1'b1;
+    end
+  end
+
   // WRITE QUEUE
-  // Every beat takes one cycle from request to the skid FIFO, so buffer reads, whose data comes
-  // a cycle late, and signature or header beats from the entry stay in AW order.
   skf_fifo #(
-      .data_t(skf_wr_burst_t),
+      .data_t(wr_item_t),
       .Depth (WriteQueueDepth)
   ) u_write_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (aw_item_q),
+      .in_data_i  (plan),
       .in_valid_i (aw_done),
       .in_ready_o (queue_push_ready),
       .out_data_o (queue_head),
       .out_valid_o(queue_valid),
-      .out_ready_i(beat_go && beat_last),
+      .out_ready_i(slot_go && slot_last),
       .count_o    (queue_count)
   );
 
-  // BEAT GENERATION
-  assign beat_room = ({1'b0, skid_count} + {{SkidCountW{1'b0}}, fetch_valid_q}) < SkidLimit;
-  assign beat_go = queue_valid && beat_room;
-  assign beat_last = ({1'b0, beat_index_q} == (queue_head.beats - 1'b1));
+  // SLOT GENERATION
+  // Every slot takes two cycles to the skid FIFO, so buffer reads, whose data comes a cycle
+  // late, and signature or header beats from the entry stay in AW order.
+  assign slot_room = ({1'b0, skid_count} + {{SkidCountW{1'b0}}, fetch_valid_q} +
+                      {{SkidCountW{1'b0}}, align_emit_q}) < SkidLimit;
+  assign slot_go = queue_valid && slot_room;
+  assign slot_last = (slot_q == queue_head.slot_end);
+  assign slot_head = (slot_q == BEAT_W'(queue_head.preload));
+  assign slot_emit = !(queue_head.preload && slot_q == '0);
+  assign slot_read = (queue_head.burst.kind == WR_BODY) && ({1'b0, slot_q} < queue_head.reads);
+  assign slot_beat = queue_head.first + slot_q;
 
-  assign beat_o.entry = queue_head.entry;
-  assign beat_o.kind = queue_head.kind;
-  assign beat_o.beat = beat_index_q;
+  always_comb begin
+    slot_strb = (queue_head.burst.kind == WR_SIG) ? beat_strb_i : '1;
+    if (slot_head) begin
+      slot_strb &= ~bytes_below(EdgeW'(queue_head.head_lo));
+    end
+    if (slot_last) begin
+      slot_strb &= bytes_below(queue_head.tail_hi);
+    end
+    if (slot_q < queue_head.keep_end) begin
+      slot_keep = '1;
+    end else if (slot_q == queue_head.keep_end) begin
+      slot_keep = bytes_below(queue_head.keep_hi);
+    end else begin
+      slot_keep = '0;
+    end
+  end
 
-  assign ab_read_valid_o = beat_go && (queue_head.kind == WR_BODY);
-  assign ab_read_o.ab = queue_head.ab;
-  assign ab_read_o.beat = beat_index_q;
+  assign beat_o.entry = queue_head.burst.entry;
+  assign beat_o.kind = queue_head.burst.kind;
+  assign beat_o.beat = slot_beat;
+
+  assign ab_read_valid_o = slot_go && slot_read;
+  assign ab_read_o.ab = queue_head.burst.ab;
+  assign ab_read_o.beat = slot_beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_index_q    <= '0;
+      slot_q          <= '0;
       fetch_valid_q   <= 1'b0;
+      fetch_emit_q    <= 1'b0;
       fetch_body_q    <= 1'b0;
       fetch_last_q    <= 1'b0;
       fetch_release_q <= 1'b0;
       fetch_ab_q      <= '0;
     end else begin
-      if (beat_go) begin
-        beat_index_q <= beat_last ? '0 : beat_index_q + 1'b1;
+      if (slot_go) begin
+        slot_q <= slot_last ? '0 : slot_q + 1'b1;
       end
-      fetch_valid_q   <= beat_go;
-      fetch_body_q    <= (queue_head.kind == WR_BODY);
-      fetch_last_q    <= beat_last;
-      fetch_release_q <= beat_go && beat_last && (queue_head.kind == WR_BODY);
-      fetch_ab_q      <= queue_head.ab;
+      fetch_valid_q   <= slot_go;
+      fetch_emit_q    <= slot_go && slot_emit;
+      fetch_body_q    <= (queue_head.burst.kind == WR_BODY);
+      fetch_last_q    <= slot_last;
+      fetch_release_q <= slot_go && slot_last && queue_head.release_ab;
+      fetch_ab_q      <= queue_head.burst.ab;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_go) begin
-      fetch_data_q <= beat_data_i;
+    if (slot_go) begin
+      fetch_data_q  <= beat_data_i;
+      fetch_shift_q <= queue_head.shift;
+      fetch_strb_q  <= slot_strb;
+      fetch_keep_q  <= slot_keep & slot_strb;
     end
   end
 
-  // SKID FIFO
-  assign skid_in.data = fetch_body_q ? ab_read_data_i : fetch_data_q;
-  assign skid_in.strb = '1;
-  assign skid_in.last = fetch_last_q;
+  // DATA CAPTURE
+  // Buffer data is registered as it arrives and the beat before it moves down, so the rotation
+  // has a stage of its own. A slot that reads nothing captures bytes that its masks drop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      align_emit_q <= 1'b0;
+      align_last_q <= 1'b0;
+    end else begin
+      align_emit_q <= fetch_emit_q;
+      align_last_q <= fetch_last_q;
+    end
+  end
 
+  always_ff @(posedge clk_i) begin
+    if (fetch_valid_q) begin
+      align_cur_q   <= fetch_body_q ? ab_read_data_i : fetch_data_q;
+      align_prev_q  <= align_cur_q;
+      align_shift_q <= fetch_shift_q;
+      align_strb_q  <= fetch_strb_q;
+      align_keep_q  <= fetch_keep_q;
+    end
+  end
+
+  // ROTATION
+  assign align_drop   = EdgeW'(BEAT_BYTES) - EdgeW'(align_shift_q);
+  assign align_window = DATA_W'({align_cur_q, align_prev_q} >> {align_drop, 3'b000});
+  assign align_data   = align_window & bytes_to_bits(align_keep_q);
+
+  assign skid_in.data = align_data;
+  assign skid_in.strb = align_strb_q;
+  assign skid_in.last = align_last_q;
+
+  // SKID FIFO
   skf_fifo #(
       .data_t(skf_axi_w_t),
       .Depth (SkidDepth)
@@ -187,7 +378,7 @@ module skf_wr_engine_bus #(
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_data_i  (skid_in),
-      .in_valid_i (fetch_valid_q),
+      .in_valid_i (align_emit_q),
       .in_ready_o (skid_push_ready),
       .out_data_o (w_o),
       .out_valid_o(w_valid_o),
@@ -232,6 +423,16 @@ module skf_wr_engine_bus #(
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
   logic [7:0] w_bursts_q;  // burst queued, last W beat not yet sent
+  logic fetch_partial_q;
+  logic align_partial_q;
+  logic [SB_OFS_W-1:0] fetch_beat_addr_q;  // region byte address of the W beat
+  logic [SB_OFS_W-1:0] align_beat_addr_q;
+  logic [SB_OFS_W:0] fetch_lo_q;
+  logic [SB_OFS_W:0] fetch_hi_q;
+  logic [SB_OFS_W:0] align_lo_q;
+  logic [SB_OFS_W:0] align_hi_q;
+  logic [STRB_W-1:0] align_expect_strb;
+  logic [BEAT_W:0] queue_beats;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,6 +441,30 @@ module skf_wr_engine_bus #(
       w_bursts_q <= w_bursts_q + 8'(aw_done) - 8'(w_valid_o && w_ready_i && w_o.last);
     end
   end
+
+  // Reservation [O_t, O_t + R_t) and beat address of each partial body beat
+  always_ff @(posedge clk_i) begin
+    fetch_partial_q <= queue_head.partial && queue_head.burst.kind == WR_BODY;
+    fetch_beat_addr_q <= {queue_head.tile_offset[SB_OFS_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}} +
+        (SB_OFS_W'(slot_q - BEAT_W'(queue_head.preload)) << BEAT_SHIFT);
+    fetch_lo_q <= {1'b0, queue_head.tile_offset};
+    fetch_hi_q <= {1'b0, queue_head.tile_offset} + (SB_OFS_W + 1)'(queue_head.reserve_len);
+    if (fetch_valid_q) begin
+      align_partial_q   <= fetch_partial_q;
+      align_beat_addr_q <= fetch_beat_addr_q;
+      align_lo_q        <= fetch_lo_q;
+      align_hi_q        <= fetch_hi_q;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < STRB_W; lane++) begin
+      align_expect_strb[lane] = ({1'b0, align_beat_addr_q} + (SB_OFS_W + 1)'(lane) >= align_lo_q) &&
+          ({1'b0, align_beat_addr_q} + (SB_OFS_W + 1)'(lane) < align_hi_q);
+    end
+  end
+
+  assign queue_beats = {1'b0, queue_head.slot_end} + 1'b1 - (BEAT_W + 1)'(queue_head.preload);
 
   a_release_set_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (release_pend_q & release_set) == '0);
@@ -256,7 +481,7 @@ module skf_wr_engine_bus #(
       aw_o
   ));
   a_skid_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid_q |-> skid_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) align_emit_q |-> skid_push_ready);
   a_w_after_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    w_valid_o && w_ready_i |-> w_bursts_q != '0);
@@ -269,6 +494,18 @@ module skf_wr_engine_bus #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    burst_valid_i |-> burst_i.beats != '0 &&
                    (burst_i.kind == WR_BODY || burst_i.beats <= BEATS_W'(SIG_BEATS)));
+  // W beats of a queued burst equal its AWLEN + 1, and a partial burst reads no more than it sends
+  a_slot_plan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   queue_valid |-> queue_beats == (BEAT_W + 1)'(queue_head.burst.beats) &&
+                   queue_head.reads <= BEATS_W'(queue_head.slot_end) + 1'b1 &&
+                   (queue_head.keep_end <= queue_head.slot_end));
+  a_partial_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   align_emit_q && align_partial_q |-> align_strb_q == align_expect_strb);
+  a_partial_keep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   align_emit_q |-> (align_keep_q & ~align_strb_q) == '0);
 `endif
 
 endmodule
