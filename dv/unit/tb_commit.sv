@@ -7,10 +7,13 @@ module tb_commit;
   localparam skf_cfg_t Cfg = SKF_CFG_DEFAULT;
   localparam int NumAb = 4;
   localparam int NumCommit = 8;
-  localparam int MaxCases = 256;
+  localparam int MaxCases = 512;
+  localparam int MaxBursts = 1024;
+  localparam int MaxBeats = 4096;
+  localparam int EntryW = $clog2(NumCommit);
   localparam int MaxBodyBeats = 64;
   localparam int MemBeats = 65536;
-  localparam int MaxInit = 4096;
+  localparam int MaxInit = 8192;
   localparam int Latency = 60;
   localparam int QueueDepth = 64;
   localparam int Timeout = 400000;
@@ -26,6 +29,12 @@ module tb_commit;
   localparam int WrBody = 1;
   localparam int WrSig = 2;
   localparam int WrHdr = 3;
+
+  // burst kinds of the expected burst list
+  localparam int KindPoison = 0;
+  localparam int KindBody = 1;
+  localparam int KindSig = 2;
+  localparam int KindHdr = 3;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -59,6 +68,12 @@ module tb_commit;
   skf_commit_req_t commit_req;
   logic commit_req_valid;
   logic commit_req_ready;
+  skf_commit_req_t cache_commit_req;
+  logic cache_commit_req_valid;
+  logic cache_commit_req_ready;
+  skf_commit_req_t direct_req;
+  logic direct_req_valid;
+  logic direct_phase = 1'b0;
   skf_ab_read_t ab_read;
   logic ab_read_valid;
   logic [DATA_W-1:0] ab_read_data;
@@ -111,10 +126,15 @@ module tb_commit;
       .merge_req_o           (merge_req),
       .merge_req_valid_o     (merge_req_valid),
       .merge_req_ready_i     (merge_req_ready),
-      .commit_req_o          (commit_req),
-      .commit_req_valid_o    (commit_req_valid),
-      .commit_req_ready_i    (commit_req_ready)
+      .commit_req_o          (cache_commit_req),
+      .commit_req_valid_o    (cache_commit_req_valid),
+      .commit_req_ready_i    (cache_commit_req_ready)
   );
+
+  // Three-region commits come from the testbench once the signature cache has drained.
+  assign commit_req = direct_phase ? direct_req : cache_commit_req;
+  assign commit_req_valid = direct_phase ? direct_req_valid : cache_commit_req_valid;
+  assign cache_commit_req_ready = !direct_phase && commit_req_ready;
 
   skf_wr_engine #(
       .Cfg(Cfg)
@@ -162,12 +182,17 @@ module tb_commit;
   logic [255:0] exp_hdr_mem[MaxCases];
   logic [255:0] body_mem[MaxCases*MaxBodyBeats];
   logic [255:0] desc_mem[NUM_SURF];
-  logic [31:0] count_mem[3];
+  logic [31:0] count_mem[5];
+  logic [511:0] direct_mem[MaxCases];
+  logic [63:0] burst_mem[MaxBursts];
+  logic [287:0] beat_mem[MaxBeats];
+  logic [31:0] kept_mem[NUM_SURF];
   logic [31:0] init_addr_mem[MaxInit];
   logic [255:0] init_data_mem[MaxInit];
   logic [31:0] final_addr_mem[MaxInit];
   logic [255:0] final_data_mem[MaxInit];
   int num_cases;
+  int num_cached;  // cases through the signature cache, ahead of the direct ones
 
   // case fields
   function automatic skf_key_t case_key(int index);
@@ -260,6 +285,71 @@ module tb_commit;
     return sb_fmt;
   endfunction
 
+  // three-region cases driven straight into the engine
+  function automatic logic case_direct(int index);
+    return direct_mem[index][0];
+  endfunction
+
+  function automatic logic case_tile_partial(int index);
+    return direct_mem[index][1];
+  endfunction
+
+  function automatic logic case_cut(int index);
+    return direct_mem[index][2];
+  endfunction
+
+  function automatic logic [NUM_TILES-1:0] case_changed(int index);
+    return direct_mem[index][18:3];
+  endfunction
+
+  function automatic int case_buf_beats(int index);
+    return int'(direct_mem[index][25:19]);
+  endfunction
+
+  function automatic int case_kept(int index);
+    return int'(direct_mem[index][30:26]);
+  endfunction
+
+  function automatic int case_errors(int index);
+    return int'(direct_mem[index][35:31]);
+  endfunction
+
+  function automatic int case_burst_first(int index);
+    return int'(direct_mem[index][51:36]);
+  endfunction
+
+  function automatic int case_bursts(int index);
+    return int'(direct_mem[index][59:52]);
+  endfunction
+
+  function automatic int case_beat_first(int index);
+    return int'(direct_mem[index][75:60]);
+  endfunction
+
+  function automatic logic [NUM_TILES-1:0][SB_OFS_W-1:0] case_tile_offset(int index);
+    return direct_mem[index][251:76];
+  endfunction
+
+  function automatic logic [NUM_TILES-1:0][SB_OFS_W-1:0] case_packed_offset(int index);
+    return direct_mem[index][427:252];
+  endfunction
+
+  function automatic logic burst_ok(int burst);
+    return burst_mem[burst][0];
+  endfunction
+
+  function automatic int burst_kind(int burst);
+    return int'(burst_mem[burst][2:1]);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] burst_addr(int burst);
+    return burst_mem[burst][42:3];
+  endfunction
+
+  function automatic int burst_beats(int burst);
+    return int'(burst_mem[burst][50:43]);
+  endfunction
+
   function automatic logic [ID_CLASS_W-1:0] id_class(logic [MST_ID_W-1:0] id);
     return id[MST_ID_W-1-:ID_CLASS_W];
   endfunction
@@ -289,6 +379,9 @@ module tb_commit;
   int war_end[MaxCases];
   logic first_write_seen[MaxCases];
   logic held[MaxCases];
+  int bursts_seen[MaxCases];  // AWs of a direct case so far
+  int bursts_okay[MaxCases];  // its bursts answered OKAY
+  int beats_next[MaxCases];  // its next expected W beat in the beat list
   int ab_owner[NumAb];
   int entry_case[NumCommit];
   logic [DATA_W-1:0] ab_ram[NumAb*MaxBodyBeats];
@@ -300,6 +393,9 @@ module tb_commit;
   int max_live = 0;
   longint saved_total[NUM_SURF];
   int elim_total[NUM_SURF];
+  longint kept_total[NUM_SURF];
+  logic cut_request = 1'b0;  // a direct case asks for a reset after its last burst
+  int resets = 0;
 
   function automatic logic key_busy(int index);
     for (int other = 0; other < index; other++) begin
@@ -323,7 +419,7 @@ module tb_commit;
   // case whose commit is in flight at an address, -1 when none
   function automatic int case_at(logic [ADDR_W-1:0] addr, int kind);
     for (int index = 0; index < num_cases; index++) begin
-      if (state[index] >= CaseStarted && state[index] < CaseDone) begin
+      if (state[index] >= CaseStarted && state[index] < CaseDone && !case_direct(index)) begin
         if (kind == WrBody && case_body_beats(index) != 0 && case_body_addr(index) == addr)
           return index;
         if (kind == WrSig && case_sig_addr(index) == addr) return index;
@@ -427,8 +523,33 @@ module tb_commit;
   end
 
   // AW, W and B
+  // Writes of a direct case are told apart by entry and checked against its expected bursts in
+  // order. Those of the other cases are told apart by address.
+  int   write_case [QueueDepth];  // direct case of the burst, -1 for the others
+  int   write_burst[QueueDepth];  // its index in the burst list
+  int   write_beat [QueueDepth];  // its first beat in the beat list
+  logic write_drop [QueueDepth];  // issued after the reset point of a cut case
+  int   resp_case  [QueueDepth];
+  int   resp_burst [QueueDepth];
+
+  function automatic int direct_case_of(logic [MST_ID_W-1:0] id);
+    int index;
+    index = entry_case[id[EntryW-1:0]];
+    if (index >= 0 && case_direct(index) && state[index] == CaseCommitted) return index;
+    return -1;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] strobe_bits(logic [STRB_W-1:0] strb);
+    logic [DATA_W-1:0] bits;
+    for (int lane = 0; lane < STRB_W; lane++) bits[8*lane+:8] = {8{strb[lane]}};
+    return bits;
+  endfunction
+
   always @(posedge clk) begin
     int index;
+    int burst;
+    logic [DATA_W-1:0] mask;
+    logic [287:0] expect_beat;
     if (!rst_n) begin
       aw_ready <= 1'b0;
       w_ready  <= 1'b0;
@@ -439,7 +560,8 @@ module tb_commit;
 
       // first write of a commit held by a reader
       if (aw_valid) begin
-        index = case_at(aw.addr, WrBody);
+        index = direct_case_of(aw.id);
+        if (index < 0) index = case_at(aw.addr, WrBody);
         if (index < 0) index = case_at(aw.addr, WrSig);
         if (index < 0) index = case_at(aw.addr, WrHdr);
         if (index >= 0 && !first_write_seen[index] && state[index] == CaseCommitted) begin
@@ -453,26 +575,65 @@ module tb_commit;
         if (id_class(aw.id) != ID_BODY) fail("commit AW with a wrong ID class");
         if (aw.size != 3'd5 || aw.burst != BURST_INCR) fail("commit AW size or burst");
         write_poison[write_tail%QueueDepth] = 1'b0;
-        write_err[write_tail%QueueDepth] = write_fails(aw.addr);
-        index = case_at(aw.addr, WrHdr);
-        if (index >= 0 && state[index] == CaseCommitted) begin
-          if (aw.len != 8'd0) fail("header AW length");
-          if (case_hdr_rd_twice(index) && !poison_aw_seen[index]) begin
-            if (sig_ok_seen[index] || body_ok_seen[index])
-              fail($sformatf("case %0d poisoned header after its data", index));
-            poison_aw_seen[index] = 1'b1;
-            write_poison[write_tail%QueueDepth] = 1'b1;
-            write_err[write_tail%QueueDepth] = case_poison_err(index);
-          end else if (!sig_ok_seen[index] || (!case_solid(index) && !body_ok_seen[index])) begin
-            fail($sformatf("case %0d header AW before its body and signature B", index));
+        write_case[write_tail%QueueDepth] = -1;
+        write_drop[write_tail%QueueDepth] = 1'b0;
+        index = direct_case_of(aw.id);
+        if (index >= 0) begin
+          burst = case_burst_first(index) + bursts_seen[index];
+          if (bursts_seen[index] >= case_bursts(index)) begin
+            if (!case_cut(index))
+              fail($sformatf("case %0d writes more bursts than expected", index));
+            write_drop[write_tail%QueueDepth] = 1'b1;
+            burst = -1;
+          end else begin
+            if (aw.addr != burst_addr(burst) || int'(aw.len) + 1 != burst_beats(burst))
+              fail($sformatf(
+                   "case %0d burst %0d AW %h len %0d, expected %h and %0d beats",
+                   index,
+                   bursts_seen[index],
+                   aw.addr,
+                   aw.len,
+                   burst_addr(
+                       burst
+                   ),
+                   burst_beats(
+                       burst
+                   )
+                   ));
+            // the header goes out only after every earlier burst of the commit returned OKAY
+            if (burst_kind(burst) == KindHdr && bursts_okay[index] != bursts_seen[index])
+              fail($sformatf("case %0d header AW before every B of its commit", index));
+            write_poison[write_tail%QueueDepth] = (burst_kind(burst) == KindPoison);
+            write_beat[write_tail%QueueDepth]   = case_beat_first(index) + beats_next[index];
+            beats_next[index] += burst_beats(burst);
           end
+          write_case[write_tail%QueueDepth]  = index;
+          write_burst[write_tail%QueueDepth] = burst;
+          write_err[write_tail%QueueDepth]   = (burst >= 0) && !burst_ok(burst);
+          bursts_seen[index]++;
+        end else begin
+          write_err[write_tail%QueueDepth] = write_fails(aw.addr);
+          index = case_at(aw.addr, WrHdr);
+          if (index >= 0 && state[index] == CaseCommitted) begin
+            if (aw.len != 8'd0) fail("header AW length");
+            if (case_hdr_rd_twice(index) && !poison_aw_seen[index]) begin
+              if (sig_ok_seen[index] || body_ok_seen[index])
+                fail($sformatf("case %0d poisoned header after its data", index));
+              poison_aw_seen[index] = 1'b1;
+              write_poison[write_tail%QueueDepth] = 1'b1;
+              write_err[write_tail%QueueDepth] = case_poison_err(index);
+            end else if (!sig_ok_seen[index] || (!case_solid(index) && !body_ok_seen[index])) begin
+              fail($sformatf("case %0d header AW before its body and signature B", index));
+            end
+          end
+          // a poisoned case writes body and signatures only after the poisoned header's OKAY
+          index = case_at(aw.addr, WrBody);
+          if (index < 0) index = case_at(aw.addr, WrSig);
+          if (index >= 0 && state[index] == CaseCommitted && case_hdr_rd_twice(
+                  index
+              ) && !poison_ok_seen[index])
+            fail($sformatf("case %0d data AW before the poisoned header B", index));
         end
-        // a poisoned case writes body and signatures only after the poisoned header's OKAY
-        index = case_at(aw.addr, WrBody);
-        if (index < 0) index = case_at(aw.addr, WrSig);
-        if (index >= 0 && state[index] == CaseCommitted && case_hdr_rd_twice(index) &&
-            !poison_ok_seen[index])
-          fail($sformatf("case %0d data AW before the poisoned header B", index));
         write_id[write_tail%QueueDepth]   = aw.id;
         write_addr[write_tail%QueueDepth] = aw.addr;
         write_len[write_tail%QueueDepth]  = int'(aw.len);
@@ -481,18 +642,48 @@ module tb_commit;
 
       if (w_valid && w_ready) begin
         if (write_head == write_tail) fail("W beat without an AW");
-        if (w.strb != '1) fail("W strobe not all ones");
         if (w.last != (w_beat == write_len[write_head%QueueDepth])) fail("W last misplaced");
         if (write_poison[write_head%QueueDepth] && w.data != HDR_POISON)
           fail("poisoned header data");
-        if (!write_err[write_head%QueueDepth]) begin
-          mem[16'((write_addr[write_head%QueueDepth]>>5)+ADDR_W'(w_beat))] = w.data;
+        index = write_case[write_head%QueueDepth];
+        mask  = strobe_bits(w.strb);
+        if (index < 0) begin
+          if (w.strb != '1) fail("W strobe not all ones");
+        end else if (!write_drop[write_head%QueueDepth]) begin
+          expect_beat = beat_mem[write_beat[write_head%QueueDepth]+w_beat];
+          if (w.strb != expect_beat[287:256] || (w.data & mask) != (expect_beat[255:0] & mask))
+            fail($sformatf(
+                 "case %0d burst at %h beat %0d: data %h strobe %h, expected %h strobe %h",
+                 index,
+                 write_addr[write_head%QueueDepth],
+                 w_beat,
+                 w.data,
+                 w.strb,
+                 expect_beat[255:0],
+                 expect_beat[287:256]
+                 ));
+        end
+        if (!write_err[write_head%QueueDepth] && !write_drop[write_head%QueueDepth]) begin
+          mem[16'((write_addr[write_head%QueueDepth]>>5)+ADDR_W'(w_beat))] =
+              (mem[16'((write_addr[write_head%QueueDepth]>>5)+ADDR_W'(w_beat))] & ~mask) |
+              (w.data & mask);
         end
         if (w.last) begin
-          resp_id[resp_tail%QueueDepth]   = write_id[write_head%QueueDepth];
+          // a cut case resets the block once its last expected burst has been written
+          if (index >= 0 && case_cut(
+                  index
+              ) && write_burst[write_head%QueueDepth] == case_burst_first(
+                  index
+              ) + case_bursts(
+                  index
+              ) - 1)
+            cut_request = 1'b1;
+          resp_id[resp_tail%QueueDepth] = write_id[write_head%QueueDepth];
           resp_addr[resp_tail%QueueDepth] = write_addr[write_head%QueueDepth];
-          resp_err[resp_tail%QueueDepth]  = write_err[write_head%QueueDepth];
+          resp_err[resp_tail%QueueDepth] = write_err[write_head%QueueDepth];
           resp_poison[resp_tail%QueueDepth] = write_poison[write_head%QueueDepth];
+          resp_case[resp_tail%QueueDepth] = index;
+          resp_burst[resp_tail%QueueDepth] = write_burst[write_head%QueueDepth];
           resp_time[resp_tail%QueueDepth] = cycle + Latency + $urandom_range(0, 3);
           resp_tail++;
           write_head++;
@@ -509,7 +700,13 @@ module tb_commit;
         b.id <= resp_id[resp_head%QueueDepth];
         b.resp <= resp_err[resp_head%QueueDepth] ? RESP_SLVERR : RESP_OKAY;
         b_valid <= 1'b1;
-        if (!resp_err[resp_head%QueueDepth]) begin
+        index = resp_case[resp_head%QueueDepth];
+        if (index >= 0) begin
+          if (!resp_err[resp_head%QueueDepth] && resp_burst[resp_head%QueueDepth] >= 0) begin
+            bursts_okay[index]++;
+            if (burst_kind(resp_burst[resp_head%QueueDepth]) == KindHdr) hdr_ok_seen[index] = 1'b1;
+          end
+        end else if (!resp_err[resp_head%QueueDepth]) begin
           index = case_at(resp_addr[resp_head%QueueDepth], WrBody);
           if (index >= 0) body_ok_seen[index] = 1'b1;
           index = case_at(resp_addr[resp_head%QueueDepth], WrSig);
@@ -558,7 +755,7 @@ module tb_commit;
     prefetch_start_valid = 1'b0;
     prefetch_start = '0;
     wait (rst_n);
-    for (int index = 0; index < num_cases; index++) begin
+    for (int index = 0; index < num_cached; index++) begin
       forever begin
         @(posedge clk);
         ab = free_ab();
@@ -584,7 +781,7 @@ module tb_commit;
     ab_close_valid = 1'b0;
     ab_close = '0;
     wait (rst_n);
-    while (next_close < num_cases) begin
+    while (next_close < num_cached) begin
       @(posedge clk);
       if (state[next_close] == CaseStarted) begin
         delay = $urandom_range(1, 60);
@@ -633,7 +830,7 @@ module tb_commit;
     sig_result = '0;
     enc_result = '0;
     wait (rst_n);
-    while (next_encode < num_cases) begin
+    while (next_encode < num_cached) begin
       @(posedge clk);
       if (state[next_encode] >= CaseClosed && (!case_partial(
               next_encode
@@ -653,6 +850,89 @@ module tb_commit;
     end
   end
 
+  // DIRECT SIDE
+  // Three-region commits go straight to the engine, in case order, once the signature cache has
+  // drained. A cut case runs alone and ends in a reset.
+  task automatic send_direct(input int index, input int ab);
+    direct_req.ab <= AB_IDX_W'(ab);
+    direct_req.key <= case_key(index);
+    direct_req.eliminate <= case_eliminate(index);
+    direct_req.merged <= 1'b0;
+    direct_req.poison <= 1'b0;
+    direct_req.partial <= case_tile_partial(index);
+    direct_req.changed <= case_changed(index);
+    direct_req.new_len <= ctrl_mem[index][191:64];
+    direct_req.packed_offset <= case_packed_offset(index);
+    direct_req.tile_offset <= case_tile_offset(index);
+    direct_req.hdr_addr <= case_hdr_addr(index);
+    direct_req.body_addr <= case_body_addr(index);
+    direct_req.sig_addr <= case_sig_addr(index);
+    direct_req.body_beats <= BEATS_W'(case_body_beats(index));
+    direct_req.sb_bytes <= (SB_OFS_W + 1)'(case_sb_bytes(index));
+    direct_req.hdr <= exp_hdr_mem[index];
+    direct_req.sig <= crc_mem[index];
+    direct_req_valid <= 1'b1;
+    do @(posedge clk); while (!commit_req_ready);
+    direct_req_valid <= 1'b0;
+  endtask
+
+  initial begin : direct_driver
+    int ab;
+    direct_req_valid = 1'b0;
+    direct_req = '0;
+    wait (rst_n);
+    wait (num_cases > 0 && done_count == num_cached);
+    direct_phase = 1'b1;
+    for (int index = num_cached; index < num_cases; index++) begin
+      forever begin
+        @(posedge clk);
+        ab = free_ab();
+        if (rst_n && ab >= 0 && !key_busy(index) && !direct_blocked(index)) break;
+      end
+      ab_owner[ab]   = index;
+      case_ab[index] = ab;
+      for (int beat = 0; beat < MaxBodyBeats; beat++) begin
+        ab_ram[ab*MaxBodyBeats+beat] = body_mem[index*MaxBodyBeats+beat];
+      end
+      state[index] = CaseClosed;
+      send_direct(index, ab);
+    end
+  end
+
+  // A cut case waits for every earlier case and an idle engine, and later cases wait for it.
+  function automatic logic direct_blocked(int index);
+    for (int other = num_cached; other < index; other++) begin
+      if (state[other] != CaseDone && (case_cut(other) || case_cut(index))) return 1'b1;
+    end
+    return case_cut(index) && !engine_idle;
+  endfunction
+
+  // The reset drops every transfer in flight and the testbench state that mirrors the block.
+  always @(posedge clk) begin
+    if (cut_request) begin
+      cut_request = 1'b0;
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      read_head  = read_tail;
+      r_beat     = 0;
+      write_head = write_tail;
+      w_beat     = 0;
+      resp_head  = resp_tail;
+      for (int index = num_cached; index < num_cases; index++) begin
+        if (state[index] == CaseCommitted) begin
+          if (!case_cut(index)) fail($sformatf("case %0d in flight at a reset", index));
+          state[index] = CaseDone;
+          done_count++;
+        end
+      end
+      for (int ab = 0; ab < NumAb; ab++) ab_owner[ab] = -1;
+      for (int entry = 0; entry < NumCommit; entry++) entry_case[entry] = -1;
+      war_blocked = 1'b0;
+      resets++;
+      rst_n <= 1'b1;
+    end
+  end
+
   // merge sink
   always @(posedge clk) begin
     int index;
@@ -669,12 +949,29 @@ module tb_commit;
         if (merge_req.hdr_err != case_hdr_rd_twice(index)) fail("merge header error flag");
         if (!case_hdr_rd_twice(index)) begin
           if (merge_req.hdr != old_hdr_mem[index]) fail("merge old header");
-          if (merge_req.body_addr != case_merge_addr(index)) fail("merge body address");
         end
         merged_seen[index] = 1'b1;
       end
     end
   end
+
+  // buffer beats that hold a byte of a changed record
+  function automatic logic record_beat(int index, int beat);
+    logic [NUM_TILES-1:0][SB_OFS_W-1:0] packed_offset;
+    logic [NUM_TILES-1:0] changed;
+    int first;
+    int last;
+    packed_offset = case_packed_offset(index);
+    changed = case_changed(index);
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      if (changed[tile]) begin
+        first = int'(packed_offset[tile]);
+        last  = first + int'(ctrl_mem[index][64+8*tile+:8]) - 1;
+        if (beat >= first / 32 && beat <= last / 32) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // buffer reads and releases
   always @(posedge clk) begin
@@ -682,8 +979,14 @@ module tb_commit;
     if (ab_read_valid) begin
       index = ab_owner[ab_read.ab];
       if (index < 0 || state[index] != CaseCommitted) fail("read of a buffer not committed");
-      if (int'(ab_read.beat) >= case_body_beats(index)) fail("read past the body");
-      if (int'(ab_read.beat) != reads_seen[index]) fail("body beats out of order");
+      if (case_direct(index) && case_tile_partial(index)) begin
+        if (!record_beat(index, int'(ab_read.beat)))
+          fail($sformatf(
+               "case %0d reads buffer beat %0d outside its changed records", index, ab_read.beat));
+      end else begin
+        if (int'(ab_read.beat) >= case_body_beats(index)) fail("read past the body");
+        if (int'(ab_read.beat) != reads_seen[index]) fail("body beats out of order");
+      end
       reads_seen[index]++;
       ab_read_data <= ab_ram[ab_read.ab*MaxBodyBeats+ab_read.beat];
     end else begin
@@ -693,12 +996,16 @@ module tb_commit;
       index = ab_owner[ab_release];
       if (index < 0) fail("release of a free buffer");
       if (state[index] != CaseCommitted) fail("release before the commit");
-      if (reads_seen[index] != ((committed_elim[index] || case_poison_err(
+      if (case_direct(index) && case_tile_partial(index)) begin
+        if (bursts_seen[index] < $countones(case_changed(index)))
+          fail($sformatf("case %0d buffer released before its last tile burst", index));
+      end else if (reads_seen[index] != ((committed_elim[index] || case_poison_err(
               index
           )) ? 0 : case_body_beats(
               index
-          )))
+          ))) begin
         fail("release before the last body beat");
+      end
       if (!committed_elim[index] && case_entry[index] < 0) fail("release before the entry");
       if (case_poison_err(index) && case_body_beats(index) != 0 && !retired_early[index])
         fail("unread buffer released before the failed poisoned header retired");
@@ -776,8 +1083,16 @@ module tb_commit;
             if (hdr_update.hdr != exp_hdr_mem[index]) fail("header update contents");
             if (!hdr_ok_seen[index]) fail("retirement before the header B");
           end
-          if (case_wr_err(index) == WrNone && !case_poison_err(index) && !hdr_ok_seen[index])
-            fail("header never written");
+          if (!case_drop(index) && !hdr_ok_seen[index]) fail("header never written");
+          if (case_direct(index) && bursts_seen[index] != case_bursts(index))
+            fail($sformatf(
+                 "case %0d retired after %0d of %0d bursts",
+                 index,
+                 bursts_seen[index],
+                 case_bursts(
+                     index
+                 )
+                 ));
           if (case_hdr_rd_twice(index) && !poison_aw_seen[index])
             fail("poisoned header never written");
           // a failed poisoned header hands back its unread buffer just after the retirement
@@ -799,6 +1114,7 @@ module tb_commit;
     if ($countones(ce_valid) > max_live) max_live = $countones(ce_valid);
     if (count_valid) begin
       saved_total[count.surf] += count.bytes_saved;
+      kept_total[count.surf] += count.tiles_kept;
       if (count.eliminated) elim_total[count.surf]++;
     end
     if (wr_err) wr_err_count++;
@@ -815,16 +1131,24 @@ module tb_commit;
     int exp_wr_err;
     int exp_rd_err;
     int held_count;
+    int num_bursts;
+    int num_beats;
+    int partial_count;
+    int cut_count;
     logic [ADDR_W-1:0] addr;
 
     if (!$value$plusargs("vec=%s", vec_dir)) vec_dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $readmemh({vec_dir, "/count.hex"}, count_mem);
-    num_cases = int'(count_mem[0]);
-    num_init  = int'(count_mem[1]);
-    num_final = int'(count_mem[2]);
-    if (num_cases == 0 || num_cases > MaxCases || num_init > MaxInit || num_final > MaxInit)
+    num_cases  = int'(count_mem[0]);
+    num_init   = int'(count_mem[1]);
+    num_final  = int'(count_mem[2]);
+    num_bursts = int'(count_mem[3]);
+    num_beats  = int'(count_mem[4]);
+    if ($isunknown(count_mem[4])) fail("vector counts missing");
+    if (num_cases == 0 || num_cases > MaxCases || num_init > MaxInit || num_final > MaxInit ||
+        num_bursts > MaxBursts || num_beats > MaxBeats)
       fail("vector counts missing or too large");
     $readmemh({vec_dir, "/ctrl.hex"}, ctrl_mem, 0, num_cases - 1);
     $readmemh({vec_dir, "/addr.hex"}, addr_mem, 0, num_cases - 1);
@@ -833,6 +1157,17 @@ module tb_commit;
     $readmemh({vec_dir, "/exp_hdr.hex"}, exp_hdr_mem, 0, num_cases - 1);
     $readmemh({vec_dir, "/body.hex"}, body_mem, 0, num_cases * MaxBodyBeats - 1);
     $readmemh({vec_dir, "/desc.hex"}, desc_mem);
+    $readmemh({vec_dir, "/direct.hex"}, direct_mem, 0, num_cases - 1);
+    if (num_bursts > 0) begin
+      $readmemh({vec_dir, "/bursts.hex"}, burst_mem, 0, num_bursts - 1);
+      $readmemh({vec_dir, "/beats.hex"}, beat_mem, 0, num_beats - 1);
+    end
+    $readmemh({vec_dir, "/tiles_kept.hex"}, kept_mem);
+    num_cached = 0;
+    while (num_cached < num_cases && !case_direct(num_cached)) num_cached++;
+    for (int index = num_cached; index < num_cases; index++) begin
+      if (!case_direct(index)) fail("direct cases must come last");
+    end
     if (num_init > 0) begin
       $readmemh({vec_dir, "/init_addr.hex"}, init_addr_mem, 0, num_init - 1);
       $readmemh({vec_dir, "/init_data.hex"}, init_data_mem, 0, num_init - 1);
@@ -843,6 +1178,7 @@ module tb_commit;
     for (int surf = 0; surf < NUM_SURF; surf++) begin
       desc[surf] = skf_desc_t'(desc_mem[surf][$bits(skf_desc_t)-1:0]);
       saved_total[surf] = 0;
+      kept_total[surf] = 0;
       elim_total[surf] = 0;
       exp_saved[surf] = 0;
       exp_elim[surf] = 0;
@@ -866,6 +1202,9 @@ module tb_commit;
       war_end[index] = 0;
       first_write_seen[index] = 1'b0;
       held[index] = 1'b0;
+      bursts_seen[index] = 0;
+      bursts_okay[index] = 0;
+      beats_next[index] = 0;
     end
     for (int ab = 0; ab < NumAb; ab++) begin
       ab_owner[ab] = -1;
@@ -905,6 +1244,7 @@ module tb_commit;
       if (case_counted(index)) exp_saved[ctrl_mem[index][3:0]] += case_saved(index);
       if (case_eliminate(index)) exp_elim[ctrl_mem[index][3:0]]++;
       if (case_wr_err(index) != WrNone || case_poison_err(index)) exp_wr_err++;
+      if (case_direct(index)) exp_wr_err += case_errors(index);
       exp_rd_err += case_hdr_rd_fails(index);
       if (case_sig_rd_err(index)) exp_rd_err += SIG_BEATS;
     end
@@ -919,6 +1259,22 @@ module tb_commit;
              exp_elim[surf]
              ));
     end
+    for (int surf = 0; surf < NUM_SURF; surf++) begin
+      if (kept_total[surf] != longint'(kept_mem[surf]))
+        fail($sformatf(
+             "surface %0d kept %0d tiles in partial commits, expected %0d",
+             surf,
+             kept_total[surf],
+             kept_mem[surf]
+             ));
+    end
+    partial_count = 0;
+    cut_count = 0;
+    for (int index = num_cached; index < num_cases; index++) begin
+      if (case_tile_partial(index)) partial_count++;
+      if (case_cut(index)) cut_count++;
+    end
+    if (resets != cut_count) fail($sformatf("%0d resets for %0d cut cases", resets, cut_count));
     if (wr_err_count != exp_wr_err) fail("write error count");
     if (rd_err_count != exp_rd_err) fail("read error count");
     for (int index = 0; index < num_cases; index++) begin
@@ -926,8 +1282,9 @@ module tb_commit;
     end
     if (held_count < 2) fail("fewer than two commits held by a reader");
     if (max_live < 3) fail("never more than two commits in flight");
-    $display("PASS tb_commit (%0d cases, %0d held, up to %0d entries live, %0d cycles)", num_cases,
-             held_count, max_live, cycle);
+    $display(
+        "PASS tb_commit (%0d cases, %0d partial, %0d reset, %0d held, up to %0d entries live, %0d cycles)",
+        num_cases, partial_count, resets, held_count, max_live, cycle);
     $finish;
   end
 

@@ -6,11 +6,11 @@ UNIT_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno
 UNIT_ICARUS := iverilog -g2012 -DSKF_NO_ASSERT
 
 # stimulus and expected values from the reference model
-$(UNIT_DIR)/vec_commit/done:
+$(UNIT_DIR)/vec_commit/done: dv/unit/gen_commit_cases.py dv/ref/skf_model.py
 	python3 dv/unit/gen_commit_cases.py --out $(UNIT_DIR)/vec_commit --seed 1
 	touch $@
 
-$(UNIT_DIR)/vec_dec/done:
+$(UNIT_DIR)/vec_dec/done: dv/ref/gen_vectors.py dv/ref/skf_model.py
 	mkdir -p $(UNIT_DIR)/vec_dec
 	for format in 0 1 2 3 4 5 6 7; do \
 	  python3 dv/ref/gen_vectors.py dec --format $$format --count 24 --seed 7 \
