@@ -17,6 +17,10 @@ HERE = pathlib.Path(__file__).resolve().parent
 PROOFS = [
     ("wr_engine_order", "wr_engine.sby", "order"),
     ("wr_engine_stream", "wr_engine.sby", "stream"),
+    ("wr_engine_partial", "wr_engine.sby", "partial"),
+    ("wr_engine_partial_reach", "wr_engine.sby", "partial_reach"),
+    ("wr_engine_partial_hdr", "wr_engine.sby", "partial_hdr"),
+    ("wr_engine_partial_hdr_reach", "wr_engine.sby", "partial_hdr_reach"),
     ("tile_round_trip_n4", "tile_round_trip.sby", "width4"),
     ("tile_round_trip_n5", "tile_round_trip.sby", "width5"),
     ("tile_round_trip_n8", "tile_round_trip.sby", "width8"),
@@ -76,7 +80,12 @@ def run_proof(proof, out_dir, limit):
     mode, depth = task_options(sby_path, task)
     if status == "PASS" and code == 0:
         verdict = "PASS"
-        reach = "unbounded" if mode == "prove" else f"bounded, depth {depth}"
+        if mode == "prove":
+            reach = "unbounded"
+        elif mode == "cover":
+            reach = f"all covers reached, depth {depth}"
+        else:
+            reach = f"bounded, depth {depth}"
     else:
         verdict = "FAIL"
         reach = status.lower() if depth is None else f"{status.lower()} at depth {depth}"
@@ -107,7 +116,7 @@ def main():
 
     failed = 0
     for name, verdict, reach, seconds, log in results:
-        line = f"{verdict}  {name:<24} {reach:<22} {seconds:6.1f} s"
+        line = f"{verdict}  {name:<28} {reach:<32} {seconds:6.1f} s"
         if verdict != "PASS":
             failed += 1
             line += f"  see {log}"
