@@ -429,11 +429,16 @@ keeps the SAVED increment positive. Merged SBs take the same decision, so a smal
 tiles it touched.
 
 Tile bursts. The encoder packs the body at the offsets P_t of the new lengths before the decision exists, so
-``skf_wr_engine`` moves each record on its way out. A partial entry sends one burst per changed tile, in tile order.
-Each beat of a burst is built from two consecutive buffer beats, rotated by ``(O_t - P_t) mod 32`` bytes, with the
-bytes from L_t to R_t zeroed and WSTRB set to exactly ``[O_t, O_t + R_t)``. The signature write becomes a burst of
-one or two beats with strobes on the changed words only. Every body burst of an entry is counted, and the header AW
-waits until all of them and the signature write have returned OKAY.
+``skf_wr_engine`` moves each record on its way out. A partial entry sends one burst per changed tile, lowest tile
+first. The base and delta region addresses are formed when the entry is allocated, and since a region starts on a
+multiple of S and O_t is below S, a burst address is the region address ORed with the tile's beat, with no adder on
+the AW path. In ``skf_wr_engine_bus`` a beat takes two cycles from the buffer read to the W skid FIFO: the read is
+issued with the beat's strobe and keep masks, and the next stage rotates the current and the previous buffer beat by
+``(O_t - P_t) mod 32`` bytes, zeroes the bytes from L_t to R_t and sets WSTRB to exactly ``[O_t, O_t + R_t)``. When
+the record starts later in its buffer beat than in its reservation, the burst reads one buffer beat ahead of its
+first W beat, which costs at most one cycle between bursts and none inside one. The signature write becomes a burst
+of one or two beats with strobes on the changed words only. The entry counts its open body bursts, and the header AW
+waits until the last tile AW has gone out, the count is zero and the signature write has returned OKAY.
 
 Body runs. ``skf_hdr_cache`` plans the body fetch of a three-region header as runs of consecutive tiles in one
 region and issues one AR per run in tile order, taking body FIFO credit for that run's beats only. The FIFO
