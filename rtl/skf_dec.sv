@@ -30,6 +30,7 @@ module skf_dec #(
   localparam int unsigned RecordW = 8 * TILE_BYTES_MAX;
   localparam int unsigned SecondW = 128;
   localparam int unsigned TagW = 1 + DEST_IDX_W + BEAT_W + 2;
+  localparam int unsigned FaultW = BEAT_SHIFT + 1;
 
   // job with its coding format in place of the SB format
   typedef struct packed {
@@ -204,7 +205,7 @@ module skf_dec #(
   logic [CountW-1:0] head_q;
   logic [CountW-1:0] tail;
   logic [WindowBeats-1:0][DATA_W-1:0] window;
-  logic [WindowBeats-1:0] window_error;
+  logic [WindowBeats-1:0][FaultW-1:0] window_fault;
   logic body_empty;
 
   skf_dec_body #(
@@ -226,7 +227,7 @@ module skf_dec #(
       .head_i           (head_q),
       .tail_o           (tail),
       .window_o         (window),
-      .window_error_o   (window_error),
+      .window_fault_o   (window_fault),
       .empty_o          (body_empty)
   );
 
@@ -274,6 +275,8 @@ module skf_dec #(
   logic body_ready;
   logic issue;
   logic [WindowBeats-1:0] group_slots;
+  logic [WindowBeats-1:0] group_faults;
+  logic [FaultW-1:0] group_reach;
   logic body_error;
   logic [Lanes-1:0] raw;
   logic [NUM_TILES-1:0] current_raw;
@@ -298,6 +301,9 @@ module skf_dec #(
     end_floor   = BEATS_W'(end_offset >> BEAT_SHIFT);
     start_beat  = (start_floor < current_job_q.body_beats) ? start_floor : current_job_q.body_beats;
     next_beat   = (end_floor < current_job_q.body_beats) ? end_floor : current_job_q.body_beats;
+    group_reach = FaultW'(STRB_W);
+    if (end_floor < current_job_q.body_beats && end_offset[BEAT_SHIFT-1:0] != '0)
+      group_reach = FaultW'(end_offset[BEAT_SHIFT-1:0]);
   end
 
   assign loaded = tail - base_q;
@@ -305,18 +311,25 @@ module skf_dec #(
   assign issue = current_valid_q && (spacing_q == '0) && body_ready;
   assign job_pop = queue_valid && (!current_valid_q || (issue && last_group));
 
-  // body error on any beat that the group reads
+  // BODY ERRORS
+  // A group takes an error when it reads a byte at or above the lowest failed byte of a beat. It
+  // reads every byte of its beats but the last, and of that one the bytes below its reach.
   always_comb begin
     logic [  SlotW-1:0] first;
+    logic [  SlotW-1:0] last;
     logic [BEATS_W-1:0] count;
     first = base_q[SlotW-1:0] + SlotW'(start_beat);
+    last  = base_q[SlotW-1:0] + SlotW'(group_need) - 1'b1;
     count = (group_need > start_beat) ? group_need - start_beat : '0;
     for (int unsigned slot = 0; slot < WindowBeats; slot++) begin
-      logic [SlotW-1:0] distance;
+      logic [ SlotW-1:0] distance;
+      logic [FaultW-1:0] fault;
       distance = SlotW'(slot) - first;
+      fault = window_fault[slot];
       group_slots[slot] = (count >= BEATS_W'(WindowBeats)) || (BEATS_W'(distance) < count);
+      group_faults[slot] = (SlotW'(slot) == last) ? (fault < group_reach) : !fault[BEAT_SHIFT];
     end
-    body_error = !no_body && (error_sticky_q || |(group_slots & window_error));
+    body_error = !no_body && (error_sticky_q || |(group_slots & group_faults));
   end
 
   always_comb begin

@@ -3,7 +3,8 @@ module skf_dec_body #(
     parameter int unsigned FifoBeats = 128,
     parameter int unsigned WindowBeats = 8,
     parameter int unsigned CountW = 8,
-    localparam int unsigned SlotW = $clog2(WindowBeats)
+    localparam int unsigned SlotW = $clog2(WindowBeats),
+    localparam int unsigned FaultW = skf_pkg::BEAT_SHIFT + 1
 ) (
     input  logic                                                                clk_i,
     input  logic                                                                rst_ni,
@@ -25,7 +26,8 @@ module skf_dec_body #(
     input  logic                    [          CountW-1:0]                      head_i,
     output logic                    [          CountW-1:0]                      tail_o,
     output logic                    [     WindowBeats-1:0][skf_pkg::DATA_W-1:0] window_o,
-    output logic                    [     WindowBeats-1:0]                      window_error_o,
+    // lowest byte of each packed beat that a failed fetched beat supplied, or 32 when none
+    output logic                    [     WindowBeats-1:0][         FaultW-1:0] window_fault_o,
     output logic                                                                empty_o
 );
 
@@ -34,6 +36,7 @@ module skf_dec_body #(
   localparam int unsigned PointerW = $clog2(FifoBeats);
   localparam int unsigned FillW = $clog2(FifoBeats + 1);
   localparam int unsigned OwedW = 10;
+  localparam logic [FaultW-1:0] NoFault = FaultW'(STRB_W);
 
   // FIFO STATE
   logic [PointerW-1:0] write_pointer_q;
@@ -56,13 +59,14 @@ module skf_dec_body #(
   logic load;
   logic [CountW-1:0] in_window;
   logic [STRB_W-1:0] load_mask;
+  logic [BEAT_SHIFT-1:0] load_low;
   logic load_emit;
   logic [DATA_W-1:0] load_data;
   logic load_error;
   logic [DATA_W-1:0] partial_q;  // packed beat merged so far
-  logic partial_error_q;
+  logic [FaultW-1:0] partial_fault_q;
   logic [DATA_W-1:0] merged;
-  logic merged_error;
+  logic [FaultW-1:0] merged_fault;
 
   // The window may take a beat while fewer than WindowBeats beats at or above head are loaded or
   // on their way. Beats below head are dead and their slots are free.
@@ -126,6 +130,9 @@ module skf_dec_body #(
   // RUN MERGE
   // Fetched beats of one packed beat index arrive one after another, one per run that has bytes
   // in it. Each supplies its own byte range, and the last of them completes the packed beat.
+  // An error marks only the bytes from the failed copy on, because the tiles of earlier runs in
+  // that beat read their own good copies. The copies come in byte order, so the first failed one
+  // gives the lowest byte.
   assign load_mask  = read_pending_q ? read_mask_q : gather_mask_i;
   assign load_emit  = read_pending_q ? read_emit_q : gather_emit_i;
   assign load_data  = read_pending_q ? read_data : body_i.data;
@@ -135,16 +142,21 @@ module skf_dec_body #(
     for (int unsigned index = 0; index < STRB_W; index++) begin
       merged[8*index+:8] = load_mask[index] ? load_data[8*index+:8] : partial_q[8*index+:8];
     end
-    merged_error = partial_error_q || load_error;
+    load_low = '0;
+    for (int index = STRB_W - 1; index >= 0; index--) begin
+      if (load_mask[index]) load_low = BEAT_SHIFT'(index);
+    end
+    merged_fault = partial_fault_q;
+    if (partial_fault_q == NoFault && load_error) merged_fault = FaultW'(load_low);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       partial_q <= '0;
-      partial_error_q <= 1'b0;
+      partial_fault_q <= NoFault;
     end else if (load) begin
       partial_q <= load_emit ? '0 : merged;
-      partial_error_q <= !load_emit && merged_error;
+      partial_fault_q <= load_emit ? NoFault : merged_fault;
     end
   end
 
@@ -153,7 +165,7 @@ module skf_dec_body #(
   always_ff @(posedge clk_i) begin
     if (load && load_emit) begin
       window_o[tail_q[SlotW-1:0]] <= merged;
-      window_error_o[tail_q[SlotW-1:0]] <= merged_error;
+      window_fault_o[tail_q[SlotW-1:0]] <= merged_fault;
     end
   end
 
@@ -203,6 +215,11 @@ module skf_dec_body #(
   a_emit_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    load && load_emit && !load_job_last |-> covered == '1);
+  a_merge_ascending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> (covered_q >> load_low) == '0);
+  a_fault_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load |-> (merged_fault == NoFault) || covered[merged_fault[BEAT_SHIFT-1:0]]);
   a_emit_from_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    load && load_emit |-> (covered & (covered + 1'b1)) == '0);
