@@ -268,6 +268,13 @@ module tb_dec;
     job_total++;
   endtask
 
+  // job whose body gets SLVERR on one fetched beat
+  task automatic add_error_job(input int unsigned record, input int unsigned error_beat);
+    add_job(record, 0);
+    job_kind[job_total-1] = KindBodyError;
+    job_error_beat[job_total-1] = error_beat;
+  endtask
+
   // DRIVERS
   logic running;
   logic body_hold;
@@ -333,37 +340,60 @@ module tb_dec;
   int unsigned failures;
   int unsigned monitor_job;
   int unsigned monitor_beat;
-  logic monitor_error_seen;
+  int unsigned monitor_fault_tile;  // first tile that reads the failed beat of the job
   int unsigned beats_seen;
   int first_write_cycle;
   int last_write_cycle;
 
-  // true when output beat `beat` of the record holds a tile whose reservation has bytes in packed
-  // body beat `body_beat`
-  function automatic logic touches(int unsigned record, int unsigned beat, int unsigned body_beat);
+  // First tile whose reservation holds a byte that fetched beat `fetched` of the record supplies.
+  // Runs are the groups of tiles from one run start to the next. Run k covers bytes [O_k, E_k),
+  // fetches beats floor(O_k/32) to ceil(E_k/32)-1 and supplies only its own bytes of each.
+  function automatic int unsigned first_reader(int unsigned record, int unsigned fetched);
+    int unsigned offset [NUM_TILES+1];
+    int unsigned index;
+    int unsigned reader;
+    offset[0] = 0;
+    for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+      offset[tile+1] = offset[tile] + 32'(record_length[record][LEN_W*tile+:LEN_W]);
+    end
+    index  = 0;
+    reader = NUM_TILES;
+    for (int unsigned first = 0; first < NUM_TILES; first++) begin
+      int unsigned last;
+      last = first;
+      while (last + 1 < NUM_TILES && !record_run_start[record][last+1]) last++;
+      for (
+          int unsigned beat = offset[first] / 32;
+          record_run_start[record][first] && beat < (offset[last+1] + 31) / 32;
+          beat++
+      ) begin
+        if (index == fetched) begin
+          int unsigned low;
+          low = (offset[first] > 32 * beat) ? offset[first] : 32 * beat;
+          if (body_index[record_body[record]+fetched] != beat)
+            fail($sformatf(
+                 "record %0d fetched beat %0d holds packed beat %0d, the runs give %0d",
+                 record,
+                 fetched,
+                 body_index[record_body[record]+fetched],
+                 beat
+                 ));
+          for (int unsigned tile = first; tile <= last; tile++) begin
+            if (reader == NUM_TILES && offset[tile+1] > low) reader = tile;
+          end
+        end
+        index++;
+      end
+    end
+    if (reader == NUM_TILES) fail($sformatf("record %0d has no fetched beat %0d", record, fetched));
+    return reader;
+  endfunction
+
+  // last tile that output beat `beat` of the record holds
+  function automatic int unsigned beat_tile(int unsigned record, int unsigned beat);
     int unsigned tile_bytes;
-    int unsigned first_tile;
-    int unsigned last_tile;
-    int unsigned offset;
-    int unsigned length;
-    logic hit;
     tile_bytes = 32'(code_tile_bytes(skf_code_e'(record_format[record])));
-    if (tile_bytes < 32) begin
-      first_tile = 2 * beat;
-      last_tile  = 2 * beat + 1;
-    end else begin
-      first_tile = beat * 32 / tile_bytes;
-      last_tile  = first_tile;
-    end
-    offset = 0;
-    hit = 1'b0;
-    for (int unsigned tile = 0; tile <= last_tile; tile++) begin
-      length = 32'(record_length[record][LEN_W*tile+:LEN_W]);
-      if (tile >= first_tile && offset < 32 * (body_beat + 1) && offset + length > 32 * body_beat)
-        hit = 1'b1;
-      offset += length;
-    end
-    return hit;
+    return (tile_bytes < 32) ? 2 * beat + 1 : beat * 32 / tile_bytes;
   endfunction
 
   // last body beat that the first output beat of the record reads
@@ -374,10 +404,10 @@ module tb_dec;
     return (bytes + 31) / 32 - 1;
   endfunction
 
-  task automatic fail(input string message);
+  function automatic void fail(input string message);
     failures++;
     if (failures <= 10) $display("ERROR tb_dec %0d: %s", cycle, message);
-  endtask
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && write_valid) begin
@@ -395,17 +425,12 @@ module tb_dec;
         if (job_kind[monitor_job] == KindJobError) begin
           expected_error = 1'b1;
         end else if (job_kind[monitor_job] == KindBodyError) begin
-          // Beats ahead of the faulty body beat may still be good, every later one is faulty.
-          if (monitor_error_seen || write.err || touches(
-                  record,
-                  monitor_beat,
-                  body_index[record_body[record]+job_error_beat[monitor_job]]
-              ) || monitor_beat + 1 == beats) begin
-            expected_error = 1'b1;
-          end
+          // zero from the first tile that reads the failed beat, or its R8 tile pair
+          if (monitor_beat == 0)
+            monitor_fault_tile = first_reader(record, job_error_beat[monitor_job]);
+          expected_error = beat_tile(record, monitor_beat) >= monitor_fault_tile;
         end
         if (expected_error) expected = '0;
-        if (write.err) monitor_error_seen = 1'b1;
         if (write.beat != BEAT_W'(monitor_beat))
           fail($sformatf(
                "job %0d beat %0d written as beat %0d", monitor_job, monitor_beat, write.beat));
@@ -444,7 +469,6 @@ module tb_dec;
         if (monitor_beat == beats) begin
           monitor_beat = 0;
           monitor_job++;
-          monitor_error_seen = 1'b0;
         end
       end
     end
@@ -509,7 +533,6 @@ module tb_dec;
     body_beat = 0;
     monitor_job = 0;
     monitor_beat = 0;
-    monitor_error_seen = 1'b0;
     beats_seen = 0;
   endtask
 
@@ -619,6 +642,31 @@ module tb_dec;
         add_job(layout_first[code] + next_random() % layout_count[code], 10);
       end
       run_phase($sformatf("regions gaps %s", format_name(3'(code))));
+    end
+
+    // three-region layouts, SLVERR on every later copy of a shared packed beat in turn, back to
+    // back and then with gaps
+    for (int unsigned round = 0; round < 2; round++) begin
+      for (int unsigned code = 0; code < Formats; code++) begin
+        start_phase();
+        job_gap  = (round == 0) ? 0 : 30;
+        body_gap = (round == 0) ? 0 : 40;
+        for (int unsigned index = 0; index < layout_count[code]; index++) begin
+          int unsigned record;
+          record = layout_first[code] + index;
+          for (int unsigned beat = 1; beat < record_fetch_beats[record]; beat++) begin
+            if (body_index[record_body[record]+beat] == body_index[record_body[record]+beat-1]) begin
+              if (job_total == MaxJobs) $fatal(1, "FAIL tb_dec shared beats exceed the job list");
+              add_error_job(record, beat);
+            end
+          end
+        end
+        if (job_total == 0)
+          fail($sformatf("%s vectors hold no shared beat", format_name(3'(code))));
+        run_phase($sformatf("shared beat errors %0d %s", round, format_name(3'(code))));
+        if (round == 0)
+          $display("shared beat errors %-8s %0d jobs", format_name(3'(code)), job_total);
+      end
     end
 
     // formats and layouts mixed, back to back and with gaps
