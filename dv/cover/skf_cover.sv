@@ -147,8 +147,8 @@ module skf_cover_sig_cache
     input skf_ab_event_t                  prefetch_start_i,
     input logic                           prefetch_start_valid_i,
     input logic                           commit_done,
-    input logic                           commit_eliminate_q,
-    input logic            [AB_IDX_W-1:0] commit_ab_q,
+    input logic                           commit_eliminate,
+    input logic            [AB_IDX_W-1:0] commit_ab,
     input skf_commit_req_t                commit_req_o,
     input skf_merge_req_t                 merge_req_o,
     input logic                           merge_req_valid_o,
@@ -158,11 +158,10 @@ module skf_cover_sig_cache
     input logic            [   NumAb-1:0] r_hdr_hit,
     input logic            [   NumAb-1:0] hdr_retry_q,
     input logic                           r_err,
-    input logic                           r_kind_hdr,
-    input logic                           r_valid_i,
-    input logic                           r_corrupt,
-    input skf_hdr_t                       r_hdr,
-    input skf_sb_fmt_t                    r_sb_fmt
+    input logic                           check_valid,
+    input logic                           check_corrupt,
+    input skf_hdr_t                       check_hdr,
+    input skf_sb_fmt_t                    check_sb_fmt
 );
 
   localparam skf_sb_fmt_t Y8 = '{plane: 1'b0, format: FMT_YUV420_8};
@@ -177,7 +176,7 @@ module skf_cover_sig_cache
   assign old_corrupt = !merge_req_o.hdr_err && hdr_corrupt_q[merge_ab_q];
 
   c_eliminated :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_done && commit_eliminate_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_done && commit_eliminate);
 
   c_merge_solid_old :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -227,6 +226,45 @@ module skf_cover_sig_cache
   c_solid_sb_uv10 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) commit_solid && commit_sb_fmt == UV10);
 
+  // PARTIAL COMMITS
+  // A coded tile may go into a reservation of raw size, and is then written padded with its raw
+  // bit clear.
+  logic commit_partial;
+  skf_region_t commit_region;
+  logic coded_in_raw_size;
+
+  always_comb begin
+    logic [NUM_TILES-1:0] raw;
+    logic [LEN_W:0] tile_bytes;
+    raw = hdr_raw(commit_req_o.hdr);
+    tile_bytes = sb_tile_bytes(commit_sb_fmt);
+    commit_partial = commit_done && commit_req_o.partial;
+    commit_region = hdr_region(commit_req_o.hdr);
+    coded_in_raw_size = 1'b0;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      if (commit_req_o.changed[tile] && !raw[tile] &&
+          ((LEN_W + 1)'(commit_req_o.hdr.len[tile]) == tile_bytes)) begin
+        coded_in_raw_size = 1'b1;
+      end
+    end
+  end
+
+  c_partial_commit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_partial);
+
+  c_partial_base_region0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_partial && commit_region == 2'd0);
+  c_partial_base_region1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_partial && commit_region == 2'd1);
+  c_partial_base_region2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_partial && commit_region == 2'd2);
+
+  c_partial_coded_in_raw_size :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_partial && coded_in_raw_size);
+
+  c_partial_merged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_partial && commit_req_o.merged);
+
   // Surface and plane of every buffer from its prefetch start to its commit
   logic [NumAb-1:0] live_q;
   logic [NumAb-1:0][SURF_W-1:0] live_surf_q;
@@ -239,7 +277,7 @@ module skf_cover_sig_cache
       live_surf_q  <= '0;
       live_plane_q <= '0;
     end else begin
-      if (commit_done) live_q[commit_ab_q] <= 1'b0;
+      if (commit_done) live_q[commit_ab] <= 1'b0;
       if (prefetch_start_valid_i) begin
         live_q[prefetch_start_i.ab]       <= 1'b1;
         live_surf_q[prefetch_start_i.ab]  <= prefetch_start_i.key.surf;
@@ -281,8 +319,9 @@ module skf_cover_sig_cache
   // header fault 3 from the plane bit alone
   c_plane_fault_old_hdr :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  r_valid_i && r_kind_hdr && !r_corrupt && (r_hdr.mode == MODE_COMP) &&
-                  (r_hdr.format == r_sb_fmt.format) && (r_hdr.plane != r_sb_fmt.plane));
+                  check_valid && !check_corrupt && (check_hdr.mode == MODE_COMP) &&
+                  (check_hdr.format == check_sb_fmt.format) &&
+                  (check_hdr.plane != check_sb_fmt.plane));
 
 endmodule
 
@@ -295,8 +334,8 @@ bind skf_sig_cache skf_cover_sig_cache #(
     .prefetch_start_i      (prefetch_start_i),
     .prefetch_start_valid_i(prefetch_start_valid_i),
     .commit_done           (commit_done),
-    .commit_eliminate_q    (commit_eliminate_q),
-    .commit_ab_q           (commit_ab_q),
+    .commit_eliminate      (commit_eliminate),
+    .commit_ab             (commit_ab),
     .commit_req_o          (commit_req_o),
     .merge_req_o           (merge_req_o),
     .merge_req_valid_o     (merge_req_valid_o),
@@ -306,11 +345,75 @@ bind skf_sig_cache skf_cover_sig_cache #(
     .r_hdr_hit             (r_hdr_hit),
     .hdr_retry_q           (hdr_retry_q),
     .r_err                 (r_err),
-    .r_kind_hdr            (r_kind_hdr),
-    .r_valid_i             (r_valid_i),
-    .r_corrupt             (r_corrupt),
-    .r_hdr                 (r_hdr),
-    .r_sb_fmt              (info_q[r_ab].sb_fmt)
+    .check_valid           (hdr_beat_valid_q),
+    .check_corrupt         (check_corrupt),
+    .check_hdr             (hdr_beat_q),
+    .check_sb_fmt          (check_sb_fmt)
+);
+
+// COMMIT DECISION
+module skf_cover_sig_decide
+  import skf_pkg::*;
+#(
+    parameter int unsigned MaxRuns = 4
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     compare_advance,
+    input logic                     tally_advance,
+    input logic                     tile_elim,
+    input logic                     elim_en,
+    input logic                     new_solid,
+    input logic     [NUM_TILES-1:0] compare_changed_q,
+    input logic                     compare_trust_q,
+    input skf_hdr_t                 tally_old,
+    input logic                     tally_fit,
+    input logic                     tally_candidate_q,
+    input logic     [          4:0] tally_runs_q,
+    input logic                     head_partial
+);
+
+  // A changed SB of a surface with tile_elim and elim_en set, written in full, for each reason
+  logic wants_partial;
+
+  assign wants_partial = compare_advance && tile_elim && elim_en && !new_solid &&
+      (compare_changed_q != '0);
+
+  c_full_for_trust :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wants_partial && !compare_trust_q);
+
+  c_full_for_fit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  wants_partial && compare_trust_q && (tally_old.mode == MODE_COMP) && !tally_fit);
+
+  c_full_for_runs :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  tally_advance && tally_candidate_q && (32'(tally_runs_q) > MaxRuns));
+
+  c_full_for_beats :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  tally_advance && tally_candidate_q && (32'(tally_runs_q) <= MaxRuns) &&
+                  !head_partial);
+
+endmodule
+
+bind skf_sig_decide skf_cover_sig_decide #(
+    .MaxRuns(MaxRuns)
+) u_cover (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .compare_advance  (compare_advance),
+    .tally_advance    (tally_advance),
+    .tile_elim        (slot_tile_elim_i[compare_ab_q]),
+    .elim_en          (slot_elim_en_i[compare_ab_q]),
+    .new_solid        (slot_enc_i[compare_ab_q].solid),
+    .compare_changed_q(compare_changed_q),
+    .compare_trust_q  (compare_trust_q),
+    .tally_old        (tally_old),
+    .tally_fit        (tally_fit),
+    .tally_candidate_q(tally_candidate_q),
+    .tally_runs_q     (tally_runs_q),
+    .head_partial     (head_partial)
 );
 
 // COMMIT
@@ -632,17 +735,57 @@ bind skf_hdr_cache skf_cover_hdr_cache u_cover (
     .check_sb_fmt   (check1_q.sb_fmt)
 );
 
-// FRAME AND INVALIDATE
+// BODY GATHER
+module skf_cover_dec_gather (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic fetch_take_i,
+    input logic fetch_emit_o
+);
+
+  // Fetched beats taken for the packed beat not yet emitted, one per run
+  logic [4:0] pieces_q;
+  logic gathered;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pieces_q <= '0;
+    end else if (fetch_take_i) begin
+      pieces_q <= fetch_emit_o ? '0 : pieces_q + 5'd1;
+    end
+  end
+
+  assign gathered = fetch_take_i && fetch_emit_o;
+
+  c_gather_two_runs :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gathered && (pieces_q == 5'd1));
+  c_gather_three_runs :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gathered && (pieces_q == 5'd2));
+  c_gather_four_or_more_runs :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gathered && (pieces_q >= 5'd3));
+
+endmodule
+
+bind skf_dec_gather skf_cover_dec_gather u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .fetch_take_i(fetch_take_i),
+    .fetch_emit_o(fetch_emit_o)
+);
+
+// FRAME, INVALIDATE AND COUNTERS
 module skf_cover_regs
   import skf_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                hold_o,
-    input logic                drain_frame_q,
-    input logic                idle_i,
-    input logic                apply,
-    input logic [NUM_SURF-1:0] drain_mask_q
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            hold_o,
+    input logic                            drain_frame_q,
+    input logic                            idle_i,
+    input logic                            apply,
+    input logic             [NUM_SURF-1:0] drain_mask_q,
+    input logic                            count_valid_i,
+    input skf_count_event_t                count_i
 );
 
   c_frame_in_flight :
@@ -650,6 +793,10 @@ module skf_cover_regs
 
   c_invalidate :
   cover property (@(posedge clk_i) disable iff (!rst_ni) apply && (drain_mask_q != '0));
+
+  c_tile_elim_count :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  count_valid_i && (count_i.tiles_kept != '0));
 
 endmodule
 
@@ -660,7 +807,9 @@ bind skf_regs skf_cover_regs u_cover (
     .drain_frame_q(drain_frame_q),
     .idle_i       (idle_i),
     .apply        (apply),
-    .drain_mask_q (drain_mask_q)
+    .drain_mask_q (drain_mask_q),
+    .count_valid_i(count_valid_i),
+    .count_i      (count_i)
 );
 
 `default_nettype wire
