@@ -5,7 +5,8 @@ The plan was reviewed by working concrete cases through it: operations that meet
 and resets in mid-operation, and the budgets. A second review of the plan followed, and the Murphi protocol models
 added the PM cases. A review of the landed RTL and testbenches added the RV cases. The plan for video surfaces was
 reviewed in the same way before its RTL was written (YR1 to YR3), and a review of its specification against an
-independent implementation added YR4. Every fix below is part of the microarchitecture document. The tests are
+independent implementation added YR4. The plan for tile-level partial elimination was reviewed before its RTL was
+written (PE1 to PE5). Every fix below is part of the microarchitecture document. The tests are
 entries of the regression list that ``make test`` runs, ``make model`` runs both protocol models, ``make formal`` the proofs
 and ``make synth`` the synthesis at the slow corner.
 
@@ -251,3 +252,46 @@ and ``make synth`` the synthesis at the slow corner.
      - A UV header keeps ``SURF_BODY - 2*SURF_PLANE`` (modulo 2^28) in body_page, which fixes where the slot of SB
        j starts, and elimination compares it.
      - ``top_yuv_plane_move_reset``, ``unit_commit`` (old UV header with the surface's body page)
+   * - PE1
+     - An RGBA16F SB with tile 0 coded in 101 bytes and tiles 1 to 15 raw has tiles 4 to 7 and 12 to 15 rewritten
+       raw, so its delta mask has four runs, which read 67 body beats in all (79 for a header of sixteen runs). With
+       the body FIFO credit taken for the whole SB, a FIFO smaller than that never lets the ARs go, the reader stays
+       registered, and later writes of the SB, FRAME and merges stall.
+     - hang
+     - Body FIFO credit is taken per AR, for that run's beats only, so the FIFO needs room for the longest run
+       (at most S/32 beats).
+     - ``top_tile_spread_reads`` (reads and merges of the four-run SB and of a crafted sixteen-run header, cycle
+       watchdog on), ``top_tile_run_pressure``, ``top_random_reads_tile``, ``unit_dec``
+   * - PE2
+     - A three-region header H is in memory and the old header read of a full write fails twice. The body goes to
+       region 0, which H may make live, and a signature write error or a reset then skips the header and leaves H
+       over an overwritten region.
+     - none in the built design
+     - The commit writes the poisoned header and waits for its OKAY before any body byte, so H is gone from memory
+       when region 0 is written. The plan now says so for three regions.
+     - ``top_tile_hdr_read_error`` (spread SB, double read error, then a reset or a signature write error before
+       the header), ``make model``
+   * - PE3
+     - SB 2 is written with tile_elim set, FRAME clears tile_elim and SB 3 is rewritten into SB 2's region 0, then
+       FRAME sets tile_elim again, and SB 2's old header passes every check and reads SB 3's bytes with OKAY. A
+       format change A to B to A does the same.
+     - data corruption (software rule)
+     - A tile_elim change on the same body buffer gives up the image, under the software rule for format changes:
+       software zero-fills the header buffer and writes INVALIDATE, or moves the surface to new buffers.
+     - ``top_tile_toggle``, ``hazard_tile_toggle``
+   * - PE4
+     - R8 SBs with every tile flat (one body beat) are rewritten with every tile changed to another flat value. All
+       fit, so sixteen one-beat tile bursts replace one beat, SAVED adds 256 - 32*16, and the write credits cap
+       R8 near 11% of 32 B a cycle.
+     - requirement missed, counter error
+     - A partial commit is taken only when its body beats, summed over its tile bursts, are fewer than the full
+       commit's ``ceil(sum(L) / 32)``.
+     - ``top_tile_beat_rule`` (R8, RGBA8 and RGBA16F, SAVED per the model), ``top_tile_one_pixel``,
+       ``unit_commit``
+   * - PE5
+     - A two-region header as release 1.1 writes it, with one raw tile (length T, raw mask zero), is faulty under a
+       rule "two-region, length T without the raw bit", so a surface with tile_elim clear reads SLVERR on a good
+       image and merges fill zeros.
+     - requirement missed
+     - Two-region headers keep "length T means raw", write the raw mask as zero and never read it.
+     - every release 1.1 case of the regression, ``top_raw_boundary`` among them, unchanged
