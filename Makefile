@@ -32,6 +32,9 @@ TB_CASES += frame_counters qos_floor qos_floor_window
 TB_CASES += frame_nv12_testsrc2 frame_p010_testsrc2 yuv_solid_raw yuv_partial yuv_corrupt_header yuv_stale_r8 \
   yuv_empty_planes yuv_frame_plane_move yuv_format_switch yuv_counters yuv_reset_mid_commit yuv10_reset_mid_commit
 TB_CASES += yuv_plane_move_reset yuv_wrapped_bases yuv_stale_r8_reset frame_p010_direct
+TB_CASES += tile_frame0_testsrc2 tile_frame_testsrc2 tile_rescan_testsrc2 tile_one_pixel tile_rotation tile_fit \
+  tile_runs tile_beat_rule tile_spread_reads tile_run_pressure tile_back_to_back tile_hdr_read_error tile_toggle \
+  tile_merges tile_reset_cuts tile_write_error tile_corrupt_header tile_counters tile_nv12 tile_p010
 
 test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \
   $(TB_CASES:%=build/tb/cases/%/ops.txt)

@@ -95,18 +95,19 @@ WRAP = 2
 
 
 @lru_cache(maxsize=None)
-def lavfi_frame(source, size=256):
-    """One RGBA8 raster frame (size, size, 4) from an ffmpeg lavfi source."""
+def lavfi_frame(source, size=256, index=0):
+    """Frame index (at one frame a second) of an ffmpeg lavfi source, as RGBA8 raster (size, size, 4)."""
     if shutil.which("ffmpeg") is None:
         sys.exit("gen_case: ffmpeg is not installed, and the lavfi test frames need it")
     command = [
         "ffmpeg", "-v", "error", "-f", "lavfi", "-i", f"{source}=size={size}x{size}:rate=1",
-        "-frames:v", "1", "-pix_fmt", "rgba", "-f", "rawvideo", "-",
+        "-frames:v", str(index + 1), "-pix_fmt", "rgba", "-f", "rawvideo", "-",
     ]
     raw = subprocess.run(command, check=True, capture_output=True).stdout
-    if len(raw) != size * size * 4:
+    frame = size * size * 4
+    if len(raw) != frame * (index + 1):
         sys.exit(f"gen_case: ffmpeg returned {len(raw)} bytes for {source}")
-    return np.frombuffer(raw, np.uint8).reshape(size, size, 4)
+    return np.frombuffer(raw[frame * index:], np.uint8).reshape(size, size, 4)
 
 
 def client_bytes(raster):
@@ -146,6 +147,7 @@ class Case:
         self.client_written = 0
         self.regions = []
         self.held = False
+        self.commit_mark = 0
 
     def file(self, suffix, lines):
         name = f"{self.files:03d}.{suffix}"
@@ -156,24 +158,26 @@ class Case:
     def comment(self, text):
         self.ops.append(f"# {text}")
 
-    def surface(self, s, fmt, pages, elim=1):
+    def surface(self, s, fmt, pages, elim=1, tile_elim=0):
         fmt = model.fmt_of(fmt)
         d = model.Descriptor(
             fmt.code, elim, CLIENT_BASE + s * CLIENT_STRIDE, pages,
-            HDR_BASE + s * HDR_STRIDE, BODY_BASE + s * BODY_STRIDE, SIG_BASE + s * SIG_STRIDE,
+            HDR_BASE + s * HDR_STRIDE, BODY_BASE + s * BODY_STRIDE, SIG_BASE + s * SIG_STRIDE, tile_elim=tile_elim,
         )
         return self.program(s, d)
 
-    def video(self, s, code, pages, plane, elim=1):
+    def video(self, s, code, pages, plane, elim=1, tile_elim=0):
         d = model.Descriptor(
             code, elim, CLIENT_BASE + s * CLIENT_STRIDE, pages,
             HDR_BASE + s * HDR_STRIDE, BODY_BASE + s * BODY_STRIDE, SIG_BASE + s * SIG_STRIDE, plane=plane,
+            tile_elim=tile_elim,
         )
         return self.program(s, d)
 
     def program(self, s, d):
         self.fbc.program(s, d)
-        line = f"desc {s:x} {d.fmt:x} {d.elim:x} {d.base:x} {d.pages:x} {d.hdr:x} {d.body:x} {d.sig:x}"
+        cfg = d.elim | d.tile_elim << 1
+        line = f"desc {s:x} {d.fmt:x} {cfg:x} {d.base:x} {d.pages:x} {d.hdr:x} {d.body:x} {d.sig:x}"
         if d.plane:
             line += f" {d.plane:x}"
         self.ops.append(line)
@@ -246,7 +250,26 @@ class Case:
 
     def count_reset(self):
         self.mark = len(self.fbc.dram.log)
+        self.commit_mark = len(self.fbc.commits)
         self.ops.append("count_reset")
+
+    def count_bursts(self, lo, hi, expected=None):
+        """Master write bursts of commits since count_reset whose first beat lies in [lo, hi)."""
+        bursts = sum(1 for commit in self.fbc.commits[self.commit_mark:] for burst in commit.bursts
+                     if lo <= burst.addr < hi)
+        if expected is not None and bursts != expected:
+            raise AssertionError(f"model issued {bursts} bursts into [{lo:#x}, {hi:#x}), case expects {expected}")
+        self.ops.append(f"count_bursts {lo:x} {hi:x} {bursts:x}")
+        return bursts
+
+    def measure_bytes(self, name):
+        """Memory bytes written since count_reset, reported by the testbench and compared with the model."""
+        written = (len(self.fbc.dram.log) - self.mark) * model.BEAT
+        self.ops.append(f"measure_bytes {name} {written:x}")
+        return written
+
+    def first_access(self):
+        self.ops.append("first_access")
 
     def count_writes(self, lo, hi, expected=None):
         beats = self.fbc.dram.count(lo, hi, self.mark)
@@ -369,9 +392,13 @@ class Case:
         assert not self.held
         self.ops.append("sync")
 
-    def counters(self, s):
+    def counters(self, s, tiles=False):
+        """SAVED and ELIM of surface s, and TILE_ELIM with tiles set."""
         saved, elim = self.fbc.counters(s)
-        self.ops.append(f"counters {s:x} {saved:x} {elim:x}")
+        line = f"counters {s:x} {saved:x} {elim:x}"
+        if tiles:
+            line += f" {self.fbc.tile_elim_count(s):x}"
+        self.ops.append(line)
         return saved, elim
 
     def watch(self, s):
@@ -1753,8 +1780,10 @@ CASES = {
 
 def main():
     # The edge cases import this module, so they join the table here rather than at import.
+    from partial_cases import CASES as PARTIAL_CASES
     from video_edge_cases import CASES as VIDEO_EDGE_CASES
     CASES.update(VIDEO_EDGE_CASES)
+    CASES.update(PARTIAL_CASES)
     parser = argparse.ArgumentParser(description="Write a top-level test case folder.")
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("outdir")

@@ -4,7 +4,8 @@
 # TEST is one of ops, split_strobe, burst4k, random_reads, reset_mid_traffic, apb_regs, scan_throughput,
 # write_throughput and bfm_selftest. CASE names a case of the reference model, generated into
 # build/tb/cases. SEED seeds all randomness, SIM_ARGS adds plusargs (+dram_bp=N, +client_bp=N,
-# +dram_latency=N, +dram_jitter=N, +dry_run, +targets_advisory, +image_errors=N to list N memory mismatches)
+# +dram_latency=N, +dram_jitter=N, +dry_run, +targets_advisory, +image_errors=N to list N memory mismatches,
+# +watch_beat=ADDR to list every memory write of one beat)
 # and COVERAGE=1 builds Verilator with line and branch coverage. A run passes when its log ends in
 # "PASS <name>"; MEASURE and TARGET lines report the targets, and +targets_advisory reports a missed target
 # without failing the run. The measure_write and measure_scan operations of a case pick the write or read that
@@ -51,8 +52,8 @@ $(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)
 	@mkdir -p $(@D)
 	iverilog -g2012 -DSKF_NO_ASSERT -s tb_top -o $@ -f $(SIM_RTL_F) -f $(SIM_TB_F)
 
-$(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/ref/skf_model.py \
-  dv/ref/gen_vectors.py
+$(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/ref/partial_cases.py \
+  dv/ref/skf_model.py dv/ref/gen_vectors.py
 	rm -rf $(@D)
 	python3 dv/ref/gen_case.py $* $(@D)
 

@@ -42,6 +42,7 @@ module skf_tb_dram
   int unsigned aw_gap = 0;
   bit hl_fatal = 1'b1;  // header-last violation fails the run
   bit hl_allow_poison = 1'b0;  // a header that fails its check code may precede the body
+  bit live_check = 1'b1;  // a commit write into a byte that the header in memory makes live fails the run
 
   // ERROR INJECTION
   bit err_on = 1'b0;
@@ -103,14 +104,20 @@ module skf_tb_dram
   bit failed = 1'b0;
   string fail_msg = "";
   int unsigned hl_violations = 0;
+  int unsigned live_violations = 0;
+  int unsigned headers_checked = 0;  // headers judged by the header-last check, and partial commits among them
+  int unsigned partial_headers = 0;
+  int unsigned live_beats = 0;  // commit beats compared with the live bytes of a header in memory
   int unsigned image_parse_errors = 0;
   int unsigned image_errors_shown = 10;  // +image_errors=N
+  logic [ADDR_W-1:0] watch_beat = '1;  // +watch_beat=ADDR lists every write beat there
 
   // SPARSE MEMORY
   bit [DATA_W-1:0] mem[0:NumBeats-1];
   bit written[0:NumBeats-1];
   bit listed[0:NumBeats-1];
   int unsigned write_count[0:NumBeats-1];
+  int unsigned burst_count[0:NumBeats-1];  // write bursts whose first beat is here
   bit [PAGE_W-1:0] page_tag[0:NumPages-1];
   int page_used = 0;
   int hash_slot[0:HashSize-1];  // page index + 1, 0 when empty
@@ -131,6 +138,8 @@ module skf_tb_dram
   logic [ADDR_W-1:0] surf_hdr[0:NUM_SURF-1];
   logic [ADDR_W-1:0] surf_body[0:NUM_SURF-1];
   logic [ADDR_W-1:0] surf_sig[0:NUM_SURF-1];
+  logic [2:0] surf_fmt[0:NUM_SURF-1];
+  bit surf_tile_elim[0:NUM_SURF-1];  // three regions of S bytes in a body slot
 
   int hl_outstanding[0:NUM_SURF*MaxSb-1];
   bit [SIG_BEATS-1:0] hl_sig_done[0:NUM_SURF*MaxSb-1];
@@ -140,6 +149,15 @@ module skf_tb_dram
   bit hdr_aw_checked;
   int hl_aw_late;  // 1 beats unanswered, 2 signatures incomplete, at the header AW not yet accepted
   int unsigned poisoned_headers = 0;
+  logic [DATA_W-1:0] hl_old_hdr;  // header that the header being written replaces
+
+  // Body bytes of an SB whose write returned OKAY, per region and beat, kept until the SB's next header
+  localparam int unsigned HlbEntries = 64;
+  localparam int unsigned HlbBeats = 3 * SB_BEATS_MAX;
+  int hlb_slot[0:HlbEntries-1];  // SB slot + 1, 0 when free
+  longint unsigned hlb_stamp[0:HlbEntries-1];
+  logic [STRB_W-1:0] hlb_strb[0:HlbEntries*HlbBeats-1];
+  int unsigned hlb_evictions = 0;
 
   // READ TABLE
   bit rd_busy[0:MaxReads-1];
@@ -172,6 +190,7 @@ module skf_tb_dram
   bit wr_store[0:MaxWrites-1];  // an injected error still stores the beats
   int wr_beat[0:MaxWrites-1];
   int wr_hl_late[0:MaxWrites-1];
+  logic [STRB_W-1:0] wr_strb[0:MaxWrites*256-1];  // WSTRB of every beat, for the byte tracking at B
   int wr_fifo[0:NumIds*MaxWrites-1];
   int wr_fifo_head[0:NumIds-1];
   int wr_fifo_count[0:NumIds-1];
@@ -199,6 +218,8 @@ module skf_tb_dram
     if ($value$plusargs("dram_jitter=%d", jitter)) begin
     end
     if ($value$plusargs("image_errors=%d", image_errors_shown)) begin
+    end
+    if ($value$plusargs("watch_beat=%h", watch_beat)) begin
     end
     if ($value$plusargs("dram_bp=%d", bp_ar)) begin
       bp_aw = bp_ar;
@@ -247,6 +268,7 @@ module skf_tb_dram
           written[page_used*PageBeats+b] = 1'b0;
           listed[page_used*PageBeats+b] = 1'b0;
           write_count[page_used*PageBeats+b] = 0;
+          burst_count[page_used*PageBeats+b] = 0;
         end
         page_used++;
         hash_slot[slot] = page_used;
@@ -326,7 +348,23 @@ module skf_tb_dram
   endfunction
 
   function automatic void count_reset();
-    for (int i = 0; i < page_used * PageBeats; i++) write_count[i] = 0;
+    for (int i = 0; i < page_used * PageBeats; i++) begin
+      write_count[i] = 0;
+      burst_count[i] = 0;
+    end
+  endfunction
+
+  function automatic longint unsigned count_bursts(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi);
+    longint unsigned total;
+    logic [ADDR_W-1:0] addr;
+    total = 0;
+    for (int p = 0; p < page_used; p++) begin
+      for (int b = 0; b < PageBeats; b++) begin
+        addr = {page_tag[p], PAGE_SHIFT'(b * BEAT_BYTES)};
+        if (addr >= lo && addr < hi) total += burst_count[p*PageBeats+b];
+      end
+    end
+    return total;
   endfunction
 
   function automatic longint unsigned count_writes(input logic [ADDR_W-1:0] lo,
@@ -424,7 +462,7 @@ module skf_tb_dram
   function automatic void set_surface(input int s, input bit enable, input logic [2:0] format,
                                       input int unsigned pages, input logic [ADDR_W-1:0] hdr,
                                       input logic [ADDR_W-1:0] body, input logic [ADDR_W-1:0] sig,
-                                      input int unsigned plane = 0);
+                                      input int unsigned plane = 0, input bit tile_elim = 1'b0);
     skf_sb_fmt_t luma;
     skf_sb_fmt_t chroma;
     int unsigned y_pages;
@@ -434,27 +472,46 @@ module skf_tb_dram
     chroma.plane = fmt_video(luma.format);
     y_pages = fmt_video(luma.format) && plane < pages ? plane : pages;
     surf_enable[s] = enable;
+    surf_fmt[s] = format;
+    surf_tile_elim[s] = tile_elim;
     surf_shift[s] = sb_shift(luma);
     surf_uv_shift[s] = sb_shift(chroma);
     surf_split[s] = (y_pages << PAGE_SHIFT) >> surf_shift[s];
     if (surf_split[s] > MaxSb) surf_split[s] = MaxSb;
     surf_count[s] = surf_split[s] + (((pages - y_pages) << PAGE_SHIFT) >> surf_uv_shift[s]);
     if (surf_count[s] > MaxSb) surf_count[s] = MaxSb;
-    surf_uv_body[s] = ADDR_W'(y_pages) << (PAGE_SHIFT + 1);
+    surf_uv_body[s] = ADDR_W'(y_pages) * ADDR_W'(regions_of(s)) << PAGE_SHIFT;
     surf_hdr[s] = hdr;
     surf_body[s] = body;
     surf_sig[s] = sig;
+  endfunction
+
+  function automatic int unsigned regions_of(input int s);
+    return surf_tile_elim[s] ? 3 : 2;
   endfunction
 
   function automatic int unsigned sb_shift_of(input int s, input int sb);
     return sb >= int'(surf_split[s]) ? surf_uv_shift[s] : surf_shift[s];
   endfunction
 
-  // Kind of buffer of an address; surface, SB, body half and beat index go to the cls_ variables.
+  // Kind of buffer of an address; surface, SB, body half or region and beat index go to the cls_ variables.
   int cls_surf;
   int cls_sb;
   int cls_half;
   int cls_beat;
+
+  function automatic bit classify_slot(input logic [ADDR_W-1:0] offset, input int unsigned shift,
+                                       input int unsigned regions, input int unsigned slots, input int first);
+    logic [ADDR_W-1:0] slot;
+    logic [ADDR_W-1:0] rest;
+    slot = (offset >> shift) / ADDR_W'(regions);
+    if (slot >= ADDR_W'(slots)) return 1'b0;
+    rest = offset - ((slot * ADDR_W'(regions)) << shift);
+    cls_sb = first + int'(slot);
+    cls_half = int'(rest >> shift);
+    cls_beat = int'((rest & ((ADDR_W'(1) << shift) - 1)) >> BEAT_SHIFT);
+    return 1'b1;
+  endfunction
 
   function automatic int classify(input logic [ADDR_W-1:0] addr);
     logic [ADDR_W-1:0] offset;
@@ -476,23 +533,21 @@ module skf_tb_dram
         return KindSig;
       end
       offset = addr - surf_body[s];
-      if (addr >= surf_body[s] && offset < surf_uv_body[s] && (offset >> (surf_shift[s] + 1)) < surf_split[s]) begin
-        cls_sb   = int'(offset >> (surf_shift[s] + 1));
-        cls_half = int'(offset[surf_shift[s]]);
-        cls_beat = int'((offset & ((ADDR_W'(1) << surf_shift[s]) - 1)) >> BEAT_SHIFT);
+      if (addr >= surf_body[s] && offset < surf_uv_body[s] &&
+          classify_slot(offset, surf_shift[s], regions_of(s), surf_split[s], 0)) begin
         return KindBody;
       end
       offset = offset - surf_uv_body[s];
       if (addr >= surf_body[s] + surf_uv_body[s] &&
-          (offset >> (surf_uv_shift[s] + 1)) < surf_count[s] - surf_split[s]) begin
-        cls_sb   = int'(surf_split[s] + (offset >> (surf_uv_shift[s] + 1)));
-        cls_half = int'(offset[surf_uv_shift[s]]);
-        cls_beat = int'((offset & ((ADDR_W'(1) << surf_uv_shift[s]) - 1)) >> BEAT_SHIFT);
+          classify_slot(offset, surf_uv_shift[s], regions_of(s), surf_count[s] - surf_split[s],
+                        int'(surf_split[s]))) begin
         return KindBody;
       end
     end
     cls_surf = 0;
     cls_sb   = 0;
+    cls_half = 0;
+    cls_beat = 0;
     return KindNone;
   endfunction
 
@@ -503,6 +558,7 @@ module skf_tb_dram
       hl_body_done0[i] = '0;
       hl_body_done1[i] = '0;
     end
+    for (int e = 0; e < HlbEntries; e++) hlb_slot[e] = 0;
     hdr_aw_checked = 1'b0;
   endfunction
 
@@ -512,13 +568,13 @@ module skf_tb_dram
     else $display("%m: cycle %0d: header-last (expected): %s", cycle_i, msg);
   endfunction
 
-  // Header AW seen while an earlier write of the SB is open.
+  // Header AW seen while an earlier write of the SB is open. hl_aw_late bit 0 marks beats unanswered and bit 1
+  // signatures incomplete, for the header data to judge: with poison allowed, and on a tile_elim surface, where a
+  // partial commit writes only the signature beats of its changed tiles.
   function automatic void hl_check_aw(input logic [ADDR_W-1:0] addr, input logic [7:0] len,
                                       input logic [2:0] size, input logic [1:0] burst);
     int s;
     int sb;
-    int half;
-    int beat;
     int slot;
     for (int i = 0; i <= int'(len); i++) begin
       if (classify(beat_addr(addr, len, size, burst, i)) != KindHdr) continue;
@@ -526,13 +582,13 @@ module skf_tb_dram
       sb = cls_sb;
       slot = s * MaxSb + sb;
       if (hl_outstanding[slot] != 0 && hl_allow_poison) begin
-        hl_aw_late = 1;
+        hl_aw_late |= 1;
       end else if (hl_outstanding[slot] != 0) begin
         hl_violation($sformatf("header AW of surface %0d SB %0d with %0d body or signature beats unanswered", s,
                                sb, hl_outstanding[slot]));
       end
-      if (hl_sig_done[slot] != '1 && hl_allow_poison) begin
-        if (hl_aw_late == 0) hl_aw_late = 2;
+      if (hl_sig_done[slot] != '1 && (hl_allow_poison || surf_tile_elim[s])) begin
+        hl_aw_late |= 2;
       end else if (hl_sig_done[slot] != '1) begin
         hl_violation($sformatf("header AW of surface %0d SB %0d before its signature writes completed", s, sb));
       end
@@ -541,7 +597,7 @@ module skf_tb_dram
 
   // With poison allowed, the header AW checks wait for the data: a header that fails its check code only
   // marks the SB faulty, so it may go out before the body.
-  function automatic bit hdr_check_ok(input logic [DATA_W-1:0] data);
+  function automatic logic [15:0] hdr_crc(input logic [DATA_W-1:0] data);
     logic [15:0] crc;
     logic [7:0] value;
     crc = '0;
@@ -550,39 +606,181 @@ module skf_tb_dram
       crc = crc ^ {value, 8'h00};
       for (int b = 0; b < 8; b++) crc = crc[15] ? (crc << 1) ^ 16'h1021 : crc << 1;
     end
-    return crc == data[240+:16];
+    return crc;
   endfunction
 
-  function automatic void hl_late_header(input int entry, input int s, input int sb,
-                                         input logic [DATA_W-1:0] data);
-    if (!hdr_check_ok(data)) begin
+  function automatic bit hdr_check_ok(input logic [DATA_W-1:0] data);
+    return hdr_crc(data) == data[240+:16];
+  endfunction
+
+  function automatic void hl_header_data(input int entry, input int s, input int sb, input logic [DATA_W-1:0] data);
+    if (hl_allow_poison && !hdr_check_ok(data)) begin
       poisoned_headers++;
       return;
     end
-    if (wr_hl_late[entry] == 1) begin
+    if (wr_hl_late[entry][0]) begin
       hl_violation($sformatf("header AW of surface %0d SB %0d with body or signature beats unanswered", s, sb));
     end
-    if (wr_hl_late[entry] == 2) begin
-      hl_violation($sformatf("header AW of surface %0d SB %0d before its signature writes completed", s, sb));
-    end
-    hl_check_header(s, sb, data);
+    hl_check_header(s, sb, data, wr_hl_late[entry][1]);
   endfunction
 
-  // Header data: every body beat it names must have been answered.
-  function automatic void hl_check_header(input int s, input int sb, input logic [DATA_W-1:0] data);
+  // LIVE BYTES
+  // Header fields by byte, as the format specification places them.
+  function automatic int hdr_len(input logic [DATA_W-1:0] data, input int t);
+    return int'(data[16+8*t+:8]);
+  endfunction
+
+  function automatic int hdr_region_of(input logic [DATA_W-1:0] data);
+    return int'({data[236], data[6]});
+  endfunction
+
+  function automatic logic [NUM_TILES-1:0] hdr_delta_of(input logic [DATA_W-1:0] data);
+    return data[176+:NUM_TILES];
+  endfunction
+
+  // A compressed header that the block must take as naming live body bytes of SB sb: no fault under the
+  // surface as the memory model knows it.
+  function automatic bit hdr_names_body(input int s, input int sb, input logic [DATA_W-1:0] data);
+    int tile;
+    int region;
+    if (!hdr_check_ok(data) || data[1:0] != MODE_COMP) return 1'b0;
+    if (data[4:2] != surf_fmt[s] || data[7] != (sb >= int'(surf_split[s])) || data[237] != surf_tile_elim[s]) begin
+      return 1'b0;
+    end
+    tile = (1 << sb_shift_of(s, sb)) / NUM_TILES;
+    region = hdr_region_of(data);
+    if (region == 3 || (region == 2 && !surf_tile_elim[s])) return 1'b0;
+    if (!surf_tile_elim[s] && hdr_delta_of(data) != '0) return 1'b0;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      if (hdr_len(data, t) == 0 || hdr_len(data, t) > tile) return 1'b0;
+      if (surf_tile_elim[s] && data[192+t] && hdr_len(data, t) != tile) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [STRB_W-1:0] range_strb(input int lo, input int hi, input int beat);
+    logic [STRB_W:0] upper;
+    logic [STRB_W:0] lower;
+    int first;
+    int last;
+    first = lo > beat * BEAT_BYTES ? lo - beat * BEAT_BYTES : 0;
+    last = hi < (beat + 1) * BEAT_BYTES ? hi - beat * BEAT_BYTES : BEAT_BYTES;
+    if (first >= last) return '0;
+    upper = (STRB_W + 1)'(1) << last;
+    lower = (STRB_W + 1)'(1) << first;
+    return STRB_W'(upper - lower);
+  endfunction
+
+  // Bytes of one body beat in a half or region that a compressed header makes live.
+  function automatic logic [STRB_W-1:0] live_strb(input logic [DATA_W-1:0] data, input int region, input int beat);
+    logic [STRB_W-1:0] mask;
+    int offset;
+    int base;
+    int where;
+    mask = '0;
+    offset = 0;
+    base = hdr_region_of(data);
+    for (int t = 0; t < NUM_TILES; t++) begin
+      where = data[237] && data[176+t] ? (base + 1) % 3 : base;
+      if (where == region) mask |= range_strb(offset, offset + hdr_len(data, t), beat);
+      offset += hdr_len(data, t);
+    end
+    return mask;
+  endfunction
+
+  // BYTES WRITTEN SINCE THE LAST HEADER
+  function automatic int hlb_find(input int slot, input bit alloc);
+    int victim;
+    victim = 0;
+    for (int e = 0; e < HlbEntries; e++) if (hlb_slot[e] == slot + 1) return e;
+    if (!alloc) return -1;
+    for (int e = 0; e < HlbEntries; e++) begin
+      if (hlb_slot[e] == 0) begin
+        victim = e;
+        break;
+      end
+      if (hlb_stamp[e] < hlb_stamp[victim]) victim = e;
+    end
+    if (hlb_slot[victim] != 0) hlb_evictions++;
+    hlb_slot[victim] = slot + 1;
+    for (int b = 0; b < HlbBeats; b++) hlb_strb[victim*HlbBeats+b] = '0;
+    return victim;
+  endfunction
+
+  function automatic void hlb_mark(input int slot, input int region, input int beat, input logic [STRB_W-1:0] strb);
+    int e;
+    if (strb == '0) return;
+    e = hlb_find(slot, 1'b1);
+    hlb_stamp[e] = cycle_i;
+    hlb_strb[e*HlbBeats+region*SB_BEATS_MAX+beat] |= strb;
+  endfunction
+
+  function automatic logic [CRC_W-1:0] sig_digest(input int s, input int sb);
+    logic [CRC_W-1:0] crc;
+    logic [DATA_W-1:0] beat;
+    crc = '1;
+    for (int b = 0; b < SIG_BEATS; b++) begin
+      beat = peek(surf_sig[s] + ADDR_W'(64 * sb + BEAT_BYTES * b));
+      for (int i = 0; i < BEAT_BYTES; i++) begin
+        crc = crc ^ CRC_W'(beat[8*i+:8]);
+        for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
+
+  // Header data: every body byte it makes live must have been answered, and the signatures in memory must
+  // match its digest.
+
+  function automatic void hl_check_header(input int s, input int sb, input logic [DATA_W-1:0] data,
+                                          input bit sig_late);
     skf_hdr_t header;
     int total;
     int beats;
     int slot;
+    int e;
+    int sb_beats;
+    bit old_live;
+    bit partial;
+    logic [STRB_W-1:0] need;
+    logic [STRB_W-1:0] have;
+    logic [CRC_W-1:0] digest;
     bit [SB_BEATS_MAX-1:0] done;
     header = data;
     slot = s * MaxSb + sb;
-    if (header.mode == MODE_COMP) begin
+    sb_beats = (1 << sb_shift_of(s, sb)) / BEAT_BYTES;
+    partial = 1'b0;
+    headers_checked++;
+    if (header.mode == MODE_COMP && data[237] != surf_tile_elim[s]) begin
+      hl_violation($sformatf("header of surface %0d SB %0d with layout bit %0d on a surface with tile_elim %0d", s,
+                             sb, data[237], surf_tile_elim[s]));
+    end else if (header.mode == MODE_COMP && data[237] && hdr_region_of(data) == 3) begin
+      hl_violation($sformatf("header of surface %0d SB %0d written with region 3", s, sb));
+    end else if (header.mode == MODE_COMP && data[237]) begin
+      old_live = hdr_names_body(s, sb, hl_old_hdr);
+      partial = old_live && hdr_region_of(hl_old_hdr) == hdr_region_of(data);
+      if (partial) partial_headers++;
+      e = hlb_find(slot, 1'b0);
+      if (e >= 0 || hlb_evictions == 0) begin
+        for (int r = 0; r < 3; r++) begin
+          for (int b = 0; b < sb_beats; b++) begin
+            need = live_strb(data, r, b) & ~(old_live ? live_strb(hl_old_hdr, r, b) : '0);
+            have = e < 0 ? '0 : hlb_strb[e*HlbBeats+r*SB_BEATS_MAX+b];
+            if ((need & ~have) != '0) begin
+              hl_violation($sformatf("header of surface %0d SB %0d written before bytes %h of beat %0d of region %0d",
+                                     s, sb, need & ~have, b, r));
+              r = 3;
+              break;
+            end
+          end
+        end
+      end
+    end else if (header.mode == MODE_COMP) begin
       total = 0;
-      for (int t = 0; t < NUM_TILES; t++) total += int'(data[16+8*t+:8]);
+      for (int t = 0; t < NUM_TILES; t++) total += hdr_len(data, t);
       beats = (total + BEAT_BYTES - 1) / BEAT_BYTES;
       done  = header.half ? hl_body_done1[slot] : hl_body_done0[slot];
-      if (beats > (1 << sb_shift_of(s, sb)) / BEAT_BYTES) begin
+      if (beats > sb_beats) begin
         hl_violation($sformatf("header of surface %0d SB %0d names %0d body beats", s, sb, beats));
       end else begin
         for (int b = 0; b < beats; b++) begin
@@ -596,15 +794,56 @@ module skf_tb_dram
     end else if (header.mode != MODE_SOLID) begin
       hl_violation($sformatf("header of surface %0d SB %0d written with mode %0d", s, sb, header.mode));
     end
+
+    // A partial commit sends only the signature beats that hold a changed word.
+    if (sig_late && !(partial && hl_sig_done[slot] != '0)) begin
+      hl_violation($sformatf("header AW of surface %0d SB %0d before its signature writes completed", s, sb));
+    end
+    if (header.sig_valid && hdr_check_ok(data)) begin
+      digest = header.mode == MODE_SOLID ? data[16+:CRC_W] : data[144+:CRC_W];
+      if (sig_digest(s, sb) != digest) begin
+        hl_violation($sformatf("header of surface %0d SB %0d carries digest %h, its signatures in memory %h", s, sb,
+                               digest, sig_digest(s, sb)));
+      end
+    end
     hl_sig_done[slot]   = '0;
     hl_body_done0[slot] = '0;
     hl_body_done1[slot] = '0;
+    e = hlb_find(slot, 1'b0);
+    if (e >= 0) hlb_slot[e] = 0;
+  endfunction
+
+  // A commit write of a body byte that the header in memory makes live. Pass-through writes of the block are
+  // software's own.
+  function automatic void live_write_check(input logic [IdWidth-1:0] id, input logic [ADDR_W-1:0] addr,
+                                           input logic [STRB_W-1:0] strb);
+    logic [DATA_W-1:0] header;
+    logic [STRB_W-1:0] live;
+    int s;
+    int sb;
+    int region;
+    int beat;
+    if (!live_check || strb == '0 || (IdWidth == MST_ID_W && id[IdWidth-1-:ID_CLASS_W] == ID_PT)) return;
+    if (classify(addr) != KindBody) return;
+    s = cls_surf;
+    sb = cls_sb;
+    region = cls_half;
+    beat = cls_beat;
+    header = peek(surf_hdr[s] + ADDR_W'(32 * sb));
+    if (!hdr_names_body(s, sb, header)) return;
+    live_beats++;
+    live = live_strb(header, region, beat) & strb;
+    if (live != '0) begin
+      live_violations++;
+      if (hl_fatal) begin
+        fail($sformatf("write at %h (surface %0d SB %0d, region %0d beat %0d) strobes live bytes %h", addr, s, sb,
+                       region, beat, live));
+      end
+    end
   endfunction
 
   // Body and signature beats of a write, opened at AW and closed at B.
   function automatic void hl_track(input int entry, input bit open, input bit okay);
-    int s;
-    int sb;
     int half;
     int beat;
     int slot;
@@ -622,6 +861,7 @@ module skf_tb_dram
         if (okay && kind == KindSig) hl_sig_done[slot][beat] = 1'b1;
         if (okay && kind == KindBody && half == 0) hl_body_done0[slot][beat] = 1'b1;
         if (okay && kind == KindBody && half == 1) hl_body_done1[slot][beat] = 1'b1;
+        if (okay && kind == KindBody && i < 256) hlb_mark(slot, half, beat, wr_strb[entry*256+i]);
       end
     end
   endfunction
@@ -845,6 +1085,7 @@ module skf_tb_dram
     int sb;
     int half;
     int beat;
+    int index;
     logic [ADDR_W-1:0] addr;
     logic [DATA_W-1:0] noise;
     if (!rst_ni) begin
@@ -947,7 +1188,16 @@ module skf_tb_dram
         if ((req_i.w.strb & ~lane_mask(addr, wr_size[entry])) != '0) begin
           fail($sformatf("WSTRB %h outside the lanes of beat %h", req_i.w.strb, addr));
         end
+        if (wr_beat[entry] < 256) wr_strb[entry*256+wr_beat[entry]] = req_i.w.strb;
+        if (addr[ADDR_W-1:BEAT_SHIFT] == watch_beat[ADDR_W-1:BEAT_SHIFT]) begin
+          $display("%m: cycle %0d: write beat %0d of burst %h ID %h at %h strobe %h data %h", cycle_i, wr_beat[entry],
+                   wr_addr[entry], wr_id[entry], addr, req_i.w.strb, req_i.w.data);
+        end
+        live_write_check(wr_id[entry], addr, req_i.w.strb);
         kind = classify(addr);
+        s = cls_surf;
+        sb = cls_sb;
+        if (kind == KindHdr) hl_old_hdr = peek({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)});
         if (kind == KindHdr && !wr_inject[entry] && wr_id[entry] >= rand_wr_id_lo && wr_id[entry] <= rand_wr_id_hi &&
             !hdr_check_ok(req_i.w.data) && chance(rand_poison_pct)) begin
           wr_inject[entry] = 1'b1;
@@ -958,8 +1208,7 @@ module skf_tb_dram
         if (!error_addr(addr) && (!wr_inject[entry] || wr_store[entry])) begin
           store({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, req_i.w.data, req_i.w.strb);
         end
-        if (kind == KindHdr && hl_allow_poison) hl_late_header(entry, cls_surf, cls_sb, req_i.w.data);
-        else if (kind == KindHdr) hl_check_header(cls_surf, cls_sb, req_i.w.data);
+        if (kind == KindHdr) hl_header_data(entry, s, sb, req_i.w.data);
         if (req_i.w.last != (wr_beat[entry] == int'(wr_len[entry]))) begin
           fail($sformatf("WLAST %0d on beat %0d of a %0d-beat burst at %h", req_i.w.last, wr_beat[entry],
                          wr_len[entry] + 1, wr_addr[entry]));
@@ -1000,6 +1249,8 @@ module skf_tb_dram
         end
         wr_beat[entry] = 0;
         wr_hl_late[entry] = hl_aw_late;
+        index = beat_index({req_i.aw.addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, 1'b1);
+        if (index >= 0) burst_count[index]++;
         wr_fifo[id*MaxWrites+(wr_fifo_head[id]+wr_fifo_count[id])%MaxWrites] = entry;
         wr_fifo_count[id]++;
         w_order[(w_order_head+w_order_count)%MaxWrites] = entry;

@@ -129,6 +129,7 @@ module tb_top;
   bit desc_valid[0:NUM_SURF-1];
   logic [2:0] desc_fmt[0:NUM_SURF-1];
   bit desc_elim[0:NUM_SURF-1];
+  bit desc_tile_elim[0:NUM_SURF-1];
   logic [ADDR_W-1:0] desc_base[0:NUM_SURF-1];
   int unsigned desc_pages[0:NUM_SURF-1];
   logic [ADDR_W-1:0] desc_hdr[0:NUM_SURF-1];
@@ -189,6 +190,8 @@ module tb_top;
   bit read_by_beat = 1'b0;
 
   bit frame_open = 1'b0;  // frame_start given, frame_wait not yet
+  longint unsigned count_mark = 0;  // memory write beats at the last count_reset
+  bit first_access = 1'b0;  // the next reset is left with an access on every port in its first cycle
 
   // W beats of an open aw burst that wait for w_rest
   logic [DATA_W-1:0] held_data[0:255];
@@ -253,7 +256,7 @@ module tb_top;
   endtask
 
   task automatic program_desc(input int s);
-    reg_write(RegSurf + 12'(32 * s) + 12'h00, {27'b0, desc_elim[s], desc_fmt[s], 1'b1});
+    reg_write(RegSurf + 12'(32 * s) + 12'h00, {26'b0, desc_tile_elim[s], desc_elim[s], desc_fmt[s], 1'b1});
     reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'(desc_base[s] >> PAGE_SHIFT));
     reg_write(RegSurf + 12'(32 * s) + 12'h08, desc_pages[s]);
     reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'(desc_hdr[s] >> PAGE_SHIFT));
@@ -285,7 +288,7 @@ module tb_top;
       active_pages[s] = desc_pages[s];
       active_plane[s] = desc_plane[s];
       u_dram.set_surface(s, desc_valid[s], desc_fmt[s], desc_pages[s], desc_hdr[s], desc_body[s], desc_sig[s],
-                         desc_plane[s]);
+                         desc_plane[s], desc_tile_elim[s]);
     end
   endtask
 
@@ -613,6 +616,12 @@ module tb_top;
       fail($sformatf("surface %0d reads SAVED %0d and ELIM %0d, the model counts %0d and %0d", s, seen_saved,
                      seen_elim, saved, elim));
     end
+  endtask
+
+  task automatic expect_tile_elim(input int s, input logic [31:0] tiles);
+    logic [31:0] seen;
+    reg_read(RegCount + 12'(16 * s) + 12'hC, seen);
+    if (seen != tiles) fail($sformatf("surface %0d reads TILE_ELIM %0d, the model counts %0d", s, seen, tiles));
   endtask
 
   // Polls SAVED and ELIM of one surface while other operations run. A torn SAVED would be off by a multiple
@@ -1019,6 +1028,7 @@ module tb_top;
 
   // Operations of the counter and QoS tests; done is clear for any other operation.
   task automatic counter_qos_op(input string line, output bit done);
+    int fields;
     string name;
     string read_file;
     string write_file;
@@ -1026,11 +1036,15 @@ module tb_top;
     done = 1'b1;
     if ($sscanf(line, "%s", name) != 1) name = "";
     if (name == "counters") begin
-      if (!hex_fields(line, 0) || tokens(line) != 4 || $sscanf(line, "%s %h %h %h", name, v[0], v[1], v[2]) != 4 ||
-          v[0] >= NUM_SURF || v[1] >> 48 != 0 || v[2] >> 32 != 0) begin
+      v[3] = 0;
+      if (tokens(line) == 5) fields = $sscanf(line, "%s %h %h %h %h", name, v[0], v[1], v[2], v[3]);
+      else fields = $sscanf(line, "%s %h %h %h", name, v[0], v[1], v[2]);
+      if (!hex_fields(line, 0) || !(tokens(line) == 4 || tokens(line) == 5) || fields != tokens(line) ||
+          v[0] >= NUM_SURF || v[1] >> 48 != 0 || v[2] >> 32 != 0 || v[3] >> 32 != 0) begin
         fail({"bad operation: ", line});
       end
       if (!dry_run) expect_counters(int'(v[0]), v[1][47:0], v[2][31:0]);
+      if (!dry_run && tokens(line) == 5) expect_tile_elim(int'(v[0]), v[3][31:0]);
     end else if (name == "watch") begin
       if (!hex_fields(line, 0) || tokens(line) != 4 || $sscanf(line, "%s %h %h %h", name, v[0], v[1], v[2]) != 4 ||
           v[0] >= NUM_SURF || v[1] >> 48 != 0 || v[2] >> 32 != 0) begin
@@ -1224,7 +1238,7 @@ module tb_top;
       if (!hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
                       (op == "aw" || op == "ar") ? 32'h40 : (op == "read_either" || op == "read_either_err") ? 32'h60 :
                       op == "pt_read_rates" ? 32'h8 :
-                      (op == "measure_write" || op == "measure_scan") ? 32'h2 : 32'h0)) begin
+                      (op == "measure_write" || op == "measure_scan" || op == "measure_bytes") ? 32'h2 : 32'h0)) begin
         fail({"bad number in operation: ", line});
       end
       if (op == "desc") begin
@@ -1233,7 +1247,7 @@ module tb_top;
                                              v[5], v[6], v[7]) :
             tokens(line) == 10 ? $sscanf(line, "%s %h %h %h %h %h %h %h %h %h", op, v[0], v[1], v[2], v[3], v[4],
                                          v[5], v[6], v[7], v[8]) - 1 : 0;
-        if (fields != 9 || v[0] >= NUM_SURF || v[1] > 7 || v[2] > 1 || v[4] == 0 || v[4] >> SIZE_W != 0 ||
+        if (fields != 9 || v[0] >= NUM_SURF || v[1] > 7 || v[2] > 3 || v[4] == 0 || v[4] >> SIZE_W != 0 ||
             v[8] >> SIZE_W != 0) begin
           fail({"bad operation: ", line});
         end
@@ -1243,6 +1257,7 @@ module tb_top;
         desc_valid[v[0]] = 1'b1;
         desc_fmt[v[0]] = v[1][2:0];
         desc_elim[v[0]] = v[2][0];
+        desc_tile_elim[v[0]] = v[2][1];
         desc_base[v[0]] = v[3][ADDR_W-1:0];
         desc_pages[v[0]] = v[4];
         desc_hdr[v[0]] = v[5][ADDR_W-1:0];
@@ -1335,9 +1350,28 @@ module tb_top;
         if (count != v[2] && !dry_run) begin
           fail($sformatf("%0d write beats into [%h, %h), the model wrote %0d", count, v[0], v[1], v[2]));
         end
+      end else if (op == "count_bursts") begin
+        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) begin
+          fail({"bad operation: ", line});
+        end
+        count = u_dram.count_bursts(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
+        if (count != v[2] && !dry_run) begin
+          fail($sformatf("%0d write bursts start in [%h, %h), the model issued %0d", count, v[0], v[1], v[2]));
+        end
       end else if (op == "count_reset") begin
         if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
         u_dram.count_reset();
+        count_mark = u_dram.total_write_beats;
+      end else if (op == "measure_bytes") begin
+        if (tokens(line) != 3 || $sscanf(line, "%s %s %h", op, token, v[0]) != 3) fail({"bad operation: ", line});
+        count = (u_dram.total_write_beats - count_mark) * BEAT_BYTES;
+        $display("MEASURE dram_write_bytes_%s %0d (model %0d)", token, count, v[0]);
+        if (count != v[0] && !dry_run) begin
+          fail($sformatf("%0d bytes written since count_reset, the model wrote %0d", count, v[0]));
+        end
+      end else if (op == "first_access") begin
+        if (tokens(line) != 1) fail({"bad operation: ", line});
+        first_access = 1'b1;
       end else if (op == "reset") begin
         if (tokens(line) != 1) fail({"bad operation: ", line});
         if (!dry_run) block_reset(1'b0);
@@ -1581,8 +1615,45 @@ module tb_top;
     held_open = 1'b0;
     u_client.gate = 1'b1;
     abort_traffic = 1'b0;
-    @(negedge clk) rst_n = 1'b1;
+    if (first_access) begin
+      first_access = 1'b0;
+      release_with_accesses();
+    end else begin
+      @(negedge clk) rst_n = 1'b1;
+    end
     note_progress();
+  endtask
+
+  // Reset release with a pass-through write, a pass-through read and an APB read already waiting, so each
+  // port sees an access in the first cycle after reset.
+  task automatic release_with_accesses();
+    logic [DATA_W-1:0] pattern;
+    logic [DATA_W-1:0] marker;
+    logic [1:0] resp;
+    bit abandoned;
+    int write_tag;
+    int read_tag;
+    pattern = noise();
+    marker = noise();
+    u_dram.poke(PtReadAddr, pattern);
+    u_client.write_burst(4'h3, PtWriteAddr, 8'd0, 3'd5, BURST_INCR, write_tag);
+    u_client.write_beat(marker, '1, 1'b1);
+    u_client.read_burst(4'h5, PtReadAddr, 8'd0, 3'd5, BURST_INCR, 0, read_tag);
+    apb_done = 1'b0;
+    @(negedge clk) rst_n = 1'b1;
+    fork
+      begin
+        u_apb.read(RegId, apb_value, apb_slverr);
+        apb_done = 1'b1;
+      end
+    join_none
+    u_client.wait_write(write_tag, resp, abandoned);
+    if (abandoned || resp != RESP_OKAY) fail("pass-through write after reset failed");
+    u_client.wait_read(read_tag, resp, abandoned);
+    if (abandoned || resp != RESP_OKAY) fail("pass-through read after reset failed");
+    wait (apb_done);
+    check_first_accesses(pattern, marker, apb_value, apb_slverr);
+    $display("first cycle after reset: pass-through write, pass-through read and APB read answered");
   endtask
 
   initial begin
@@ -1713,11 +1784,6 @@ module tb_top;
     int s;
     int sb_bytes;
     int delay;
-    int tag;
-    logic [1:0] resp;
-    bit abandoned;
-    logic [DATA_W-1:0] pattern;
-    logic [DATA_W-1:0] marker;
 
     if (!frame_valid) fail("the case writes no frame");
     sb_bytes = sb_bytes_at(frame_addr);
@@ -1759,28 +1825,8 @@ module tb_top;
       u_client.gate = 1'b1;
       abort_traffic = 1'b0;
 
-      // one access on every port in the first cycle after reset
       current_op = "first cycle after reset";
-      pattern = noise();
-      marker = noise();
-      u_dram.poke(PtReadAddr, pattern);
-      u_client.write_burst(4'h3, PtWriteAddr, 8'd0, 3'd5, BURST_INCR, wp_tag[0]);
-      u_client.write_beat(marker, '1, 1'b1);
-      u_client.read_burst(4'h5, PtReadAddr, 8'd0, 3'd5, BURST_INCR, 0, tag);
-      apb_done = 1'b0;
-      @(negedge clk) rst_n = 1'b1;
-      fork
-        begin
-          u_apb.read(RegId, apb_value, apb_slverr);
-          apb_done = 1'b1;
-        end
-      join_none
-      u_client.wait_write(wp_tag[0], resp, abandoned);
-      if (abandoned || resp != RESP_OKAY) fail("pass-through write after reset failed");
-      u_client.wait_read(tag, resp, abandoned);
-      if (abandoned || resp != RESP_OKAY) fail("pass-through read after reset failed");
-      wait (apb_done);
-      check_first_accesses(pattern, marker, apb_value, apb_slverr);
+      release_with_accesses();
 
       // read back
       current_op = "read back after reset";
@@ -1811,7 +1857,7 @@ module tb_top;
   endtask
 
   function automatic logic [31:0] cfg_value(input int s);
-    return {27'b0, 1'(s / 2), 3'(s % 8), 1'(s)};
+    return {26'b0, 1'(s % 3 == 0), 1'(s / 2), 3'(s % 8), 1'(s)};
   endfunction
 
   task automatic test_apb_regs();
@@ -1830,7 +1876,7 @@ module tb_top;
     expect_reg(RegFetchLead, 32'h0000_0040);
     for (int s = 0; s < NUM_SURF; s++) begin
       for (int r = 0; r < 8; r++) expect_reg(RegSurf + 12'(32 * s + 4 * r), 32'h0);
-      for (int r = 0; r < 3; r++) expect_reg(RegCount + 12'(16 * s + 4 * r), 32'h0);
+      for (int r = 0; r < 4; r++) expect_reg(RegCount + 12'(16 * s + 4 * r), 32'h0);
     end
     note_progress();
 
@@ -1859,7 +1905,7 @@ module tb_top;
     // shadow descriptors: read back, and only FRAME moves the epoch of a changed surface
     current_op = "shadow descriptors";
     for (int s = 0; s < NUM_SURF; s++) begin
-      reg_write(RegSurf + 12'(32 * s) + 12'h00, 32'hFFFF_FFE0 | cfg_value(s));
+      reg_write(RegSurf + 12'(32 * s) + 12'h00, 32'hFFFF_FFC0 | cfg_value(s));
       reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'hF000_0000 | 32'(s + 1));
       reg_write(RegSurf + 12'(32 * s) + 12'h08, 32'hFFFF_0000 | 32'(s + 2));
       reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'hF000_0000 | 32'(s + 3));
@@ -1912,10 +1958,11 @@ module tb_top;
     expect_unmapped(12'h028);
     expect_unmapped(12'h0FC);
     expect_unmapped(12'h300);
-    expect_unmapped(12'h40C);
+    reg_write(RegCount + 12'h0C, 32'hFFFF_FFFF);
+    expect_reg(RegCount + 12'h0C, 32'h0);
     expect_unmapped(12'h500);
     expect_unmapped(12'hFFC);
-    expect_reg(RegSurf + 12'h00, 32'h0);
+    expect_reg(RegSurf + 12'h00, cfg_value(0));
     expect_reg(RegInvalMask, 32'h0);
     expect_reg(RegId, 32'h534B_4601);
     note_progress();
@@ -1966,6 +2013,32 @@ module tb_top;
     end
     $fclose(fd);
     errors = u_loop_dram.check_image(path);
+  endtask
+
+  // One beat of noise at addr with the given strobes
+  task automatic selftest_body(input logic [ADDR_W-1:0] addr, input logic [STRB_W-1:0] strb);
+    push_write(4'h2, addr, 8'd0, 3'd5, BURST_INCR);
+    u_client.write_beat(noise(), strb, 1'b1);
+    drain_writes();
+  endtask
+
+  // Three-region RGBA8 header of two-byte reservations over the signatures in memory
+  task automatic selftest_header(input logic [ADDR_W-1:0] addr, input int region, input logic [15:0] delta);
+    logic [DATA_W-1:0] data;
+    data = '0;
+    data[1:0] = 2'(MODE_COMP);
+    data[4:2] = 3'(FMT_RGBA8);
+    data[5] = 1'b1;
+    data[6] = region[0];
+    data[236] = region[1];
+    data[237] = 1'b1;
+    for (int t = 0; t < NUM_TILES; t++) data[16+8*t+:8] = 8'd2;
+    data[144+:32] = u_loop_dram.sig_digest(1, 0);
+    data[176+:16] = delta;
+    data[240+:16] = u_loop_dram.hdr_crc(data);
+    push_write(4'h1, addr, 8'd0, 3'd5, BURST_INCR);
+    u_client.write_beat(data, '1, 1'b1);
+    drain_writes();
   endtask
 
   task automatic test_bfm_selftest();
@@ -2132,6 +2205,26 @@ module tb_top;
     if (u_loop_dram.hl_violations != 2) fail("header-last check misses a header without its body");
     u_loop_dram.hl_fatal = 1'b1;
 
+    // three-region surface: a full commit, a partial one, a write over live bytes and a header before its tile
+    current_op = "self-test three-region header-last";
+    u_loop_dram.set_surface(1, 1'b1, 3'(FMT_RGBA8), 1, hdr + 40'h1000, body + 40'h1_0000, sig + 40'h1000, 0, 1'b1);
+    selftest_body(body + 40'h1_0000 + 40'd2048, '1);
+    selftest_body(sig + 40'h1000, '1);
+    selftest_body(sig + 40'h1020, '1);
+    selftest_header(hdr + 40'h1000, 2, 16'h0000);
+    if (u_loop_dram.hl_violations != 2 || u_loop_dram.live_violations != 0) fail("three-region full commit flagged");
+    u_loop_dram.hl_fatal = 1'b0;
+    selftest_body(body + 40'h1_0000 + 40'd2048, 32'h0000_00F0);
+    if (u_loop_dram.live_violations != 1) fail("write over a live tile not flagged");
+    selftest_body(body + 40'h1_0000, 32'h0000_000C);
+    selftest_body(sig + 40'h1000, 32'h0000_00F0);
+    selftest_header(hdr + 40'h1000, 2, 16'h0002);
+    if (u_loop_dram.hl_violations != 2 || u_loop_dram.live_violations != 1) fail("partial commit flagged");
+    selftest_body(sig + 40'h1000, 32'h0000_F000);
+    selftest_header(hdr + 40'h1000, 2, 16'h000A);
+    if (u_loop_dram.hl_violations != 3) fail("header before its tile burst not flagged");
+    u_loop_dram.hl_fatal = 1'b1;
+
     // body read time stamp
     u_loop_dram.body_times_reset();
     u_client.read_burst(4'h6, body + 40'd3072, 8'd2, 3'd5, BURST_INCR, 0, tag);
@@ -2262,6 +2355,8 @@ module tb_top;
     if (test_name == "reset_mid_traffic") test_reset_mid_traffic();
 
     if (test_name != "apb_regs" && test_name != "bfm_selftest") begin
+      $display("memory checks: %0d headers after their writes, %0d of partial commits, %0d commit beats beside %s",
+               u_dram.headers_checked, u_dram.partial_headers, u_dram.live_beats, "live bytes");
       $display("MEASURE dram_write_bytes %0d", u_dram.total_write_beats * BEAT_BYTES);
       $display("MEASURE uncompressed_bytes %0d", uncompressed_bytes);
       if ($value$plusargs("target_dram_pct=%d", number)) begin
