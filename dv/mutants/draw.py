@@ -24,6 +24,7 @@ UNIT_TESTS = {
     "skf_enc_pack_width": "unit_enc",
     "skf_sig": "unit_enc",
     "skf_sig_cache": "unit_commit",
+    "skf_sig_decide": "unit_commit",
     "skf_wr_engine": "unit_commit",
     "skf_wr_engine_bus": "unit_commit",
     "skf_rd_front": "unit_rd_front",
