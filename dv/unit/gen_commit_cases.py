@@ -335,6 +335,18 @@ class TileCommits:
             for _ in range(6):
                 tiles = self.rng.sample(range(16), self.rng.randint(1, 3))
                 self.commit(surf, 5, tiles, war=self.rng.choice([0, 0, 0, 9]))
+
+        # Through the signature cache: one changed tile outgrows its reservation, so the commit is
+        # full. SB 6 is crafted last, so the draws of the cases above stay as they were.
+        self.cached = []
+        for k, surf in enumerate(TILE_SURFACES):
+            lo, hi = {1: (8, 13), 4: (20, 50), 8: (84, 118)}[self.fmt(surf).bpp]
+            before = dict(self.fbc.dram.beats)
+            self.craft(surf, 6, self.random_lens(surf, lo, hi), [0] * 16, base=k)
+            self.initial.update({a: v for a, v in self.fbc.dram.beats.items() if before.get(a) != v})
+            case = self.commit(surf, 6, (5,), expect="full", fit=False)
+            case["direct"] = 0
+            self.cached.append(self.cases.pop())
         self.check_reach()
 
     def check_reach(self):
@@ -609,7 +621,7 @@ class Generator:
         # THREE-REGION COMMITS
         # Driven into the engine by the testbench, after the cases above have drained.
         self.tiles.build()
-        self.cases += self.tiles.cases
+        self.cases += self.tiles.cached + self.tiles.cases
 
     # FILES
 
