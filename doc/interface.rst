@@ -695,7 +695,9 @@ Errors
   MST_RD_ERR. It is not logged in ERR_LOG.
 * A master SLVERR or DECERR on a body beat raises MST_RD_ERR and zeroes the decode of that SB from the first tile
   that reads the failed beat. Every beat of the SB returned after that point gets SLVERR with zero data, while the
-  beats already returned stay OKAY.
+  beats already returned stay OKAY. In the three-region layout a tile reads the bytes of its whole reservation,
+  padding included, and when neighbouring runs fetch the same beat index, each fetch is a beat of its own, so an
+  error on one of them reaches only the tiles whose reservations hold bytes that this fetch supplies.
 * A master error on the old signature read prevents elimination and raises MST_RD_ERR.
 * A master error on the old header read raises MST_RD_ERR, and the read is issued once more. When the retry
   returns OKAY, the write goes on as if the first attempt had succeeded and can still be eliminated. A failed retry
