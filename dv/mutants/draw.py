@@ -32,6 +32,7 @@ UNIT_TESTS = {
     "skf_rd_buf_slot": "unit_rd_buf",
     "skf_rd_buf_pt": "unit_rd_buf",
     "skf_mst_arb": "unit_mst_arb",
+    "skf_rr_arb": "unit_rr_arb",
     "skf_regs": "unit_regs",
 }
 UNIT_PREFIXES = [("skf_dec", "unit_dec"), ("skf_wr_front", "unit_wr_front"),

@@ -1,5 +1,6 @@
 # Unit testbenches: make unit-NAME-verilator or unit-NAME-icarus (NAME: enc, dec, commit, rd_buf, rd_front, wr_front).
-# The mst_arb testbench runs in Verilator only, because Icarus does not elaborate its arrays of structs.
+# The mst_arb and rr_arb testbenches run in Verilator only, because Icarus does not elaborate the first one's
+# arrays of structs and stops with a segmentation fault on the second.
 
 UNIT_DIR := $(BUILD)/unit
 UNIT_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 rtl/lint.vlt
