@@ -35,6 +35,10 @@ slot and sixteen tile CRC-32 signatures that let an unchanged SB skip its writes
 - Transaction elimination from per-tile CRC-32 signatures, guarded by a signature digest, the descriptor epoch and
   the body base kept in the header.
 - Header-last commit into alternating body halves, so every SB in memory is wholly old or wholly new.
+- Tile-level partial elimination (`SURF_CFG.tile_elim`): body slots of three regions and fixed tile reservations,
+  so a commit rewrites only the tiles whose signatures changed, each into the region that does not hold it, and
+  the header still lands last. Reads fetch a partly rewritten SB in up to four runs (sixteen for any header that
+  software writes), and TILE_ELIM counts the tiles left unwritten.
 - Partial writes merged through the decoder, reads ordered against writes in flight, pass-through of addresses
   outside every surface with whole-part write buffering.
 - 16 surface descriptors with shadow copies applied by FRAME, INVALIDATE, per-surface counters and an interrupt.
@@ -61,7 +65,7 @@ It runs, in order:
 | `make test` | the list `dv/tests.txt`: the reference model's self-checks, the unit testbenches, the top-level and hazard testbenches in Verilator, and a part of them in Icarus Verilog and in the team's simulator; it ends with `N passed, N failed` |
 | `make elab` | the synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net, in both builds |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, six more from the lines of video surfaces), each in a copy of the tree against its test |
+| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, three of them redrawn when their lines were rewritten, six more from the lines of video surfaces and six from those of partial elimination), each in a copy of the tree against its test |
 | `make coverage` | line and branch coverage of the RTL over the Verilator runs, and the cover points of `doc/test_plan.rst`; exclusions with their reasons are in `dv/coverage_exclusions.txt` |
 
 `.ci/run` installs what CI needs (ffmpeg and pytest) and runs `make ci`. Outside CI, `make model` runs the two
@@ -78,13 +82,14 @@ team's simulator. The sign-off targets also run outside CI:
 Everything that names the team's own synthesis, layout, simulation and equivalence tools is in `tools/`, with its
 own README.
 
-## Release 1.1
+## Release 1.2
 
-This is release 1.1, release 1.0 with YUV 4:2:0 video surfaces. The feature is specified, built in every unit it
-touches, modelled and tested at the top level, and the whole block is laid out again at 333 MHz with every net
-routed, no router DRC violation and no negative setup or hold slack at either corner. The routed netlist is proved
-equivalent to the RTL and passes the four-state netlist run, and the known issues below hold no data corruption
-and no hang. The requirements' targets are those of RGBA8, and the video figures below are reported beside them.
+This is release 1.2, release 1.1 with tile-level partial elimination. The feature is specified, its commit
+protocol is model-checked, it is built in every unit it touches and tested at the top level, and the whole block is
+laid out again at 333 MHz. Every net is routed with no router DRC violation and no negative setup or hold slack at either corner, the routed netlist is proved equivalent to the RTL and passes the four-state netlist run. The known issues below hold no data corruption and no hang. The
+requirements' targets are those of RGBA8, and the figures of the other formats, of video surfaces and of
+partially rewritten surfaces are reported beside them. With `tile_elim` clear a surface behaves exactly as in
+release 1.1, and every release 1.1 case passes unchanged.
 
 ## Measured results
 
@@ -123,34 +128,40 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | display scan of NV12, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 42.60% of 32 B a cycle and 14 cycles, UV 80.50% and 30 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_nv12_testsrc2 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB P010 writes, Y and UV plane (reported, no target) | | Y 77.61%, UV 99.90% of cycles | `make sim-verilator TEST=write_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
 | display scan of P010, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 79.67% of 32 B a cycle and 29 cycles, UV 92.38% and 32 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
+| DRAM bytes written, testsrc2 256x256 RGBA8, lavfi frame 1 after frame 0, tile_elim set and clear (reported, no target) | | 39,808 bytes with tile_elim, 40,064 without (63,008 for frame 0 in both) | `make sim-verilator CASE=tile_frame_testsrc2` |
+| write path accepts full-SB RGBA8 writes on a tile_elim surface, testsrc2 | at least 95% of cycles | 99.98% | `make sim-verilator TEST=write_throughput CASE=tile_frame_testsrc2` |
+| linear display scan of a compressed RGBA8 tile_elim surface | at least 90% of 32 B a cycle, first data at most 14 cycles | 92.41%, 12 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_frame_testsrc2` |
+| display scan of a partially rewritten RGBA8 surface, 121 SBs in four runs (reported, no target) | | 91.74% of 32 B a cycle, first data 9 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_rescan_testsrc2 SIM_ARGS=+targets_advisory` |
 | line and branch coverage of the RTL | at least 90% | 98.3% lines (2,667 of 2,712), 95.5% branches (1,196 of 1,253), 53 of 53 cover points hit, over 94 Verilator tests | `make coverage` |
 
-Sign-off of release 1.1, on the RTL of commit af2fa27 (later commits change tests and documents only) with the
+Sign-off of release 1.2, on the RTL of commit d5e6359 (later commits change tests and documents only) with the
 constraints of `syn/skf_top.sdc`:
 
 | check | requirement | measured | make target |
 |---|---|---|---|
-| synthesis at 3.0 ns, slow corner, ideal clocks | worst slack at least 0 | +140.9 ps, TNS 0, 398,605 cells, 82,665 flops, 68 register-file macros | `make synth` |
-| layout of `skf_top` whole, 410 x 410 um die | every net routed, no router DRC violation | 465,227 of 465,227 nets routed, 0 DRC, 468,445 cells (11,863 of them hold buffers), 68 macros placed, 47.9% utilization | `make pnr` |
-| setup at the WC corner after routing | WNS at least 0 | +708.2 ps, TNS 0 | `make pnr` |
-| hold at the BC corner after routing | WNS at least 0 | +12.5 ps | `make pnr` |
-| equivalence of the routed netlist to the RTL | proved | equivalent, 745 outputs and 9,792 macro pins compared, 6 min | `make eq NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
-| synthesized netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs`, 6 s | `make gate-sim` |
-| routed netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs`, every control output known from the first edge out of reset, 7 s | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
+| synthesis at 3.0 ns, slow corner, ideal clocks | worst slack at least 0 | +314.5 ps, TNS 0, 453,016 cells, 94,659 flops, 68 register-file macros | `make synth` |
+| layout of `skf_top` whole, 410 x 410 um die | every net routed, no router DRC violation | 521,920 of 521,920 nets routed, 0 DRC, 530,535 cells (11,550 of them hold buffers), 68 macros placed, 47.9% utilization | `make pnr` |
+| setup at the WC corner after routing | WNS at least 0 | +597.0 ps, TNS 0 | `make pnr` |
+| hold at the BC corner after routing | WNS at least 0 | +12.9 ps | `make pnr` |
+| equivalence of the routed netlist to the RTL | proved | equivalent, 745 outputs and 9,792 macro pins compared, 10 min | `make eq NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
+| synthesized netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs` | `make gate-sim` |
+| routed netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs` | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
 
 `make pnr` lays out `skf_top` whole, not unit by unit. On this machine (8 cores, 24 GiB, shared with other work)
-it took 12.5 minutes with synthesis, at a peak of 6.5 GB. Setup at BC and hold at WC are also printed by the
-summary (+1042.4 ps and +54.6 ps), as is the clock tree's latency at the registers (423 to 489 ps at WC, 246 to
-296 ps at BC).
+it took 34 minutes with synthesis, at a peak of 7.1 GB. Setup at BC and hold at WC are also printed by the summary
+(+1129.2 ps and +52.5 ps), as is the clock tree's latency at the registers (397 to 466 ps at WC, 232 to 277 ps at
+BC).
 
-The port delays now count from the clock edge that the SoC's registers see, which the constraints model with the
-insertion delay of the release layout (see the known issues). On the release RTL the same layout run gave 20,394
-hold buffers with the earlier constraints (+513.5 ps WC setup, +11.1 ps BC hold) and 10,442 with the new ones
-(+762.9 ps and +7.5 ps), both from `make pnr`.
+The constraints of this release give the outputs' hold as a -min delay of -20 ps and take the SoC clock latency
+from the early end of the release 1.1 tree (see the known issues). On the release 1.1 RTL they gave, in `make
+pnr`, +655.5 ps WC setup, +14.2 ps BC hold and 11,172 hold buffers, against +708.2 ps, +12.5 ps and 11,863 with the
+earlier constraints.
 
-Timing work in RTL for this release: the encoder registers each beat with its coding format ahead of the format
-and beat decode, so the SB format's decode stays off the path that was the worst of release 1.0, at one more cycle
-of encoder latency. No path failed in synthesis or after routing, and no timing exception was added.
+Timing work in RTL for this release: the signature cache registers the old header beat before its checks and forms
+the body addresses of the three-region slot a cycle after the other slot fields, the header cache checks a header
+in three stages instead of two, and the write engine forms the region addresses of a partial commit when the entry
+is allocated, so its AW path has no adder. No path failed in synthesis or after routing, and no timing exception
+was added.
 
 ## Known issues
 
@@ -159,13 +170,17 @@ A WRAP burst that starts inside an SB and wraps back to it makes two pieces of t
 different write prefixes, as the interface specification states.
 Open points and limits:
 
-- One mutant (m22) is waived with its reason in the table. The bounded formal proof of W order in the write
-  engine reaches depth 18, not an unbounded result.
-- The Murphi protocol models (`make model`, outside CI, 1,204,827 states in 42 s and 332,649 states in 50 s) follow
-  the write-after-read rule as built, and the message model has the old header retry and the poisoned header. Both
-  are cut to stay under five minutes, and "Microarchitecture", section "Protocol models", lists what each leaves
-  out (write errors, reset, slot pressure and several IDs in the message model, and runs where a FRAME meets a
-  master error or a reset in the pipeline model, among others).
+- One mutant (m22) is waived with its reason in the table. Rows m11, m25 and m35 left the table because their
+  lines are gone (the write engine's B tracking, the decoder's own width table and the W skid room were rewritten),
+  and three rows drawn across the units took their place (m43 to m45). The bounded formal proof of W order in the
+  write engine reaches depth 18, and the proofs with partial commits reach depth 17 (W order, strobes inside the
+  reservations) and 16 (header after every B), not an unbounded result. An unbounded run of the header-last proof
+  with partial commits did not finish in 20 minutes and is not part of `make formal`.
+- The Murphi protocol models (`make model`, outside CI, 1,477,393 states in 94 s and 546,612 states in 102 s)
+  model three-region slots at two tiles per SB. Both are cut to stay under five minutes, and "Microarchitecture",
+  section "Protocol models", lists what each leaves out. Neither covers the body FIFO credits of PE1, the counters,
+  tile_elim toggles or the beat-level gather, and turning off the format, epoch or body page compare alone goes
+  unseen in them, because every descriptor change in their runs also fails another compare.
 - The hazard testbench runs in Verilator only in CI, because Icarus Verilog takes 9 to 16 minutes a test. The
   top-level testbench runs in all three simulators, but most cases run in Verilator only. Icarus Verilog also runs
   `solid_sbs`, `pt_mixed_reads`, `hdr_read_error_reset`, `yuv_solid_raw` and `yuv_empty_planes`, and the team's
@@ -175,13 +190,10 @@ Open points and limits:
 - Pass-through reads of all slave IDs share one master ID, so one slow target delays the pass-through reads of
   every ID issued after it.
 - The port delays count from the SoC registers' clock, modelled as two virtual clocks whose source latency is the
-  release layout's insertion delay, 385 ps at WC for the -max delays and 248 ps at BC for the -min delays. The two
-  delays of a port therefore move by different amounts, because one figure for both would ease setup or hold at
-  one corner (the tree is 137 ps slower at WC). The figures are not taken anew from each layout, and this layout's
-  tree measures 386 to 459 ps at WC and 224 to 284 ps at BC (`make pnr` prints both ranges).
-- The output -min delays of 20 ps are described as the receiving registers' hold time, but in SDC a -min output
-  delay of 20 ps lets data change 20 ps before the edge, and -20 would model that hold time. They are left as they
-  were, because the change tightens the constraints.
+  early end of the release 1.1 layout's tree, 423 ps at WC for the -max delays and 246 ps at BC for the -min
+  delays. The figures are not taken anew from each layout (`make pnr` prints the ranges of the current one), and a
+  first try that gave each virtual clock both ends of the range failed hold on 254 outputs, because the built tree
+  came out earlier than the range it was given.
 - A P010 frame that ffmpeg converts from 8-bit testsrc2 carries copies of the top bits in bits 5:0, so nearly every
   tile of it is stored raw by the low-bit rule. The P010 figures above come from a frame converted through
   yuv420p10le, whose bits 5:0 are clear, and `frame_p010_direct` keeps the direct frame.
@@ -191,8 +203,6 @@ Open points and limits:
   reported figures, and the 14-cycle target is set on RGBA8.
 - Verilator counts no `case` arm whose statement is a `return`, so the package and unit functions written that way
   show as missed lines and branches in `make coverage` although the unit tests reach them.
-- The decoder's prediction and field extraction each keep their own table of coded channel widths, and the
-  encoder a third. They were left in place rather than moved into the package after the layout had been run.
 - RD_HDR_ERR is raised by the header check of a read. A later read that attaches to a decompressed SB buffer still
   holding the faulty SB returns the same SLVERR without raising it again, as the interface specification states.
 - A partial write whose old header is corrupt, or cannot be read on either attempt, fills its holes with zeros and
@@ -201,3 +211,12 @@ Open points and limits:
 - After FRAME changes the format of a surface on the same body buffer, its old-format image is given up, as the
   software rules of the interface specification state. Software that must keep it moves the surface to new
   buffers.
+- On testsrc2 frame 1 after frame 0, only one of the 98 SBs that change is committed in part. Of the others, 35
+  were solid before, 27 have a tile that outgrows its reservation, 19 are solid now, 10 exceed the run limit and 6
+  fail the beat rule (the reference model's count), so tile_elim saves 256 bytes on that frame.
+- The reset-in-mid-traffic test runs on a tile_elim surface with full commits only (`top_reset_mid_traffic_tile`),
+  because its check takes the first frame written as the old image. Resets between the writes of a partial commit
+  are covered by `top_tile_reset_cuts`, and resets under random partial traffic by the hazard testbench.
+- The header cache's run planner and the decoder's run plan compute the start offsets of the runs with the same
+  logic, each in its own pipeline stage. It was left in both places after the layout had been run.
+
