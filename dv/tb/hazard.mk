@@ -2,31 +2,39 @@
 #   make hazard-verilator TEST=slot_pressure
 #   make hazard-icarus TEST=read_during_write
 # TEST is one of read_during_write, partial_merge_busy, slot_pressure, mixed_id_bursts, frame_mid_traffic,
-# random_traffic, mshr_waiter, fault_traffic, video_traffic and video_plane_move. SEED seeds all randomness and
-# SIM_ARGS adds plusargs (+ops=N for random_traffic, fault_traffic and the video tests, +video10 to make the video
-# surface of the video tests YUV420_10 instead of YUV420_8, +fault_verbose to list the faults fault_traffic sees on
-# the master port).
-# HAZARD_JOBS sets the parallel jobs of the Verilator build.
+# random_traffic, mshr_waiter, fault_traffic, video_traffic, video_plane_move, tile_traffic, tile_video and
+# tile_toggle. SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for the random tests, +video10 to make
+# the video surface of the video tests and tile_video YUV420_10 instead of YUV420_8, +tile_r8 to give surface 1 of
+# tile_traffic tile_elim as well, +fault_verbose to list the faults that fault_traffic and the tile tests see on the
+# master port).
+# HAZARD_JOBS sets the parallel jobs of the Verilator build. The build carries line coverage and the cover points,
+# so that make coverage runs the same binary (see coverage.mk).
 # A run passes when its log ends in "PASS <test>" and holds no FAIL line.
 
 SIM_BUILD ?= build/tb
 SIM_RTL_F ?= rtl/skf.f
 SEED ?= 1
 SIM_ARGS ?=
-HAZARD_JOBS ?= 4
+HAZARD_JOBS ?= $(JOBS)
 
 HAZARD_TB_F := dv/tb/hazard.f
-HAZARD_SOURCES = $(shell cat $(SIM_RTL_F) $(HAZARD_TB_F)) $(SIM_RTL_F) $(HAZARD_TB_F) dv/tb/skf_tb_regs.svh
-HAZARD_VERILATOR := $(SIM_BUILD)/hazard_verilator/tb_hazard
+HAZARD_COVER := dv/cover/skf_cover.sv
+HAZARD_VLT := dv/tb/hazard.vlt
+HAZARD_SOURCES = $(shell cat $(SIM_RTL_F) $(HAZARD_TB_F)) $(SIM_RTL_F) $(HAZARD_TB_F) dv/tb/skf_tb_regs.svh \
+  $(HAZARD_COVER) $(HAZARD_VLT)
+HAZARD_VERILATOR := $(abspath $(SIM_BUILD))/hazard_verilator/tb_hazard
+HAZARD_SHARED ?= $(HAZARD_VERILATOR)
 HAZARD_ICARUS := $(SIM_BUILD)/hazard_icarus/tb_hazard.vvp
 HAZARD_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(SIM_ARGS)
 
-# Parallel runs of the list share one build, so the builds take a lock.
-$(HAZARD_VERILATOR): $(HAZARD_SOURCES)
+# Parallel runs of the list share one build, so the builds take a lock. The control file must come before the
+# sources it names, and the cover file imports the testbench package, so it follows the testbench list.
+# HAZARD_SHARED is the build of the tests when the coverage builds are made under another SIM_BUILD.
+$(sort $(HAZARD_VERILATOR) $(HAZARD_SHARED)): $(HAZARD_SOURCES)
 	@mkdir -p $(@D)
 	flock $(@D).lock verilator --binary --timing --assert -Wno-fatal --top-module tb_hazard -j $(HAZARD_JOBS) \
-	  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 \
-	  -f $(SIM_RTL_F) -f $(HAZARD_TB_F) --Mdir $(@D) -o tb_hazard
+	  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 --coverage-line --coverage-user $(HAZARD_VLT) \
+	  -f $(SIM_RTL_F) -f $(HAZARD_TB_F) $(HAZARD_COVER) --Mdir $(@D) -o tb_hazard
 
 $(HAZARD_ICARUS): $(HAZARD_SOURCES)
 	@mkdir -p $(@D)

@@ -937,6 +937,11 @@ module tb_hazard;
 
   initial master_monitor_reset();
 
+  // Body slot layout of each buffer set: set_tile is the layout of the active descriptor, which the master
+  // monitor and the memory model follow, and set_tile_next the one that the next FRAME applies.
+  bit set_tile[0:3] = '{1'b0, 1'b0, 1'b0, 1'b0};
+  bit set_tile_next[0:3] = '{1'b0, 1'b0, 1'b0, 1'b0};
+
   // Unit of a header, body or signature address of the buffer sets 0 to 3, and its kind into buffer_kind.
   int buffer_kind;
 
@@ -944,22 +949,25 @@ module tb_hazard;
     int count;
     int bytes;
     int first;
+    int regions;
     buffer_kind = KindOther;
     if (video_on) begin
       count = video_units();
       first = vid_first(vid_range);
-      bytes = vid_plane[vid_range] << (PAGE_SHIFT + 1);
+      regions = set_tile[3] ? 3 : 2;
+      bytes = regions * (vid_plane[vid_range] << PAGE_SHIFT);
       if (addr >= set_hdr(3) && addr < set_hdr(3) + ADDR_W'(32 * count)) begin
         buffer_kind = KindHeader;
         return first + int'((addr - set_hdr(3)) >> 5);
       end
       if (addr >= set_body(3) && addr < set_body(3) + ADDR_W'(bytes)) begin
         buffer_kind = KindBody;
-        return first + int'((addr - set_body(3)) >> (vid_y_shift + 1));
+        return first + int'((addr - set_body(3)) / ADDR_W'(regions << vid_y_shift));
       end
-      if (addr >= set_body(3) && addr < set_body(3) + (ADDR_W'(vid_pages) << (PAGE_SHIFT + 1))) begin
+      if (addr >= set_body(3) && addr < set_body(3) + ADDR_W'(regions * (vid_pages << PAGE_SHIFT))) begin
         buffer_kind = KindBody;
-        return first + vid_y_sbs[vid_range] + int'((addr - set_body(3) - ADDR_W'(bytes)) >> (vid_uv_shift + 1));
+        return first + vid_y_sbs[vid_range] +
+            int'((addr - set_body(3) - ADDR_W'(bytes)) / ADDR_W'(regions << vid_uv_shift));
       end
       if (addr >= set_sig(3) && addr < set_sig(3) + ADDR_W'(64 * count)) begin
         buffer_kind = KindSig;
@@ -970,13 +978,14 @@ module tb_hazard;
       count = set < 2 ? Surf0Sbs : Surf1Sbs;
       bytes = set < 2 ? 1024 : 256;
       first = set < 2 ? set * Surf0Sbs : UnitS1;
+      regions = set_tile[set] ? 3 : 2;
       if (addr >= set_hdr(set) && addr < set_hdr(set) + ADDR_W'(32 * count)) begin
         buffer_kind = KindHeader;
         return first + int'((addr - set_hdr(set)) >> 5);
       end
-      if (addr >= set_body(set) && addr < set_body(set) + ADDR_W'(2 * bytes * count)) begin
+      if (addr >= set_body(set) && addr < set_body(set) + ADDR_W'(regions * bytes * count)) begin
         buffer_kind = KindBody;
-        return first + int'((addr - set_body(set)) / ADDR_W'(2 * bytes));
+        return first + int'((addr - set_body(set)) / ADDR_W'(regions * bytes));
       end
       if (addr >= set_sig(set) && addr < set_sig(set) + ADDR_W'(64 * count)) begin
         buffer_kind = KindSig;
@@ -1339,7 +1348,7 @@ module tb_hazard;
     base = s == 0 ? Surf0Base : s == 1 ? Surf1Base : Surf2Base;
     pages = s == 0 ? Surf0Pages : s == 1 ? Surf1Pages : vid_pages;
     if (s == 2) reg_write(RegSurf + 12'(32 * s) + 12'h1C, 32'(vid_plane[vid_issue_range()]));
-    reg_write(RegSurf + 12'(32 * s) + 12'h00, {27'b0, 1'b1, format, 1'b1});
+    reg_write(RegSurf + 12'(32 * s) + 12'h00, {26'b0, set_tile_next[set], 1'b1, format, 1'b1});
     reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'(base >> PAGE_SHIFT));
     reg_write(RegSurf + 12'(32 * s) + 12'h08, 32'(pages));
     reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'(set_hdr(set) >> PAGE_SHIFT));
@@ -1350,11 +1359,11 @@ module tb_hazard;
   // The memory model tracks header-last per SB of the active buffers.
   function automatic void dram_surfaces();
     u_dram.set_surface(0, 1'b1, 3'(FMT_RGBA8), Surf0Pages, set_hdr(s0_bank), set_body(s0_bank),
-                       set_sig(s0_bank));
-    u_dram.set_surface(1, 1'b1, 3'(FMT_R8), Surf1Pages, set_hdr(2), set_body(2), set_sig(2));
+                       set_sig(s0_bank), 0, set_tile[s0_bank]);
+    u_dram.set_surface(1, 1'b1, 3'(FMT_R8), Surf1Pages, set_hdr(2), set_body(2), set_sig(2), 0, set_tile[2]);
     if (video_on) begin
       u_dram.set_surface(2, 1'b1, 3'(video_fmt), vid_pages, set_hdr(3), set_body(3), set_sig(3),
-                         vid_plane[vid_range]);
+                         vid_plane[vid_range], set_tile[3]);
     end
   endfunction
 
@@ -2263,10 +2272,25 @@ module tb_hazard;
 
   function automatic logic [ADDR_W-1:0] header_addr(input int u);
     if (u < UnitS1) return set_hdr(u / Surf0Sbs) + ADDR_W'(32 * (u % Surf0Sbs));
+    if (u >= UnitVid) return set_hdr(3) + ADDR_W'(32 * (u - vid_first(vid_range_of(u))));
     return set_hdr(2) + ADDR_W'(32 * (u - UnitS1));
   endfunction
 
+  // TILE_ELIM(s) of the surfaces with tile_elim set, summed over resets, which clear the counters.
+  localparam logic [11:0] RegTileElim = 12'h40C;
+  longint unsigned tile_elim_total[0:2] = '{0, 0, 0};
+
+  task automatic tile_count_save();
+    logic [31:0] count;
+    for (int s = 0; s < 3; s++) begin
+      if (!set_tile[s == 0 ? s0_bank : s + 1] || (s == 2 && !video_on)) continue;
+      reg_read(RegTileElim + 12'(16 * s), count);
+      tile_elim_total[s] += count;
+    end
+  endtask
+
   task automatic block_reset();
+    tile_count_save();
     stat_resets++;
     current_op = $sformatf("reset %0d", stat_resets);
     while (rd_lock) @(posedge clk);
@@ -2284,6 +2308,7 @@ module tb_hazard;
     repeat (2) @(posedge clk);
     program_surface(0, s0_bank);
     program_surface(1, 2);
+    if (video_on) program_surface(2, 3);
     frame_quiet();
     stretch_on = 1'b1;
   endtask
@@ -2316,13 +2341,19 @@ module tb_hazard;
       log_ok = 1'b0;
       if (log[31] && log[27:24] == 4'd0 && log[19:0] < Surf0Sbs) log_ok = err_read_unit[s0_bank * Surf0Sbs + log[19:0]];
       if (log[31] && log[27:24] == 4'd1 && log[19:0] < Surf1Sbs) log_ok = err_read_unit[UnitS1 + log[19:0]];
+      if (log[31] && log[27:24] == 4'd2 && video_on && int'(log[19:0]) < video_units()) begin
+        log_ok = err_read_unit[vid_first(vid_range) + int'(log[19:0])];
+      end
       if (!log_ok) fail($sformatf("ERR_LOG %h names no SB that returned SLVERR", log));
     end
     reg_write(RegIrqStatus, IrqErrors);
     mst_rd_err_seen = 1'b0;
     mst_wr_err_seen = 1'b0;
     err_read_seen = 1'b0;
+
+    // a poisoned header still in memory may meet a merge before a good header replaces it
     bad_since_clear = 1'b0;
+    for (u = 0; u < NumUnits; u++) if (unit_bad[u]) bad_since_clear = 1'b1;
     for (u = 0; u < NumUnits; u++) err_read_unit[u] = 1'b0;
   endtask
 
@@ -2493,10 +2524,611 @@ module tb_hazard;
              u_dram.rand_wr_errors, u_dram.rand_poison_errors);
   endtask
 
+
+  // TILE_ELIM SURFACES
+  // Full writes of an SB's newest image with a few tiles changed, and writes of a few pixels in one or two tiles
+  // that are merged later, so that commits go partial. A raw tile fits any change, so SBs of noise commit in
+  // part, and ramps meet the fit rules. The working SBs are kept as an area (0 surface 0, 1 surface 1, 2 video)
+  // and an index, because the unit of surface 0 depends on the bank that a request is accepted under.
+  localparam int TileWorkMax = 16;
+  int tile_work = 0;
+  int tile_area[0:TileWorkMax-1];
+  int tile_index[0:TileWorkMax-1];
+  bit tile_s1_paused = 1'b0;  // no request to surface 1 while it changes layout in place
+  bit tile_commands = 1'b1;  // FRAME and INVALIDATE among the random operations
+  bit tile_resets = 1'b0;
+  int stat_pixel_writes = 0;
+  int stat_tile_writes = 0;
+
+  function automatic int bank_issue();
+    return s0_switch_cycle >= 0 ? s0_bank_next : s0_bank;
+  endfunction
+
+  function automatic int work_unit(input int i);
+    if (tile_area[i] == 0) return bank_issue() * Surf0Sbs + tile_index[i];
+    if (tile_area[i] == 1) return UnitS1 + tile_index[i];
+    return vid_first(vid_issue_range()) + tile_index[i];
+  endfunction
+
+  function automatic void add_work(input int area, input int index);
+    tile_area[tile_work]  = area;
+    tile_index[tile_work] = index;
+    tile_work++;
+  endfunction
+
+  // Noise for half of the new images, whose raw tiles take any change in part, and ramps for the rest.
+  function automatic int tile_image_kind();
+    return chance(50) ? 0 : chance(50) ? 3 : 2;
+  endfunction
+
+  function automatic int tile_bytes(input int u);
+    return unit_beats(u) * BEAT_BYTES / NUM_TILES;
+  endfunction
+
+  function automatic bit [7:0] img_byte(input int offset);
+    return sb_img[offset/BEAT_BYTES][8*(offset%BEAT_BYTES)+:8];
+  endfunction
+
+  function automatic void set_img_byte(input int offset, input bit [7:0] value);
+    sb_img[offset/BEAT_BYTES][8*(offset%BEAT_BYTES)+:8] = value;
+  endfunction
+
+  // Pixel p of tile t of the image in sb_img: noise, or each byte moved by one.
+  function automatic void change_pixel(input int u, input int t, input int p, input bit nudge);
+    int first;
+    first = t * tile_bytes(u) + p * (tile_bytes(u) / NUM_TILES);
+    for (int i = first; i < first + tile_bytes(u) / NUM_TILES; i++) begin
+      set_img_byte(i, nudge ? img_byte(i) + ($urandom_range(1, 0) == 0 ? 8'hFF : 8'h01) : 8'($urandom()));
+    end
+  endfunction
+
+  // kind 0 a few pixels of noise, 1 a few pixels moved by one, 2 the whole tile noise, 3 a copy of another tile,
+  // 4 one colour, 5 every byte plus one
+  function automatic void change_tile(input int u, input int t, input int kind);
+    int bytes;
+    int other;
+    bytes = tile_bytes(u);
+    other = $urandom_range(NUM_TILES - 1, 0);
+    case (kind)
+      0, 1: for (int k = $urandom_range(3, 1); k > 0; k--) change_pixel(u, t, $urandom_range(NUM_TILES - 1, 0), kind == 1);
+      2: for (int i = 0; i < bytes; i++) set_img_byte(t * bytes + i, 8'($urandom()));
+      3: for (int i = 0; i < bytes; i++) set_img_byte(t * bytes + i, img_byte(other * bytes + i));
+      4: for (int i = bytes / NUM_TILES; i < bytes; i++) set_img_byte(t * bytes + i, img_byte(t * bytes + i % (bytes / NUM_TILES)));
+      default: for (int i = 0; i < bytes; i++) set_img_byte(t * bytes + i, img_byte(t * bytes + i) + 8'd1);
+    endcase
+  endfunction
+
+  // Full write of the newest image of u with one to three tiles changed, sometimes up to eight.
+  task automatic tile_change_write(input int u, input logic [SLV_ID_W-1:0] id, output int wnum);
+    int count;
+    latest_image(u);
+    count = chance(80) ? $urandom_range(3, 1) : $urandom_range(8, 4);
+    for (int k = 0; k < count; k++) change_tile(u, $urandom_range(NUM_TILES - 1, 0), $urandom_range(5, 0));
+    stat_tile_writes++;
+    write_image(u, id, 0, wnum);
+  endtask
+
+  // One to three pixels in each of one or two tiles of u, in one burst over the beats that hold them. A single
+  // pixel sometimes goes as a narrow transfer of its own size.
+  task automatic tile_pixel_write(input int u, input logic [SLV_ID_W-1:0] id, output int wnum);
+    int bytes;
+    int pixel;
+    int tiles;
+    int tile;
+    int first;
+    int last;
+    int offset;
+    int count;
+    bit [STRB_W-1:0] strb[0:UnitBeatsMax-1];
+    bytes = tile_bytes(u);
+    pixel = bytes / NUM_TILES;
+    latest_image(u);
+    for (int b = 0; b < unit_beats(u); b++) strb[b] = '0;
+    tiles = $urandom_range(1, 0) + 1;
+    tile = $urandom_range(NUM_TILES - 1, 0);
+    count = 0;
+    for (int k = 0; k < tiles; k++) begin
+      if (k == 1) tile = chance(50) ? (tile + 1) % NUM_TILES : $urandom_range(NUM_TILES - 1, 0);
+      for (int n = $urandom_range(3, 1); n > 0; n--) begin
+        offset = tile * bytes + $urandom_range(NUM_TILES - 1, 0) * pixel;
+        change_pixel(u, tile, (offset % bytes) / pixel, chance(50));
+        for (int i = offset; i < offset + pixel; i++) strb[i/BEAT_BYTES][i%BEAT_BYTES] = 1'b1;
+        count++;
+      end
+    end
+    stat_pixel_writes++;
+    if (count == 1 && pixel <= BEAT_BYTES && chance(30)) begin
+      wbuf_data[0] = sb_img[offset/BEAT_BYTES];
+      wbuf_strb[0] = strb[offset/BEAT_BYTES];
+      issue_write(id, unit_addr(u) + ADDR_W'(offset), 8'd0, 3'($clog2(pixel)), BURST_INCR, 0, wnum);
+      return;
+    end
+    first = unit_beats(u);
+    last = 0;
+    for (int b = 0; b < unit_beats(u); b++) begin
+      if (strb[b] != '0 && b < first) first = b;
+      if (strb[b] != '0) last = b;
+    end
+    for (int b = first; b <= last; b++) begin
+      wbuf_data[b-first] = sb_img[b];
+      wbuf_strb[b-first] = strb[b];
+    end
+    issue_write(id, unit_addr(u) + ADDR_W'(BEAT_BYTES * first), 8'(last - first), 3'd5, BURST_INCR, 0, wnum);
+  endtask
+
+  // A working SB, none of surface 1 while it is paused.
+  function automatic int pick_work();
+    int i;
+    do i = $urandom_range(tile_work - 1, 0); while (tile_s1_paused && tile_area[i] == 1);
+    return i;
+  endfunction
+
+  // Read burst over the working SBs of one area, which are consecutive in each plane.
+  task automatic tile_span_read(input int i, input logic [SLV_ID_W-1:0] id, output int rnum);
+    int lo;
+    int hi;
+    lo = i;
+    hi = i;
+    while (lo > 0 && tile_area[lo-1] == tile_area[i] && tile_index[lo-1] == tile_index[lo] - 1) lo--;
+    while (hi < tile_work - 1 && tile_area[hi+1] == tile_area[i] && tile_index[hi+1] == tile_index[hi] + 1) hi++;
+    rb = pick_burst(unit_addr(work_unit(lo)), unit_addr(work_unit(hi)) + ADDR_W'(BEAT_BYTES * unit_beats(work_unit(hi))),
+                    $urandom_range(3, 0), 96);
+    issue_read(id, rb.addr, rb.len, rb.size, rb.burst, rnum);
+  endtask
+
+  // Each helper is called from one place only, because the simulator copies a task into every call site.
+  task automatic tile_operation();
+    int choice;
+    int i;
+    int u;
+    int write;
+    int wnum;
+    int rnum;
+    bit chain;
+    choice = $urandom_range(199, 0);
+    i = pick_work();
+    u = work_unit(i);
+
+    // writes: 1 some tiles changed, 2 the image it holds or a new one (which resets the reservations), 3 a few
+    // pixels, 4 random bytes; a write and a read of the same SB after its B, sometimes one before it too
+    write = choice < 40 ? 1 : choice < 50 ? 2 : choice < 90 ? 3 : choice < 105 ? 1 + 2 * $urandom_range(1, 0) :
+        choice < 115 ? 4 : 0;
+    chain = choice >= 90 && choice < 105;
+    if (write == 2) begin
+      if (chance(50)) latest_image(u);
+      else make_image(u, chance(10) ? 1 : tile_image_kind());
+    end
+    if (write == 1) tile_change_write(u, SLV_ID_W'($urandom_range(15, 0)), wnum);
+    else if (write == 2) write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
+    else if (write == 3) tile_pixel_write(u, SLV_ID_W'($urandom_range(15, 0)), wnum);
+    else if (write == 4) unit_partial_write(u, SLV_ID_W'($urandom_range(15, 0)), wnum);
+    if (chain) begin
+      if (chance(50)) read_unit(u, SLV_ID_W'($urandom_range(15, 0)), rnum);
+      read_after_b(wnum, SLV_ID_W'($urandom_range(15, 0)), unit_addr(u), 8'(unit_beats(u) - 1), 3'd5, BURST_INCR);
+    end
+
+    // reads of the working SB, short reads, bursts over several working SBs, and reads of other SBs
+    if (choice >= 165 && choice < 180) begin
+      if (tile_area[i] == 0) u = bank_issue() * Surf0Sbs + $urandom_range(Surf0Sbs - 1, 0);
+      else if (tile_area[i] == 1) u = UnitS1 + $urandom_range(Surf1Sbs - 1, 0);
+      else u = vid_first(vid_issue_range()) + $urandom_range(video_units() - 1, 0);
+    end
+    if ((choice >= 115 && choice < 145) || (choice >= 165 && choice < 180)) begin
+      read_unit(u, SLV_ID_W'($urandom_range(15, 0)), rnum);
+    end else if (choice >= 145 && choice < 157) begin
+      short_read(u, SLV_ID_W'($urandom_range(15, 0)), rnum);
+    end else if (choice >= 157 && choice < 165) begin
+      tile_span_read(i, SLV_ID_W'($urandom_range(15, 0)), rnum);
+    end
+
+    if (choice >= 190 && choice < 196 && tile_commands) begin
+      reg_write(RegInvalMask, 32'($urandom_range(7, 1)));
+      reg_write(RegCtrl, chance(50) ? 32'h1 : 32'h2);
+    end else if (choice == 196 && tile_resets) begin
+      repeat ($urandom_range(400, 0)) @(posedge clk);
+      block_reset();
+    end
+  endtask
+
+  // Every working SB written once more with no fault, then read back after its B. So are the other SBs that may
+  // still hold a poisoned header (merged while every buffer was busy), so that no read of them fails later.
+  task automatic tile_rewrite();
+    int u;
+    int wnum;
+    int count;
+    int units[0:NumUnits-1];
+    current_op = "rewrite the working SBs";
+    count = 0;
+    for (u = 0; u < UnitVid + video_units(); u++) begin
+      for (int i = 0; i < tile_work; i++) begin
+        if (work_unit(i) == u || (unit_bad[u] && !unit_pt(u) && (u >= UnitS1 || u / Surf0Sbs == s0_bank))) begin
+          units[count] = u;
+          count++;
+          break;
+        end
+      end
+    end
+    for (int k = 0; k < count; k++) begin
+      u = units[k];
+      make_image(u, tile_image_kind());
+      write_image(u, SLV_ID_W'(k), 0, wnum);
+      read_after_b(wnum, SLV_ID_W'(k), unit_addr(u), 8'(unit_beats(u) - 1), 3'd5, BURST_INCR);
+    end
+    wait_all();
+  endtask
+
+  // A surface with tile_elim set that never committed in part fails.
+  task automatic tile_counters(input bit required);
+    tile_count_save();
+    for (int s = 0; s < 3; s++) begin
+      if (!set_tile[s == 0 ? s0_bank : s + 1] || (s == 2 && !video_on)) continue;
+      $display("TILE_ELIM(%0d) %0d over %0d resets", s, tile_elim_total[s], stat_resets);
+      if (required && tile_elim_total[s] == 0) begin
+        fail($sformatf("TILE_ELIM(%0d) is 0: no partial commit on surface %0d", s, s));
+      end
+    end
+    $display("tile traffic: %0d writes of a few pixels, %0d full writes with some tiles changed", stat_pixel_writes,
+             stat_tile_writes);
+  endtask
+
+  // TEST: TILE TRAFFIC
+  // Random traffic on the working SBs of a tile_elim surface 0 beside surface 1 (two-region, or tile_elim too with
+  // +tile_r8) and, in tile_video, a tile_elim video surface. Rounds with master errors on old header reads and
+  // commit writes, resets and a double old header read failure alternate with clean ones, FRAME and INVALIDATE are
+  // among the operations, and IRQ_STATUS is checked at each quiet point. Each round also merges an SB while a read
+  // of it waits and every assembly buffer is taken.
+  localparam int TileRound = 150;
+
+  task automatic tile_busy_merge(input int round);
+    int x;
+    int wnum;
+    int rnum;
+    x = work_unit(0);
+    current_op = $sformatf("merge of %s with every buffer busy, round %0d", unit_name(x), round);
+    for (int k = 0; k < 2; k++) begin
+      open_partials(bank_issue() * Surf0Sbs + ((round + k) % 2 == 0 ? 8 : 12));
+      if (k == 1) break;
+      u_client.rready_low = 100;
+      read_unit(x, 4'd1, rnum);
+      wait_read_accepted(rnum);
+      for (int n = 0; n < 2; n++) begin
+        tile_pixel_write(x, 4'd2, wnum);
+        read_after_b(wnum, SLV_ID_W'(3 + n), unit_addr(x), 8'(unit_beats(x) - 1), 3'd5, BURST_INCR);
+      end
+    end
+    repeat (400) @(posedge clk);
+    u_client.rready_low = rready_base;
+    wait_all();
+  endtask
+
+  // The quiet points, fills and checks sit at one place in the loop, because the simulator copies a task into every
+  // call site.
+  task automatic test_tile_traffic();
+    int ops;
+    bit faults;
+    if (!$value$plusargs("ops=%d", ops)) ops = 3000;
+    for (int k = 0; k < 6; k++) add_work(0, k);
+    for (int k = 0; k < 4; k++) add_work(1, k);
+    if (video_on) begin
+      for (int k = 0; k < 3; k++) add_work(2, k);
+      for (int k = 0; k < 3; k++) add_work(2, vid_y_sbs[vid_range] + k);
+    end
+    for (int k = 0; k < 6; k++) fault_unit[k] = k;
+    for (int k = 6; k < FaultUnits; k++) fault_unit[k] = UnitS1 + k - 6;
+    u_client.set_backpressure(20, 10);
+    rready_base = 20;
+    u_dram.set_backpressure(10);
+    u_dram.jitter = 40;
+    stretch_low = 200;
+    stretch_high = 800;
+    faults = 1'b0;
+    for (int i = 0; i <= ops; i++) begin
+      current_op = $sformatf("tile operation %0d", i);
+      if (i % TileRound == 0 || i == ops) begin
+        stretch_on = 1'b0;
+        u_client.rready_low = rready_base;
+
+        // master errors in every other round, none at the end
+        faults = i < ops && (i / TileRound) % 2 == 1;
+        u_dram.set_random_read_errors(OldHdrIdLo, OldHdrIdHi, faults ? 20 : 0, faults ? 40 : 0);
+        u_dram.set_random_write_errors(6'h10, 6'h17, faults ? 3 : 0, faults ? 30 : 0, 50);
+        tile_resets = faults;
+        if (i == ops) u_dram.clear_marks();
+        quiet_check();
+
+        // the working SBs are written in full before each clean round, so that faults leave no unknown bytes there
+        if (!faults) tile_rewrite();
+        if (i != 0 && i != ops) tile_busy_merge(i / TileRound);
+        if (faults) zero_fill_round(i / TileRound);
+        if (i == ops) quiet_check();
+        if (i == ops) break;
+        stretch_on = 1'b1;
+        current_op = $sformatf("tile operation %0d", i);
+      end
+      tile_operation();
+      limit_open(12, 16);
+    end
+
+    for (int i = 0; i < tile_work; i++) begin
+      if (unit_bad[work_unit(i)]) fail($sformatf("%s still marked poisoned after its rewrite", unit_name(work_unit(i))));
+    end
+    tile_counters(1'b1);
+    $display("faults: %0d old header reads failed, %0d of them on the retry too, %0d poisoned headers, %0d commit write errors",
+             stat_single_fail, stat_double_fail, stat_poisoned, stat_wr_errors);
+    $display("faults: %0d resets, %0d read pieces with the faulty header response, %0d with unknown bytes",
+             stat_resets, stat_err_pieces, stat_unknown);
+  endtask
+
+  // TEST: TILE_ELIM TOGGLED UNDER TRAFFIC
+  // tile_elim changes by FRAME as the software rule asks, while traffic runs on the other surface or bank.
+  // Surface 0 moves to the other bank, whose header buffer was zero-filled beforehand, with the other layout.
+  // Surface 1 changes layout on its own buffers: its traffic stops, the FRAME drains, its header buffer is
+  // zero-filled through pass-through and INVALIDATE drops it, and then its traffic starts again. The master monitor
+  // and the memory model take the new layout at FRAME_DONE, before any request of the new descriptor reaches memory.
+  bit layout_pending = 1'b0;
+  int layout_moves = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && layout_pending && irq) begin
+      if (s0_switch_cycle >= 0) s0_bank = s0_bank_next;
+      s0_switch_cycle = -1;
+      for (int set = 0; set < 4; set++) set_tile[set] = set_tile_next[set];
+      layout_pending = 1'b0;
+      dram_surfaces();
+    end
+  end
+
+  // No drain running and FRAME_DONE clear, so the next FRAME_DONE belongs to the change.
+  task automatic prepare_layout();
+    logic [31:0] status;
+    status = 32'h2;
+    while (status[1]) reg_read(RegStatus, status);
+    reg_write(RegIrqStatus, IrqFrameDone);
+    while (irq) @(posedge clk);
+  endtask
+
+  // The steps of a change, one per traffic operation. The fills are not commits, so the memory model does not
+  // track the surface while its header buffer is filled.
+  localparam int LayoutIdle = 0;
+  localparam int LayoutBankFill = 1;  // header buffer of the other bank being zero-filled
+  localparam int LayoutBankFrame = 2;  // FRAME to the other bank draining
+  localparam int LayoutS1Frame = 3;  // FRAME with the new layout of surface 1 draining
+  localparam int LayoutS1Fill = 4;  // header buffer of surface 1 being zero-filled
+  localparam int LayoutS1Inval = 5;  // INVALIDATE of surface 1 draining
+  int layout_state = LayoutIdle;
+  int layout_fill = 0;
+
+  task automatic zero_headers(input int set, input int count);
+    for (int b = 0; b < count; b++) begin
+      wbuf_data[b] = '0;
+      wbuf_strb[b] = '1;
+    end
+    issue_write(4'd12, set_hdr(set), 8'(count - 1), 3'd5, BURST_INCR, 0, layout_fill);
+  endtask
+
+  task automatic layout_step(input bit start);
+    int bank;
+    int fill_state;
+    logic [31:0] status;
+    bank = 1 - s0_bank;
+    fill_state = layout_state;
+    case (layout_state)
+      LayoutIdle: begin
+        if (start && layout_moves % 2 == 0) begin
+          current_op = $sformatf("surface 0 to bank %0d with tile_elim %0d", bank, !set_tile[s0_bank]);
+          layout_state = LayoutBankFill;
+        end else if (start) begin
+          current_op = $sformatf("surface 1 to tile_elim %0d in place", !set_tile[2]);
+          tile_s1_paused = 1'b1;
+
+          // every request issued so far is accepted under the old descriptor
+          while (ch_pending != 0 || mr_next != rd_issued || mw_next != wr_issued) @(posedge clk);
+          set_tile_next[2] = !set_tile[2];
+          prepare_layout();
+          program_surface(1, 2);
+          layout_pending = 1'b1;
+          reg_write(RegCtrl, 32'h1);
+          layout_state = LayoutS1Frame;
+        end
+        if (start) layout_moves++;
+      end
+      LayoutBankFill: begin
+        if (w_finished[layout_fill]) begin
+          for (int k = 0; k < Surf0Sbs; k++) sb_clear(bank * Surf0Sbs + k);
+          set_tile_next[bank] = !set_tile[s0_bank];
+          set_tile[bank] = set_tile_next[bank];
+          prepare_layout();
+          layout_pending = 1'b1;
+          frame_to_bank(bank, 1'b0);
+          layout_state = LayoutBankFrame;
+        end
+      end
+      LayoutS1Frame, LayoutBankFrame: begin
+        if (!layout_pending) begin
+          reg_write(RegIrqStatus, IrqFrameDone);
+          if (layout_state == LayoutS1Frame) begin
+            // the image is given up, and the software rule makes it a cleared surface
+            u_dram.set_surface(1, 1'b0, 3'(FMT_R8), Surf1Pages, set_hdr(2), set_body(2), set_sig(2));
+            layout_state = LayoutS1Fill;
+          end else begin
+            layout_state = LayoutIdle;
+          end
+        end
+      end
+      LayoutS1Fill: begin
+        if (w_finished[layout_fill]) begin
+          dram_surfaces();
+          for (int k = 0; k < Surf1Sbs; k++) sb_clear(UnitS1 + k);
+          prepare_layout();
+          reg_write(RegInvalMask, 32'h2);
+          reg_write(RegCtrl, 32'h2);
+          layout_state = LayoutS1Inval;
+        end
+      end
+      default: begin
+        reg_read(RegStatus, status);
+        if (!status[1]) begin
+          reg_write(RegIrqStatus, IrqFrameDone);
+          tile_s1_paused = 1'b0;
+          layout_state = LayoutIdle;
+        end
+      end
+    endcase
+
+    // a fill starts in the step that enters its state
+    if (layout_state != fill_state && (layout_state == LayoutBankFill || layout_state == LayoutS1Fill)) begin
+      zero_headers(layout_state == LayoutBankFill ? bank : 2, layout_state == LayoutBankFill ? Surf0Sbs : Surf1Sbs);
+    end
+  endtask
+
+  task automatic test_tile_toggle();
+    int ops;
+    if (!$value$plusargs("ops=%d", ops)) ops = 1600;
+    for (int k = 0; k < 6; k++) add_work(0, k);
+    for (int k = 0; k < 4; k++) add_work(1, k);
+    tile_commands = 1'b0;
+    reg_write(RegIrqEnable, IrqFrameDone);
+    u_client.set_backpressure(20, 10);
+    rready_base = 20;
+    u_dram.set_backpressure(10);
+    u_dram.jitter = 40;
+    prefill();
+    stretch_low = 200;
+    stretch_high = 800;
+    stretch_on = 1'b1;
+    for (int i = 0; i < ops || layout_state != LayoutIdle; i++) begin
+      current_op = $sformatf("tile operation %0d", i);
+      layout_step(i % 200 == 100 && i < ops);
+      tile_operation();
+      limit_open(12, 16);
+    end
+    stretch_on = 1'b0;
+    wait_all();
+    reg_write(RegIrqEnable, 32'h0);
+    tile_counters(1'b0);
+    $display("layout changes: %0d", layout_moves);
+  endtask
+
+  // TEST PROCESSES
+  // Each test is a process of its own, so the simulator compiles the tests apart and the build spreads them over
+  // its jobs. The main process sets up the surfaces, starts them and checks the result.
+  bit test_go = 1'b0;
+  bit test_started = 1'b0;
+  bit test_done = 1'b0;
+
+  initial begin : run_read_during_write
+    wait (test_go);
+    if (test_name == "read_during_write") begin
+      test_started = 1'b1;
+      test_read_during_write();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_partial_merge_busy
+    wait (test_go);
+    if (test_name == "partial_merge_busy") begin
+      test_started = 1'b1;
+      test_partial_merge_busy();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_slot_pressure
+    wait (test_go);
+    if (test_name == "slot_pressure") begin
+      test_started = 1'b1;
+      test_slot_pressure();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_mixed_id_bursts
+    wait (test_go);
+    if (test_name == "mixed_id_bursts") begin
+      test_started = 1'b1;
+      test_mixed_id_bursts();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_frame_mid_traffic
+    wait (test_go);
+    if (test_name == "frame_mid_traffic") begin
+      test_started = 1'b1;
+      test_frame_mid_traffic();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_random_traffic
+    wait (test_go);
+    if (test_name == "random_traffic") begin
+      test_started = 1'b1;
+      test_random_traffic();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_mshr_waiter
+    wait (test_go);
+    if (test_name == "mshr_waiter") begin
+      test_started = 1'b1;
+      test_mshr_waiter();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_fault_traffic
+    wait (test_go);
+    if (test_name == "fault_traffic") begin
+      test_started = 1'b1;
+      test_fault_traffic();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_video_traffic
+    wait (test_go);
+    if (test_name == "video_traffic") begin
+      test_started = 1'b1;
+      test_video_traffic();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_video_plane_move
+    wait (test_go);
+    if (test_name == "video_plane_move") begin
+      test_started = 1'b1;
+      test_video_plane_move();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_tile_traffic
+    wait (test_go);
+    if (test_name == "tile_traffic" || test_name == "tile_video") begin
+      test_started = 1'b1;
+      test_tile_traffic();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_tile_toggle
+    wait (test_go);
+    if (test_name == "tile_toggle") begin
+      test_started = 1'b1;
+      test_tile_toggle();
+      test_done = 1'b1;
+    end
+  end
+
   // MAIN
   initial begin
     string value;
     int unsigned number;
+    skf_fmt_e video_format;
     if ($value$plusargs("seed=%d", number)) seed = number;
     void'($urandom(seed));
     if ($value$plusargs("test=%s", value)) test_name = value;
@@ -2515,8 +3147,16 @@ module tb_hazard;
     @(negedge clk) rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
-    if (test_name == "video_traffic") video_setup($test$plusargs("video10") ? FMT_YUV420_10 : FMT_YUV420_8, 2);
-    if (test_name == "video_plane_move") video_setup($test$plusargs("video10") ? FMT_YUV420_10 : FMT_YUV420_8, 3);
+    video_format = FMT_YUV420_8;
+    if ($test$plusargs("video10")) video_format = FMT_YUV420_10;
+    if (test_name == "video_traffic" || test_name == "tile_video") video_setup(video_format, 2);
+    if (test_name == "video_plane_move") video_setup(video_format, 3);
+    if (test_name == "tile_traffic" || test_name == "tile_video" || test_name == "tile_toggle") begin
+      set_tile[0] = 1'b1;
+      set_tile[2] = $test$plusargs("tile_r8");
+      set_tile[3] = video_on;
+      for (int set = 0; set < 4; set++) set_tile_next[set] = set_tile[set];
+    end
 
     current_op = "program surfaces";
     program_surface(0, 0);
@@ -2525,17 +3165,10 @@ module tb_hazard;
     frame_quiet();
     dram_surfaces();
 
-    if (test_name == "read_during_write") test_read_during_write();
-    else if (test_name == "partial_merge_busy") test_partial_merge_busy();
-    else if (test_name == "slot_pressure") test_slot_pressure();
-    else if (test_name == "mixed_id_bursts") test_mixed_id_bursts();
-    else if (test_name == "frame_mid_traffic") test_frame_mid_traffic();
-    else if (test_name == "random_traffic") test_random_traffic();
-    else if (test_name == "mshr_waiter") test_mshr_waiter();
-    else if (test_name == "fault_traffic") test_fault_traffic();
-    else if (test_name == "video_traffic") test_video_traffic();
-    else if (test_name == "video_plane_move") test_video_plane_move();
-    else fail({"unknown test ", test_name});
+    test_go = 1'b1;
+    @(posedge clk);
+    if (!test_started) fail({"unknown test ", test_name});
+    wait (test_done);
 
     final_check();
     finished = 1'b1;
