@@ -31,7 +31,7 @@ coverage:
 	  --builds $(COV_DIR)/builds.txt --makefile $(COV_MAKEFILE) \
 	  --run-dir $(COV_ABS)/run --obj-dir $(COV_ABS)/obj --tb-dir $(COV_ABS)/tb
 	$(COV_RUN) --list $(COV_DIR)/units.txt --jobs $(JOBS) > $(COV_DIR)/units.log 2>&1 & units=$$!; \
-	$(MAKE) -f $(COV_MAKEFILE) -j $(JOBS) COVERAGE=1 SIM_BUILD=$(COV_ABS)/tb \
+	$(MAKE) -f $(COV_MAKEFILE) -j $(JOBS) COVERAGE=1 SIM_BUILD=$(COV_ABS)/tb HAZARD_SHARED=$(HAZARD_VERILATOR) \
 	  $$(cat $(COV_DIR)/builds.txt) $(TB_CASES:%=$(COV_ABS)/tb/cases/%/ops.txt) \
 	  && $(COV_RUN) --list $(COV_DIR)/top.txt --jobs $(JOBS); \
 	top=$$?; \
@@ -54,9 +54,9 @@ unit-%-coverage: $$(UNIT_VEC_$$*)
 	  +verilator+coverage+file+coverage.dat
 
 # HAZARD TESTBENCH
-# Same flags and sources as the hazard build, with coverage. Its tests run it through a link.
-$(COV_ABS)/tb/hazard_coverage/tb_hazard: $(HAZARD_SOURCES) $(COV_COVER)
-	@mkdir -p $(@D)
-	verilator --binary --timing --assert -Wno-fatal --top-module tb_hazard -j 8 \
-	  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 --coverage-line --coverage-user \
-	  -f $(SIM_RTL_F) -f $(HAZARD_TB_F) $(COV_COVER) --Mdir $(@D) -o tb_hazard
+# The tests' build already has coverage, so the coverage runs link to it rather than build the testbench again.
+# Its folder holds Verilator's record of the sources, which the report checks.
+$(COV_ABS)/tb/hazard_coverage/tb_hazard: $(HAZARD_SHARED)
+	@mkdir -p $(dir $(@D))
+	rm -rf $(@D)
+	ln -s $(<D) $(@D)
