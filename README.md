@@ -68,9 +68,11 @@ It runs, in order:
 | `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, three of them redrawn when their lines were rewritten, six more from the lines of video surfaces and six from those of partial elimination), each in a copy of the tree against its test |
 | `make coverage` | line and branch coverage of the RTL over the Verilator runs, and the cover points of `doc/test_plan.rst`; exclusions with their reasons are in `dv/coverage_exclusions.txt` |
 
-`.ci/run` installs what CI needs (ffmpeg and pytest) and runs `make ci`. Outside CI, `make model` runs the two
-Murphi protocol models (Debian package rumur), and `make formal-sva` runs the formal properties as assertions in the
-team's simulator. The sign-off targets also run outside CI:
+`.ci/run` installs what CI needs (ffmpeg and pytest), makes the simulation builds side by side and runs `make ci`.
+The hazard testbench is built once, with line coverage and the cover points, for both `make test` and `make
+coverage`. Outside CI, `make model` runs the two Murphi protocol models (Debian package rumur), and `make
+formal-sva` runs the formal properties as assertions in the team's simulator. The sign-off targets also run outside
+CI:
 
 | target | what it runs |
 |---|---|
