@@ -84,8 +84,10 @@ module tb_rr_arb;
         accepts++;
       end
     end
-    if (errors == 0 && accepts > Cycles / 2) $display("PASS tb_rr_arb (%0d accepts)", accepts);
-    else $display("FAIL tb_rr_arb: %0d errors, %0d accepts", errors, accepts);
+    if (errors != 0 || accepts <= Cycles / 2) begin
+      $fatal(1, "FAIL tb_rr_arb: %0d errors, %0d accepts", errors, accepts);
+    end
+    $display("PASS tb_rr_arb (%0d accepts)", accepts);
     $finish;
   end
 
