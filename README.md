@@ -134,7 +134,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | write path accepts full-SB RGBA8 writes on a tile_elim surface, testsrc2 | at least 95% of cycles | 99.98% | `make sim-verilator TEST=write_throughput CASE=tile_frame_testsrc2` |
 | linear display scan of a compressed RGBA8 tile_elim surface | at least 90% of 32 B a cycle, first data at most 14 cycles | 92.41%, 12 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_frame_testsrc2` |
 | display scan of a partially rewritten RGBA8 surface, 121 SBs in four runs (reported, no target) | | 91.74% of 32 B a cycle, first data 9 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_rescan_testsrc2 SIM_ARGS=+targets_advisory` |
-| line and branch coverage of the RTL | at least 90% | 98.3% lines (2,667 of 2,712), 95.5% branches (1,196 of 1,253), 53 of 53 cover points hit, over 94 Verilator tests | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 97.9% lines (3,326 of 3,396), 96.6% branches (1,369 of 1,417), 67 of 67 cover points hit, over 129 Verilator tests | `make coverage` |
 
 Sign-off of release 1.2, on the RTL of commit d5e6359 (later commits change tests and documents only) with the
 constraints of `syn/skf_top.sdc`:
