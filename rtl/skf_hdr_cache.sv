@@ -218,7 +218,7 @@ module skf_hdr_cache #(
     logic [NUM_TILES-1:0][LEN_W-1:0] lengths;
     lengths = check1_q.hdr.len;
     check1_fault = (check1_q.hdr.check != hdr_check_code(check1_q.hdr)) ||
-        hdr_field_fault(check1_q.hdr, check1_q.sb_fmt, desc_i[check1_q.key.surf].tile_elim);
+        hdr_field_fault(check1_q.hdr, check1_q.sb_fmt, desc_i[check1_q.key.surf].tile_elim, 1'b0);
     check1_raw = hdr_tile_raw(check1_q.hdr, sb_tile_bytes(check1_q.sb_fmt));
     delta = check1_q.hdr.layout ? hdr_delta(check1_q.hdr) : '0;
     check1_run_start = {delta[NUM_TILES-1:1] ^ delta[NUM_TILES-2:0], 1'b1};

@@ -67,6 +67,11 @@ package skf_pkg;
   // All pass-through reads share one ID, so memory returns them in issue order.
   localparam logic [ID_INDEX_W-1:0] PT_READ_INDEX = '0;
 
+  // Ring entry writes of frees (class ID_BODY) and ring refill reads (class ID_WRP), above the
+  // commit entry and assembly buffer indices
+  localparam logic [ID_INDEX_W-1:0] FREE_WRITE_INDEX = 4'd8;
+  localparam logic [ID_INDEX_W-1:0] REFILL_READ_INDEX = 4'd8;
+
   localparam logic PREFETCH_SIG = 1'b0;
   localparam logic PREFETCH_HDR = 1'b1;
 
@@ -89,6 +94,9 @@ package skf_pkg;
     int unsigned pt_ret_beats;
     int unsigned pt_part_beats;
     int unsigned max_runs;
+    int unsigned rd_pool_refill;
+    int unsigned pool_queue;
+    int unsigned pool_frees;
   } skf_cfg_t;
 
   typedef enum int unsigned {
@@ -109,6 +117,9 @@ package skf_pkg;
     CfgPtRetBeats,
     CfgPtPartBeats,
     CfgMaxRuns,
+    CfgRdPoolRefill,
+    CfgPoolQueue,
+    CfgPoolFrees,
     CfgFieldCount
   } skf_cfg_field_e;
 
@@ -129,7 +140,10 @@ package skf_pkg;
       32'd16,  // piece_queue
       32'd128,  // pt_ret_beats
       32'd16,  // pt_part_beats
-      32'd4  // max_runs: body runs of a partially rewritten SB
+      32'd4,  // max_runs: body runs of a partially rewritten SB
+      32'd1,  // rd_pool_refill: read credits reserved for ring refills
+      32'd16,  // pool_queue: prefetched ring entries per block class
+      32'd8  // pool_frees: ring entry writes in flight
   };
 
   // Icarus Verilog 13 refuses Cfg.num_ab and the like in constant expressions, so fields are read
@@ -253,7 +267,8 @@ package skf_pkg;
   typedef struct packed {
     logic enable;
     logic elim_en;
-    logic tile_elim;  // three-region body slots, partial commits
+    logic tile_elim;  // three-region body slots; the active copy holds tile_elim && !compact
+    logic compact;  // bodies in blocks of the page pool
     skf_fmt_e format;
     logic [PAGE_W-1:0] base_page;
     logic [SIZE_W-1:0] size_pages;
@@ -283,11 +298,12 @@ package skf_pkg;
 
   typedef struct packed {
     logic [15:0] check;
-    logic [1:0] rsvd;
+    logic rsvd;
+    logic compact;  // compacted layout, body in a pool block
     logic layout;  // three-region layout
     logic region_hi;  // region bit 1
     logic [PAGE_W-1:0] body_page;
-    logic [COLOUR_W-1:0] colour;  // solid colour; compressed: digest, delta mask, raw mask
+    logic [COLOUR_W-1:0] colour;  // solid colour; compressed: digest, then masks or block
     logic [NUM_TILES-1:0][LEN_W-1:0] len;  // tile lengths or reservations; digest in len[3:0] when solid
     logic [EPOCH_W-1:0] epoch;
     logic plane;
@@ -356,7 +372,8 @@ package skf_pkg;
   endfunction
 
   // Header faults 2 to 7 of the format specification. Fault 1, the check code, is tested apart.
-  function automatic logic hdr_field_fault(skf_hdr_t hdr, skf_sb_fmt_t sb_fmt, logic tile_elim);
+  function automatic logic hdr_field_fault(skf_hdr_t hdr, skf_sb_fmt_t sb_fmt, logic tile_elim,
+                                           logic compact);
     logic [NUM_TILES-1:0][LEN_W-1:0] lengths;
     logic [NUM_TILES-1:0] raw_mask;
     logic [LEN_W:0] tile_bytes;
@@ -372,11 +389,122 @@ package skf_pkg;
       len_fault |= (lengths[tile] == '0) || ({1'b0, lengths[tile]} > tile_bytes);
       raw_fault |= raw_mask[tile] && ({1'b0, lengths[tile]} != tile_bytes);
     end
-    comp_fault = (hdr_sb_fmt(hdr) != sb_fmt) || (hdr.layout != tile_elim) || len_fault ||
+    comp_fault = (hdr_sb_fmt(hdr) != sb_fmt) || (hdr.layout != tile_elim) ||
+        (hdr.compact != compact) || len_fault ||
         (tile_elim ? raw_fault : (hdr_delta(hdr) != '0));
     return hdr.mode[1] || (hdr_region(hdr) == 2'd3) || (!tile_elim && hdr_region(hdr) == 2'd2) ||
         ((hdr.mode == MODE_COMP) && comp_fault);
   endfunction
+
+  // BODY POOL
+  // Blocks of ten classes carved from 4 KB pages, each class with a free ring of 4-byte entries
+  localparam int unsigned NUM_CLASSES = 10;
+  localparam int unsigned CLASS_W = 4;
+  localparam int unsigned BLOCK_OFS_W = 28;  // block offset from POOL_BASE in 32-byte units
+  localparam int unsigned POOL_PAGES_W = 22;  // up to 2^21 pages, the reach of a block offset
+  localparam int unsigned PAGE_UNIT_SHIFT = PAGE_SHIFT - BEAT_SHIFT;  // 32-byte units per page, log2
+  localparam int unsigned RING_LOG_W = 5;
+  localparam int unsigned RING_LOG_MIN = 3;
+  localparam int unsigned RING_LOG_MAX = 20;
+  localparam int unsigned RING_PTR_W = RING_LOG_MAX + 1;  // entry index and lap bit
+  localparam int unsigned RING_ENTRY_BYTES = 4;
+  localparam int unsigned RING_BEAT_ENTRIES = BEAT_BYTES / RING_ENTRY_BYTES;
+  localparam int unsigned LEAK_INC_W = 4;
+
+  typedef logic [CLASS_W-1:0] skf_class_t;
+
+  // Bytes 22 to 25 of a compacted compressed header: class in the top four bits
+  typedef struct packed {
+    skf_class_t block_class;
+    logic [BLOCK_OFS_W-1:0] offset;
+  } skf_block_t;
+
+  function automatic logic [BEATS_W-1:0] class_beats(skf_class_t block_class);
+    unique case (block_class)
+      4'd0: return BEATS_W'(2);
+      4'd1: return BEATS_W'(4);
+      4'd2: return BEATS_W'(6);
+      4'd3: return BEATS_W'(8);
+      4'd4: return BEATS_W'(12);
+      4'd5: return BEATS_W'(16);
+      4'd6: return BEATS_W'(24);
+      4'd7: return BEATS_W'(32);
+      4'd8: return BEATS_W'(48);
+      4'd9: return BEATS_W'(64);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Smallest class of at least the given beats (1 to 64)
+  function automatic skf_class_t beats_class(logic [BEATS_W-1:0] beats);
+    skf_class_t block_class;
+    block_class = skf_class_t'(NUM_CLASSES - 1);
+    for (int candidate = NUM_CLASSES - 2; candidate >= 0; candidate--) begin
+      if (beats <= class_beats(skf_class_t'(candidate))) block_class = skf_class_t'(candidate);
+    end
+    return block_class;
+  endfunction
+
+  // Class above 9, block past the end of the pool, or block across a 4 KB boundary
+  function automatic logic block_fault(skf_block_t block, logic [POOL_PAGES_W-1:0] pool_pages);
+    logic [BLOCK_OFS_W:0] block_end;
+    logic [PAGE_UNIT_SHIFT:0] page_end;
+    block_end = {1'b0, block.offset} + (BLOCK_OFS_W + 1)'(class_beats(block.block_class));
+    page_end = {1'b0, block.offset[PAGE_UNIT_SHIFT-1:0]} +
+        (PAGE_UNIT_SHIFT + 1)'(class_beats(block.block_class));
+    return (block.block_class >= CLASS_W'(NUM_CLASSES)) ||
+        (page_end > (PAGE_UNIT_SHIFT + 1)'(1 << PAGE_UNIT_SHIFT)) ||
+        (block_end > ((BLOCK_OFS_W + 1)'(pool_pages) << PAGE_UNIT_SHIFT));
+  endfunction
+
+  function automatic skf_block_t hdr_block(skf_hdr_t hdr);
+    return skf_block_t'(hdr.colour[CRC_W+:CLASS_W+BLOCK_OFS_W]);
+  endfunction
+
+  // ceil(sum(len) / 32) of a compressed header
+  function automatic logic [BEATS_W-1:0] hdr_body_beats(skf_hdr_t hdr);
+    logic [NUM_TILES-1:0][LEN_W-1:0] lengths;
+    logic [SB_OFS_W:0] total;
+    lengths = hdr.len;
+    total = '0;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      total += (SB_OFS_W + 1)'(lengths[tile]);
+    end
+    return BEATS_W'((total + (SB_OFS_W + 1)'(BEAT_BYTES - 1)) >> BEAT_SHIFT);
+  endfunction
+
+  // Faults of a compacted compressed header beyond those of hdr_field_fault: class, block
+  // range, body page and region
+  function automatic logic hdr_block_fault(skf_hdr_t hdr, logic [PAGE_W-1:0] pool_page,
+                                           logic [POOL_PAGES_W-1:0] pool_pages);
+    skf_block_t block;
+    block = hdr_block(hdr);
+    return block_fault(block, pool_pages) ||
+        (class_beats(block.block_class) < hdr_body_beats(hdr)) || (hdr.body_page != pool_page) ||
+        (hdr_region(hdr) != '0);
+  endfunction
+
+  // Active pool registers
+  typedef struct packed {
+    logic [ADDR_W-1:BEAT_SHIFT] base;  // ring base, 32-byte aligned
+    logic [RING_LOG_W-1:0] size_log;  // 2^size_log entries; 3 to 20, else the class is off
+  } skf_ring_cfg_t;
+
+  typedef struct packed {
+    logic [PAGE_W-1:0] base_page;
+    logic [POOL_PAGES_W-1:0] pages;
+    skf_ring_cfg_t [NUM_CLASSES-1:0] ring;
+  } skf_pool_cfg_t;
+
+  // Ring pointers applied by a FRAME, with the classes whose registers were written since the last
+  // one. Pointers count modulo 2^(size_log + 1).
+  typedef struct packed {
+    logic [NUM_CLASSES-1:0] ring;  // any ring register of the class written
+    logic [NUM_CLASSES-1:0] head;
+    logic [NUM_CLASSES-1:0] tail;
+    logic [NUM_CLASSES-1:0][RING_PTR_W-1:0] head_value;
+    logic [NUM_CLASSES-1:0][RING_PTR_W-1:0] tail_value;
+  } skf_pool_load_t;
 
   function automatic logic [CRC_W-1:0] hdr_digest(skf_hdr_t hdr);
     if (hdr.mode == MODE_SOLID) return hdr.len[3:0];
@@ -659,6 +787,13 @@ package skf_pkg;
     logic [SB_OFS_W:0] sb_bytes;
     skf_hdr_t hdr;
     logic [SIG_BEATS-1:0][DATA_W-1:0] sig;
+    logic compact;  // compacted surface
+    logic alloc_fail;  // no class could serve: nothing is written, POOL_EMPTY
+    logic alloc;  // new_block was taken for the body at body_addr
+    skf_block_t new_block;
+    logic free_old;  // old header was a good compacted compressed header under the current pool
+    logic leak_old;  // old header faulty or unreadable: its block is counted as leaked
+    skf_block_t old_block;
   } skf_commit_req_t;
 
   // Commit write kinds, in the order an entry issues them
@@ -719,6 +854,50 @@ package skf_pkg;
     logic [SB_OFS_W:0] bytes_saved;
     logic [4:0] tiles_kept;  // tiles a partial commit left unwritten
   } skf_count_event_t;
+
+  // POOL BOUNDARIES
+
+  // Allocation for a compacted full commit. The response is valid in the cycle of ready.
+  typedef struct packed {
+    skf_class_t min_class;  // class of the body's beats
+  } skf_alloc_req_t;
+
+  typedef struct packed {
+    logic ok;  // no class could serve when clear
+    skf_block_t block;
+  } skf_alloc_rsp_t;
+
+  typedef enum logic [1:0] {
+    FREE_OLD    = 2'd0,  // old block after the header's OKAY
+    FREE_RETURN = 2'd1,  // new block after a body or signature write error
+    FREE_LEAK   = 2'd2   // count one leaked block, write nothing
+  } skf_free_kind_e;
+
+  typedef struct packed {
+    skf_free_kind_e kind;
+    skf_block_t block;
+  } skf_free_req_t;
+
+  // Ring entry write, one beat with a 4-byte strobe on the write engine's bus
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [BLOCK_OFS_W-1:0] offset;
+  } skf_free_write_t;
+
+  typedef struct packed {
+    logic err;  // POOL_ERR
+    logic [LEAK_INC_W-1:0] leak;  // blocks added to POOL_LEAK
+  } skf_pool_event_t;
+
+  typedef enum logic [1:0] {
+    POOL_CAUSE_EMPTY = 2'd0,  // allocation failed
+    POOL_CAUSE_OLD   = 2'd1   // old header faulty or unreadable, its block not freed
+  } skf_pool_cause_e;
+
+  typedef struct packed {
+    skf_key_t key;
+    skf_pool_cause_e cause;
+  } skf_pool_log_t;
 
   // READ PATH BOUNDARIES
 
@@ -852,6 +1031,12 @@ package skf_pkg;
           (ADDR_W'(region) << shift);
     end
     return page_addr(sb_body_page(desc, sb_fmt)) + ((offset << 1) | (ADDR_W'(region[0]) << shift));
+  endfunction
+
+  // Body address of a pool block
+  function automatic logic [ADDR_W-1:0] pool_block_addr(logic [PAGE_W-1:0] pool_page,
+                                                        logic [BLOCK_OFS_W-1:0] offset);
+    return page_addr(pool_page) + (ADDR_W'(offset) << BEAT_SHIFT);
   endfunction
 
   function automatic logic [MST_ID_W-1:0] mst_id(skf_id_class_e id_class,

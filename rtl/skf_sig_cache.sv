@@ -440,7 +440,7 @@ module skf_sig_cache #(
   // A format, length or mask fault keeps the old live region, because its body may be the only
   // good one.
   assign check_corrupt = (hdr_beat_q.check != check_code) || hdr_beat_q.mode[1];
-  assign check_faulty = check_corrupt || hdr_field_fault(hdr_beat_q, check_sb_fmt, check_tile_elim);
+  assign check_faulty = check_corrupt || hdr_field_fault(hdr_beat_q, check_sb_fmt, check_tile_elim, 1'b0);
   assign check_match = !check_faulty && hdr_beat_q.sig_valid && check_sb_fmt_equal &&
       (hdr_beat_q.layout == check_tile_elim) &&
       (hdr_beat_q.epoch == info_q[hdr_beat_ab_q].epoch) &&
@@ -757,7 +757,7 @@ module skf_sig_cache #(
   assign commit_body_region = commit_req_o.partial ? 2'd0 : commit_region;
   assign commit_delta = hdr_delta(commit_req_o.hdr);
   assign commit_old_delta = hdr_delta(old_hdr_q[commit_ab]);
-  assign commit_fault = hdr_field_fault(commit_req_o.hdr, info_q[commit_ab].sb_fmt, commit_three);
+  assign commit_fault = hdr_field_fault(commit_req_o.hdr, info_q[commit_ab].sb_fmt, commit_three, 1'b0);
   assign commit_check = hdr_check_code(commit_req_o.hdr);
   assign commit_body_expect = skf_pkg::body_addr(
       desc_i[commit_req_o.key.surf],
