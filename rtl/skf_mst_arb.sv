@@ -23,6 +23,9 @@ module skf_mst_arb #(
     input  skf_pkg::skf_axi_mst_ax_t  pt_ar_i,
     input  logic                      pt_ar_valid_i,
     output logic                      pt_ar_ready_o,
+    input  skf_pkg::skf_axi_mst_ax_t  refill_ar_i,
+    input  logic                      refill_ar_valid_i,
+    output logic                      refill_ar_ready_o,
     // read data sinks (never back-pressured)
     output skf_pkg::skf_axi_mst_r_t   hdr_r_o,
     output logic                      hdr_r_valid_o,
@@ -32,6 +35,8 @@ module skf_mst_arb #(
     output logic                      prefetch_r_valid_o,
     output skf_pkg::skf_axi_mst_r_t   pt_r_o,
     output logic                      pt_r_valid_o,
+    output skf_pkg::skf_axi_mst_r_t   refill_r_o,
+    output logic                      refill_r_valid_o,
     // write sources
     input  skf_pkg::skf_axi_mst_ax_t  commit_aw_i,
     input  logic                      commit_aw_valid_i,
@@ -60,7 +65,8 @@ module skf_mst_arb #(
   localparam int unsigned PoolRead = cfg_field(Cfg, CfgRdPoolRead);
   localparam int unsigned PoolWrite = cfg_field(Cfg, CfgRdPoolWrite);
   localparam int unsigned PoolPt = cfg_field(Cfg, CfgRdPoolPt);
-  localparam int unsigned PoolShared = RdCredits - PoolRead - PoolWrite - PoolPt;
+  localparam int unsigned PoolRefill = cfg_field(Cfg, CfgRdPoolRefill);
+  localparam int unsigned PoolShared = RdCredits - PoolRead - PoolWrite - PoolPt - PoolRefill;
   localparam int unsigned CreditW = $clog2(RdCredits + 1);
   localparam int unsigned WrCreditW = $clog2(WrCredits + 1);
 
@@ -70,14 +76,16 @@ module skf_mst_arb #(
     SourceBody,
     SourcePrefetch,
     SourcePt,
+    SourceRefill,
     SourceCount
   } ar_source_e;
 
   // read credit classes
   typedef enum logic [1:0] {
-    PoolClassRead  = 2'd0,
-    PoolClassWrite = 2'd1,
-    PoolClassPt    = 2'd2
+    PoolClassRead   = 2'd0,
+    PoolClassWrite  = 2'd1,
+    PoolClassPt     = 2'd2,
+    PoolClassRefill = 2'd3
   } pool_class_e;
 
   // WRITE FLOOR WINDOW
@@ -108,6 +116,7 @@ module skf_mst_arb #(
   logic [CreditW-1:0] out_read_q;
   logic [CreditW-1:0] out_write_q;
   logic [CreditW-1:0] out_pt_q;
+  logic [CreditW-1:0] out_refill_q;
   logic [CreditW-1:0] shared_used;
   logic shared_free;
   logic [SourceCount-1:0] credit_ok;
@@ -123,19 +132,25 @@ module skf_mst_arb #(
       out_write_q, CreditW'(PoolWrite)
   ) + over_pool(
       out_pt_q, CreditW'(PoolPt)
+  ) + over_pool(
+      out_refill_q, CreditW'(PoolRefill)
   );
   assign shared_free = (shared_used < CreditW'(PoolShared));
   assign credit_ok[SourceHdr] = (out_read_q < CreditW'(PoolRead)) || shared_free;
   assign credit_ok[SourceBody] = credit_ok[SourceHdr];
   assign credit_ok[SourcePrefetch] = (out_write_q < CreditW'(PoolWrite)) || shared_free;
   assign credit_ok[SourcePt] = (out_pt_q < CreditW'(PoolPt)) || shared_free;
+  assign credit_ok[SourceRefill] = (out_refill_q < CreditW'(PoolRefill)) || shared_free;
 
   // AR ARBITRATION
-  // Display reads win unless commit writes are under their floor, then write-side reads win.
+  // Display reads win unless commit writes are under their floor, then write-side reads win. A
+  // ring refill always goes first, because an allocation may wait on it and it is one beat in
+  // eight commits.
   skf_axi_mst_ax_t ar_pick;
   skf_axi_mst_ax_t ar_out_data;
   logic ar_out_ready;
   logic [SourceCount-1:0] ar_request;
+  logic [SourceCount-1:0] refill_request;
   logic [SourceCount-1:0] ar_preferred;
   logic [SourceCount-1:0] ar_arb_request;
   logic [SourceCount-1:0] ar_grant;
@@ -143,12 +158,15 @@ module skf_mst_arb #(
   logic ar_fire;
 
   assign ar_request = {
+    refill_ar_valid_i && credit_ok[SourceRefill],
     pt_ar_valid_i && credit_ok[SourcePt],
     prefetch_ar_valid_i && credit_ok[SourcePrefetch],
     body_ar_valid_i && credit_ok[SourceBody],
     hdr_ar_valid_i && credit_ok[SourceHdr]
   };
-  assign ar_preferred = under_floor ? (ar_request & 4'b0100) : (ar_request & 4'b0011);
+  assign refill_request = ar_request & (SourceCount'(1) << SourceRefill);
+  assign ar_preferred = (refill_request != '0) ? refill_request :
+      under_floor ? (ar_request & 5'b00100) : (ar_request & 5'b00011);
   assign ar_arb_request = (ar_preferred != '0) ? ar_preferred : ar_request;
 
   skf_rr_arb #(
@@ -178,6 +196,10 @@ module skf_mst_arb #(
         ar_pick     = prefetch_ar_i;
         ar_pick.qos = qos_i.ar_write;
       end
+      ar_grant[SourceRefill]: begin
+        ar_pick     = refill_ar_i;
+        ar_pick.qos = qos_i.ar_write;
+      end
       default: ar_pick = pt_ar_i;
     endcase
   end
@@ -187,6 +209,7 @@ module skf_mst_arb #(
   assign body_ar_ready_o     = ar_out_ready && ar_grant[SourceBody];
   assign prefetch_ar_ready_o = ar_out_ready && ar_grant[SourcePrefetch];
   assign pt_ar_ready_o       = ar_out_ready && ar_grant[SourcePt];
+  assign refill_ar_ready_o   = ar_out_ready && ar_grant[SourceRefill];
 
   skf_fifo #(
       .data_t(skf_axi_mst_ax_t),
@@ -210,6 +233,7 @@ module skf_mst_arb #(
   skf_axi_mst_r_t r_q;
   logic r_valid_q;
   skf_id_class_e r_class;
+  logic r_refill;
   logic r_last_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,6 +256,7 @@ module skf_mst_arb #(
 
   assign r_id = r_q.id;
   assign r_class = skf_id_class_e'(r_id[MST_ID_W-1-:ID_CLASS_W]);
+  assign r_refill = (r_class == ID_WRP) && (r_id[ID_INDEX_W-1:0] == REFILL_READ_INDEX);
   assign r_last_fire = r_valid_q && r_q.last;
 
   assign hdr_r_o = r_q;
@@ -241,9 +266,11 @@ module skf_mst_arb #(
   assign body_o.data = r_q.data;
   assign body_valid_o = r_valid_q && (r_class == ID_BODY);
   assign prefetch_r_o = r_q;
-  assign prefetch_r_valid_o = r_valid_q && (r_class == ID_WRP);
+  assign prefetch_r_valid_o = r_valid_q && (r_class == ID_WRP) && !r_refill;
   assign pt_r_o = r_q;
   assign pt_r_valid_o = r_valid_q && (r_class == ID_PT);
+  assign refill_r_o = r_q;
+  assign refill_r_valid_o = r_valid_q && r_refill;
   assign rd_err_o = body_valid_o && r_q.resp[1];
 
   // READ CREDIT COUNTERS
@@ -253,23 +280,29 @@ module skf_mst_arb #(
   logic [CreditW-1:0] write_dec;
   logic [CreditW-1:0] pt_inc;
   logic [CreditW-1:0] pt_dec;
+  logic [CreditW-1:0] refill_inc;
+  logic [CreditW-1:0] refill_dec;
 
   assign read_inc = CreditW'(ar_fire && (ar_grant[SourceHdr] || ar_grant[SourceBody]));
   assign write_inc = CreditW'(ar_fire && ar_grant[SourcePrefetch]);
   assign pt_inc = CreditW'(ar_fire && ar_grant[SourcePt]);
+  assign refill_inc = CreditW'(ar_fire && ar_grant[SourceRefill]);
   assign read_dec = CreditW'(r_last_fire && ((r_class == ID_HDR) || (r_class == ID_BODY)));
-  assign write_dec = CreditW'(r_last_fire && (r_class == ID_WRP));
+  assign write_dec = CreditW'(r_last_fire && (r_class == ID_WRP) && !r_refill);
   assign pt_dec = CreditW'(r_last_fire && (r_class == ID_PT));
+  assign refill_dec = CreditW'(r_last_fire && r_refill);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_read_q  <= '0;
-      out_write_q <= '0;
-      out_pt_q    <= '0;
+      out_read_q   <= '0;
+      out_write_q  <= '0;
+      out_pt_q     <= '0;
+      out_refill_q <= '0;
     end else begin
-      out_read_q  <= out_read_q + read_inc - read_dec;
-      out_write_q <= out_write_q + write_inc - write_dec;
-      out_pt_q    <= out_pt_q + pt_inc - pt_dec;
+      out_read_q   <= out_read_q + read_inc - read_dec;
+      out_write_q  <= out_write_q + write_inc - write_dec;
+      out_pt_q     <= out_pt_q + pt_inc - pt_dec;
+      out_refill_q <= out_refill_q + refill_inc - refill_dec;
     end
   end
 
@@ -440,6 +473,7 @@ module skf_mst_arb #(
 
   // STATUS
   assign idle_o = (out_read_q == '0) && (out_write_q == '0) && (out_pt_q == '0) &&
+      (out_refill_q == '0) &&
       (out_aw_q == '0) && !mst_req_o.ar_valid && !mst_req_o.aw_valid && !mst_req_o.w_valid &&
       !order_valid && !pt_b_valid_o && !r_valid_q && !b_valid_q;
 
@@ -447,13 +481,13 @@ module skf_mst_arb #(
   // ASSERTIONS
   a_read_credits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (out_read_q + out_write_q + out_pt_q) <= CreditW'(RdCredits));
+                   (out_read_q + out_write_q + out_pt_q + out_refill_q) <= CreditW'(RdCredits));
   a_write_credits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_aw_q <= WrCreditW'(WrCredits));
   a_no_stray_r :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   r_last_fire |-> (read_dec | write_dec | pt_dec) != '0 &&
-                   (out_read_q + out_write_q + out_pt_q) != '0);
+                   r_last_fire |-> (read_dec | write_dec | pt_dec | refill_dec) != '0 &&
+                   (out_read_q + out_write_q + out_pt_q + out_refill_q) != '0);
   a_no_stray_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> out_aw_q != '0);
   a_b_class :
@@ -461,6 +495,9 @@ module skf_mst_arb #(
                    b_valid_q |-> commit_b_valid_o || pt_b_push);
   a_pt_b_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pt_b_push |-> pt_b_space);
+  a_refill_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_refill_q <= CreditW'(PoolRefill + PoolShared));
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    mst_req_o.ar_valid && !mst_rsp_i.ar_ready |=> $stable(

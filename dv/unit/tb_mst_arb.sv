@@ -1,4 +1,4 @@
-// Unit testbench of skf_mst_arb: AR priority and AWQOS under the write floor, and the read credits.
+// Unit testbench of skf_mst_arb: AR priority and AWQOS under the write floor, the read credits and ring refills.
 `timescale 1ns / 1ps
 module tb_mst_arb;
   import skf_pkg::*;
@@ -8,18 +8,20 @@ module tb_mst_arb;
   localparam int PoolRead = cfg_field(Cfg, CfgRdPoolRead);
   localparam int PoolWrite = cfg_field(Cfg, CfgRdPoolWrite);
   localparam int PoolPt = cfg_field(Cfg, CfgRdPoolPt);
-  localparam int PoolShared = RdCredits - PoolRead - PoolWrite - PoolPt;
-  localparam int NumSource = 4;
+  localparam int PoolRefill = cfg_field(Cfg, CfgRdPoolRefill);
+  localparam int PoolShared = RdCredits - PoolRead - PoolWrite - PoolPt - PoolRefill;
+  localparam int NumSource = 5;
   localparam int Watchdog = 20000;
   localparam logic [3:0] ClientQos = 4'hd;
   localparam int FloorWindow = 16;
   localparam int CommitWrites = 120;
 
-  // AR sources, in the order of the ID classes
+  // AR sources, in the order of the ID classes, and ring refills
   localparam int Hdr = 0;
   localparam int Body = 1;
   localparam int Wrp = 2;
   localparam int Pt = 3;
+  localparam int Refill = 4;
 
   logic clk;
   logic rst_n;
@@ -41,6 +43,8 @@ module tb_mst_arb;
   logic prefetch_r_valid;
   skf_axi_mst_r_t pt_r;
   logic pt_r_valid;
+  skf_axi_mst_r_t refill_r;
+  logic refill_r_valid;
   skf_axi_mst_ax_t commit_aw;
   logic commit_aw_valid;
   logic commit_aw_ready;
@@ -76,6 +80,9 @@ module tb_mst_arb;
       .pt_ar_i            (src_ar[Pt]),
       .pt_ar_valid_i      (src_valid[Pt]),
       .pt_ar_ready_o      (src_ready[Pt]),
+      .refill_ar_i        (src_ar[Refill]),
+      .refill_ar_valid_i  (src_valid[Refill]),
+      .refill_ar_ready_o  (src_ready[Refill]),
       .hdr_r_o            (hdr_r),
       .hdr_r_valid_o      (hdr_r_valid),
       .body_o             (body_r),
@@ -84,6 +91,8 @@ module tb_mst_arb;
       .prefetch_r_valid_o (prefetch_r_valid),
       .pt_r_o             (pt_r),
       .pt_r_valid_o       (pt_r_valid),
+      .refill_r_o         (refill_r),
+      .refill_r_valid_o   (refill_r_valid),
       .commit_aw_i        (commit_aw),
       .commit_aw_valid_i  (commit_aw_valid),
       .commit_aw_ready_o  (commit_aw_ready),
@@ -123,21 +132,35 @@ module tb_mst_arb;
   // SOURCES
   // Each source offers requests until it has sent its limit, one single-beat read each.
   int limit[NumSource];
-  int sent[NumSource];
+  int sent [NumSource];
 
   function automatic skf_id_class_e source_class(input int source);
     case (source)
       Hdr: return ID_HDR;
       Body: return ID_BODY;
-      Wrp: return ID_WRP;
+      Wrp, Refill: return ID_WRP;
       default: return ID_PT;
     endcase
+  endfunction
+
+  // Write-side prefetch indices keep bit 3 clear, as {0, kind, buffer} does.
+  function automatic logic [MST_ID_W-1:0] source_id(input int source, input int count);
+    case (source)
+      Refill: return mst_id(ID_WRP, REFILL_READ_INDEX);
+      Wrp: return mst_id(ID_WRP, ID_INDEX_W'(count % 8));
+      default: return mst_id(source_class(source), ID_INDEX_W'(count));
+    endcase
+  endfunction
+
+  function automatic int id_source(input logic [MST_ID_W-1:0] id);
+    if (id == mst_id(ID_WRP, REFILL_READ_INDEX)) return Refill;
+    return int'(id[MST_ID_W-1-:ID_CLASS_W]);
   endfunction
 
   always_comb begin
     for (int source = 0; source < NumSource; source++) begin
       src_ar[source]       = '0;
-      src_ar[source].id    = mst_id(source_class(source), ID_INDEX_W'(sent[source]));
+      src_ar[source].id    = source_id(source, sent[source]);
       src_ar[source].addr  = (ADDR_W'(source + 1) << 24) + (ADDR_W'(sent[source]) << 5);
       src_ar[source].size  = 3'(BEAT_SHIFT);
       src_ar[source].burst = BURST_INCR;
@@ -155,9 +178,9 @@ module tb_mst_arb;
 
   // COMMIT WRITES
   // Single-beat writes. The W beat of a write is offered once its AW has been granted.
-  int aw_limit;
-  int aw_granted;
-  int w_sent;
+  int   aw_limit;
+  int   aw_granted;
+  int   w_sent;
   logic w_enable;
 
   always_comb begin
@@ -205,12 +228,12 @@ module tb_mst_arb;
     if (rst_n && mst_req.ar_valid && mst_rsp.ar_ready) begin
       int source;
       logic [3:0] want_qos;
-      source = int'(mst_req.ar.id[MST_ID_W-1-:ID_CLASS_W]);
+      source = id_source(mst_req.ar.id);
       order.push_back(source);
       issued[source]++;
       case (source)
         Hdr, Body: want_qos = qos.ar_display;
-        Wrp: want_qos = qos.ar_write;
+        Wrp, Refill: want_qos = qos.ar_write;
         default: want_qos = ClientQos;
       endcase
       if (mst_req.ar.qos != want_qos) begin
@@ -230,7 +253,7 @@ module tb_mst_arb;
     returned[source]++;
     @(negedge clk);
     mst_rsp.r_valid = 1'b1;
-    mst_rsp.r.id    = mst_id(source_class(source), '0);
+    mst_rsp.r.id    = source_id(source, 0);
     mst_rsp.r.data  = '0;
     mst_rsp.r.resp  = RESP_OKAY;
     mst_rsp.r.last  = 1'b1;
@@ -238,14 +261,49 @@ module tb_mst_arb;
     mst_rsp.r_valid = 1'b0;
   endtask
 
+  // R ROUTING MONITOR
+  // Every R beat reaches exactly one sink, the one of its source.
+  int routed[NumSource];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (int'(hdr_r_valid) + int'(body_r_valid) + int'(prefetch_r_valid) + int'(pt_r_valid) +
+          int'(refill_r_valid) > 1) begin
+        fail("R beat routed to several sinks");
+      end
+      if (hdr_r_valid) routed[Hdr]++;
+      if (body_r_valid) routed[Body]++;
+      if (prefetch_r_valid) routed[Wrp]++;
+      if (pt_r_valid) routed[Pt]++;
+      if (refill_r_valid) begin
+        routed[Refill]++;
+        if (refill_r.id != mst_id(ID_WRP, REFILL_READ_INDEX)) fail("refill sink got another ID");
+      end
+    end
+  end
+
+  task automatic check_routing();
+    for (int source = 0; source < NumSource; source++) begin
+      if (routed[source] != returned[source]) begin
+        fail($sformatf(
+             "source %0d: %0d R beats returned, %0d routed to its sink",
+             source,
+             returned[source],
+             routed[source]
+             ));
+      end
+    end
+  endtask
+
   task automatic start_case(input logic [15:0] floor_beats,
                             input logic [15:0] floor_window = 16'h0400);
     rst_n = 1'b0;
     for (int source = 0; source < NumSource; source++) begin
-      limit[source]  = 0;
-      sent[source]   = 0;
+      limit[source] = 0;
+      sent[source] = 0;
       issued[source] = 0;
       returned[source] = 0;
+      routed[source] = 0;
     end
     order.delete();
     aw_limit   = 0;
@@ -261,10 +319,10 @@ module tb_mst_arb;
     qos.aw_urgent    = 4'hc;
     qos.aw_commit    = 4'h3;
     qos.ar_display   = 4'h8;
-    mst_rsp = '0;
+    mst_rsp          = '0;
     mst_rsp.ar_ready = 1'b1;
     mst_rsp.aw_ready = 1'b1;
-    mst_rsp.w_ready = 1'b1;
+    mst_rsp.w_ready  = 1'b1;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -276,15 +334,15 @@ module tb_mst_arb;
   endtask
 
   function automatic int total_issued();
-    return issued[Hdr] + issued[Body] + issued[Wrp] + issued[Pt];
+    return issued[Hdr] + issued[Body] + issued[Wrp] + issued[Pt] + issued[Refill];
   endfunction
 
   function automatic int total_returned();
-    return returned[Hdr] + returned[Body] + returned[Wrp] + returned[Pt];
+    return returned[Hdr] + returned[Body] + returned[Wrp] + returned[Pt] + returned[Refill];
   endfunction
 
   function automatic int total_limit();
-    return limit[Hdr] + limit[Body] + limit[Wrp] + limit[Pt];
+    return limit[Hdr] + limit[Body] + limit[Wrp] + limit[Pt] + limit[Refill];
   endfunction
 
   // CASES
@@ -292,7 +350,7 @@ module tb_mst_arb;
   task automatic display_priority();
     int seen_other;
     start_case(16'd0);
-    for (int source = 0; source < NumSource; source++) limit[source] = 4;
+    for (int source = Hdr; source <= Pt; source++) limit[source] = 4;
     settle();
     if (total_issued() != 16) fail($sformatf("floor off: %0d of 16 ARs issued", total_issued()));
     seen_other = 0;
@@ -305,7 +363,7 @@ module tb_mst_arb;
   // Under the floor, write-side reads win.
   task automatic write_priority();
     start_case(16'd8);
-    for (int source = 0; source < NumSource; source++) limit[source] = 4;
+    for (int source = Hdr; source <= Pt; source++) limit[source] = 4;
     settle();
     if (total_issued() != 16) fail($sformatf("floor on: %0d of 16 ARs issued", total_issued()));
     for (int index = 0; index < 4 && index < order.size(); index++) begin
@@ -351,8 +409,8 @@ module tb_mst_arb;
     limit[Hdr] = RdCredits;
     settle();
     if (issued[Hdr] != PoolRead + PoolShared) begin
-      fail($sformatf("%0d header reads outstanding, expected %0d", issued[Hdr],
-                     PoolRead + PoolShared));
+      fail($sformatf(
+           "%0d header reads outstanding, expected %0d", issued[Hdr], PoolRead + PoolShared));
     end
 
     limit[Body] = 2;
@@ -368,7 +426,10 @@ module tb_mst_arb;
     if (issued[Pt] != PoolPt) begin
       fail($sformatf("%0d pass-through reads outstanding, expected %0d", issued[Pt], PoolPt));
     end
-    if (total_issued() != RdCredits) fail($sformatf("%0d reads outstanding", total_issued()));
+    // the refill credit stays reserved
+    if (total_issued() != RdCredits - PoolRefill) begin
+      fail($sformatf("%0d reads outstanding", total_issued()));
+    end
 
     // a returned read frees a credit of its own class
     return_read(Wrp);
@@ -391,6 +452,60 @@ module tb_mst_arb;
     end
     repeat (8) @(posedge clk);
     if (!idle) fail("not idle with every read returned");
+    check_routing();
+  endtask
+
+  // Return every read, then the arbiter must be idle with each beat at its own sink.
+  task automatic drain();
+    while (total_issued() < total_limit() || total_returned() < total_issued()) begin
+      for (int source = 0; source < NumSource; source++) begin
+        if (returned[source] < issued[source]) return_read(source);
+      end
+      repeat (4) @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+    if (!idle) fail("not idle with every read returned");
+    check_routing();
+  endtask
+
+  // Ring refills keep their own credit when every other read credit is taken, go ahead of display
+  // reads, and their data goes to the refill sink only.
+  task automatic refill_source();
+    start_case(16'd0);
+    limit[Hdr] = 4;
+    limit[Body] = 4;
+    limit[Refill] = 1;
+    settle();
+    if (order.size() == 0 || order[0] != Refill) fail("refill did not go first");
+    if (issued[Refill] != 1) fail($sformatf("%0d refills issued", issued[Refill]));
+    drain();
+
+    // take every other credit, then ask for more refills than are reserved
+    start_case(16'd0);
+    limit[Hdr] = RdCredits;
+    limit[Wrp] = PoolWrite;
+    limit[Pt]  = PoolPt;
+    settle();
+    if (total_issued() != RdCredits - PoolRefill) begin
+      fail($sformatf("%0d reads outstanding before refills", total_issued()));
+    end
+    limit[Refill] = PoolRefill + 1;
+    settle();
+    if (issued[Refill] != PoolRefill) begin
+      fail($sformatf("%0d refills outstanding, expected %0d", issued[Refill], PoolRefill));
+    end
+
+    // a returned refill frees its own credit only
+    return_read(Refill);
+    settle();
+    if (issued[Refill] != PoolRefill + 1) fail("refill credit not returned");
+    if (total_issued() - total_returned() != RdCredits)
+      fail("refill credit taken by another source");
+    return_read(Wrp);
+    settle();
+    if (issued[Refill] != PoolRefill + 1) fail("write-side credit went to a refill");
+
+    drain();
   endtask
 
   initial begin
@@ -403,6 +518,7 @@ module tb_mst_arb;
     write_priority();
     floor_window();
     credit_pools();
+    refill_source();
     if (failures != 0) $fatal(1, "FAIL tb_mst_arb %0d errors", failures);
     $display("PASS tb_mst_arb (%0d cycles)", cycle);
     $finish;
