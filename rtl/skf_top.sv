@@ -59,6 +59,10 @@ module skf_top #(
   logic rd_buf_idle;
   logic arb_idle;
   logic arb_rd_err;
+  logic engine_wr_err;
+  logic pool_idle;
+  logic pool_rd_err;
+  logic pool_wr_err;
 
   // WRITE PATH NETS
   skf_axi_slv_b_t slv_b;
@@ -106,6 +110,28 @@ module skf_top #(
   logic war_busy_buf;
   skf_hdr_update_t hdr_update;
   logic hdr_update_valid;
+
+  // BODY POOL NETS
+  skf_pool_cfg_t pool_cfg;
+  skf_pool_load_t pool_load;
+  logic pool_load_valid;
+  logic [NUM_CLASSES-1:0][RING_PTR_W-1:0] pool_head;
+  logic [NUM_CLASSES-1:0][RING_PTR_W-1:0] pool_tail;
+  skf_pool_event_t pool_event;
+  skf_pool_log_t pool_log;
+  logic pool_log_valid;
+  skf_alloc_req_t alloc;
+  logic alloc_valid;
+  logic alloc_ready;
+  skf_alloc_rsp_t alloc_rsp;
+  skf_free_req_t free;
+  logic free_valid;
+  logic free_ready;
+  skf_free_write_t free_wr;
+  logic free_wr_valid;
+  logic free_wr_ready;
+  logic [1:0] free_b_resp;
+  logic free_b_valid;
 
   // READ PATH NETS
   skf_piece_t piece;
@@ -163,12 +189,18 @@ module skf_top #(
   skf_axi_mst_b_t pt_b;
   logic pt_b_valid;
   logic pt_b_ready;
+  skf_axi_mst_ax_t refill_ar;
+  logic refill_ar_valid;
+  logic refill_ar_ready;
+  skf_axi_mst_r_t refill_r;
+  logic refill_r_valid;
 
   // STATUS COMBINING
   assign idle = wr_front_idle && sig_cache_idle && xform_idle && pack_idle && engine_idle &&
-      rd_front_idle && hdr_cache_idle && dec_idle && rd_buf_idle && arb_idle;
+      rd_front_idle && hdr_cache_idle && dec_idle && rd_buf_idle && arb_idle && pool_idle;
   assign illegal = wr_front_illegal || rd_front_illegal;
-  assign rd_error = sig_cache_rd_err || hdr_cache_rd_err || arb_rd_err;
+  assign rd_error = sig_cache_rd_err || hdr_cache_rd_err || arb_rd_err || pool_rd_err;
+  assign wr_error = engine_wr_err || pool_wr_err;
 
   // PORT MAPPING
   assign slv_rsp_o.b = slv_b;
@@ -179,26 +211,34 @@ module skf_top #(
   skf_regs #(
       .Cfg(Cfg)
   ) u_regs (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .apb_req_i      (apb_req_i),
-      .apb_rsp_o      (apb_rsp),
-      .irq_o          (irq_o),
-      .desc_o         (desc),
-      .hold_o         (hold),
-      .close_all_o    (close_all),
-      .flush_o        (flush),
-      .flush_mask_o   (flush_mask),
-      .qos_o          (qos),
-      .fetch_lead_o   (fetch_lead),
-      .idle_i         (idle),
-      .count_i        (count_event),
-      .count_valid_i  (count_event_valid),
-      .hdr_err_i      (hdr_error),
-      .hdr_err_valid_i(hdr_error_valid),
-      .wr_err_i       (wr_error),
-      .rd_err_i       (rd_error),
-      .illegal_i      (illegal)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .apb_req_i        (apb_req_i),
+      .apb_rsp_o        (apb_rsp),
+      .irq_o            (irq_o),
+      .desc_o           (desc),
+      .hold_o           (hold),
+      .close_all_o      (close_all),
+      .flush_o          (flush),
+      .flush_mask_o     (flush_mask),
+      .qos_o            (qos),
+      .fetch_lead_o     (fetch_lead),
+      .idle_i           (idle),
+      .count_i          (count_event),
+      .count_valid_i    (count_event_valid),
+      .hdr_err_i        (hdr_error),
+      .hdr_err_valid_i  (hdr_error_valid),
+      .wr_err_i         (wr_error),
+      .rd_err_i         (rd_error),
+      .illegal_i        (illegal),
+      .pool_cfg_o       (pool_cfg),
+      .pool_load_o      (pool_load),
+      .pool_load_valid_o(pool_load_valid),
+      .pool_head_i      (pool_head),
+      .pool_tail_i      (pool_tail),
+      .pool_event_i     (pool_event),
+      .pool_log_i       (pool_log),
+      .pool_log_valid_i (pool_log_valid)
   );
 
   // WRITE PATH
@@ -321,7 +361,12 @@ module skf_top #(
       .merge_req_ready_i     (merge_req_ready),
       .commit_req_o          (commit_req),
       .commit_req_valid_o    (commit_req_valid),
-      .commit_req_ready_i    (commit_req_ready)
+      .commit_req_ready_i    (commit_req_ready),
+      .pool_cfg_i            (pool_cfg),
+      .alloc_o               (alloc),
+      .alloc_valid_o         (alloc_valid),
+      .alloc_ready_i         (alloc_ready),
+      .alloc_rsp_i           (alloc_rsp)
   );
 
   skf_wr_engine #(
@@ -357,8 +402,53 @@ module skf_top #(
       .hdr_update_valid_o(hdr_update_valid),
       .count_o           (count_event),
       .count_valid_o     (count_event_valid),
-      .wr_err_o          (wr_error),
-      .idle_o            (engine_idle)
+      .wr_err_o          (engine_wr_err),
+      .idle_o            (engine_idle),
+      .free_o            (free),
+      .free_valid_o      (free_valid),
+      .free_ready_i      (free_ready),
+      .free_wr_i         (free_wr),
+      .free_wr_valid_i   (free_wr_valid),
+      .free_wr_ready_o   (free_wr_ready),
+      .free_b_resp_o     (free_b_resp),
+      .free_b_valid_o    (free_b_valid),
+      .pool_log_o        (pool_log),
+      .pool_log_valid_o  (pool_log_valid)
+  );
+
+  // BODY POOL
+  skf_pool #(
+      .Cfg(Cfg)
+  ) u_pool (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (pool_cfg),
+      .load_i           (pool_load),
+      .load_valid_i     (pool_load_valid),
+      .hold_i           (hold),
+      .head_o           (pool_head),
+      .tail_o           (pool_tail),
+      .event_o          (pool_event),
+      .rd_err_o         (pool_rd_err),
+      .wr_err_o         (pool_wr_err),
+      .idle_o           (pool_idle),
+      .alloc_i          (alloc),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_ready_o    (alloc_ready),
+      .alloc_rsp_o      (alloc_rsp),
+      .free_i           (free),
+      .free_valid_i     (free_valid),
+      .free_ready_o     (free_ready),
+      .free_wr_o        (free_wr),
+      .free_wr_valid_o  (free_wr_valid),
+      .free_wr_ready_i  (free_wr_ready),
+      .free_b_resp_i    (free_b_resp),
+      .free_b_valid_i   (free_b_valid),
+      .refill_ar_o      (refill_ar),
+      .refill_ar_valid_o(refill_ar_valid),
+      .refill_ar_ready_i(refill_ar_ready),
+      .refill_r_i       (refill_r),
+      .refill_r_valid_i (refill_r_valid)
   );
 
   // READ PATH
@@ -431,7 +521,8 @@ module skf_top #(
       .body_pop_i        (body_pop),
       .dec_beat_i        (dec_write_valid),
       .hdr_update_i      (hdr_update),
-      .hdr_update_valid_i(hdr_update_valid)
+      .hdr_update_valid_i(hdr_update_valid),
+      .pool_cfg_i        (pool_cfg)
   );
 
   skf_dec #(
@@ -508,6 +599,9 @@ module skf_top #(
       .pt_ar_i            (pt_ar),
       .pt_ar_valid_i      (pt_ar_valid),
       .pt_ar_ready_o      (pt_ar_ready),
+      .refill_ar_i        (refill_ar),
+      .refill_ar_valid_i  (refill_ar_valid),
+      .refill_ar_ready_o  (refill_ar_ready),
       .hdr_r_o            (hdr_r),
       .hdr_r_valid_o      (hdr_r_valid),
       .body_o             (body_beat),
@@ -516,6 +610,8 @@ module skf_top #(
       .prefetch_r_valid_o (prefetch_r_valid),
       .pt_r_o             (pt_r),
       .pt_r_valid_o       (pt_r_valid),
+      .refill_r_o         (refill_r),
+      .refill_r_valid_o   (refill_r_valid),
       .commit_aw_i        (commit_aw),
       .commit_aw_valid_i  (commit_aw_valid),
       .commit_aw_ready_o  (commit_aw_ready),
