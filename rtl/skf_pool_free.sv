@@ -36,11 +36,11 @@ module skf_pool_free #(
   typedef logic [RING_PTR_W-1:0] ptr_t;
   typedef logic [EntryW-1:0] entry_t;
 
-  // Frees in flight, in issue order
+  // Frees in flight, in issue order. The write is kept whole, so a retry needs no address add.
   typedef struct packed {
     skf_class_t block_class;
     ptr_t ptr;
-    logic [BLOCK_OFS_W-1:0] offset;
+    skf_free_write_t write;
   } free_entry_t;
 
   // RING GEOMETRY
@@ -178,7 +178,11 @@ module skf_pool_free #(
   logic retry_go;
   logic write_load;
   entry_t write_entry;
+  skf_free_write_t request_write;
+  // A retry takes only the write of its entry.
+  // verilator lint_off UNUSEDSIGNAL
   free_entry_t retry_entry;
+  // verilator lint_on UNUSEDSIGNAL
   logic b_order_ready;
   entry_t b_entry;
   logic b_entry_valid;
@@ -187,6 +191,8 @@ module skf_pool_free #(
   assign retry_entry = flight_q[retry_pick];
   assign write_load = retry_go || request_issue;
   assign write_entry = retry_go ? retry_pick : alloc_ptr_q;
+  assign request_write.addr = entry_addr(request_base, request_mask, request_ptr);
+  assign request_write.offset = request_q.block.offset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,15 +200,7 @@ module skf_pool_free #(
       write_q       <= '0;
     end else if (write_load) begin
       write_valid_q <= 1'b1;
-      if (retry_go) begin
-        write_q.addr <= entry_addr(
-            ring_i[retry_entry.block_class].base, ptr_mask[retry_entry.block_class], retry_entry.ptr
-        );
-        write_q.offset <= retry_entry.offset;
-      end else begin
-        write_q.addr   <= entry_addr(request_base, request_mask, request_ptr);
-        write_q.offset <= request_q.block.offset;
-      end
+      write_q       <= retry_go ? retry_entry.write : request_write;
     end else if (free_wr_ready_i) begin
       write_valid_q <= 1'b0;
     end
@@ -233,12 +231,13 @@ module skf_pool_free #(
   logic b_okay;
   logic b_second_error;
   logic retire;
-  // The offset of a retiring entry is not needed.
+  // The write of a retiring entry is not needed.
   // verilator lint_off UNUSEDSIGNAL
   free_entry_t retire_entry;
   // verilator lint_on UNUSEDSIGNAL
   skf_class_t retire_class;
   ptr_t retire_ptr;
+  logic retire_held;
   logic retire_leak;
   logic retire_advance;
 
@@ -249,7 +248,14 @@ module skf_pool_free #(
   assign retire_entry = flight_q[retire_ptr_q];
   assign retire_class = retire_entry.block_class;
   assign retire_ptr = retire_entry.ptr;
-  assign retire_leak = retire && (flight_failed_q[retire_ptr_q] || held_q[retire_class]);
+  assign retire_leak = retire && (flight_failed_q[retire_ptr_q] || retire_held);
+
+  always_comb begin
+    retire_held = 1'b0;
+    for (int block_class = 0; block_class < NUM_CLASSES; block_class++) begin
+      if (retire_class == CLASS_W'(block_class)) retire_held = held_q[block_class];
+    end
+  end
   assign retire_advance = retire && !retire_leak;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -290,7 +296,7 @@ module skf_pool_free #(
 
   always_ff @(posedge clk_i) begin
     if (request_issue) begin
-      flight_q[alloc_ptr_q] <= {request_class, request_ptr, request_q.block.offset};
+      flight_q[alloc_ptr_q] <= {request_class, request_ptr, request_write};
     end
   end
 
