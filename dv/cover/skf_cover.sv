@@ -812,4 +812,115 @@ bind skf_regs skf_cover_regs u_cover (
     .count_i      (count_i)
 );
 
+// BODY POOL
+module skf_cover_pool
+  import skf_pkg::*;
+(
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             alloc_fire,
+    input skf_alloc_req_t                   alloc_i,
+    input skf_alloc_rsp_t                   alloc_rsp_o,
+    input logic           [NUM_CLASSES-1:0] wait_q,
+    input logic           [NUM_CLASSES-1:0] discard,
+    input logic           [NUM_CLASSES-1:0] broken_q
+);
+
+  // An allocation waited on a refill if any decision of it found the chosen queue empty.
+  logic waited_q;
+  logic [NUM_CLASSES-1:0] broken_seen_q;
+  logic served;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q      <= 1'b0;
+      broken_seen_q <= '0;
+    end else begin
+      if (alloc_fire) waited_q <= 1'b0;
+      else if (wait_q != '0) waited_q <= 1'b1;
+      broken_seen_q <= broken_q;
+    end
+  end
+
+  assign served = alloc_fire && alloc_rsp_o.ok;
+
+  // allocation outcomes
+  c_alloc_own_class :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  served && (alloc_rsp_o.block.block_class == alloc_i.min_class));
+  c_alloc_larger_class :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  served && (alloc_rsp_o.block.block_class > alloc_i.min_class));
+  c_alloc_after_refill_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) served && waited_q);
+  c_alloc_failed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire && !alloc_rsp_o.ok);
+
+  // ring entries and refills
+  c_bad_entry_discard :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) discard != '0);
+  c_refill_failed_twice :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (broken_q & ~broken_seen_q) != '0);
+
+endmodule
+
+bind skf_pool skf_cover_pool u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .alloc_fire (alloc_fire),
+    .alloc_i    (alloc_i),
+    .alloc_rsp_o(alloc_rsp_o),
+    .wait_q     (wait_q),
+    .discard    (discard),
+    .broken_q   (broken_q)
+);
+
+module skf_cover_pool_free (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic retry_go,
+    input logic retire,
+    input logic retire_failed,
+    input logic retire_leak,
+    input logic request_valid_q,
+    input logic request_leak,
+    input logic request_drop,
+    input logic request_bad_class,
+    input logic request_full,
+    input logic request_held
+);
+
+  c_free_retry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) retry_go);
+  c_held_tail :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) retire && retire_failed);
+
+  // leaks by cause
+  c_leak_ring_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  request_drop && request_full && !request_bad_class && !request_held);
+  c_leak_held_tail_new :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) request_drop && request_held);
+  c_leak_held_tail_in_flight :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) retire_leak && !retire_failed);
+  c_leak_free_leak :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) request_valid_q && request_leak);
+
+endmodule
+
+bind skf_pool_free skf_cover_pool_free u_cover (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .retry_go         (retry_go),
+    .retire           (retire),
+    .retire_failed    (flight_failed_q[retire_ptr_q]),
+    .retire_leak      (retire_leak),
+    .request_valid_q  (request_valid_q),
+    .request_leak     (request_leak),
+    .request_drop     (request_drop),
+    .request_bad_class(request_bad_class),
+    .request_full     (request_full),
+    .request_held     (request_held)
+);
+
 `default_nettype wire
