@@ -391,7 +391,7 @@ package skf_pkg;
     end
     comp_fault = (hdr_sb_fmt(hdr) != sb_fmt) || (hdr.layout != tile_elim) ||
         (hdr.compact != compact) || len_fault ||
-        (tile_elim ? raw_fault : (hdr_delta(hdr) != '0));
+        (tile_elim ? raw_fault : (!compact && hdr_delta(hdr) != '0));
     return hdr.mode[1] || (hdr_region(hdr) == 2'd3) || (!tile_elim && hdr_region(hdr) == 2'd2) ||
         ((hdr.mode == MODE_COMP) && comp_fault);
   endfunction
