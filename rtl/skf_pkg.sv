@@ -499,6 +499,7 @@ package skf_pkg;
   // Ring pointers applied by a FRAME, with the classes whose registers were written since the last
   // one. Pointers count modulo 2^(size_log + 1).
   typedef struct packed {
+    logic pool;  // POOL_BASE or POOL_PAGES written: every prefetched entry is dropped
     logic [NUM_CLASSES-1:0] ring;  // any ring register of the class written
     logic [NUM_CLASSES-1:0] head;
     logic [NUM_CLASSES-1:0] tail;
