@@ -3,8 +3,10 @@ Compressed surface format
 
 A surface is compressed in superblocks (SBs) of 16 tiles of 4x4 pixels. Each SB is stored as a 32-byte header, a
 body slot and 64 bytes of signatures, in three separate buffers. A video surface holds two planes, luma (Y) and
-interleaved chroma (UV), and each plane is cut into SBs of its own. This document fixes every bit of those three
-buffers. Byte order is little-endian throughout, and bit 0 is the least significant bit of a byte or field.
+interleaved chroma (UV), and each plane is cut into SBs of its own. A compacted surface has no body buffer. Its
+bodies lie in blocks of a page pool that all compacted surfaces share. This document fixes every bit of those
+buffers, of the pool's blocks and of its free rings. Byte order is little-endian throughout, and bit 0 is the
+least significant bit of a byte or field.
 
 Pixel formats
 -------------
@@ -274,6 +276,10 @@ the new header lands. With c the client offset of the SB:
 
 For a single-plane surface the slot is at ``body_base + 2*S*k`` or ``body_base + 3*S*k``.
 
+A surface with ``SURF_CFG.compact`` set has no body slot and keeps its bodies in the page pool (see "Compacted
+layout"). On such a surface tile_elim has no effect. Wherever this document speaks of the surface's tile_elim, it
+means the effective bit ``tile_elim && !compact``, so a compacted surface behaves as if tile_elim were clear.
+
 Two-region layout
 ~~~~~~~~~~~~~~~~~
 
@@ -332,6 +338,100 @@ No other tile owns a byte in ``[O_t, O_t + R_t)``, so the bursts touch no live b
 record of a changed tile must fit, that is ``L_t <= R_t`` for a coded record and ``R_t = T`` for a raw one. A coded
 record written into a reservation of T bytes is padded and has its raw bit clear.
 
+Compacted layout
+----------------
+
+A compacted surface stores the body of each SB in a block taken from one pool of 4 KB pages. The pool starts at
+the 4 KB aligned address ``POOL_BASE`` and holds ``POOL_PAGES`` pages. Software carves every page into blocks of
+one class and hands them to the block through one free ring per class. The surface's footprint is then its
+headers, its signatures and the blocks its live headers name.
+
+.. list-table:: Block classes
+   :header-rows: 1
+
+   * - class
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+   * - beats
+     - 2
+     - 4
+     - 6
+     - 8
+     - 12
+     - 16
+     - 24
+     - 32
+     - 48
+     - 64
+   * - bytes
+     - 64
+     - 128
+     - 192
+     - 256
+     - 384
+     - 512
+     - 768
+     - 1024
+     - 1536
+     - 2048
+
+A block is named by its class c and its offset o from ``POOL_BASE`` in 32-byte units. It covers the bytes from
+``POOL_BASE + 32*o`` up to ``POOL_BASE + 32*(o + beats(c))``. A block is good when all of these hold:
+
+* c is at most 9;
+* it lies inside one 4 KB page, that is ``(o mod 128) + beats(c) <= 128``;
+* it ends inside the pool, that is ``o + beats(c) <= 128 * POOL_PAGES``.
+
+Blocks
+~~~~~~
+
+A compressed SB of ``B = ceil(sum(L) / 32)`` body beats belongs to the smallest class of at least B beats. Each
+commit of a compressed SB takes a new block of that class, or of the smallest larger class that has a free block
+when that class has none. The records are packed as in the two-region layout, back to back in tile order from byte
+0 of the block, and a length of exactly T means raw. The body is one burst of exactly B beats at the block's
+address, and the bytes after the last record up to the end of beat B are zero. The bytes of the block after beat B
+are neither written nor read. Because no block crosses a 4 KB boundary, the burst never does either. A solid SB
+has no body and takes no block.
+
+A commit never writes into the block that the header in memory names. The old block returns to its ring only after
+the new header has landed, so the old image stays whole until then, as in the other layouts.
+
+Free rings
+~~~~~~~~~~
+
+Class c has a free ring of 2^n entries of 4 bytes at a 32-byte aligned ring base, with n from 3 to 20
+(``RING_SIZE``). Entry i lies at ``ring base + 4*i``. An entry is a little-endian word whose bits 27:0 hold a block
+offset in 32-byte units. Bits 31:28 are written as zero by the block and ignored when read. The class of the
+block is the class of the ring.
+
+.. list-table:: Ring entry
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 27:0
+     - offset
+     - block offset from ``POOL_BASE`` in 32-byte units
+   * - 31:28
+     - zero
+     - written as zero, ignored
+
+The head and tail pointers count modulo ``2^(n+1)``. A pointer p addresses entry ``p mod 2^n``. The entries from
+head up to, but not including, tail hold the free blocks of the class, ``(tail - head) mod 2^(n+1)`` of them and
+at most 2^n. The ring is empty when head equals tail. The block takes free blocks at head and writes freed blocks at
+tail. A new ring that holds 2^n blocks is programmed with head 0 and tail 2^n. An entry whose block is not good
+under the active ``POOL_PAGES`` is a bad entry. The block discards it as described in "Interface specification",
+section "Page pool".
+
 Signatures
 ----------
 
@@ -385,12 +485,14 @@ The header of the SB with header index j is the 32 bytes at ``hdr_base + 32*j``.
      - 18 to 25
      - colour
      - solid: the bytes of the SB's pixel, zero above the pixel size; compressed: digest in bytes 18 to 21,
-       delta mask in bytes 22 and 23, raw mask in bytes 24 and 25 (bit t for tile t)
+       delta mask in bytes 22 and 23, raw mask in bytes 24 and 25 (bit t for tile t); compacted compressed:
+       digest in bytes 18 to 21, block in bytes 22 to 25
    * - 235:208
      - 26 to 29
      - body_page
      - bits 39:12 of the body base of the surface that wrote it, less twice (two-region) or three times
-       (three-region) the plane offset in pages, modulo 2^28, for an SB of the UV plane
+       (three-region) the plane offset in pages, modulo 2^28, for an SB of the UV plane; bits 39:12 of
+       ``POOL_BASE`` in a compacted header
    * - 236
      - 29
      - region[1]
@@ -399,7 +501,11 @@ The header of the SB with header index j is the 32 bytes at ``hdr_base + 32*j``.
      - 29
      - layout
      - 1 for the three-region layout, the surface's tile_elim when written
-   * - 239:238
+   * - 238
+     - 29
+     - compacted
+     - 1 for the compacted layout, the surface's compact when written
+   * - 239
      - 29
      - reserved
      - written as zero, ignored
@@ -418,10 +524,27 @@ raw mask of zero. Its raw mask is never read, so length T keeps meaning raw and 
 layout reads the same whatever bytes 24 and 25 hold. A three-region header has the layout bit set, region 0 to 2,
 and the masks of "Three-region layout" above.
 
+A compacted header has the compacted bit set, the layout bit clear, region 0 and the page of ``POOL_BASE`` in
+body_page. A compacted compressed header has no delta or raw mask. Its bytes 22 to 25 hold the little-endian word
+of its block, and length T means raw as in the two-region layout.
+
+.. list-table:: Block word, bytes 22 to 25 of a compacted compressed header
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 27:0
+     - block offset from ``POOL_BASE`` in 32-byte units
+   * - 31:28
+     - block class
+
+A compacted solid header is a solid header with the compacted bit set. It names no block.
+
 A solid SB is one whose 256 pixels have identical bytes, the low bits of Y10 and UV10 words included. Its header
 has mode solid and the pixel in colour (as many bytes as the solid pixel bytes of its plane), and no body is
 written. The region field of a solid header is the half or region that a full commit would have written, and its
-layout bit is the surface's tile_elim.
+layout bit is the surface's tile_elim. On a compacted surface the region field of a solid header is 0 and its
+compacted bit is set.
 
 Poisoned header
 ~~~~~~~~~~~~~~~
@@ -431,7 +554,8 @@ check code inverted (0xFFFF instead of 0x0000). The block writes it in place of 
 a body half or region that may be live, when it could not read the old header (see "Interface specification",
 section "Errors"). It fails its check code, so it is fault 1 of the list below, and it names no live byte. An SB
 whose header is poisoned reads as an error until a later commit of the SB writes a good header, and that commit
-puts its body into half or region 0 and is never eliminated.
+puts its body into half or region 0 and is never eliminated. The poisoned header is never written on a compacted
+surface, because a new body goes into a block that no header in memory names.
 
 Header faults
 -------------
@@ -441,16 +565,25 @@ A header read for a display read or for a merge is faulty when any of the follow
 #. the check code differs from the CRC-16 of bytes 0 to 29;
 #. mode is 2 or 3;
 #. mode is compressed, and format differs from the format of the surface's active descriptor, the plane bit
-   differs from the plane of the SB, or the layout bit differs from the surface's tile_elim;
+   differs from the plane of the SB, the layout bit differs from the surface's tile_elim, or the compacted bit
+   differs from the surface's compact;
 #. mode is compressed and a tile length is 0 or greater than T of the SB's plane;
 #. the region field is 3, or it is 2 and the surface's tile_elim is clear (in either mode);
-#. mode is compressed, tile_elim is clear and the delta mask is not zero;
-#. mode is compressed, tile_elim is set and a tile whose length is not T has its raw bit set.
+#. mode is compressed, tile_elim is clear, the compacted bit is clear and the delta mask is not zero;
+#. mode is compressed, tile_elim is set and a tile whose length is not T has its raw bit set;
+#. mode is compressed, the compacted bit is set, and the block class is above 9, the class has fewer beats than
+   ``ceil(sum(L) / 32)``, the block crosses a 4 KB boundary or ends past ``128 * POOL_PAGES`` of the active pool,
+   body_page is not the page of the active ``POOL_BASE``, or the region field is not 0.
 
-The poisoned header is faulty by rule 1 only.
+The poisoned header is faulty by rule 1 only. Rules 3 to 8 use the effective tile_elim of "Body slot", and rule 8
+uses the active pool registers.
 
-Reserved bits, sig_valid, epoch and body_page never make a header faulty, and neither do the plane bit or the layout
-bit of a solid header, or the raw mask of a two-region one. Headers of single-plane surfaces carry a zero plane bit,
-so a compressed header with bit 7 set is faulty for them by rule 3. Any delta mask is legal in the three-region
-layout, sixteen runs included. A body that disagrees with a good header (a width code above n, or records that do
-not fill their lengths) decodes to unspecified bytes with an OKAY response, and never hangs the block.
+Reserved bit 239, sig_valid and epoch never make a header faulty, and body_page does so only in a compacted
+compressed header (rule 8). Neither do the plane, layout or compacted bit of a solid header, or the raw mask of a
+two-region one. Headers of single-plane surfaces carry a zero plane bit, so a compressed header with bit 7 set is
+faulty for them by rule 3. Any delta mask is legal in the three-region layout, sixteen runs included.
+
+Every header that release 1.2 wrote has bit 238 clear, so on a surface with compact clear it is good or faulty
+exactly as before. A solid header of release 1.2 is good on a compacted surface as well, and names no block. A body
+that disagrees with a good header (a width code above n, or records that do not fill their lengths) decodes to
+unspecified bytes with an OKAY response, and never hangs the block.

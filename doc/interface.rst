@@ -1,10 +1,11 @@
 Interface specification
 =======================
 
-Skimmia-FBC sits between its clients (the GPU's render back end and the display reader) and the system
-interconnect. Clients see up to 16 surfaces uncompressed and block-linear on a 256-bit AXI4 slave port. The block
-keeps each surface compressed in memory as a header buffer, a body buffer and a signature buffer, which it reads
-and writes through a 256-bit AXI4 master port. Addresses outside every enabled surface pass through to the master
+Skimmia-FBC sits between its clients (the GPU's render back end and the display reader) and the system interconnect.
+Clients see up to 16 surfaces uncompressed and block-linear on a 256-bit AXI4 slave port. The block keeps each
+surface compressed in memory as a header buffer, a body buffer and a signature buffer, which it reads and writes
+through a 256-bit AXI4 master port. A compacted surface has no body buffer and keeps its bodies in blocks of a page
+pool that all compacted surfaces share. Addresses outside every enabled surface pass through to the master
 unchanged. An APB4 port holds the surface descriptors, commands, counters and interrupt status.
 
 Everything runs on one clock (``clk_i``) with one asynchronous active-low reset (``rst_ni``). The layout of the
@@ -66,6 +67,15 @@ Bus widths are package constants, not parameters.
    * - ``pt_part_beats``
      - 16
      - longest pass-through burst issued on the master
+   * - ``rd_pool_refill``
+     - 1
+     - read credits reserved for ring refill reads (at least 1)
+   * - ``pool_queue``
+     - 16
+     - prefetched ring entries per block class (a multiple of 8)
+   * - ``pool_frees``
+     - 8
+     - ring entry writes of frees in flight
 
 .. list-table:: Type parameters
    :header-rows: 1
@@ -172,6 +182,11 @@ A video surface split into N0 Y SBs and N1 UV SBs needs a header buffer of ``32*
 buffer of ``64*(N0 + N1)`` bytes and a body buffer of ``2*4096*pages`` bytes, or ``3*4096*pages`` bytes with
 tile_elim set. For example, a 256x256 NV12 frame with its Y plane in 16 pages and its UV plane in 8 pages has
 N0 = 256 and N1 = 64, and a body buffer of 196,608 bytes or, with tile_elim, 294,912 bytes.
+
+A compacted surface (``SURF_CFG.compact`` set) needs only its header and signature buffers, of the sizes above. Its
+bodies take blocks of the page pool (see "Page pool"), and SURF_BODY is not used. For example, a 256x256 RGBA8
+surface of 64 pages needs a header buffer of 8,192 bytes and a signature buffer of 16,384 bytes, and its bodies take
+no block for a solid SB and otherwise between 128 bytes (class 1) and 1,024 bytes (class 7) per SB.
 
 A surface whose index is ``num_surf`` or more is treated as disabled, so its client range passes through.
 
@@ -288,6 +303,11 @@ bufferable) and AxPROT 0, except for pass-through, which keeps the client's attr
      - commit writes of poisoned header, body or tile bursts, signatures and header
      - 1, body beats or beats of each tile, 1 or 2, 1
      - commit AWQOS, or urgent AWQOS under the write floor
+   * - 1
+     - 0x18
+     - ring entry write of a free (compacted surfaces), and its one retry
+     - 1
+     - commit AWQOS, or urgent AWQOS under the write floor
    * - 2
      - 0x20 to 0x23 (assembly buffer)
      - old signature read when a buffer is allocated
@@ -296,6 +316,11 @@ bufferable) and AxPROT 0, except for pass-through, which keeps the client's attr
    * - 2
      - 0x24 to 0x27 (assembly buffer)
      - old header read when a buffer is allocated, and its one retry
+     - 1
+     - write-side ARQOS
+   * - 2
+     - 0x28
+     - ring refill read (compacted surfaces), and its one retry
      - 1
      - write-side ARQOS
    * - 3
@@ -310,8 +335,11 @@ bufferable) and AxPROT 0, except for pass-through, which keeps the client's attr
      - client AWQOS
 
 Body reads share one ID, and so do pass-through reads, so memory returns each of the two in the order they were
-requested. The block keeps at most ``rd_credits`` reads (32) and ``wr_credits`` writes (16) outstanding on the
-master. RREADY and BREADY are tied high.
+requested. Ring entry writes share ID 0x18, so their B responses return in the order of their AWs. A ring entry
+write is a single beat whose WSTRB is set on the four bytes of its entry only, and it counts as a commit write for
+the write floor. Ring refill reads have ``rd_pool_refill`` (1) of the read credits reserved, so client reads can't
+hold up an allocation. The block keeps at most ``rd_credits`` reads (32) and ``wr_credits`` writes (16)
+outstanding on the master. RREADY and BREADY are tied high.
 
 Commit order
 ~~~~~~~~~~~~
@@ -340,6 +368,9 @@ responses of the earlier ones, and the header only after all their B have return
 The first of these writes (the poisoned header, the body, the first tile burst, or the signatures of a solid SB)
 also waits until no read of the SB is registered. A read is registered for an SB once it has stopped waiting for the
 earlier writes of that SB (see "Requests that meet"), and stays registered until the SB has been decoded for it.
+
+On a compacted surface a commit also takes a block for its body and frees the old block after its header, as
+"Page pool" describes. It never writes the poisoned header.
 
 Two commits of one SB are not in flight together. The old header and signature reads of a younger write of SB X
 are issued only after the older commit of X has retired (its header B returned, or its last B after an error), so
@@ -400,7 +431,7 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - W1C
      - 0
      - bit 0 RD_HDR_ERR, bit 1 MERGE_HDR_ERR, bit 2 MST_WR_ERR, bit 3 MST_RD_ERR, bit 4 ILLEGAL, bit 5
-       FRAME_DONE
+       FRAME_DONE, bit 6 POOL_EMPTY, bit 7 POOL_ERR
    * - 0x014
      - IRQ_ENABLE
      - RW
@@ -426,11 +457,31 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - RW
      - 0x40
      - [7:0] decoder cycles of queued work within which a body AR may be issued
+   * - 0x028
+     - POOL_BASE
+     - RW shadow
+     - 0
+     - [27:0] pool base, address bits 39:12
+   * - 0x02C
+     - POOL_PAGES
+     - RW shadow
+     - 0
+     - [21:0] pool size in 4 KB pages (at most 2^21)
+   * - 0x030
+     - POOL_LEAK
+     - RO
+     - 0
+     - blocks leaked
+   * - 0x034
+     - POOL_LOG
+     - RO
+     - 0
+     - [19:0] header index j of the SB, [27:24] surface, [29:28] cause, bit 31 valid
    * - 0x100 + 0x20*s
      - SURF_CFG(s)
      - RW shadow
      - 0
-     - bit 0 enable, bits 3:1 format, bit 4 elim_en, bit 5 tile_elim
+     - bit 0 enable, bits 3:1 format, bit 4 elim_en, bit 5 tile_elim, bit 6 compact
    * - 0x104 + 0x20*s
      - SURF_BASE(s)
      - RW shadow
@@ -486,9 +537,35 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - RO
      - 0
      - tiles that partial commits left unwritten
+   * - 0x600 + 0x20*c
+     - RING_BASE_LO(c)
+     - RW shadow
+     - 0
+     - [31:5] ring base, address bits 31:5
+   * - 0x604 + 0x20*c
+     - RING_BASE_HI(c)
+     - RW shadow
+     - 0
+     - [7:0] ring base, address bits 39:32
+   * - 0x608 + 0x20*c
+     - RING_SIZE(c)
+     - RW shadow
+     - 0
+     - [4:0] n, for a ring of 2^n entries
+   * - 0x60C + 0x20*c
+     - RING_HEAD(c)
+     - RW shadow, reads live
+     - 0
+     - [20:0] head pointer
+   * - 0x610 + 0x20*c
+     - RING_TAIL(c)
+     - RW shadow, reads live
+     - 0
+     - [20:0] tail pointer
 
 The surface index s runs from 0 to ``num_surf - 1`` (15 by default). The offsets of surfaces ``num_surf`` to 15 are
-not mapped. Unlisted bits read as 0 and ignore writes.
+not mapped. The class index c runs from 0 to 9, and offsets 0x614 to 0x61C of each class are not mapped. Unlisted
+bits read as 0 and ignore writes.
 
 Descriptors
 ~~~~~~~~~~~
@@ -504,11 +581,36 @@ and with elim_en it allows partial commits. A surface with tile_elim clear uses 
 commits in part. The bit is part of the descriptor, so a FRAME that changes it drains the block, increments the
 epoch and drops the surface's cached headers and decoded SBs.
 
+``SURF_CFG(s).compact`` selects the compacted layout of "Compressed surface format", section "Compacted layout".
+It makes tile_elim ineffective: the active descriptor holds ``tile_elim && !compact``, which the header builder,
+the header checks and elimination use, while SURF_CFG reads back the bits that software wrote. A FRAME that
+changes compact or tile_elim is a descriptor change. SURF_BODY is not used while compact is set.
+
 SURF_PLANE(s) is used by the two video formats only. For the six single-plane formats it is stored and read back
 but has no effect, and a change of it alone is no descriptor change (see "Frame and invalidate").
 
 The QOS reset value gives display ARQOS 8, commit AWQOS 0, urgent AWQOS 12 and write-side ARQOS 4. FETCH_LEAD paces
 body fetches so that bodies arrive just before the decoder needs them. It affects only timing.
+
+Page pool registers
+~~~~~~~~~~~~~~~~~~~
+
+POOL_BASE, POOL_PAGES and the five ring registers of each class are shadowed like the descriptors, but a FRAME
+applies only those written since the last FRAME. A write access counts whatever its value and strobes. The
+registers are applied during the drain, in the cycle in which the descriptors are copied. Reads of POOL_BASE,
+POOL_PAGES, RING_BASE_LO, RING_BASE_HI and RING_SIZE return the shadow, that is what software wrote. RING_HEAD and
+RING_TAIL return the live head and tail pointers of the ring, and a value written to them takes effect at the next
+FRAME.
+
+A class is reprogrammed by a FRAME when any of its five ring registers was written since the last FRAME.
+Reprogramming drops the class's prefetched entries and releases a held tail (see "Page pool errors"). If RING_HEAD
+was written, the head takes its value. If RING_TAIL was written, the tail and the issue pointer take its value.
+Pointers that were not written keep their live values. A class whose RING_SIZE is outside 3 to 20 is off, the
+reset value included. It has an empty ring, is never read, and a free to it is dropped.
+
+A FRAME that applies a written POOL_BASE or POOL_PAGES drops the prefetched entries of every class and is a
+descriptor change of every surface whose active compact bit is set. Their epochs increment and their cached
+headers and decoded SBs are dropped, because those headers were checked against the old pool.
 
 Interrupts
 ~~~~~~~~~~
@@ -531,20 +633,35 @@ cycle later.
      - the old header read for a merge is faulty
    * - 2
      - MST_WR_ERR
-     - a commit write (poisoned header, body, tile burst, signatures or header) gets SLVERR or DECERR
+     - a commit write (poisoned header, body, tile burst, signatures or header) gets SLVERR or DECERR, or a ring
+       entry write of a free fails on its retry as well
    * - 3
      - MST_RD_ERR
-     - a header, body, old header or old signature read gets SLVERR or DECERR
+     - a header, body, old header, old signature or ring refill read gets SLVERR or DECERR
    * - 4
      - ILLEGAL
      - a FIXED burst, or a WRAP read of illegal length, addresses a surface
    * - 5
      - FRAME_DONE
      - a FRAME or INVALIDATE drain completes
+   * - 6
+     - POOL_EMPTY
+     - an allocation finds no class that can serve it
+   * - 7
+     - POOL_ERR
+     - a bad ring entry is discarded, a free is dropped because its ring is full or its class is off, a ring
+       entry write fails on its retry as well, or an old block is not freed because its header is faulty or
+       could not be read
 
 ERR_LOG holds the surface and header index of the first RD_HDR_ERR since RD_HDR_ERR was last cleared, with bit 31
 set. Clearing RD_HDR_ERR clears ERR_LOG. A read header error in the same cycle as that clear sets RD_HDR_ERR again
 but is not logged.
+
+POOL_LOG holds the surface, header index and cause of the first logged pool event since it was last cleared, with
+bit 31 set. Cause 0 is an allocation that failed (POOL_EMPTY), and cause 1 an old block that was not freed because
+its header was faulty or could not be read (POOL_ERR). Writing 1 to POOL_EMPTY or to POOL_ERR clears POOL_LOG. An
+event in the same cycle as that clear sets its bit again but is not logged. The other causes of POOL_ERR are not
+logged.
 
 Counters
 ~~~~~~~~
@@ -558,6 +675,23 @@ YUV420_8 surface a Y SB counts from 256 bytes and a UV SB from 512. Both planes 
 same counters. A commit that ends in a master error counts nothing. A read of SAVED_LO(s) copies bits 47:32
 into the register that SAVED_HI(s) reads, so software reads SAVED_LO first.
 
+On a compacted surface the body beats are those written, not those of the block, and pool traffic (ring entry
+writes and refill reads) is not counted in SAVED.
+
+POOL_LEAK counts the blocks that the block neither keeps named by a header, nor returns or frees to a ring. It is
+32 bits wide, wraps and is cleared only by reset. Each leaked block is counted exactly once:
+
+* an old header that is faulty or could not be read counts one when the new header's B returns OKAY;
+* a header write error counts one when the commit took a new block or its old header named one or was faulty
+  or unreadable. The next commit of the SB frees the block that memory names, and the count stands for the other.
+  A commit with only one block counts it even when memory still names it (the header did not land), so POOL_LEAK
+  can then count one block that is later freed;
+* a free that is dropped because its ring is full or its class is off counts one;
+* a free whose ring entry write fails on its retry as well counts one, and so does every free of that class in
+  flight at that time and every later one, until the class is reprogrammed.
+
+Blocks held by commits that a reset cuts are not counted (see "Idle and reset").
+
 Frame and invalidate
 --------------------
 
@@ -568,11 +702,12 @@ Writing 1 to CTRL.FRAME or CTRL.INVALIDATE starts a global drain. INVAL_MASK is 
 #. All open assembly buffers are closed, including buffers that the accepted bursts go on to fill, and partial
    ones are merged and committed.
 #. The drain completes when no transaction is in flight on either port and no assembly buffer, commit entry, read
-   piece, decoder job or busy decompressed SB buffer remains. A FRAME copies each shadow descriptor that differs
-   from its active descriptor into the active set and increments that surface's epoch. SURF_PLANE takes part in
-   the comparison for video surfaces only. INVALIDATE copies no descriptor and changes no epoch. The cached
-   headers and decoded SBs of the changed surfaces (FRAME) or of the masked surfaces (INVALIDATE) are dropped.
-   HOLD then drops and FRAME_DONE is set in the same cycle.
+   piece, decoder job or busy decompressed SB buffer remains, and every free has its B. A FRAME copies each shadow
+   descriptor that differs from its active descriptor into the active set and increments that surface's epoch, and
+   in the same cycle applies the pool registers written since the last FRAME (see "Page pool registers"). SURF_PLANE
+   takes part in the comparison for video surfaces only. INVALIDATE copies no descriptor and changes no epoch. The
+   cached headers and decoded SBs of the changed surfaces (FRAME) or of the masked surfaces (INVALIDATE) are
+   dropped. HOLD then drops and FRAME_DONE is set in the same cycle.
 
 Each request is therefore served under one active descriptor from acceptance to completion. This matters because
 after a change of format, base or plane split the same header index can name another SB, and a request of the old
@@ -581,7 +716,82 @@ after HOLD drops use the new one and see every write accepted before the drain. 
 still drains, closes the open buffers and sets FRAME_DONE. The shadow values copied are those held when the drain
 completes. A command written while HOLD is set is kept and starts another drain once the current one has completed,
 and FRAME and INVALIDATE pending together run as one drain. The drain cannot complete while a client withholds the W
-beats of an accepted burst or the memory withholds a response.
+beats of an accepted burst or the memory withholds a response. While HOLD is set, no ring refill read is issued
+except one that an allocation waits for.
+
+Page pool
+---------
+
+A compacted surface keeps each SB body in a block of the page pool, whose layout, block classes and free rings are
+given in "Compressed surface format", section "Compacted layout". The block takes a block for every compressed
+commit from the free ring of its class and writes the old block back to its ring once the new header has landed.
+Software carves the pool and fills the rings (see "Software rules").
+
+Every block of the pool is in exactly one of these places at any time: a ring between head and tail, named by one
+good compacted compressed header in memory, held by a commit in flight, counted in POOL_LEAK, or in software's
+hands. The tests check this at quiescence.
+
+Commits on a compacted surface
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every commit on a compacted surface is full, because the effective tile_elim is clear. An eliminated SB takes and
+frees no block. A solid SB takes no block, and a compressed SB of B body beats takes one. A compressed commit
+goes through these steps:
+
+#. At the commit decision the SB takes a block of its class, the smallest of at least B beats, or of a larger
+   class as "Allocation" describes. When no class can serve, nothing is written (see "Page pool errors").
+#. The body is written as one burst of exactly B beats at ``POOL_BASE + 32*offset`` of the new block, and the
+   signatures follow, in the order and with the waits of "Commit order".
+#. The header names the new block and is issued after the body and signature B have both returned OKAY.
+#. After the header B has returned OKAY and the commit has retired, the old block is freed when the old header
+   was a good compacted compressed header under the active pool registers. Its offset is written to the ring of
+   its class (see "Frees").
+
+The old header decides what happens to the old block when the new header lands:
+
+.. list-table:: Old block of a compacted commit
+   :header-rows: 1
+
+   * - old header
+     - old block
+   * - good compacted compressed header
+     - freed to the ring of its class
+   * - good solid header, the all-zero header included
+     - none, nothing is freed
+   * - faulty by any rule, or both attempts of its read failed
+     - not freed, one leak counted, logged in POOL_LOG with cause 1, POOL_ERR raised
+
+A block is therefore reused only after the header that named it is gone from memory and from the header cache,
+and after every read registered on its SB has fetched its body, because the body write of the new commit, and so
+its header and the free, wait for those reads.
+
+Allocation
+~~~~~~~~~~
+
+The block prefetches up to ``pool_queue`` (16) entries of each ring, reading one beat of eight entries at a time
+with ID 0x28. It reads only entries below the tail. The head pointer advances when an entry leaves the front of
+the prefetch queue, handed to a commit or discarded, so head and tail always describe memory. An entry whose block
+is not good under the active ``POOL_PAGES`` is a bad entry. It is discarded when it reaches the front of its
+queue, head advances over it and POOL_ERR is raised, so a ring whose remaining entries are all bad reads as empty.
+
+An allocation for a body of class c is served by the first of the classes c, c+1 and so on up to 9 that can
+serve it. A class can serve when it is on, its ring is not empty, and its refill read has not failed twice for this
+allocation. The allocation takes the entry at the front of that class's queue. When the first class that can serve
+has an empty queue, the allocation waits for its refill read, which is issued at once if none is in flight, and
+does not skip to a larger class meanwhile. The allocation fails when no class from c up can serve.
+
+Frees
+~~~~~
+
+A free writes the block's offset into the entry at the issue pointer of its class ring, with ID 0x18. The issue
+pointer is taken and advanced when the free is issued, so frees of one class in flight write distinct entries. At
+most ``pool_frees`` (8) frees are in flight. B responses of ID 0x18 return in order, and the tail advances in
+that order over every entry whose B returned OKAY. A free whose B is SLVERR or DECERR is written again once to the
+same entry, and the tail waits for it. The tail never moves over an entry that memory may not hold, so a refill
+never hands out a block from a stale entry.
+
+A block is returned to its ring in the same way, with the same ID, when a body or signature write error skips the
+header of the commit that took it.
 
 Requests that meet
 ------------------
@@ -638,6 +848,24 @@ the AW or AR handshake, and the W order is the order in which the slave took the
      - As in "Frame and invalidate". New requests wait for HOLD to drop.
    * - surface and pass-through requests on one ID
      - The later one waits until the ID has drained in that direction.
+   * - two frees of one class in flight
+     - They write distinct entries, the first at the issue pointer and the second at the next one. The tail
+       advances over both, in that order, as their B responses return OKAY. An error on the first holds the tail
+       at its entry until its retry returns OKAY, even when the second has returned.
+   * - allocation of class c while a refill read of c is in flight
+     - When c is the first class that can serve and its queue is empty, the allocation waits for the refill and
+       takes its first good entry. It does not take a block of a larger class meanwhile. When the refill fails
+       twice, it takes the next class that can serve, or fails.
+   * - free of class c while a refill read of c is in flight
+     - The refill reads only entries below the tail, and the free's entry lies at or past the tail until its B has
+       returned OKAY, so the refill never hands out that entry. A later refill reads it.
+   * - FRAME or INVALIDATE while frees or refills are in flight
+     - The drain waits for every free's B, its retry included. No refill read is issued during HOLD except one that
+       an allocation waits for. Written pool registers apply at the end of the drain, and a reprogrammed class
+       drops its prefetched entries.
+   * - commit of SB X on a compacted surface while a read of X holds the old header
+     - The body write waits for the registered reads of X as on other surfaces, so the old block is freed only
+       after those reads have fetched it. A read of X that waited for the commit returns the new image.
 
 Elimination
 ~~~~~~~~~~~
@@ -649,8 +877,9 @@ A written SB is eliminated, with no master write at all, exactly when all of the
 * the old header and old signature reads returned OKAY;
 * the old header is not faulty (see "Compressed surface format", section "Header faults");
 * the old header has sig_valid set, its format and plane bit equal the active descriptor's format and the SB's
-  plane, its layout bit equals SURF_CFG.tile_elim, its epoch equals SURF_EPOCH, and its body_page equals SURF_BODY
-  (for a UV SB, SURF_BODY less twice SURF_PLANE, or three times with tile_elim, modulo 2^28);
+  plane, its layout bit equals the effective tile_elim, its compacted bit equals SURF_CFG.compact, its epoch
+  equals SURF_EPOCH, and its body_page equals SURF_BODY (for a UV SB, SURF_BODY less twice SURF_PLANE, or three
+  times with tile_elim, modulo 2^28), or on a compacted surface the page of the active POOL_BASE;
 * the CRC-32 of the 64 old signature bytes equals the digest field of the old header;
 * the sixteen tile CRC-32 values of the new data equal the sixteen old signatures.
 
@@ -661,8 +890,8 @@ its header keeps the difference. The digest rule catches signatures that were wr
 Partial commits
 ~~~~~~~~~~~~~~~
 
-On a surface with tile_elim set, a written SB that is not eliminated is committed in part, rewriting only its
-changed tiles, exactly when all of these hold:
+On a surface with tile_elim set and compact clear, a written SB that is not eliminated is committed in part,
+rewriting only its changed tiles, exactly when all of these hold:
 
 * ``SURF_CFG.elim_en`` of the surface is set;
 * the old header and old signature reads returned OKAY, and the old header is not faulty and meets the header and
@@ -745,13 +974,39 @@ SLVERR lasts until a later write of X commits a good header. Such a write reads 
 it writes its body into half or region 0, is never eliminated, and a partial one fills its holes with zeros and
 raises MERGE_HDR_ERR.
 
+Page pool errors
+~~~~~~~~~~~~~~~~
+
+* An allocation that no class can serve fails. Nothing is written, the assembly buffer is freed, no counter
+  changes, POOL_EMPTY is raised and the SB is logged in POOL_LOG with cause 0 if it is the first event. The SB
+  keeps its old image, so the write is lost although its client got OKAY. No block is freed.
+* A master error on the body or signature write of a compacted commit skips the header and raises MST_WR_ERR as
+  on other surfaces, and the new block is returned to its ring. No leak is counted.
+* A master error on the header write frees neither block, because either may be named in memory, and counts one
+  leak as "Counters" gives.
+* An old header that is faulty, or whose read failed twice, is not freed. When the new header's B returns OKAY,
+  one leak is counted, POOL_ERR is raised and the SB is logged with cause 1. No poisoned header is written,
+  because the new block is named by no header. A merge over such a header fills its holes as in "Requests that
+  meet".
+* A ring refill read that gets SLVERR or DECERR raises MST_RD_ERR and is issued once more. When the retry fails
+  too, MST_RD_ERR is raised again, and the class counts as empty for the allocation waiting on it. No pointer
+  moves, and a later allocation reads the class again.
+* A ring entry write of a free that gets SLVERR or DECERR is written again once to the same entry, with no
+  interrupt. When the retry fails too, MST_WR_ERR and POOL_ERR are raised and the class's tail is held at that
+  entry. That free, every free of the class in flight and every later one count one leak each until a FRAME
+  reprograms the class. Whether a free counted this way still writes its entry is free, because the entry lies
+  at or past the held tail, where no refill reads.
+* A bad ring entry is discarded with POOL_ERR, and the head advances over it. It counts no leak.
+* A free to a full ring, where the issue pointer is ``2^n`` entries ahead of the head, or to a class that is off,
+  is dropped. It raises POOL_ERR and counts one leak.
+
 Idle and reset
 --------------
 
-STATUS.IDLE is set when no transaction is in flight on either port and every assembly buffer and commit entry is
-free. A partial write keeps IDLE low for as long as it stays in its buffer, that is until FRAME or INVALIDATE, a
-read of that SB or buffer pressure closes it. IDLE is taken from registered flags in the units and follows the ports
-by a few cycles, so a testbench polls it.
+STATUS.IDLE is set when no transaction is in flight on either port, every assembly buffer and commit entry is free,
+and no free or ring refill read is in flight or queued. A partial write keeps IDLE low for as long as it stays in
+its buffer, that is until FRAME or INVALIDATE, a read of that SB or buffer pressure closes it. IDLE is taken from
+registered flags in the units and follows the ports by a few cycles, so a testbench polls it.
 
 While ``rst_ni`` is low, no port accepts a transfer. AWREADY, WREADY, ARREADY and PREADY are low, all VALID
 outputs are low and ``irq_o`` is low. Master RREADY and BREADY stay tied high, and the memory side holds RVALID and
@@ -769,6 +1024,12 @@ twice writes the poisoned header before it overwrites half or region 0, so a res
 SB old, new or reading as SLVERR, as listed in "Old header read failed twice". Writes whose B was given but that
 were still in an assembly buffer or commit entry are lost, which is why software writes FRAME and waits for IDLE
 before a controlled reset.
+
+Reset clears the pool registers, so every class is off and every pointer is 0, and it clears POOL_LEAK and
+POOL_LOG. Ring memory keeps the entries that were written to it. A compacted SB keeps the image that its header in
+memory names, as on other surfaces. The blocks that commits cut by the reset had taken, and the blocks of frees
+that had not yet moved a tail, are in no ring, and POOL_LEAK does not count them. Software rebuilds the rings
+before it uses compacted surfaces again (see "Software rules").
 
 Software rules
 --------------
@@ -795,3 +1056,37 @@ Software rules
   Software that wants a clean surface after the change zero-fills the header buffer and writes INVALIDATE, or moves
   the surface to new buffers. A surface with tile_elim set needs the larger body buffer of "Surfaces".
 * Clients do not use FIXED bursts or exclusive accesses on surfaces.
+
+The page pool adds these rules:
+
+* Software carves the pool before it sets compact on any surface. ``POOL_BASE`` is 4 KB aligned and
+  ``POOL_PAGES`` is at most 2^21. Every page is cut into blocks of one class, none across the end of the page
+  (a page of class 2, 4 or 8, for example, holds 21, 10 or 2 blocks and leaves the rest unused). For each class,
+  software writes the offsets of its blocks into a ring of 2^n entries with n from 3 to 20, large enough to hold
+  every block of the class, at a 32-byte aligned base. It programs RING_BASE_LO, RING_BASE_HI and RING_SIZE,
+  RING_HEAD with 0 and RING_TAIL with the number of blocks, and writes FRAME. Pointer values are below
+  ``2^(n+1)``.
+* The pool and the rings do not overlap each other or any surface's client range or buffers. Every block is
+  named by at most one ring entry between head and tail, and a block named by a good compacted header is in no
+  ring.
+* Software writes no entry between head and tail while the class is on, because the block may have prefetched
+  it.
+* To grow a ring, software waits until no compacted write is in flight (for example after FRAME and IDLE), reads
+  RING_TAIL, writes the new entries from the tail on, writes RING_TAIL with the tail plus the number of new
+  entries, and writes FRAME. The ring must still hold at most 2^n free entries. A larger POOL_PAGES or a
+  reprogrammed ring keeps every compacted image.
+* A held tail (MST_WR_ERR with POOL_ERR on a free) stays until software reprograms the class. Software reads
+  RING_HEAD and RING_TAIL, can rebuild the ring from the headers as after a reset, and writes the ring registers
+  and FRAME.
+* A FRAME that changes POOL_BASE gives up every compacted image, because their headers then fault on body_page
+  (rule 8).
+* The blocks of a compacted image that software gives up (surface disabled, format or compact changed, header
+  buffer reused, POOL_BASE changed) are in software's hands. Before any of them returns to a ring, and before
+  that header buffer is used with compact set again, software zero-fills the image's headers and writes
+  INVALIDATE. Otherwise a stale good header can free a block that another SB has taken since, and two SBs then
+  share it.
+* After a reset, software that keeps compacted images rebuilds each ring from their headers before it enables
+  the surfaces again. Every block named by a good compacted compressed header is live, and every other block of
+  the pool is free. Software that does not keep them zero-fills their headers and carves the pool afresh.
+* POOL_EMPTY means that a write was lost. Software adds blocks to the rings (see above) and rewrites the SB that
+  POOL_LOG names, or the whole surface when later events were not logged.
