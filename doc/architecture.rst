@@ -63,8 +63,8 @@ Units
      - state
    * - ``skf_regs``
      - APB4 slave, 16 descriptors with shadows, FRAME and INVALIDATE with the global hold, epochs, counters, error
-       log, interrupt
-     - descriptor flops, counters
+       log, interrupt, pool and ring registers with their shadows, POOL_LEAK and POOL_LOG
+     - descriptor flops, pool register flops, counters
    * - ``skf_wr_front``
      - AXI write slave, surface decode, SB split, assembly buffers with byte-valid masks, full or partial
        detection, posted B, pass-through write buffering
@@ -106,6 +106,10 @@ Units
    * - ``skf_mst_arb``
      - AR and AW/W arbitration, credits, ID map, R and B routing, QoS and write floor
      - credit counters, write-floor window
+   * - ``skf_pool``
+     - page pool of compacted surfaces: per-class prefetch of ring entries, allocation with class fallback, free
+       ring writes with in-order tail advance and one retry, bad entry discard, leak count
+     - 10 prefetch queues of 16 entries, head, tail, issue and refill pointers per class, 8 free trackers
 
 The larger units are split into sub-modules, each in its own file.
 
@@ -306,7 +310,10 @@ buffer. The close stays armed until the bursts accepted before the command have 
 so a buffer that those bursts open later is closed as well. When no assembly buffer, commit entry, read piece,
 decoder job, busy slot or master transaction remains, the changed shadow descriptors are copied to the active set
 and each changed surface's epoch increments. The header cache entries and slots of the affected surfaces (FRAME: the
-changed surfaces, INVALIDATE: INVAL_MASK) are dropped, HOLD falls and FRAME_DONE is set. Every request therefore
+changed surfaces, INVALIDATE: INVAL_MASK) are dropped, HOLD falls and FRAME_DONE is set. The drain also waits for
+``skf_pool`` to go idle, and a FRAME applies the pool registers written since the last one in the cycle in which the
+descriptors are copied. One that applies POOL_BASE or POOL_PAGES changes the descriptor of every compacted surface,
+because their cached headers were checked against the old pool. Every request therefore
 sees one active descriptor from acceptance to completion, and units read descriptor fields from the active set by
 surface number.
 
@@ -452,6 +459,90 @@ whose raw bit is set.
 Counters. SAVED adds ``S - 32 * beats`` for every committed SB, with the beats of all tile bursts of a partial
 commit, and TILE_ELIM counts the tiles that partial commits left unwritten.
 
+Body compaction
+---------------
+
+A surface with ``SURF_CFG.compact`` set keeps no body buffer. The body of each SB lives in a block of one pool of
+4 KB pages that every compacted surface shares, in the smallest of ten classes (2 to 64 beats) that holds it, so the
+surface's footprint is its headers, its signatures and its live blocks. Bandwidth, elimination, merges and the
+commit order stay as they are. "Compressed surface format", section "Compacted layout", gives the blocks and free
+rings, and "Interface specification", section "Page pool", the behaviour at the ports.
+
+Effective tile_elim. ``skf_regs`` computes ``tile_elim && !compact`` at FRAME and stores it in the active
+descriptor's tile_elim field, so the header builder, the header checks and elimination use one bit and a surface
+with compact, tile_elim and elim_en all set still eliminates (CP5). Every compacted commit is therefore full.
+
+Pool unit. ``skf_pool`` keeps, for each class, a prefetch queue of ``pool_queue`` (16) entries and four pointers:
+
+* head, the next entry to hand out, which advances when an entry leaves the front of the queue, handed out or
+  discarded;
+* refill, the next entry to fetch, between head and tail;
+* tail, the end of the free entries, which advances only over frees whose B returned OKAY;
+* issue, the entry that the next free writes, at or ahead of tail.
+
+A class with room for eight more entries and unfetched entries below its tail requests a refill read of the beat
+that holds its refill pointer, with ID 0x28. Classes are served round-robin, one refill AR at a time and at most one
+per class in flight. Only the entries from the refill pointer up to the tail are kept. Each entry is checked by
+``block_fault`` against the active POOL_PAGES as it enters the queue, and the result is stored with it. A bad entry
+is dropped when it reaches the front, with one POOL_ERR event, and head advances over it exactly as over a handed
+one (CP2). A refill that gets an error is issued once more. When the retry fails as well, the class is marked
+failed for the allocation that waits, which then moves on to a larger class.
+
+While HOLD is set no refill is requested unless an allocation waits on that class. A FRAME load drops the queues of
+the reprogrammed classes, or of every class when POOL_BASE or POOL_PAGES applies, and sets the pointers that were
+written. Dropping prefetched copies is always safe, because head and tail describe memory.
+
+Allocation pick. Every class holds two registered flags: it can serve (on, head not equal to tail, not failed for
+the waiting allocation) and it is ready (can serve and has a good entry at its front). The pick masks the can-serve
+flags below the request's min_class and takes the lowest class left. When that class is ready, the response with
+its front entry is valid in the cycle of ``alloc_ready_o``. When it is not, the allocation waits for its refill.
+When no class is left, the response has ``ok`` clear. The pick is a 10-bit priority encoder and a queue read, with
+no adder.
+
+Frees. A free request is FREE_OLD, FREE_RETURN or FREE_LEAK. A leak adds one to the leak count and writes nothing.
+The other two are checked against their class: off, full (issue less head equal to 2^n) or held are dropped and
+counted as a leak, with POOL_ERR for the first two. Otherwise the free takes the issue pointer, advances it in the
+same cycle (CP1) and takes one of ``pool_frees`` (8) trackers, which are kept in issue order. Its ring entry write
+(``skf_free_write_t``, the entry address and the offset) goes to the write engine, whose B responses on ID 0x18
+come back in order and complete the trackers. The oldest tracker retires when its B is OKAY and advances the tail of
+its class by one. An error marks it for one retry, which the engine sends again to the same address, and the
+trackers behind it wait, so the tail never passes an entry that memory may not hold (CP3). A second error raises
+MST_WR_ERR and POOL_ERR and sets the class's held flag. From then on every tracker of that class retires as a leak
+and every new free of the class is dropped as a leak, until a FRAME reprograms the class. The leak increments of a
+cycle are summed into ``event_o.leak``.
+
+Decision. ``skf_sig_decide`` forms min_class, ``beats_class(ceil(sum(L) / 32))``, when the encoder result arrives,
+and classifies the old header when it arrives: good compacted compressed under the active pool (free_old), faulty,
+corrupt or unread (leak_old), or solid. A full compressed commit of a compacted surface presents its allocation in
+the decision stage, which holds until ``alloc_ready_i``. The block from the response goes into bytes 22 to 25 of the
+header in the completion stage, and the body address, ``POOL_BASE + 32*offset``, is one 28-bit add of the page
+and the upper offset bits, formed in the same stage. A failed allocation makes the request ``alloc_fail``.
+Eliminated and solid commits do not allocate, and no commit on a compacted surface carries the poison flag.
+
+Write engine. An ``alloc_fail`` entry writes nothing, frees its assembly buffer, raises POOL_EMPTY and logs the SB
+with cause 0. At retirement the engine sends one free request: FREE_OLD with the old block after the header's OKAY
+when free_old is set, FREE_LEAK with a log of cause 1 when leak_old is set, FREE_RETURN with the new block after a
+body or signature error, and FREE_LEAK after a header write error on a commit that holds a block. Ring entry writes
+share the engine's AW and W path with commit writes, as a one-beat burst with ID 0x18, the offset word in its 4-byte
+lane and only that lane's strobe. A free write takes a write credit like a commit write, and its W beat is counted
+by the write floor.
+
+Read path. ``skf_hdr_cache`` receives the active pool registers. Its header check adds the compacted bit to fault 3
+and the fault 8 checks (``hdr_block_fault``) for compacted compressed headers, in the existing check stages. A good
+compacted compressed header issues one body AR of ``ceil(sum(L) / 32)`` beats at ``POOL_BASE + 32*offset``, as a
+two-region header issues its one run. The decoder, the merges, the hazards and the slots are unchanged.
+
+Master arbiter. ``skf_mst_arb`` gains the refill requester on AR, with ``rd_pool_refill`` (1) read credit reserved
+for it. Refill R beats (ID 0x28) go to ``skf_pool`` and are never back-pressured, because a refill is requested only
+with room for its eight entries. B responses of ID 0x18 come back on the commit B path with the other class 1 IDs.
+
+Budgets. Allocation is a queue pop at the decision, so it adds no cycle while the class's queue holds an entry. A
+class asks for a refill when eight entries have left, and the eight still queued last 64 cycles at one commit
+every eight cycles, against a 60-cycle read latency. A compacted commit adds one W beat for its free and, per eight
+allocations, one R beat of refill. For a half-size RGBA8 SB that is one beat in about 19 W beats (about 5%). For
+incompressible RGBA8 it is 36 W beats per 32 slave beats, which lowers the W channel cap from 91% to 89%. SAVED keeps
+its definition, and pool traffic is reported in the rate measurements.
+
 Pass-through
 ------------
 
@@ -496,9 +587,15 @@ The master ID is ``{class[1:0], index[3:0]}``.
    * - 1
      - commit writes (poisoned header, body, signatures, header)
      - commit entry
+   * - 1
+     - ring entry writes of frees
+     - 8
    * - 2
      - write-side prefetch and the old header retry
      - ``{0, kind, buffer[1:0]}``, kind 0 signatures, 1 header
+   * - 2
+     - ring refill reads
+     - 8
    * - 3
      - pass-through reads
      - 0
@@ -506,10 +603,10 @@ The master ID is ``{class[1:0], index[3:0]}``.
      - pass-through writes
      - slave ID
 
-Read credits are 32. Header and body reads (for client reads and merges) have 16 reserved, the write-side
-prefetch 8 (two reads per assembly buffer) and pass-through 4, and the other 4 are shared. Write credits are 16 and
-are shared by commit writes and pass-through parts. The block's own reads and writes carry AxCACHE 0011, AxPROT 0
-and AxLOCK 0. ARQOS of header and body reads and of write-side reads and AWQOS of commit writes come from QOS, and
+Read credits are 32. Header and body reads (for client reads and merges) have 16 reserved, the write-side prefetch 8
+(two reads per assembly buffer), pass-through 4 and ring refills 1, and the other 3 are shared. Write credits are 16
+and are shared by commit writes and pass-through parts. The block's own reads and writes carry AxCACHE 0011, AxPROT
+0 and AxLOCK 0. ARQOS of header and body reads and of write-side reads and AWQOS of commit writes come from QOS, and
 pass-through keeps the client's AxQOS. The write floor counts commit write beats in windows of ``WFLOOR.window``
 cycles. While the count is under the floor, write-side reads win AR arbitration, and commit AWs win over
 pass-through AWs and carry the urgent AWQOS. Otherwise header and body reads win AR arbitration and the two write

@@ -1,14 +1,15 @@
 Design review
 =============
 
-The plan was reviewed by working concrete cases through it: operations that meet on one SB, full tables, errors
-and resets in mid-operation, and the budgets. A second review of the plan followed, and the Murphi protocol models
-added the PM cases. A review of the landed RTL and testbenches added the RV cases. The plan for video surfaces was
+The plan was reviewed by working concrete cases through it: operations that meet on one SB, full tables, errors and
+resets in mid-operation, and the budgets. A second review of the plan followed, and the Murphi protocol models added
+the PM cases. A review of the landed RTL and testbenches added the RV cases. The plan for video surfaces was
 reviewed in the same way before its RTL was written (YR1 to YR3), and a review of its specification against an
 independent implementation added YR4. The plan for tile-level partial elimination was reviewed before its RTL was
-written (PE1 to PE5). Every fix below is part of the microarchitecture document. The tests are
-entries of the regression list that ``make test`` runs, ``make model`` runs both protocol models, ``make formal`` the proofs
-and ``make synth`` the synthesis at the slow corner.
+written (PE1 to PE5), and so was the plan for body compaction (CP1 to CP5, in the section that follows the table).
+Every fix below is part of the microarchitecture document. The tests are entries of the regression list that
+``make test`` runs, ``make model`` runs both protocol models, ``make formal`` the proofs and ``make synth`` the
+synthesis at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -295,3 +296,96 @@ and ``make synth`` the synthesis at the slow corner.
      - requirement missed
      - Two-region headers keep "length T means raw", write the raw mask as zero and never read it.
      - every release 1.1 case of the regression, ``top_raw_boundary`` among them, unchanged
+
+Review of the body compaction plan
+----------------------------------
+
+The plan for body compaction was reviewed before its RTL was written, against the requirements and the whole
+plan: ordinary operation, limits, errors, mode changes and the budgets. Every fix is part of "Microarchitecture",
+section "Body compaction", and of the pool sections of "Interface specification".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - CP1
+     - Two RGBA8 SBs of one class retire about 34 cycles apart while the B of a free takes over 60 cycles. Both
+       frees read tail p and write entry p, and both B responses move the tail on, to p+2. Entry p+1 still holds a
+       block from the previous lap that a live header names, a refill hands it to a new commit and two SBs share
+       one block. Frees made one at a time would instead limit commits to one per 63 cycles.
+     - data corruption
+     - Each class has an issue pointer that a free takes and advances at once. Frees and returned blocks share one
+       write ID, so their B responses return in order, and the tail advances in order over entries whose B
+       returned OKAY. The ring-full check uses the issue pointer.
+     - ``top_pool_cp1_frees`` (memory latency above the commit interval, block invariant at quiescence),
+       ``make model`` (two frees of one class in flight)
+   * - CP2
+     - The last entry of a class ring names a block past the pool end. The prefetch discards it, head stops one
+       entry short of tail, and the ring never reads as empty. The next SB of the class neither falls back to a
+       larger class nor has a refill to wait for, four such SBs fill the assembly buffers, slave W stalls and a
+       FRAME drain waits for them.
+     - hang
+     - A discarded entry is consumed like a handed one. Head advances over it, so a ring of bad entries reads
+       empty and the class fallback runs.
+     - ``top_pool_cp2_bad_entries`` (bad entries in the middle and at the end of a ring, cycle watchdog on)
+   * - CP3
+     - An 8-entry ring is on its second lap. The free at position 0 gets SLVERR while position 0 still holds a
+       block that a live header names. The tail advances on the B, the refill hands that block to another SB, and
+       two SBs share it.
+     - data corruption
+     - The tail advances only on OKAY. A failed free is written once more to the same entry. A second failure
+       raises MST_WR_ERR and POOL_ERR and holds the class's tail, and that free and every later free of the class
+       count in POOL_LEAK until a FRAME reprograms the ring.
+     - ``top_pool_cp3_free_error`` (SLVERR once and twice on a ring in its second lap, then the ring
+       reprogrammed)
+   * - CP4
+     - Compacted surface A is disabled and software returns its blocks to the rings, and an SB of surface B takes
+       block Q. A's header buffer is later used by a compacted surface of the same format without a zero-fill. A
+       write to the SB whose stale header names Q passes every check and frees Q while B's header names it.
+     - data corruption (software rule)
+     - Software rule: before the blocks of a given-up compacted image return to a ring, or before its header
+       buffer is used with compact set again, software zero-fills those headers and writes INVALIDATE. The block
+       invariant lists blocks in software's hands.
+     - ``top_pool_cp4_given_up``
+   * - CP5
+     - compact, tile_elim and elim_en are all set. The header builder can't write both layout bits, so it writes
+       the three-region bit clear, the read check compares it against tile_elim, and every compressed SB reads
+       SLVERR. Elimination's trust check fails as well, so an identical frame is rewritten in full.
+     - requirement missed
+     - One effective bit, ``tile_elim && !compact``, held in the active descriptor, is used by the header builder,
+       the header checks and elimination.
+     - ``top_pool_cp5_tile_elim``, ``unit_regs`` (active tile_elim with compact set)
+
+Minor findings, each fixed in the plan:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - finding
+     - fix
+     - test or run
+   * - An old header that is faulty or could not be read names a block that is then outside every place of the
+       block invariant.
+     - It counts one leak when the new header lands, is logged with cause 1 and raises POOL_ERR.
+     - ``top_pool_old_hdr_fail``, ``top_pool_hdr_faults``
+   * - A header write error counted two leaks, although the next commit of the SB frees whichever block memory
+       names.
+     - It counts one leak.
+     - ``top_pool_write_errors``
+   * - The W channel budget of a compacted commit has to count the beat of its free.
+     - It now gives one free beat in about 19 W beats of a half-size RGBA8 commit (about 5%) and an 89% W channel
+       cap for incompressible RGBA8.
+     - ``top_pool_rgba8_testsrc2`` and ``top_pool_rgba8_smptebars`` under the write throughput run
+
+Checked with no fault: the header bit budget (block in bytes 22 to 25, body_page, bit 238), no block reused while a
+registered reader or a cached or fetched old header names it, same-SB ordering with frees, the case for writing no
+poisoned header, blocks returned after body or signature write errors, the class fallback with the read length and
+the 4 KB checks, the body FIFO size, the header check timing, compressible RGBA8 bandwidth and scan latency, credits
+and room in the ID map, solid, eliminated and merged commits, and rebuilding the rings from the headers after a
+reset.

@@ -571,9 +571,9 @@ A header read for a display read or for a merge is faulty when any of the follow
 #. the region field is 3, or it is 2 and the surface's tile_elim is clear (in either mode);
 #. mode is compressed, tile_elim is clear, the compacted bit is clear and the delta mask is not zero;
 #. mode is compressed, tile_elim is set and a tile whose length is not T has its raw bit set;
-#. mode is compressed, the compacted bit is set, and the block class is above 9, the class has fewer beats than
-   ``ceil(sum(L) / 32)``, the block crosses a 4 KB boundary or ends past ``128 * POOL_PAGES`` of the active pool,
-   body_page is not the page of the active ``POOL_BASE``, or the region field is not 0.
+#. mode is compressed, the compacted bit is set, and the block is not good under the active ``POOL_PAGES`` (class
+   above 9, across a 4 KB boundary or past the end of the pool, see "Compacted layout"), its class has fewer beats
+   than ``ceil(sum(L) / 32)``, body_page is not the page of the active ``POOL_BASE``, or the region field is not 0.
 
 The poisoned header is faulty by rule 1 only. Rules 3 to 8 use the effective tile_elim of "Body slot", and rule 8
 uses the active pool registers.
