@@ -600,7 +600,7 @@ applies only those written since the last FRAME. A write access counts whatever 
 registers are applied during the drain, in the cycle in which the descriptors are copied. Reads of POOL_BASE,
 POOL_PAGES, RING_BASE_LO, RING_BASE_HI and RING_SIZE return the shadow, that is what software wrote. RING_HEAD and
 RING_TAIL return the live head and tail pointers of the ring, and a value written to them takes effect at the next
-FRAME.
+FRAME. A write to them with some strobes low merges into the value last written, not into the live pointer.
 
 A class is reprogrammed by a FRAME when any of its five ring registers was written since the last FRAME.
 Reprogramming drops the class's prefetched entries and releases a held tail (see "Page pool errors"). If RING_HEAD

@@ -1,29 +1,38 @@
-// APB4 registers: descriptors with shadows, FRAME and INVALIDATE drain, counters and interrupts.
+// APB4 registers: descriptor and pool shadows, FRAME and INVALIDATE drain, counters and interrupts.
 module skf_regs #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  skf_pkg::skf_apb_req_t                             apb_req_i,
-    output skf_pkg::skf_apb_rsp_t                             apb_rsp_o,
-    output logic                                              irq_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input skf_pkg::skf_apb_req_t apb_req_i,
+    output skf_pkg::skf_apb_rsp_t apb_rsp_o,
+    output logic irq_o,
     // descriptors and commands
-    output skf_pkg::skf_desc_t        [skf_pkg::NUM_SURF-1:0] desc_o,
-    output logic                                              hold_o,
-    output logic                                              close_all_o,
-    output logic                                              flush_o,
-    output logic                      [skf_pkg::NUM_SURF-1:0] flush_mask_o,
-    output skf_pkg::skf_qos_t                                 qos_o,
-    output logic                      [                  7:0] fetch_lead_o,
+    output skf_pkg::skf_desc_t [skf_pkg::NUM_SURF-1:0] desc_o,
+    output logic hold_o,
+    output logic close_all_o,
+    output logic flush_o,
+    output logic [skf_pkg::NUM_SURF-1:0] flush_mask_o,
+    output skf_pkg::skf_qos_t qos_o,
+    output logic [7:0] fetch_lead_o,
     // status and events
-    input  logic                                              idle_i,
-    input  skf_pkg::skf_count_event_t                         count_i,
-    input  logic                                              count_valid_i,
-    input  skf_pkg::skf_hdr_error_t                           hdr_err_i,
-    input  logic                                              hdr_err_valid_i,
-    input  logic                                              wr_err_i,
-    input  logic                                              rd_err_i,
-    input  logic                                              illegal_i
+    input logic idle_i,
+    input skf_pkg::skf_count_event_t count_i,
+    input logic count_valid_i,
+    input skf_pkg::skf_hdr_error_t hdr_err_i,
+    input logic hdr_err_valid_i,
+    input logic wr_err_i,
+    input logic rd_err_i,
+    input logic illegal_i,
+    // page pool
+    output skf_pkg::skf_pool_cfg_t pool_cfg_o,
+    output skf_pkg::skf_pool_load_t pool_load_o,
+    output logic pool_load_valid_o,
+    input logic [skf_pkg::NUM_CLASSES-1:0][skf_pkg::RING_PTR_W-1:0] pool_head_i,
+    input logic [skf_pkg::NUM_CLASSES-1:0][skf_pkg::RING_PTR_W-1:0] pool_tail_i,
+    input skf_pkg::skf_pool_event_t pool_event_i,
+    input skf_pkg::skf_pool_log_t pool_log_i,
+    input logic pool_log_valid_i
 );
 
   import skf_pkg::*;
@@ -31,7 +40,7 @@ module skf_regs #(
   localparam int unsigned NumSurf = cfg_field(Cfg, CfgNumSurf);
   localparam logic [31:0] BlockId = 32'h534B_4601;
   localparam int unsigned SavedW = 48;
-  localparam int unsigned IrqW = 6;
+  localparam int unsigned IrqW = 8;
 
   // register offsets
   localparam logic [11:0] RegId = 12'h000;
@@ -44,8 +53,14 @@ module skf_regs #(
   localparam logic [11:0] RegQos = 12'h01C;
   localparam logic [11:0] RegWfloor = 12'h020;
   localparam logic [11:0] RegFetchLead = 12'h024;
+  localparam logic [11:0] RegPoolBase = 12'h028;
+  localparam logic [11:0] RegPoolPages = 12'h02C;
+  localparam logic [11:0] RegPoolLeak = 12'h030;
+  localparam logic [11:0] RegPoolLog = 12'h034;
   localparam logic [11:0] SurfBlock = 12'h100;  // 0x20 per surface
   localparam logic [11:0] CountBlock = 12'h400;  // 0x10 per surface
+  localparam logic [11:0] RingBlock = 12'h600;  // 0x20 per block class
+  localparam logic [2:0] RingRegs = 3'd5;  // base low, base high, size, head, tail
 
   // interrupt causes
   localparam int unsigned IrqRdHdr = 0;
@@ -54,6 +69,8 @@ module skf_regs #(
   localparam int unsigned IrqMstRd = 3;
   localparam int unsigned IrqIllegal = 4;
   localparam int unsigned IrqFrameDone = 5;
+  localparam int unsigned IrqPoolEmpty = 6;
+  localparam int unsigned IrqPoolErr = 7;
 
   // reset values
   // display ARQOS 8, commit AWQOS 0, urgent AWQOS 12, write-side ARQOS 4, window 1024, floor 0
@@ -124,6 +141,20 @@ module skf_regs #(
   assign count_sel = count_offset[4+:SURF_W];
   assign count_reg = address[3:2];
 
+  // ring register decode, offsets 0x14 to 0x1C of each class unmapped
+  logic ring_hit;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [11:0] ring_offset;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [CLASS_W-1:0] ring_sel;
+  logic [2:0] ring_reg;
+
+  assign ring_offset = address - RingBlock;
+  assign ring_sel = ring_offset[5+:CLASS_W];
+  assign ring_reg = address[4:2];
+  assign ring_hit = (address >= RingBlock) && (address < RingBlock + 12'(NUM_CLASSES * 32)) &&
+      (ring_reg < RingRegs);
+
   // WRITABLE STATE
   skf_desc_t [NUM_SURF-1:0] shadow_q;
   skf_desc_t [NUM_SURF-1:0] active_q;
@@ -156,7 +187,7 @@ module skf_regs #(
   function automatic logic [31:0] surf_read(skf_desc_t desc, logic [2:0] reg_index,
                                             logic [EPOCH_W-1:0] epoch);
     unique case (reg_index)
-      3'd0: return {26'd0, desc.tile_elim, desc.elim_en, desc.format, desc.enable};
+      3'd0: return {25'd0, desc.compact, desc.tile_elim, desc.elim_en, desc.format, desc.enable};
       3'd1: return {4'd0, desc.base_page};
       3'd2: return {16'd0, desc.size_pages};
       3'd3: return {4'd0, desc.hdr_page};
@@ -180,6 +211,7 @@ module skf_regs #(
         updated.format = skf_fmt_e'(merged[3:1]);
         updated.elim_en = merged[4];
         updated.tile_elim = merged[5];
+        updated.compact = merged[6];
       end
       3'd1: updated.base_page = merged[PAGE_W-1:0];
       3'd2: updated.size_pages = merged[SIZE_W-1:0];
@@ -261,6 +293,145 @@ module skf_regs #(
     end
   end
 
+  // POOL REGISTERS
+  typedef struct packed {
+    logic [ADDR_W-1:BEAT_SHIFT] base;
+    logic [RING_LOG_W-1:0] size_log;
+    logic [RING_PTR_W-1:0] head;
+    logic [RING_PTR_W-1:0] tail;
+  } ring_shadow_t;
+
+  logic [PAGE_W-1:0] pool_base_q;
+  logic [POOL_PAGES_W-1:0] pool_pages_q;
+  ring_shadow_t [NUM_CLASSES-1:0] ring_shadow_q;
+  logic pool_base_written_q;
+  logic pool_pages_written_q;
+  logic [NUM_CLASSES-1:0] ring_written_q;
+  logic [NUM_CLASSES-1:0] head_written_q;
+  logic [NUM_CLASSES-1:0] tail_written_q;
+  logic pool_apply;
+  logic pool_moved;
+  logic pool_base_write;
+  logic pool_pages_write;
+  logic [NUM_CLASSES-1:0] ring_write;
+  logic [NUM_CLASSES-1:0] head_write;
+  logic [NUM_CLASSES-1:0] tail_write;
+
+  // Pointer reads come from the pool, not from the shadow.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [31:0] ring_read(ring_shadow_t ring, logic [2:0] reg_index,
+                                            logic [RING_PTR_W-1:0] head,
+                                            logic [RING_PTR_W-1:0] tail);
+    unique case (reg_index)
+      3'd0: return {ring.base[31:BEAT_SHIFT], BEAT_SHIFT'(0)};
+      3'd1: return {24'd0, ring.base[ADDR_W-1:32]};
+      3'd2: return {27'd0, ring.size_log};
+      3'd3: return {11'd0, head};
+      3'd4: return {11'd0, tail};
+      default: return '0;
+    endcase
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Strobes merge into the values last written, also for the pointers, which read live.
+  function automatic ring_shadow_t ring_write_value(ring_shadow_t ring, logic [2:0] reg_index,
+                                                    logic [31:0] value, logic [3:0] strobe);
+    ring_shadow_t updated;
+    logic [31:0] merged;
+    updated = ring;
+    merged  = merge_write(ring_read(ring, reg_index, ring.head, ring.tail), value, strobe);
+    unique case (reg_index)
+      3'd0: updated.base[31:BEAT_SHIFT] = merged[31:BEAT_SHIFT];
+      3'd1: updated.base[ADDR_W-1:32] = merged[ADDR_W-33:0];
+      3'd2: updated.size_log = merged[RING_LOG_W-1:0];
+      3'd3: updated.head = merged[RING_PTR_W-1:0];
+      3'd4: updated.tail = merged[RING_PTR_W-1:0];
+      default: ;
+    endcase
+    return updated;
+  endfunction
+
+  assign pool_base_write  = write_access && (address == RegPoolBase);
+  assign pool_pages_write = write_access && (address == RegPoolPages);
+
+  always_comb begin
+    for (int ring = 0; ring < NUM_CLASSES; ring++) begin
+      ring_write[ring] = write_access && ring_hit && (ring_sel == CLASS_W'(ring));
+      head_write[ring] = ring_write[ring] && (ring_reg == 3'd3);
+      tail_write[ring] = ring_write[ring] && (ring_reg == 3'd4);
+    end
+  end
+
+  // A FRAME applies only the registers written since the last one. A write in the cycle of the
+  // apply keeps its flag, so the next FRAME applies it.
+  assign pool_apply = apply && drain_frame_q;
+  assign pool_moved = pool_base_written_q || pool_pages_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_base_q          <= '0;
+      pool_pages_q         <= '0;
+      ring_shadow_q        <= '0;
+      pool_base_written_q  <= 1'b0;
+      pool_pages_written_q <= 1'b0;
+      ring_written_q       <= '0;
+      head_written_q       <= '0;
+      tail_written_q       <= '0;
+    end else begin
+      if (pool_base_write) begin
+        pool_base_q <= PAGE_W'(merge_write(32'(pool_base_q), apb_req_i.pwdata, apb_req_i.pstrb));
+      end
+      if (pool_pages_write) begin
+        pool_pages_q <=
+            POOL_PAGES_W'(merge_write(32'(pool_pages_q), apb_req_i.pwdata, apb_req_i.pstrb));
+      end
+      if (write_access && ring_hit) begin
+        ring_shadow_q[ring_sel] <=
+            ring_write_value(ring_shadow_q[ring_sel], ring_reg, apb_req_i.pwdata, apb_req_i.pstrb);
+      end
+
+      pool_base_written_q  <= (pool_base_written_q && !pool_apply) || pool_base_write;
+      pool_pages_written_q <= (pool_pages_written_q && !pool_apply) || pool_pages_write;
+      ring_written_q       <= (pool_apply ? '0 : ring_written_q) | ring_write;
+      head_written_q       <= (pool_apply ? '0 : head_written_q) | head_write;
+      tail_written_q       <= (pool_apply ? '0 : tail_written_q) | tail_write;
+    end
+  end
+
+  // active copy and the load pulse, in the cycle in which the descriptors change
+  skf_pool_cfg_t pool_cfg_q;
+  skf_pool_load_t pool_load_q;
+  logic pool_load_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_cfg_q        <= '0;
+      pool_load_q       <= '0;
+      pool_load_valid_q <= 1'b0;
+    end else begin
+      pool_load_valid_q <= pool_apply && (pool_moved || (ring_written_q != '0));
+      if (pool_apply) begin
+        if (pool_base_written_q) pool_cfg_q.base_page <= pool_base_q;
+        if (pool_pages_written_q) pool_cfg_q.pages <= pool_pages_q;
+        for (int ring = 0; ring < NUM_CLASSES; ring++) begin
+          if (ring_written_q[ring]) begin
+            pool_cfg_q.ring[ring].base <= ring_shadow_q[ring].base;
+            pool_cfg_q.ring[ring].size_log <= ring_shadow_q[ring].size_log;
+          end
+          pool_load_q.head_value[ring] <= ring_shadow_q[ring].head;
+          pool_load_q.tail_value[ring] <= ring_shadow_q[ring].tail;
+        end
+        pool_load_q.ring <= ring_written_q;
+        pool_load_q.head <= head_written_q;
+        pool_load_q.tail <= tail_written_q;
+      end
+    end
+  end
+
+  assign pool_cfg_o = pool_cfg_q;
+  assign pool_load_o = pool_load_q;
+  assign pool_load_valid_o = pool_load_valid_q;
+
   // DESCRIPTORS
   skf_desc_t [NUM_SURF-1:0] applied;
   logic [NUM_SURF-1:0][EPOCH_W-1:0] active_epoch;
@@ -293,14 +464,22 @@ module skf_regs #(
     return result;
   endfunction
 
-  // A surface has changed when its programmed fields differ from those of the active copy.
+  // A surface has changed when its programmed fields differ from those of the active copy, with
+  // tile_elim as software wrote it, or when a compacted surface sees a new pool.
+  logic [NUM_SURF-1:0] active_tile_elim_q;  // tile_elim as written, before compact masks it
+
   always_comb begin
     skf_desc_t shadow;
+    skf_desc_t active;
     for (int surf = 0; surf < NUM_SURF; surf++) begin
       shadow = shadow_q[surf];
+      active = active_q[surf];
+      active.tile_elim = active_tile_elim_q[surf];
       active_epoch[surf] = active_q[surf].epoch;
-      changed[surf] = (programmed(shadow) != programmed(active_q[surf]));
+      changed[surf] = (programmed(shadow) != programmed(active)) ||
+          (pool_moved && active_q[surf].compact);
       shadow.epoch = active_q[surf].epoch + 1'b1;
+      shadow.tile_elim = shadow.tile_elim && !shadow.compact;
       applied[surf] = derive(shadow);
     end
   end
@@ -309,6 +488,7 @@ module skf_regs #(
     if (!rst_ni) begin
       shadow_q <= '0;
       active_q <= '0;
+      active_tile_elim_q <= '0;
     end else begin
       if (write_access && surf_hit) begin
         shadow_q[surf_sel] <=
@@ -316,7 +496,10 @@ module skf_regs #(
       end
       if (apply && drain_frame_q) begin
         for (int surf = 0; surf < NUM_SURF; surf++) begin
-          if (changed[surf]) active_q[surf] <= applied[surf];
+          if (changed[surf]) begin
+            active_q[surf] <= applied[surf];
+            active_tile_elim_q[surf] <= shadow_q[surf].tile_elim;
+          end
         end
       end
     end
@@ -362,6 +545,10 @@ module skf_regs #(
   // INTERRUPTS AND ERROR LOG
   logic [IrqW-1:0] irq_set;
   logic [31:0] err_log_q;
+  logic [31:0] pool_log_q;
+  logic pool_log_clear;
+
+  assign pool_log_clear = irq_clear[IrqPoolEmpty] || irq_clear[IrqPoolErr];
 
   assign irq_set[IrqRdHdr] = hdr_err_valid_i && !hdr_err_i.merge;
   assign irq_set[IrqMergeHdr] = hdr_err_valid_i && hdr_err_i.merge;
@@ -369,11 +556,15 @@ module skf_regs #(
   assign irq_set[IrqMstRd] = rd_err_i;
   assign irq_set[IrqIllegal] = illegal_i;
   assign irq_set[IrqFrameDone] = apply;
+  assign irq_set[IrqPoolEmpty] = pool_log_valid_i && (pool_log_i.cause == POOL_CAUSE_EMPTY);
+  assign irq_set[IrqPoolErr] = pool_event_i.err ||
+      (pool_log_valid_i && (pool_log_i.cause == POOL_CAUSE_OLD));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
       err_log_q    <= '0;
+      pool_log_q   <= '0;
       irq_o        <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
@@ -383,10 +574,22 @@ module skf_regs #(
       end else if (irq_set[IrqRdHdr] && !err_log_q[31]) begin
         err_log_q <= {1'b1, 3'd0, hdr_err_i.key.surf, 4'd0, hdr_err_i.key.sb};
       end
+      if (pool_log_clear) begin
+        pool_log_q <= '0;
+      end else if (pool_log_valid_i && !pool_log_q[31]) begin
+        pool_log_q <= {1'b1, 1'b0, pool_log_i.cause, pool_log_i.key.surf, 4'd0, pool_log_i.key.sb};
+      end
     end
   end
 
   // COUNTERS
+  logic [31:0] pool_leak_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pool_leak_q <= '0;
+    else pool_leak_q <= pool_leak_q + 32'(pool_event_i.leak);
+  end
+
   logic [SavedW-1:0] saved_q[NUM_SURF];
   logic [31:0] elim_q[NUM_SURF];
   logic [31:0] tile_elim_q[NUM_SURF];
@@ -432,6 +635,10 @@ module skf_regs #(
       RegQos: read_data = {16'd0, qos_q[15:0]};
       RegWfloor: read_data = qos_q[47:16];
       RegFetchLead: read_data = {24'd0, fetch_lead_q};
+      RegPoolBase: read_data = 32'(pool_base_q);
+      RegPoolPages: read_data = 32'(pool_pages_q);
+      RegPoolLeak: read_data = pool_leak_q;
+      RegPoolLog: read_data = pool_log_q;
       default: begin
         if (surf_hit) begin
           read_data = surf_read(shadow_q[surf_sel], surf_reg, active_epoch[surf_sel]);
@@ -442,6 +649,9 @@ module skf_regs #(
             2'd2: read_data = elim_q[count_sel];
             default: read_data = tile_elim_q[count_sel];
           endcase
+        end else if (ring_hit) begin
+          read_data = ring_read(ring_shadow_q[ring_sel], ring_reg, pool_head_i[ring_sel],
+                                pool_tail_i[ring_sel]);
         end else begin
           address_ok = 1'b0;
         end
@@ -489,13 +699,33 @@ module skf_regs #(
   a_apb_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable);
+  a_pool_load_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pool_load_valid_o |-> $past(pool_apply));
+  a_pool_load_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pool_load_valid_o |->
+                   ((pool_load_o.head | pool_load_o.tail) & ~pool_load_o.ring) == '0);
+  a_pool_cfg_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+      pool_cfg_o
+  ) |-> pool_load_valid_o);
+  a_pool_log_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pool_log_valid_i |-> pool_log_i.cause inside {POOL_CAUSE_EMPTY, POOL_CAUSE_OLD});
+  a_pool_event_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {pool_event_i, pool_log_valid_i}
+  ));
 
   logic [NUM_SURF-1:0] active_derived;
   logic [NUM_SURF-1:0] shadow_plain;
+  logic [NUM_SURF-1:0] active_effective;
 
   always_comb begin
     for (int surf = 0; surf < NUM_SURF; surf++) begin
       active_derived[surf] = (active_q[surf] == derive(active_q[surf]));
+      active_effective[surf] = !(active_q[surf].tile_elim && active_q[surf].compact) &&
+          (active_q[surf].tile_elim == (active_tile_elim_q[surf] && !active_q[surf].compact));
       shadow_plain[surf] = (shadow_q[surf].split_page == '0) &&
           (shadow_q[surf].uv_base_page == '0) && (shadow_q[surf].uv_body_page == '0);
     end
@@ -505,6 +735,8 @@ module skf_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_derived == '1);
   a_shadow_plain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_plain == '1);
+  a_active_effective :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_effective == '1);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Unit testbench of skf_regs: interrupts, plane offsets, tile elimination, FRAME and counters.
+// Unit testbench of skf_regs: interrupts, plane offsets, tile elimination, page pool, FRAME and counters.
 `timescale 1ns / 1ps
 module tb_regs;
   import skf_pkg::*;
@@ -11,6 +11,10 @@ module tb_regs;
   localparam logic [11:0] RegSavedLo = 12'h400;
   localparam logic [11:0] RegElim = 12'h408;
   localparam logic [11:0] RegTileElim = 12'h40c;
+  localparam logic [11:0] RegPoolBase = 12'h028;
+  localparam logic [11:0] RegPoolPages = 12'h02c;
+  localparam logic [11:0] RegPoolLeak = 12'h030;
+  localparam logic [11:0] RegPoolLog = 12'h034;
   localparam int Watchdog = 5000;
 
   // IRQ_STATUS bits
@@ -18,6 +22,8 @@ module tb_regs;
   localparam logic [31:0] MstRd = 32'h08;
   localparam logic [31:0] Illegal = 32'h10;
   localparam logic [31:0] FrameDone = 32'h20;
+  localparam logic [31:0] PoolEmpty = 32'h40;
+  localparam logic [31:0] PoolErr = 32'h80;
 
   // surface registers
   localparam int SurfCfg = 'h00;
@@ -26,6 +32,13 @@ module tb_regs;
   localparam int SurfBody = 'h10;
   localparam int SurfEpoch = 'h18;
   localparam int SurfPlane = 'h1c;
+
+  // ring registers
+  localparam int RingBaseLo = 'h00;
+  localparam int RingBaseHi = 'h04;
+  localparam int RingSize = 'h08;
+  localparam int RingHead = 'h0c;
+  localparam int RingTail = 'h10;
 
   function automatic skf_cfg_t cfg_surfaces(int unsigned num_surf);
     skf_cfg_t cfg;
@@ -55,30 +68,46 @@ module tb_regs;
   logic illegal;
   skf_count_event_t count;
   logic count_valid;
+  skf_pool_cfg_t pool_cfg;
+  skf_pool_load_t pool_load;
+  logic pool_load_valid;
+  logic [NUM_CLASSES-1:0][RING_PTR_W-1:0] pool_head;
+  logic [NUM_CLASSES-1:0][RING_PTR_W-1:0] pool_tail;
+  skf_pool_event_t pool_event;
+  skf_pool_log_t pool_log;
+  logic pool_log_valid;
 
   skf_regs #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .apb_req_i      (apb_req),
-      .apb_rsp_o      (apb_rsp),
-      .irq_o          (irq),
-      .desc_o         (desc),
-      .hold_o         (hold),
-      .close_all_o    (close_all),
-      .flush_o        (flush),
-      .flush_mask_o   (flush_mask),
-      .qos_o          (qos),
-      .fetch_lead_o   (fetch_lead),
-      .idle_i         (1'b1),
-      .count_i        (count),
-      .count_valid_i  (count_valid),
-      .hdr_err_i      ('0),
-      .hdr_err_valid_i(1'b0),
-      .wr_err_i       (wr_err),
-      .rd_err_i       (rd_err),
-      .illegal_i      (illegal)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .apb_req_i        (apb_req),
+      .apb_rsp_o        (apb_rsp),
+      .irq_o            (irq),
+      .desc_o           (desc),
+      .hold_o           (hold),
+      .close_all_o      (close_all),
+      .flush_o          (flush),
+      .flush_mask_o     (flush_mask),
+      .qos_o            (qos),
+      .fetch_lead_o     (fetch_lead),
+      .idle_i           (1'b1),
+      .count_i          (count),
+      .count_valid_i    (count_valid),
+      .hdr_err_i        ('0),
+      .hdr_err_valid_i  (1'b0),
+      .wr_err_i         (wr_err),
+      .rd_err_i         (rd_err),
+      .illegal_i        (illegal),
+      .pool_cfg_o       (pool_cfg),
+      .pool_load_o      (pool_load),
+      .pool_load_valid_o(pool_load_valid),
+      .pool_head_i      (pool_head),
+      .pool_tail_i      (pool_tail),
+      .pool_event_i     (pool_event),
+      .pool_log_i       (pool_log),
+      .pool_log_valid_i (pool_log_valid)
   );
 
   // Second instance with four surfaces, for the unmapped counter offsets
@@ -88,26 +117,34 @@ module tb_regs;
   skf_regs #(
       .Cfg(FewCfg)
   ) few_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .apb_req_i      (few_select ? apb_req : '0),
-      .apb_rsp_o      (few_apb_rsp),
-      .irq_o          (),
-      .desc_o         (),
-      .hold_o         (),
-      .close_all_o    (),
-      .flush_o        (),
-      .flush_mask_o   (),
-      .qos_o          (),
-      .fetch_lead_o   (),
-      .idle_i         (1'b1),
-      .count_i        (count),
-      .count_valid_i  (count_valid),
-      .hdr_err_i      ('0),
-      .hdr_err_valid_i(1'b0),
-      .wr_err_i       (1'b0),
-      .rd_err_i       (1'b0),
-      .illegal_i      (1'b0)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .apb_req_i        (few_select ? apb_req : '0),
+      .apb_rsp_o        (few_apb_rsp),
+      .irq_o            (),
+      .desc_o           (),
+      .hold_o           (),
+      .close_all_o      (),
+      .flush_o          (),
+      .flush_mask_o     (),
+      .qos_o            (),
+      .fetch_lead_o     (),
+      .idle_i           (1'b1),
+      .count_i          (count),
+      .count_valid_i    (count_valid),
+      .hdr_err_i        ('0),
+      .hdr_err_valid_i  (1'b0),
+      .wr_err_i         (1'b0),
+      .rd_err_i         (1'b0),
+      .illegal_i        (1'b0),
+      .pool_cfg_o       (),
+      .pool_load_o      (),
+      .pool_load_valid_o(),
+      .pool_head_i      ('0),
+      .pool_tail_i      ('0),
+      .pool_event_i     ('0),
+      .pool_log_i       ('0),
+      .pool_log_valid_i (1'b0)
   );
 
   initial clk = 1'b0;
@@ -251,6 +288,53 @@ module tb_regs;
     cause = 1'b0;
   endtask
 
+  function automatic logic [11:0] ring_reg(input int ring, input int offset);
+    return 12'('h600 + 'h20 * ring + offset);
+  endfunction
+
+  // load pulses of the pool registers, with the values they carried
+  int loads;
+  skf_pool_load_t last_load;
+  skf_pool_cfg_t load_cfg;
+
+  always @(posedge clk) begin
+    if (rst_n && pool_load_valid) begin
+      loads <= loads + 1;
+      last_load <= pool_load;
+      load_cfg <= pool_cfg;
+    end
+  end
+
+  logic write_in_apply;
+
+  always @(posedge clk) begin
+    if (!rst_n) write_in_apply <= 1'b0;
+    else if (dut.write_access && dut.pool_apply) write_in_apply <= 1'b1;
+  end
+
+  task automatic expect_loads(input int want, input string step);
+    if (loads != want) fail($sformatf("%s: %0d pool loads, expected %0d", step, loads, want));
+  endtask
+
+  task automatic pool_log_event(input int surf, input int sb, input skf_pool_cause_e cause);
+    @(negedge clk);
+    pool_log.key.surf = SURF_W'(surf);
+    pool_log.key.sb = SB_IDX_W'(sb);
+    pool_log.cause = cause;
+    pool_log_valid = 1'b1;
+    @(negedge clk);
+    pool_log_valid = 1'b0;
+    pool_log = '0;
+  endtask
+
+  task automatic leak_event(input int blocks, input logic err);
+    @(negedge clk);
+    pool_event.leak = LEAK_INC_W'(blocks);
+    pool_event.err  = err;
+    @(negedge clk);
+    pool_event = '0;
+  endtask
+
   logic [NUM_SURF-1:0] mask;
   string step;
 
@@ -264,6 +348,14 @@ module tb_regs;
     illegal = 1'b0;
     count = '0;
     count_valid = 1'b0;
+    loads = 0;
+    for (int ring = 0; ring < NUM_CLASSES; ring++) begin
+      pool_head[ring] = RING_PTR_W'('h100 + ring);
+      pool_tail[ring] = RING_PTR_W'('h1f_0000 + 'h11 * ring);
+    end
+    pool_event = '0;
+    pool_log = '0;
+    pool_log_valid = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -376,7 +468,7 @@ module tb_regs;
 
     // SURF_CFG.tile_elim: bit 5, shadowed, unlisted bits read as zero
     reg_write(surf_reg(5, SurfCfg), 32'hffff_ffff);
-    expect_read(surf_reg(5, SurfCfg), 32'h0000_003f, "SURF_CFG with every bit written");
+    expect_read(surf_reg(5, SurfCfg), 32'h0000_007f, "SURF_CFG with every bit written");
     reg_write(surf_reg(5, SurfCfg), 32'h0000_003d);
     expect_read(surf_reg(5, SurfCfg), 32'h0000_003d, "YUV420_8 with tile_elim");
     reg_write(surf_reg(5, SurfBase), 32'h0000_3000);
@@ -449,6 +541,278 @@ module tb_regs;
     expect_slverr(count_reg(RegElim, FewSurf), 1'b1, "ELIM beyond num_surf");
     expect_slverr(surf_reg(FewSurf, SurfCfg), 1'b1, "SURF_CFG beyond num_surf");
     few_select = 1'b0;
+
+    // POOL AND RING REGISTERS
+    // reset values, live pointers, unmapped offsets
+    few_select = 1'b0;
+    expect_read(RegPoolBase, '0, "POOL_BASE after reset");
+    expect_read(RegPoolPages, '0, "POOL_PAGES after reset");
+    expect_read(RegPoolLeak, '0, "POOL_LEAK after reset");
+    expect_read(RegPoolLog, '0, "POOL_LOG after reset");
+    if (pool_cfg !== '0) fail("active pool registers not zero after reset");
+    for (int ring = 0; ring < NUM_CLASSES; ring++) begin
+      step = $sformatf("class %0d after reset", ring);
+      expect_read(ring_reg(ring, RingBaseLo), '0, step);
+      expect_read(ring_reg(ring, RingBaseHi), '0, step);
+      expect_read(ring_reg(ring, RingSize), '0, step);
+      expect_read(ring_reg(ring, RingHead), 32'('h100 + ring), step);
+      expect_read(ring_reg(ring, RingTail), 32'('h1f_0000 + 'h11 * ring), step);
+      expect_slverr(ring_reg(ring, 'h14), 1'b1, step);
+      expect_slverr(ring_reg(ring, 'h18), 1'b1, step);
+      expect_slverr(ring_reg(ring, 'h1c), 1'b1, step);
+    end
+    expect_slverr(ring_reg(NUM_CLASSES, RingBaseLo), 1'b1, "ring registers past class 9");
+    expect_slverr(12'h5fc, 1'b1, "offset below the ring registers");
+    expect_slverr(12'h038, 1'b1, "offset after POOL_LOG");
+    pool_head[4] = 21'h0a_5a5a;
+    pool_tail[4] = 21'h15_a5a5;
+    expect_read(ring_reg(4, RingHead), 32'h000a_5a5a, "live head");
+    expect_read(ring_reg(4, RingTail), 32'h0015_a5a5, "live tail");
+
+    // field widths, shadows read back, nothing applied before FRAME
+    reg_write(RegPoolBase, 32'hffff_ffff);
+    reg_write(RegPoolPages, 32'hffff_ffff);
+    expect_read(RegPoolBase, 32'h0fff_ffff, "POOL_BASE field");
+    expect_read(RegPoolPages, 32'h003f_ffff, "POOL_PAGES field");
+    reg_write(ring_reg(9, RingBaseLo), 32'hffff_ffff);
+    reg_write(ring_reg(9, RingBaseHi), 32'hffff_ffff);
+    reg_write(ring_reg(9, RingSize), 32'hffff_ffff);
+    reg_write(ring_reg(9, RingHead), 32'hffff_ffff);
+    reg_write(ring_reg(9, RingTail), 32'hffff_ffff);
+    expect_read(ring_reg(9, RingBaseLo), 32'hffff_ffe0, "RING_BASE_LO field");
+    expect_read(ring_reg(9, RingBaseHi), 32'h0000_00ff, "RING_BASE_HI field");
+    expect_read(ring_reg(9, RingSize), 32'h0000_001f, "RING_SIZE field");
+    expect_read(ring_reg(9, RingHead), 32'('h100 + 9), "RING_HEAD reads live after a write");
+    expect_read(ring_reg(9, RingTail), 32'('h1f_0000 + 'h11 * 9), "RING_TAIL reads live");
+    reg_write(RegPoolLeak, 32'h1234_5678);
+    reg_write(RegPoolLog, 32'h8765_4321);
+    expect_read(RegPoolLeak, '0, "POOL_LEAK after a write to it");
+    expect_read(RegPoolLog, '0, "POOL_LOG after a write to it");
+    repeat (4) @(posedge clk);
+    if (pool_cfg !== '0) fail("pool registers reached the active copy before FRAME");
+    expect_loads(0, "before the first pool FRAME");
+
+    // a pool of 0x400 pages at page 0x8_0000, classes 0 and 5 with rings
+    reg_write(RegPoolBase, 32'h0008_0000);
+    reg_write(RegPoolPages, 32'h0000_0400);
+    reg_write(ring_reg(0, RingBaseLo), 32'h1234_5660);
+    reg_write(ring_reg(0, RingBaseHi), 32'h0000_0012);
+    reg_write(ring_reg(0, RingSize), 32'h0000_000a);
+    reg_write(ring_reg(0, RingHead), 32'h0000_0000);
+    reg_write(ring_reg(0, RingTail), 32'h0000_0400);
+    reg_write(ring_reg(5, RingBaseLo), 32'h0000_2000);
+    reg_write(ring_reg(5, RingSize), 32'h0000_0003);
+    reg_write(ring_reg(5, RingTail), 32'h0000_0008);
+    // class 9 back to off, with a head of 0x1f_ffff
+    reg_write(ring_reg(9, RingBaseLo), 32'h0000_0000);
+    reg_write(ring_reg(9, RingBaseHi), 32'h0000_0000);
+    reg_write(ring_reg(9, RingSize), 32'h0000_0000);
+    frame(mask);
+    @(negedge clk);
+    expect_loads(1, "first pool FRAME");
+    if (load_cfg.base_page !== 28'h008_0000 || load_cfg.pages !== 22'h00_0400) begin
+      fail($sformatf("pool base %h, pages %h at the load", load_cfg.base_page, load_cfg.pages));
+    end
+    if (load_cfg.ring[0].base !== 35'(40'h12_1234_5660 >> 5) || load_cfg.ring[0].size_log !== 5'd10) begin
+      fail($sformatf("class 0 ring %h, size %0d", load_cfg.ring[0].base, load_cfg.ring[0].size_log
+           ));
+    end
+    if (load_cfg.ring[5].base !== 35'(40'h2000 >> 5) || load_cfg.ring[5].size_log !== 5'd3) begin
+      fail($sformatf("class 5 ring %h, size %0d", load_cfg.ring[5].base, load_cfg.ring[5].size_log
+           ));
+    end
+    if (load_cfg.ring[9] !== '0) fail("class 9 not off after FRAME");
+    if (last_load.ring !== 10'b10_0010_0001 || last_load.head !== 10'b10_0000_0001 ||
+        last_load.tail !== 10'b10_0010_0001) begin
+      fail($sformatf(
+           "load masks ring %b, head %b, tail %b", last_load.ring, last_load.head, last_load.tail));
+    end
+    if (last_load.head_value[0] !== '0 || last_load.tail_value[0] !== 21'h400 ||
+        last_load.tail_value[5] !== 21'h8 || last_load.head_value[9] !== 21'h1f_ffff ||
+        last_load.tail_value[9] !== 21'h1f_ffff) begin
+      fail("ring pointers of the load differ from those written");
+    end
+    if (pool_cfg !== load_cfg) fail("active pool registers changed after the load");
+    if (mask != '0) fail($sformatf("pool FRAME without compacted surfaces flushed %h", mask));
+    reg_write(RegIrqStatus, FrameDone);
+
+    // FRAME with no pool write, and INVALIDATE with one, load nothing
+    frame(mask);
+    expect_loads(1, "FRAME without pool writes");
+    reg_write(ring_reg(3, RingHead), 32'h0000_0010);
+    reg_write(RegCtrl, 32'h2);
+    repeat (40) @(posedge clk);
+    expect_loads(1, "INVALIDATE after a ring write");
+    if (pool_cfg !== load_cfg) fail("INVALIDATE changed the active pool registers");
+
+    // only the written registers apply: the head of class 3, and a size written with its value
+    reg_write(ring_reg(5, RingSize), 32'h0000_0003);
+    frame(mask);
+    @(negedge clk);
+    expect_loads(2, "FRAME after the head write");
+    if (last_load.ring !== 10'b00_0010_1000 || last_load.head !== 10'b00_0000_1000 ||
+        last_load.tail !== '0 || last_load.head_value[3] !== 21'h10) begin
+      fail($sformatf(
+           "load masks ring %b, head %b, tail %b", last_load.ring, last_load.head, last_load.tail));
+    end
+    if (pool_cfg !== load_cfg || pool_cfg.ring[0].size_log !== 5'd10) begin
+      fail("registers that were not written changed");
+    end
+    if (mask != '0) fail($sformatf("ring write flushed surfaces %h", mask));
+    reg_write(RegIrqStatus, FrameDone);
+
+    // SURF_CFG.compact: shadowed, a descriptor change, and tile_elim masked in the active copy
+    reg_write(surf_reg(7, SurfCfg), 32'h0000_0057);
+    reg_write(surf_reg(7, SurfBase), 32'h0000_7000);
+    reg_write(surf_reg(7, SurfSize), 32'h0000_0010);
+    reg_write(surf_reg(8, SurfCfg), 32'h0000_0017);
+    reg_write(surf_reg(8, SurfBase), 32'h0000_8000);
+    reg_write(surf_reg(8, SurfSize), 32'h0000_0010);
+    expect_read(surf_reg(7, SurfCfg), 32'h0000_0057, "SURF_CFG with compact");
+    if (desc[7].compact) fail("compact reached the active copy before FRAME");
+    frame(mask);
+    if (mask[8:7] != 2'b11) fail($sformatf("compact FRAME flush mask %h", mask));
+    if (!desc[7].compact || desc[7].tile_elim || desc[8].compact) fail("compact not applied");
+    expect_read(surf_reg(7, SurfEpoch), 32'd1, "epoch after compact is applied");
+    // tile_elim with compact: read back as written, clear in the active copy
+    reg_write(surf_reg(7, SurfCfg), 32'h0000_0077);
+    expect_read(surf_reg(7, SurfCfg), 32'h0000_0077, "SURF_CFG with compact and tile_elim");
+    frame(mask);
+    if (mask[8:7] != 2'b01) fail($sformatf("tile_elim under compact flush mask %h", mask));
+    if (desc[7].tile_elim || !desc[7].compact) fail("tile_elim not masked by compact");
+    expect_read(surf_reg(7, SurfEpoch), 32'd2, "epoch after tile_elim under compact");
+    frame(mask);
+    if (mask != '0) fail($sformatf("FRAME after tile_elim under compact flushed %h", mask));
+    // compact cleared: tile_elim takes effect, a descriptor change
+    reg_write(surf_reg(7, SurfCfg), 32'h0000_0037);
+    frame(mask);
+    if (mask[8:7] != 2'b01) fail($sformatf("compact clear flush mask %h", mask));
+    if (!desc[7].tile_elim || desc[7].compact) fail("tile_elim not active after compact cleared");
+    expect_read(surf_reg(7, SurfEpoch), 32'd3, "epoch after compact is cleared");
+    reg_write(surf_reg(7, SurfCfg), 32'h0000_0077);
+    frame(mask);
+    if (desc[7].tile_elim || !desc[7].compact) fail("compact set again");
+    expect_read(surf_reg(7, SurfEpoch), 32'd4, "epoch after compact is set again");
+
+    // a video surface with compact and tile_elim: UV body page of two regions
+    reg_write(surf_reg(10, SurfCfg), 32'h0000_006d);
+    reg_write(surf_reg(10, SurfBase), 32'h0000_3000);
+    reg_write(surf_reg(10, SurfSize), 32'h0000_0020);
+    reg_write(surf_reg(10, SurfBody), 32'h0000_2000);
+    reg_write(surf_reg(10, SurfPlane), 32'h0000_000c);
+    frame(mask);
+    if (desc[10].tile_elim || !desc[10].compact) fail("video surface compact");
+    expect_desc(10, 29'h0000_300c, 28'h000_2ff4, 28'h000_1fe8, "YUV420_8 compacted");
+
+    // POOL_BASE and POOL_PAGES change the descriptors of compacted surfaces only
+    reg_write(RegPoolBase, 32'h0008_0000);
+    frame(mask);
+    @(negedge clk);
+    expect_loads(3, "POOL_BASE written with its value");
+    if (mask[10:7] != 4'b1001) fail($sformatf("POOL_BASE flush mask %h", mask));
+    expect_read(surf_reg(7, SurfEpoch), 32'd5, "compacted epoch after POOL_BASE");
+    expect_read(surf_reg(8, SurfEpoch), 32'd1, "plain epoch after POOL_BASE");
+    if (last_load.ring !== '0) fail("POOL_BASE reprogrammed a class");
+    reg_write(RegPoolPages, 32'h0000_0800);
+    frame(mask);
+    @(negedge clk);
+    expect_loads(4, "POOL_PAGES write");
+    if (mask[10:7] != 4'b1001) fail($sformatf("POOL_PAGES flush mask %h", mask));
+    if (pool_cfg.pages !== 22'h800 || pool_cfg.base_page !== 28'h008_0000) fail("POOL_PAGES apply");
+    expect_read(surf_reg(10, SurfEpoch), 32'd3, "compacted video epoch after POOL_PAGES");
+    reg_write(ring_reg(2, RingTail), 32'h0000_0020);
+    frame(mask);
+    if (mask != '0) fail($sformatf("ring write flushed compacted surfaces %h", mask));
+    // a surface that sets compact at the same FRAME is changed once
+    reg_write(surf_reg(8, SurfCfg), 32'h0000_0057);
+    reg_write(RegPoolBase, 32'h0009_0000);
+    frame(mask);
+    if (mask[10:7] != 4'b1011) fail($sformatf("compact and POOL_BASE flush mask %h", mask));
+    expect_read(surf_reg(8, SurfEpoch), 32'd2, "epoch of a surface compacted with a new pool");
+    reg_write(RegIrqStatus, FrameDone);
+
+    // a write in the cycle of the apply waits for the next FRAME
+    reg_write(RegCtrl, 32'h1);
+    @(negedge clk);
+    while (dut.drain_state_q != 2'd1 || dut.idle_count_q != 2'd2) @(negedge clk);
+    apb_req = '0;
+    apb_req.psel = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr = ring_reg(6, RingSize);
+    apb_req.pwdata = 32'h0000_0004;
+    apb_req.pstrb = 4'hf;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    @(negedge clk);
+    apb_req = '0;
+    if (!write_in_apply) fail("ring write did not meet the apply cycle");
+    while (hold) @(posedge clk);
+    @(negedge clk);
+    if (pool_cfg.ring[6].size_log !== 5'd0) fail("write in the apply cycle applied at once");
+    frame(mask);
+    @(negedge clk);
+    if (pool_cfg.ring[6].size_log !== 5'd4 || !last_load.ring[6])
+      fail("write in the apply cycle lost");
+    reg_write(RegIrqStatus, FrameDone);
+
+    // POOL_EMPTY, POOL_ERR and POOL_LOG
+    expect_status('0, "before pool events");
+    reg_write(RegIrqEnable, PoolErr);
+    pool_log_event(7, 'h1_2345, POOL_CAUSE_EMPTY);
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b0) fail("irq_o for POOL_EMPTY while only POOL_ERR is enabled");
+    expect_status(PoolEmpty, "allocation failure");
+    expect_read(RegPoolLog, 32'h8701_2345, "POOL_LOG of an allocation failure");
+    pool_log_event(3, 'h0_0042, POOL_CAUSE_OLD);
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b1) fail("irq_o low with POOL_ERR set and enabled");
+    expect_status(PoolEmpty | PoolErr, "old block not freed");
+    expect_read(RegPoolLog, 32'h8701_2345, "POOL_LOG keeps the first event");
+    reg_write(RegIrqStatus, PoolEmpty);
+    expect_status(PoolErr, "POOL_EMPTY cleared");
+    expect_read(RegPoolLog, '0, "POOL_LOG cleared with POOL_EMPTY");
+    pool_log_event(15, 'hf_ffff, POOL_CAUSE_OLD);
+    expect_read(RegPoolLog, 32'h9f0f_ffff, "POOL_LOG of an old block");
+    expect_status(PoolErr, "second old block");
+    reg_write(RegIrqStatus, PoolErr);
+    expect_read(RegPoolLog, '0, "POOL_LOG cleared with POOL_ERR");
+    expect_status('0, "POOL_ERR cleared");
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b0) fail("irq_o high after POOL_ERR was cleared");
+    // POOL_ERR without a log entry
+    leak_event(0, 1'b1);
+    expect_status(PoolErr, "bad entry");
+    expect_read(RegPoolLog, '0, "POOL_ERR event is not logged");
+    reg_write(RegIrqStatus, PoolErr);
+
+    // POOL_LEAK adds every increment, one event per cycle
+    leak_event(1, 1'b0);
+    leak_event(15, 1'b1);
+    @(negedge clk);
+    pool_event.leak = 4'd3;
+    @(negedge clk);
+    pool_event.leak = 4'd5;
+    @(negedge clk);
+    pool_event = '0;
+    expect_read(RegPoolLeak, 32'd24, "POOL_LEAK after four increments");
+    expect_status(PoolErr, "leak with POOL_ERR");
+    reg_write(RegIrqStatus, PoolErr);
+    reg_write(RegIrqEnable, '0);
+
+    // reset clears the pool registers, the counter and the log
+    pool_log_event(1, 1, POOL_CAUSE_EMPTY);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    expect_read(RegPoolBase, '0, "POOL_BASE after a second reset");
+    expect_read(RegPoolPages, '0, "POOL_PAGES after a second reset");
+    expect_read(RegPoolLeak, '0, "POOL_LEAK after a second reset");
+    expect_read(RegPoolLog, '0, "POOL_LOG after a second reset");
+    expect_read(ring_reg(0, RingSize), '0, "RING_SIZE after a second reset");
+    expect_read(surf_reg(7, SurfCfg), '0, "SURF_CFG after a second reset");
+    if (pool_cfg !== '0 || desc[7].compact) fail("active pool registers after a second reset");
 
     if (failures != 0) $fatal(1, "FAIL tb_regs %0d errors", failures);
     $display("PASS tb_regs (%0d cycles)", cycle);
