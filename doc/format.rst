@@ -426,9 +426,9 @@ block is the class of the ring.
      - written as zero, ignored
 
 The head and tail pointers count modulo ``2^(n+1)``. A pointer p addresses entry ``p mod 2^n``. The entries from
-head up to, but not including, tail hold the free blocks of the class, ``(tail - head) mod 2^(n+1)`` of them and
-at most 2^n. The ring is empty when head equals tail. The block takes free blocks at head and writes freed blocks at
-tail. A new ring that holds 2^n blocks is programmed with head 0 and tail 2^n. An entry whose block is not good
+head up to, but not including, tail hold the free blocks of the class, ``(tail - head) mod 2^(n+1)`` of them and at
+most 2^n. The ring is empty when head equals tail. The block takes free blocks at head and writes freed blocks from
+tail on. A new ring that holds 2^n blocks is programmed with head 0 and tail 2^n. An entry whose block is not good
 under the active ``POOL_PAGES`` is a bad entry. The block discards it as described in "Interface specification",
 section "Page pool".
 
@@ -584,6 +584,6 @@ two-region one. Headers of single-plane surfaces carry a zero plane bit, so a co
 faulty for them by rule 3. Any delta mask is legal in the three-region layout, sixteen runs included.
 
 Every header that release 1.2 wrote has bit 238 clear, so on a surface with compact clear it is good or faulty
-exactly as before. A solid header of release 1.2 is good on a compacted surface as well, and names no block. A body
-that disagrees with a good header (a width code above n, or records that do not fill their lengths) decodes to
-unspecified bytes with an OKAY response, and never hangs the block.
+exactly as before. A solid header of release 1.2 whose region field is 0 or 1 is good on a compacted surface as
+well, and names no block. A body that disagrees with a good header (a width code above n, or records that do not
+fill their lengths) decodes to unspecified bytes with an OKAY response, and never hangs the block.

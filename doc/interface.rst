@@ -727,9 +727,9 @@ given in "Compressed surface format", section "Compacted layout". The block take
 commit from the free ring of its class and writes the old block back to its ring once the new header has landed.
 Software carves the pool and fills the rings (see "Software rules").
 
-Every block of the pool is in exactly one of these places at any time: a ring between head and tail, named by one
-good compacted compressed header in memory, held by a commit in flight, counted in POOL_LEAK, or in software's
-hands. The tests check this at quiescence.
+Every block of the pool is in exactly one of these places: a ring between head and tail, named by one good
+compacted compressed header in memory, held by a commit or a free in flight, counted in POOL_LEAK, or in software's
+hands.
 
 Commits on a compacted surface
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -974,6 +974,9 @@ SLVERR lasts until a later write of X commits a good header. Such a write reads 
 it writes its body into half or region 0, is never eliminated, and a partial one fills its holes with zeros and
 raises MERGE_HDR_ERR.
 
+On a compacted surface this section holds too, except that the new body goes into a new block, so no poisoned
+header is written and a later read of X returns the old or the new image (see "Page pool errors").
+
 Page pool errors
 ~~~~~~~~~~~~~~~~
 
@@ -1025,11 +1028,11 @@ SB old, new or reading as SLVERR, as listed in "Old header read failed twice". W
 were still in an assembly buffer or commit entry are lost, which is why software writes FRAME and waits for IDLE
 before a controlled reset.
 
-Reset clears the pool registers, so every class is off and every pointer is 0, and it clears POOL_LEAK and
-POOL_LOG. Ring memory keeps the entries that were written to it. A compacted SB keeps the image that its header in
-memory names, as on other surfaces. The blocks that commits cut by the reset had taken, and the blocks of frees
-that had not yet moved a tail, are in no ring, and POOL_LEAK does not count them. Software rebuilds the rings
-before it uses compacted surfaces again (see "Software rules").
+Reset clears the pool registers, so every class is off and every pointer is 0, and it clears POOL_LEAK and POOL_LOG.
+Ring memory keeps the entries that were written to it. A compacted SB keeps the image that its header in memory
+names, as on other surfaces. The blocks that commits cut by the reset had taken, and the blocks of frees that had
+not yet moved a tail, are in no ring, and POOL_LEAK does not count them. Software rebuilds the rings before it uses
+compacted surfaces again (see "Software rules"), and the block invariant of "Page pool" holds again from then on.
 
 Software rules
 --------------
@@ -1075,9 +1078,9 @@ The page pool adds these rules:
   RING_TAIL, writes the new entries from the tail on, writes RING_TAIL with the tail plus the number of new
   entries, and writes FRAME. The ring must still hold at most 2^n free entries. A larger POOL_PAGES or a
   reprogrammed ring keeps every compacted image.
-* A held tail (MST_WR_ERR with POOL_ERR on a free) stays until software reprograms the class. Software reads
-  RING_HEAD and RING_TAIL, can rebuild the ring from the headers as after a reset, and writes the ring registers
-  and FRAME.
+* A held tail (MST_WR_ERR with POOL_ERR on a free) stays until software reprograms the class. Software waits
+  until no compacted write is in flight, reads RING_HEAD and RING_TAIL, appends the blocks of the class that no
+  good compacted header names and no ring holds, as after a reset, and writes RING_TAIL and FRAME.
 * A FRAME that changes POOL_BASE gives up every compacted image, because their headers then fault on body_page
   (rule 8).
 * The blocks of a compacted image that software gives up (surface disabled, format or compact changed, header
