@@ -673,8 +673,9 @@ Every array is built from the ASAP7 register file ``fakeregfile_64x64`` (64 word
 width must each be a multiple of 64. ``skf_ram_1r1w`` has a behavioural model for simulation and maps to the macros
 in synthesis, with one bank of macros per 64 words (four for 256 bits) and the read data of the addressed bank
 selected a cycle later. The byte write mask of an assembly buffer is expanded to the bit mask of the macros.
-Byte-valid masks, tags, MSHRs, the signature and header slots, the commit entries, the decoder's eight-beat window
-and the 16-beat pass-through W buffer are flops.
+Byte-valid masks, tags, MSHRs, the signature and header slots, the commit entries, the decoder's eight-beat window,
+the 16-beat pass-through W buffer, and the pool's prefetch queues (160 entries of 28 bits) and free trackers are
+flops.
 
 Pipelines and budgets
 ---------------------
