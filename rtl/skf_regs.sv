@@ -421,6 +421,7 @@ module skf_regs #(
           pool_load_q.head_value[ring] <= ring_shadow_q[ring].head;
           pool_load_q.tail_value[ring] <= ring_shadow_q[ring].tail;
         end
+        pool_load_q.pool <= pool_moved;
         pool_load_q.ring <= ring_written_q;
         pool_load_q.head <= head_written_q;
         pool_load_q.tail <= tail_written_q;
