@@ -91,28 +91,21 @@ module skf_pool #(
   logic [NUM_CLASSES-1:0] discard;
   logic [BLOCK_OFS_W-1:0] front_offset[NUM_CLASSES];
 
-  // POOL CHANGE
-  // A new POOL_BASE or POOL_PAGES drops every queue, since its entries were checked against the old
-  // pool. The change is seen on the configuration itself, in whichever cycle it arrives.
-  logic [PAGE_W-1:0] pool_page_q;
-  logic [POOL_PAGES_W-1:0] pool_pages_q;
-  logic pool_change;
+  // Blocks are handed out as offsets, so the pool base page is not read here.
+  // verilator lint_off UNUSEDSIGNAL
+  skf_pool_cfg_t pool_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign pool_cfg = cfg_i;
+
+  // FRAME LOAD
+  // A FRAME that applied POOL_BASE or POOL_PAGES drops every queue, since its entries were checked
+  // against the old pool, and any load takes back a decision not yet handed out.
   logic [NUM_CLASSES-1:0] drop;
   logic cancel;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pool_page_q  <= '0;
-      pool_pages_q <= '0;
-    end else begin
-      pool_page_q  <= cfg_i.base_page;
-      pool_pages_q <= cfg_i.pages;
-    end
-  end
-
-  assign pool_change = (cfg_i.base_page != pool_page_q) || (cfg_i.pages != pool_pages_q);
-  assign drop = (load_valid_i ? load_i.ring : '0) | {NUM_CLASSES{pool_change}};
-  assign cancel = load_valid_i || pool_change;
+  assign drop   = load_valid_i ? (load_i.ring | {NUM_CLASSES{load_i.pool}}) : '0;
+  assign cancel = load_valid_i;
 
   // ALLOCATION
   // The request is registered, the decision is taken from registers in the next cycle and
@@ -329,7 +322,7 @@ module skf_pool #(
   // steps over it in ring order.
   for (genvar lane = 0; lane < RING_BEAT_ENTRIES; lane++) begin : g_lane
     assign r_offset[lane] = r_data[RING_ENTRY_BYTES*8*lane+:BLOCK_OFS_W];
-    assign r_bad[lane] = block_fault({r_class, r_offset[lane]}, cfg_i.pages);
+    assign r_bad[lane] = block_fault({r_class, r_offset[lane]}, pool_cfg.pages);
   end
 
   // PER CLASS
@@ -351,10 +344,10 @@ module skf_pool #(
     count_t count_next;
 
     // geometry
-    assign ring_on[block_class] = (cfg_i.ring[block_class].size_log >= RING_LOG_W'(RING_LOG_MIN)) &&
-        (cfg_i.ring[block_class].size_log <= RING_LOG_W'(RING_LOG_MAX));
-    assign ptr_mask[block_class] = size_mask(cfg_i.ring[block_class].size_log);
-    assign ring_base[block_class] = cfg_i.ring[block_class].base;
+    assign ring_on[block_class] = (pool_cfg.ring[block_class].size_log >= RING_LOG_W'(RING_LOG_MIN)) &&
+        (pool_cfg.ring[block_class].size_log <= RING_LOG_W'(RING_LOG_MAX));
+    assign ptr_mask[block_class] = size_mask(pool_cfg.ring[block_class].size_log);
+    assign ring_base[block_class] = pool_cfg.ring[block_class].base;
 
     // queue front
     assign front_slot = head_q[block_class][SlotW-1:0];
@@ -529,7 +522,7 @@ module skf_pool #(
   ) u_free (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .ring_i         (cfg_i.ring),
+      .ring_i         (pool_cfg.ring),
       .load_ring_i    (load_valid_i ? load_i.ring : '0),
       .load_tail_i    (load_valid_i ? load_i.tail : '0),
       .load_value_i   (load_i.tail_value),
@@ -585,7 +578,7 @@ module skf_pool #(
   a_alloc_good_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_fire && alloc_rsp_o.ok |-> !block_fault(
-      alloc_rsp_o.block, cfg_i.pages
+      alloc_rsp_o.block, pool_cfg.pages
   ));
   a_alloc_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
