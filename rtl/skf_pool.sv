@@ -189,12 +189,14 @@ module skf_pool #(
   end
 
   // REFILL PICK
-  // A retry goes first, then the refill that a waiting allocation needs, then prefetches, lowest
-  // class first. Only the first two are issued while hold_i is high.
+  // A retry goes first, then the refill that a waiting allocation needs, then prefetches, which
+  // take turns over the classes. Only the first two are issued while hold_i is high.
   logic [NUM_CLASSES-1:0] want_new;
   logic [NUM_CLASSES-1:0] want_retry;
   logic [NUM_CLASSES-1:0] want_demand;
-  logic [NUM_CLASSES-1:0] select_set;
+  logic [NUM_CLASSES-1:0] select_first;
+  logic [NUM_CLASSES-1:0] prefetch_grant;
+  logic prefetch_go;
   logic [NUM_CLASSES-1:0] select;
   logic select_retry;
   logic ar_free;
@@ -203,10 +205,23 @@ module skf_pool #(
 
   assign want_retry = retry_q & ~drop;
   assign select_retry = (want_retry != '0);
-  assign select_set = select_retry ? want_retry : ((want_demand != '0) ? want_demand : want_new);
-  assign select = select_set & (~select_set + 1'b1);
+  assign select_first = select_retry ? want_retry : want_demand;
+  assign select = (select_first != '0) ? (select_first & (~select_first + 1'b1)) : prefetch_grant;
   assign ar_free = !refill_ar_valid_o || refill_ar_ready_i;
-  assign ar_load = ar_free && (select != '0);
+  assign prefetch_go = ar_free && (select_first == '0);
+
+  skf_rr_arb #(
+      .NumReq(NUM_CLASSES)
+  ) u_prefetch_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (want_new),
+      .accept_i     (prefetch_go),
+      .grant_o      (prefetch_grant),
+      .grant_index_o(),
+      .valid_o      ()
+  );
+  assign ar_load   = ar_free && (select != '0);
   assign issue_new = (ar_load && !select_retry) ? select : '0;
 
   // AR REGISTER
