@@ -359,9 +359,12 @@ module skf_pool #(
     count_t count_next;
 
     // geometry
-    assign ring_on[block_class] = (pool_cfg.ring[block_class].size_log >= RING_LOG_W'(RING_LOG_MIN)) &&
-        (pool_cfg.ring[block_class].size_log <= RING_LOG_W'(RING_LOG_MAX));
-    assign ptr_mask[block_class] = size_mask(pool_cfg.ring[block_class].size_log);
+    logic [RING_LOG_W-1:0] size_log;
+
+    assign size_log = pool_cfg.ring[block_class].size_log;
+    assign ring_on[block_class] = (size_log >= RING_LOG_W'(RING_LOG_MIN)) &&
+        (size_log <= RING_LOG_W'(RING_LOG_MAX));
+    assign ptr_mask[block_class] = size_mask(size_log);
     assign ring_base[block_class] = pool_cfg.ring[block_class].base;
 
     // queue front
@@ -597,7 +600,8 @@ module skf_pool #(
   ));
   a_alloc_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   alloc_fire && alloc_rsp_o.ok |-> alloc_rsp_o.block.block_class >= alloc_i.min_class);
+                   alloc_fire && alloc_rsp_o.ok |->
+                   alloc_rsp_o.block.block_class >= alloc_i.min_class);
   a_no_stray_r :
   assert property (@(posedge clk_i) disable iff (!rst_ni) refill_r_valid_i |-> r_class_valid);
   a_r_pending :

@@ -1,4 +1,4 @@
-// Unit testbench of skf_mst_arb: AR priority and AWQOS under the write floor, the read credits and ring refills.
+// Unit testbench of skf_mst_arb: AR priority, AWQOS under the write floor, credits, ring refills.
 `timescale 1ns / 1ps
 module tb_mst_arb;
   import skf_pkg::*;
