@@ -5,6 +5,10 @@ module skf_sig_cache #(
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  skf_pkg::skf_desc_t       [skf_pkg::NUM_SURF-1:0] desc_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The ring settings belong to the pool unit. Only the base page and the size are read here.
+    input  skf_pkg::skf_pool_cfg_t                           pool_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                                             rd_err_o,
     output logic                                             idle_o,
     // buffer events
@@ -27,6 +31,11 @@ module skf_sig_cache #(
     output skf_pkg::skf_merge_req_t                          merge_req_o,
     output logic                                             merge_req_valid_o,
     input  logic                                             merge_req_ready_i,
+    // block allocation of compacted commits
+    output skf_pkg::skf_alloc_req_t                          alloc_o,
+    output logic                                             alloc_valid_o,
+    input  logic                                             alloc_ready_i,
+    input  skf_pkg::skf_alloc_rsp_t                          alloc_rsp_i,
     // commit
     output skf_pkg::skf_commit_req_t                         commit_req_o,
     output logic                                             commit_req_valid_o,
@@ -54,8 +63,9 @@ module skf_sig_cache #(
     skf_sb_fmt_t sb_fmt;
     logic elim_en;
     logic tile_elim;
+    logic compact;
     logic [EPOCH_W-1:0] epoch;
-    logic [PAGE_W-1:0] body_page;
+    logic [PAGE_W-1:0] body_page;  // pool base page on a compacted surface
     logic [ADDR_W-1:0] hdr_address;
     logic [ADDR_W-1:0] sig_address;
   } slot_info_t;
@@ -89,6 +99,7 @@ module skf_sig_cache #(
   logic [NumAb-1:0][CRC_W-1:0] old_crc_q;  // running CRC after beat 0, digest after beat 1
   skf_hdr_t [NumAb-1:0] old_hdr_q;
   logic [NumAb-1:0] hdr_corrupt_q;  // check code or mode bad: live region unknown
+  logic [NumAb-1:0] hdr_fault_q;  // corrupt, or faults 2 to 7 with the compacted bit
   logic [NumAb-1:0] hdr_match_q;  // good, sig_valid, SB format, layout, epoch, body_page current
   logic [NumAb-1:0][SIG_BEATS-1:0][DATA_W-1:0] new_crc_q;
   skf_enc_result_t [NumAb-1:0] enc_q;
@@ -137,6 +148,7 @@ module skf_sig_cache #(
   skf_hdr_t hdr_beat_q;
   skf_sb_fmt_t check_sb_fmt;
   logic check_tile_elim;
+  logic check_compact;
   logic [15:0] check_code;
   logic check_sb_fmt_equal;
   logic check_faulty;
@@ -184,6 +196,7 @@ module skf_sig_cache #(
   skf_sb_fmt_t [NumAb-1:0] slot_sb_fmt;
   logic [NumAb-1:0] slot_elim_en;
   logic [NumAb-1:0] slot_tile_elim;
+  logic [NumAb-1:0] slot_compact;
   logic [NumAb-1:0][EPOCH_W-1:0] slot_epoch;
   logic [NumAb-1:0][PAGE_W-1:0] slot_body_page;
   logic [NumAb-1:0][SIG_BEATS-1:0][DATA_W-1:0] slot_old_sig;
@@ -197,6 +210,13 @@ module skf_sig_cache #(
   logic [ADDR_W-1:0] commit_body_addr;
   logic [BEATS_W-1:0] commit_body_beats;
   skf_hdr_t commit_hdr;
+  logic commit_poison;
+  logic commit_alloc;
+  logic commit_alloc_fail;
+  skf_block_t commit_new_block;
+  logic commit_free_old;
+  logic commit_leak_old;
+  skf_block_t commit_old_block;
   logic commit_done;
 
   // EVENT DECODE
@@ -294,9 +314,12 @@ module skf_sig_cache #(
     capture_info.sb_fmt = capture_sb_fmt_q;
     capture_info.elim_en = capture_desc_q.elim_en;
     capture_info.tile_elim = capture_desc_q.tile_elim;
+    capture_info.compact = capture_desc_q.compact;
     capture_info.epoch = capture_desc_q.epoch;
-    // The header of a UV SB keeps the UV body page, which moves with the plane offset.
-    capture_info.body_page = sb_body_page(capture_desc_q, capture_sb_fmt_q);
+    // The header of a UV SB keeps the UV body page, which moves with the plane offset. The pool
+    // registers change only at a FRAME, when no buffer is in use, like the descriptors.
+    capture_info.body_page = capture_desc_q.compact ? pool_cfg_i.base_page :
+        sb_body_page(capture_desc_q, capture_sb_fmt_q);
     capture_info.hdr_address = skf_pkg::hdr_addr(capture_desc_q, capture_key_q.sb);
     capture_info.sig_address = skf_pkg::sig_addr(capture_desc_q, capture_key_q.sb);
     for (int region = 0; region < NumRegions; region++) begin
@@ -434,21 +457,28 @@ module skf_sig_cache #(
 
   assign check_sb_fmt = info_q[hdr_beat_ab_q].sb_fmt;
   assign check_tile_elim = info_q[hdr_beat_ab_q].tile_elim;
+  assign check_compact = info_q[hdr_beat_ab_q].compact;
   assign check_code = hdr_check_code(hdr_beat_q);
   assign check_sb_fmt_equal = (hdr_sb_fmt(hdr_beat_q) == check_sb_fmt);
 
   // A format, length or mask fault keeps the old live region, because its body may be the only
-  // good one.
+  // good one. The block faults of a compacted header are checked in the decision's offset plan,
+  // which already sums the lengths. A solid header trusted on a compacted surface must carry the
+  // compacted bit, which the field faults test on compressed headers only.
   assign check_corrupt = (hdr_beat_q.check != check_code) || hdr_beat_q.mode[1];
-  assign check_faulty = check_corrupt || hdr_field_fault(hdr_beat_q, check_sb_fmt, check_tile_elim, 1'b0);
+  assign check_faulty = check_corrupt || hdr_field_fault(
+      hdr_beat_q, check_sb_fmt, check_tile_elim, check_compact
+  );
   assign check_match = !check_faulty && hdr_beat_q.sig_valid && check_sb_fmt_equal &&
       (hdr_beat_q.layout == check_tile_elim) &&
       (hdr_beat_q.epoch == info_q[hdr_beat_ab_q].epoch) &&
-      (hdr_beat_q.body_page == info_q[hdr_beat_ab_q].body_page);
+      (hdr_beat_q.body_page == info_q[hdr_beat_ab_q].body_page) &&
+      (hdr_beat_q.compact || !check_compact);
 
   always_ff @(posedge clk_i) begin
     if (hdr_beat_valid_q) begin
       hdr_corrupt_q[hdr_beat_ab_q] <= check_corrupt;
+      hdr_fault_q[hdr_beat_ab_q]   <= check_faulty;
       hdr_match_q[hdr_beat_ab_q]   <= check_match;
     end
   end
@@ -541,6 +571,7 @@ module skf_sig_cache #(
       slot_sb_fmt[ab] = info_q[ab].sb_fmt;
       slot_elim_en[ab] = info_q[ab].elim_en;
       slot_tile_elim[ab] = info_q[ab].tile_elim;
+      slot_compact[ab] = info_q[ab].compact;
       slot_epoch[ab] = info_q[ab].epoch;
       slot_body_page[ab] = info_q[ab].body_page;
       slot_old_sig[ab] = {old_sig_high_q[ab], old_sig_low_q[ab]};
@@ -552,9 +583,10 @@ module skf_sig_cache #(
   ) u_decide (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .hdr_len_valid_i       (hdr_beat_valid_q),
-      .hdr_len_ab_i          (hdr_beat_ab_q),
-      .hdr_len_i             (hdr_beat_q.len),
+      .pool_pages_i          (pool_cfg_i.pages),
+      .hdr_beat_valid_i      (hdr_beat_valid_q),
+      .hdr_beat_ab_i         (hdr_beat_ab_q),
+      .hdr_beat_i            (hdr_beat_q),
       .enc_len_valid_i       (enc_result_valid_i),
       .enc_len_ab_i          (enc_result_i.ab),
       .enc_len_i             (enc_result_i.len),
@@ -565,6 +597,7 @@ module skf_sig_cache #(
       .slot_sb_fmt_i         (slot_sb_fmt),
       .slot_elim_en_i        (slot_elim_en),
       .slot_tile_elim_i      (slot_tile_elim),
+      .slot_compact_i        (slot_compact),
       .slot_epoch_i          (slot_epoch),
       .slot_body_page_i      (slot_body_page),
       .slot_body_addr_i      (body_address_q),
@@ -572,6 +605,7 @@ module skf_sig_cache #(
       .slot_prefetch_err_i   (prefetch_err_q),
       .slot_hdr_err_i        (hdr_err_q),
       .slot_hdr_corrupt_i    (hdr_corrupt_q),
+      .slot_hdr_fault_i      (hdr_fault_q),
       .slot_hdr_match_i      (hdr_match_q),
       .slot_old_hdr_i        (old_hdr_q),
       .slot_old_digest_i     (old_crc_q),
@@ -581,6 +615,10 @@ module skf_sig_cache #(
       .issue_valid_i         (head_ready),
       .issue_ab_i            (order_head),
       .issue_ready_o         (issue_ready),
+      .alloc_o               (alloc_o),
+      .alloc_valid_o         (alloc_valid_o),
+      .alloc_ready_i         (alloc_ready_i),
+      .alloc_rsp_i           (alloc_rsp_i),
       .commit_valid_o        (commit_valid),
       .commit_ready_i        (commit_req_ready_i),
       .commit_ab_o           (commit_ab),
@@ -591,7 +629,14 @@ module skf_sig_cache #(
       .commit_tile_offset_o  (commit_tile_offset),
       .commit_body_addr_o    (commit_body_addr),
       .commit_body_beats_o   (commit_body_beats),
-      .commit_hdr_o          (commit_hdr)
+      .commit_hdr_o          (commit_hdr),
+      .commit_poison_o       (commit_poison),
+      .commit_alloc_o        (commit_alloc),
+      .commit_alloc_fail_o   (commit_alloc_fail),
+      .commit_new_block_o    (commit_new_block),
+      .commit_free_old_o     (commit_free_old),
+      .commit_leak_old_o     (commit_leak_old),
+      .commit_old_block_o    (commit_old_block)
   );
 
   // COMMIT REQUEST
@@ -603,7 +648,7 @@ module skf_sig_cache #(
     commit_req_o.key = info_q[commit_ab].key;
     commit_req_o.eliminate = commit_eliminate;
     commit_req_o.merged = partial_q[commit_ab];
-    commit_req_o.poison = hdr_err_q[commit_ab];
+    commit_req_o.poison = commit_poison;
     commit_req_o.partial = commit_partial;
     commit_req_o.changed = commit_changed;
     commit_req_o.new_len = enc_q[commit_ab].len;
@@ -616,6 +661,13 @@ module skf_sig_cache #(
     commit_req_o.sb_bytes = (SB_OFS_W + 1)'(1) << sb_shift(info_q[commit_ab].sb_fmt);
     commit_req_o.hdr = commit_hdr;
     commit_req_o.sig = new_crc_q[commit_ab];
+    commit_req_o.compact = info_q[commit_ab].compact;
+    commit_req_o.alloc_fail = commit_alloc_fail;
+    commit_req_o.alloc = commit_alloc;
+    commit_req_o.new_block = commit_new_block;
+    commit_req_o.free_old = commit_free_old;
+    commit_req_o.leak_old = commit_leak_old;
+    commit_req_o.old_block = commit_old_block;
   end
 
   assign commit_req_valid_o = commit_valid;
@@ -757,7 +809,9 @@ module skf_sig_cache #(
   assign commit_body_region = commit_req_o.partial ? 2'd0 : commit_region;
   assign commit_delta = hdr_delta(commit_req_o.hdr);
   assign commit_old_delta = hdr_delta(old_hdr_q[commit_ab]);
-  assign commit_fault = hdr_field_fault(commit_req_o.hdr, info_q[commit_ab].sb_fmt, commit_three, 1'b0);
+  assign commit_fault = hdr_field_fault(
+      commit_req_o.hdr, info_q[commit_ab].sb_fmt, commit_three, commit_req_o.compact
+  );
   assign commit_check = hdr_check_code(commit_req_o.hdr);
   assign commit_body_expect = skf_pkg::body_addr(
       desc_i[commit_req_o.key.surf],
@@ -793,12 +847,13 @@ module skf_sig_cache #(
                    (commit_delta == (commit_old_delta ^ commit_req_o.changed)));
   a_full_place :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_written && !commit_req_o.partial |->
+                   commit_written && !commit_req_o.partial && !commit_req_o.compact |->
                    (commit_req_o.body_addr == body_address_q[commit_ab][commit_region]) &&
                    (commit_req_o.changed == '1));
   a_body_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_written |-> commit_req_o.body_addr == commit_body_expect);
+                   commit_written && !commit_req_o.compact |->
+                   commit_req_o.body_addr == commit_body_expect);
   a_body_fill_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    body_valid_q |-> active_q[body_ab_q] && !start_hit[body_ab_q]);
@@ -811,7 +866,8 @@ module skf_sig_cache #(
                    commit_written |-> commit_req_o.hdr.layout == commit_three);
   a_two_region_masks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_written && !commit_three && (commit_req_o.hdr.mode == MODE_COMP) |->
+                   commit_written && !commit_three && !commit_req_o.compact &&
+                   (commit_req_o.hdr.mode == MODE_COMP) |->
                    commit_req_o.hdr.colour[COLOUR_W-1:CRC_W] == '0);
   a_header_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -824,6 +880,46 @@ module skf_sig_cache #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_req_valid_o && commit_req_o.eliminate |->
                    !commit_req_o.partial && (commit_req_o.changed == '0));
+
+  // compacted surfaces
+  logic commit_placed;  // compacted commit that writes its header
+
+  assign commit_placed = commit_written && commit_req_o.compact && !commit_req_o.alloc_fail;
+
+  a_pool_fixed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |(active_q & slot_compact) |=> $stable(
+      pool_cfg_i.base_page
+  ) && $stable(
+      pool_cfg_i.pages
+  ));
+  a_compact_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_placed |->
+                   (commit_req_o.body_addr ==
+                    pool_block_addr(
+      pool_cfg_i.base_page, commit_req_o.new_block.offset
+  )) && (commit_req_o.hdr.body_page == pool_cfg_i.base_page) && commit_req_o.hdr.compact &&
+      (commit_region == '0) && !commit_req_o.poison);
+  a_compact_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_placed && (commit_req_o.hdr.mode == MODE_COMP) |->
+                   commit_req_o.alloc && (hdr_block(
+      commit_req_o.hdr
+  ) == commit_req_o.new_block) && !hdr_block_fault(
+      commit_req_o.hdr, pool_cfg_i.base_page, pool_cfg_i.pages
+  ));
+  a_free_old_named :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && commit_req_o.free_old |->
+                   commit_placed && !hdr_err_q[commit_ab] && !hdr_fault_q[commit_ab] &&
+                   (old_hdr_q[commit_ab].mode == MODE_COMP) && old_hdr_q[commit_ab].compact &&
+                   (commit_req_o.old_block == hdr_block(
+      old_hdr_q[commit_ab]
+  )));
+  a_leak_old_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_req_valid_o && commit_req_o.leak_old |->
+                   commit_placed && !commit_req_o.free_old);
 `endif
 
 endmodule

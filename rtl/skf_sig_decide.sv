@@ -6,10 +6,11 @@ module skf_sig_decide #(
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // lengths for the offset plans
-    input logic hdr_len_valid_i,
-    input logic [skf_pkg::AB_IDX_W-1:0] hdr_len_ab_i,
-    input logic [skf_pkg::NUM_TILES-1:0][skf_pkg::LEN_W-1:0] hdr_len_i,  // old reservations
+    input logic [skf_pkg::POOL_PAGES_W-1:0] pool_pages_i,
+    // old header and new lengths for the offset plans
+    input logic hdr_beat_valid_i,
+    input logic [skf_pkg::AB_IDX_W-1:0] hdr_beat_ab_i,
+    input skf_pkg::skf_hdr_t hdr_beat_i,
     input logic enc_len_valid_i,
     input logic [skf_pkg::AB_IDX_W-1:0] enc_len_ab_i,
     input logic [skf_pkg::NUM_TILES-1:0][skf_pkg::LEN_W-1:0] enc_len_i,  // new record lengths
@@ -21,6 +22,7 @@ module skf_sig_decide #(
     input skf_pkg::skf_sb_fmt_t [NumAb-1:0] slot_sb_fmt_i,
     input logic [NumAb-1:0] slot_elim_en_i,
     input logic [NumAb-1:0] slot_tile_elim_i,
+    input logic [NumAb-1:0] slot_compact_i,
     input logic [NumAb-1:0][skf_pkg::EPOCH_W-1:0] slot_epoch_i,
     input logic [NumAb-1:0][skf_pkg::PAGE_W-1:0] slot_body_page_i,
     input logic [NumAb-1:0][NumRegions-1:0][skf_pkg::ADDR_W-1:0] slot_body_addr_i,
@@ -28,6 +30,7 @@ module skf_sig_decide #(
     input logic [NumAb-1:0] slot_prefetch_err_i,
     input logic [NumAb-1:0] slot_hdr_err_i,
     input logic [NumAb-1:0] slot_hdr_corrupt_i,
+    input logic [NumAb-1:0] slot_hdr_fault_i,  // faults 1 to 7, corrupt included
     input logic [NumAb-1:0] slot_hdr_match_i,
     input skf_pkg::skf_hdr_t [NumAb-1:0] slot_old_hdr_i,
     input logic [NumAb-1:0][skf_pkg::CRC_W-1:0] slot_old_digest_i,
@@ -38,6 +41,11 @@ module skf_sig_decide #(
     input logic issue_valid_i,
     input logic [skf_pkg::AB_IDX_W-1:0] issue_ab_i,
     output logic issue_ready_o,
+    // block allocation of compacted full commits
+    output skf_pkg::skf_alloc_req_t alloc_o,
+    output logic alloc_valid_o,
+    input logic alloc_ready_i,
+    input skf_pkg::skf_alloc_rsp_t alloc_rsp_i,
     // decision with its completed header
     output logic commit_valid_o,
     input logic commit_ready_i,
@@ -49,7 +57,14 @@ module skf_sig_decide #(
     output logic [skf_pkg::NUM_TILES-1:0][skf_pkg::SB_OFS_W-1:0] commit_tile_offset_o,
     output logic [skf_pkg::ADDR_W-1:0] commit_body_addr_o,
     output logic [skf_pkg::BEATS_W-1:0] commit_body_beats_o,
-    output skf_pkg::skf_hdr_t commit_hdr_o
+    output skf_pkg::skf_hdr_t commit_hdr_o,
+    output logic commit_poison_o,
+    output logic commit_alloc_o,
+    output logic commit_alloc_fail_o,
+    output skf_pkg::skf_block_t commit_new_block_o,
+    output logic commit_free_old_o,
+    output logic commit_leak_old_o,
+    output skf_pkg::skf_block_t commit_old_block_o
 );
 
   import skf_pkg::*;
@@ -179,6 +194,18 @@ module skf_sig_decide #(
   tile_beats_t [NumAb-1:0] tile_beats_q;  // tile burst beats at O_t
   tile_offsets_t [NumAb-1:0] packed_offset_q;  // P_t of the new records
 
+  // BLOCK CHECK
+  skf_block_t hdr_beat_block;
+  logic hdr_beat_fault;
+  logic hdr_scan_check_q;  // compressed header of a compacted surface
+  logic hdr_scan_fault_q;  // class, pool range, 4 KB crossing, body page or region
+  logic [BEATS_W-1:0] hdr_scan_class_beats_q;
+  logic hdr_prefix_check_q;
+  logic hdr_prefix_fault_q;
+  logic [BEATS_W-1:0] hdr_prefix_class_beats_q;
+  logic hdr_prefix_short;
+  logic [NumAb-1:0] block_fault_q;  // fault 8 of the old header
+
   // PIPELINE CONTROL
   logic issue;
   logic compare_free;
@@ -226,6 +253,14 @@ module skf_sig_decide #(
   logic [BEATS_W-1:0] tally_beats_q;
   skf_region_t tally_region_q;
   logic [CRC_W-1:0] tally_digest_q;
+  logic compare_alloc;
+  logic tally_alloc_q;  // compacted full commit with a body: takes a block
+  skf_class_t tally_class_q;
+  logic tally_granted_q;  // block taken, tally waits for the decision stage
+  skf_alloc_rsp_t tally_rsp_q;
+  logic tally_alloc_done;
+  logic alloc_take;
+  skf_alloc_rsp_t tally_rsp;
 
   // decision stage
   logic [LEN_W:0] head_tile_bytes;
@@ -244,11 +279,15 @@ module skf_sig_decide #(
   logic [BEATS_W-1:0] decision_beats_q;
   skf_region_t decision_region_q;
   logic [CRC_W-1:0] decision_digest_q;
+  logic decision_alloc_q;
+  logic decision_alloc_ok_q;
+  skf_block_t decision_block_q;  // zero unless a block was taken
 
   // header completion
   skf_hdr_t new_fields;
   logic [15:0] new_check;
   logic [ADDR_W-1:0] decision_body_address;
+  logic [ADDR_W-1:0] decision_pool_address;
   logic commit_valid_q;
   ab_index_t commit_ab_q;
   logic commit_eliminate_q;
@@ -257,6 +296,18 @@ module skf_sig_decide #(
   logic [BEATS_W-1:0] commit_body_beats_q;
   logic [ADDR_W-1:0] commit_body_addr_q;
   skf_hdr_t commit_hdr_q;
+  logic decision_compact;
+  logic decision_written;
+  logic decision_old_fault;
+  logic decision_old_named;  // old header good and compressed: it names a block
+  logic decision_free_old;
+  logic commit_poison_q;
+  logic commit_alloc_q;
+  logic commit_alloc_fail_q;
+  skf_block_t commit_new_block_q;
+  logic commit_free_old_q;
+  logic commit_leak_old_q;
+  skf_block_t commit_old_block_q;
 
   // OFFSET PLANS
   // Reservation offsets and tile burst beats are written three cycles after the old header
@@ -267,7 +318,7 @@ module skf_sig_decide #(
       hdr_prefix_valid_q <= 1'b0;
       enc_scan_valid_q   <= 1'b0;
     end else begin
-      hdr_scan_valid_q   <= hdr_len_valid_i;
+      hdr_scan_valid_q   <= hdr_beat_valid_i;
       hdr_prefix_valid_q <= hdr_scan_valid_q;
       enc_scan_valid_q   <= enc_len_valid_i;
     end
@@ -276,9 +327,9 @@ module skf_sig_decide #(
   assign enc_prefix = scan_offsets(enc_scan_q);
 
   always_ff @(posedge clk_i) begin
-    if (hdr_len_valid_i) begin
-      hdr_scan_ab_q <= hdr_len_ab_i;
-      hdr_scan_q    <= scan_groups(hdr_len_i);
+    if (hdr_beat_valid_i) begin
+      hdr_scan_ab_q <= hdr_beat_ab_i;
+      hdr_scan_q    <= scan_groups(hdr_beat_i.len);
     end
     if (hdr_scan_valid_q) begin
       hdr_prefix_ab_q <= hdr_scan_ab_q;
@@ -297,6 +348,35 @@ module skf_sig_decide #(
     end
   end
 
+  // BLOCK CHECK
+  // Fault 8 of a compacted compressed header is formed beside the offset plan, so the class is
+  // compared with the length sum of the plan and no second adder tree is needed. The slot's body
+  // page is the pool base page on a compacted surface.
+  assign hdr_beat_block = hdr_block(hdr_beat_i);
+  assign hdr_beat_fault = block_fault(
+      hdr_beat_block, pool_pages_i
+  ) || (hdr_beat_i.body_page != slot_body_page_i[hdr_beat_ab_i]) || (hdr_region(
+      hdr_beat_i
+  ) != '0);
+  assign hdr_prefix_short = hdr_prefix_q.total > (SumW'(hdr_prefix_class_beats_q) << BEAT_SHIFT);
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_beat_valid_i) begin
+      hdr_scan_check_q <= slot_compact_i[hdr_beat_ab_i] && (hdr_beat_i.mode == MODE_COMP);
+      hdr_scan_fault_q <= hdr_beat_fault;
+      hdr_scan_class_beats_q <= class_beats(hdr_beat_block.block_class);
+    end
+    if (hdr_scan_valid_q) begin
+      hdr_prefix_check_q <= hdr_scan_check_q;
+      hdr_prefix_fault_q <= hdr_scan_fault_q;
+      hdr_prefix_class_beats_q <= hdr_scan_class_beats_q;
+    end
+    if (hdr_prefix_valid_q) begin
+      block_fault_q[hdr_prefix_ab_q] <= hdr_prefix_check_q &&
+          (hdr_prefix_fault_q || hdr_prefix_short);
+    end
+  end
+
   assign hdr_plan_valid_o = hdr_prefix_valid_q;
   assign hdr_plan_ab_o = hdr_prefix_ab_q;
   assign enc_plan_valid_o = enc_scan_valid_q;
@@ -308,7 +388,7 @@ module skf_sig_decide #(
   assign commit_free = !commit_valid_q || commit_ready_i;
   assign decision_advance = decision_valid_q && commit_free;
   assign decision_free = !decision_valid_q || decision_advance;
-  assign tally_advance = tally_valid_q && decision_free;
+  assign tally_advance = tally_valid_q && decision_free && tally_alloc_done;
   assign tally_free = !tally_valid_q || tally_advance;
   assign compare_advance = compare_valid_q && tally_free;
   assign compare_free = !compare_valid_q || compare_advance;
@@ -354,7 +434,7 @@ module skf_sig_decide #(
   assign crc_equal = (head_changed == '0);
   assign digest_equal = (slot_old_digest_i[issue_ab_i] == hdr_digest(slot_old_hdr_i[issue_ab_i]));
   assign head_trust = !slot_prefetch_err_i[issue_ab_i] && slot_hdr_match_i[issue_ab_i] &&
-      digest_equal;
+      !block_fault_q[issue_ab_i] && digest_equal;
   assign head_eliminate = !slot_merged_i[issue_ab_i] && slot_elim_en_i[issue_ab_i] && head_trust &&
       crc_equal;
 
@@ -396,7 +476,10 @@ module skf_sig_decide #(
   // poisoned header goes ahead of it when the read failed).
   assign tally_region_lost = slot_hdr_corrupt_i[compare_ab_q] || slot_hdr_err_i[compare_ab_q] ||
       (slot_tile_elim_i[compare_ab_q] && (tally_old_region == 2'd3));
-  assign tally_full_region = tally_region_lost ? 2'd0 :
+  assign compare_alloc = slot_compact_i[compare_ab_q] && !compare_eliminate_q &&
+      !slot_enc_i[compare_ab_q].solid;
+
+  assign tally_full_region = (tally_region_lost || slot_compact_i[compare_ab_q]) ? 2'd0 :
       slot_tile_elim_i[compare_ab_q] ? tally_free_region : {1'b0, !tally_old.half};
 
   always_ff @(posedge clk_i) begin
@@ -410,7 +493,33 @@ module skf_sig_decide #(
       tally_beats_q     <= tree_sum(tally_terms);
       tally_region_q    <= tally_full_region;
       tally_digest_q    <= compare_digest_q;
+      tally_alloc_q     <= compare_alloc;
+      tally_class_q     <= beats_class(slot_enc_i[compare_ab_q].body_beats);
     end
+  end
+
+  // block allocation
+  // The request is held from a register until the pool takes it, also while the decision stage
+  // is stalled by the commit handshake. A response that cannot advance at once is kept in the
+  // tally stage, so the decision stage always loads the block from a register or the response.
+  assign alloc_valid_o = tally_valid_q && tally_alloc_q && !tally_granted_q;
+  assign alloc_o.min_class = tally_class_q;
+  assign alloc_take = alloc_valid_o && alloc_ready_i;
+  assign tally_alloc_done = !tally_alloc_q || tally_granted_q || alloc_ready_i;
+  assign tally_rsp = tally_granted_q ? tally_rsp_q : alloc_rsp_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tally_granted_q <= 1'b0;
+    end else if (tally_advance) begin
+      tally_granted_q <= 1'b0;
+    end else if (alloc_take) begin
+      tally_granted_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_take) tally_rsp_q <= alloc_rsp_i;
   end
 
   // decision
@@ -442,6 +551,9 @@ module skf_sig_decide #(
       decision_beats_q     <= head_partial ? tally_beats_q : slot_enc_i[tally_ab_q].body_beats;
       decision_region_q    <= head_partial ? head_old_region : tally_region_q;
       decision_digest_q    <= tally_digest_q;
+      decision_alloc_q     <= tally_alloc_q;
+      decision_alloc_ok_q  <= tally_alloc_q && tally_rsp.ok;
+      decision_block_q     <= (tally_alloc_q && tally_rsp.ok) ? tally_rsp.block : '0;
     end
   end
 
@@ -455,6 +567,7 @@ module skf_sig_decide #(
     new_fields.half      = decision_region_q[0];
     new_fields.region_hi = decision_region_q[1];
     new_fields.layout    = slot_tile_elim_i[decision_ab_q];
+    new_fields.compact   = decision_compact;
     new_fields.epoch     = slot_epoch_i[decision_ab_q];
     new_fields.body_page = slot_body_page_i[decision_ab_q];
     if (slot_enc_i[decision_ab_q].solid) begin
@@ -463,10 +576,14 @@ module skf_sig_decide #(
     end else begin
       new_fields.len = decision_partial_q ? slot_old_hdr_i[decision_ab_q].len :
           slot_enc_i[decision_ab_q].len;
-      // masks are zero in a two-region header
-      new_fields.colour = slot_tile_elim_i[decision_ab_q] ?
-          {decision_raw_q, decision_delta_q, decision_digest_q} :
-          COLOUR_W'(decision_digest_q);
+      // masks are zero in a two-region header, and a compacted one holds the block instead
+      if (decision_compact) begin
+        new_fields.colour = {decision_block_q, decision_digest_q};
+      end else begin
+        new_fields.colour = slot_tile_elim_i[decision_ab_q] ?
+            {decision_raw_q, decision_delta_q, decision_digest_q} :
+            COLOUR_W'(decision_digest_q);
+      end
     end
   end
 
@@ -478,8 +595,23 @@ module skf_sig_decide #(
     skf_region_t region;
     addresses = slot_body_addr_i[decision_ab_q];
     region = decision_partial_q ? 2'd0 : decision_region_q;
-    decision_body_address = addresses[region];
+    decision_body_address = decision_compact ? decision_pool_address : addresses[region];
   end
+
+  assign decision_pool_address = pool_block_addr(
+      slot_body_page_i[decision_ab_q], decision_block_q.offset
+  );
+
+  // pool requests of the commit
+  // A compacted surface writes no poisoned header, because a new block is named by no header.
+  // A failed allocation writes nothing, so the old block is neither freed nor counted.
+  assign decision_compact = slot_compact_i[decision_ab_q];
+  assign decision_written = !decision_eliminate_q && !(decision_alloc_q && !decision_alloc_ok_q);
+  assign decision_old_fault = slot_hdr_err_i[decision_ab_q] || slot_hdr_fault_i[decision_ab_q] ||
+      block_fault_q[decision_ab_q];
+  assign decision_old_named = !decision_old_fault &&
+      (slot_old_hdr_i[decision_ab_q].mode == MODE_COMP);
+  assign decision_free_old = decision_compact && decision_written && decision_old_named;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -499,6 +631,13 @@ module skf_sig_decide #(
       commit_body_addr_q  <= decision_body_address;
       commit_hdr_q        <= new_fields;
       commit_hdr_q.check  <= new_check;
+      commit_poison_q     <= slot_hdr_err_i[decision_ab_q] && !decision_compact;
+      commit_alloc_q      <= decision_alloc_ok_q;
+      commit_alloc_fail_q <= decision_alloc_q && !decision_alloc_ok_q;
+      commit_new_block_q  <= decision_block_q;
+      commit_free_old_q   <= decision_free_old;
+      commit_leak_old_q   <= decision_compact && decision_written && decision_old_fault;
+      commit_old_block_q  <= decision_free_old ? hdr_block(slot_old_hdr_i[decision_ab_q]) : '0;
     end
   end
 
@@ -517,6 +656,13 @@ module skf_sig_decide #(
   assign commit_body_addr_o = commit_body_addr_q;
   assign commit_body_beats_o = commit_body_beats_q;
   assign commit_hdr_o = commit_hdr_q;
+  assign commit_poison_o = commit_poison_q;
+  assign commit_alloc_o = commit_alloc_q;
+  assign commit_alloc_fail_o = commit_alloc_fail_q;
+  assign commit_new_block_o = commit_new_block_q;
+  assign commit_free_old_o = commit_free_old_q;
+  assign commit_leak_old_o = commit_leak_old_q;
+  assign commit_old_block_o = commit_old_block_q;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -547,7 +693,7 @@ module skf_sig_decide #(
                    issue_valid_i |-> !stage_slots[issue_ab_i]);
   a_hdr_plan_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hdr_len_valid_i |-> !stage_slots[hdr_len_ab_i]);
+                   hdr_beat_valid_i |-> !stage_slots[hdr_beat_ab_i]);
   a_enc_plan_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    enc_len_valid_i |-> !stage_slots[enc_len_ab_i]);
@@ -563,13 +709,91 @@ module skf_sig_decide #(
         commit_tile_offset_o,
         commit_body_addr_o,
         commit_body_beats_o,
-        commit_hdr_o
+        commit_hdr_o,
+        commit_poison_o,
+        commit_alloc_o,
+        commit_alloc_fail_o,
+        commit_new_block_o,
+        commit_free_old_o,
+        commit_leak_old_o,
+        commit_old_block_o
       }
   ));
   a_commit_changed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_valid_o |-> commit_eliminate_o ? (commit_changed_o == '0) :
                    commit_partial_o ? (commit_changed_o != '0) : (commit_changed_o == '1));
+
+  // compacted surfaces
+  a_tile_elim_effective :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_valid_i |-> !(slot_tile_elim_i[issue_ab_i] && slot_compact_i[issue_ab_i]));
+  // The package function truncates a length sum above 4064 bytes, which only a header with
+  // lengths beyond every tile size (fault 4) can reach, so those headers are left out.
+  logic block_fault_expect;
+  logic hdr_beat_lengths_legal;
+
+  always_comb begin
+    tile_lens_t lengths;
+    lengths = hdr_beat_i.len;
+    hdr_beat_lengths_legal = 1'b1;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      if (32'(lengths[tile]) > TILE_BYTES_MAX) hdr_beat_lengths_legal = 1'b0;
+    end
+  end
+
+  assign block_fault_expect = slot_compact_i[hdr_beat_ab_i] &&
+      (hdr_beat_i.mode == MODE_COMP) && hdr_block_fault(
+      hdr_beat_i, slot_body_page_i[hdr_beat_ab_i], pool_pages_i
+  );
+
+  a_block_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hdr_beat_valid_i && hdr_beat_lengths_legal |-> ##3
+                   block_fault_q[$past(
+      hdr_beat_ab_i, 3
+  )] == $past(
+      block_fault_expect, 3
+  ));
+  a_commit_pool_plain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_valid_o && !slot_compact_i[commit_ab_o] |->
+                   !commit_alloc_o && !commit_alloc_fail_o && !commit_free_old_o &&
+                   !commit_leak_old_o && !commit_hdr_o.compact);
+  a_commit_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_valid_o && slot_compact_i[commit_ab_o] |->
+                   (commit_alloc_o || commit_alloc_fail_o) ==
+                   (!commit_eliminate_o && !slot_enc_i[commit_ab_o].solid));
+  a_commit_compact_plain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_valid_o && slot_compact_i[commit_ab_o] |->
+                   !commit_poison_o && !commit_partial_o && (hdr_region(
+      commit_hdr_o
+  ) == '0) && !commit_hdr_o.layout && !(commit_free_old_o && commit_leak_old_o));
+  a_commit_block_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_valid_o && commit_alloc_o |->
+                   !block_fault(
+      commit_new_block_o, pool_pages_i
+  ) && (class_beats(
+      commit_new_block_o.block_class
+  ) >= commit_body_beats_o));
+
+  // allocation handshake
+  a_alloc_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_valid_o && !alloc_ready_i |=> alloc_valid_o && $stable(
+      alloc_o
+  ));
+  a_alloc_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_valid_o |-> alloc_o.min_class < CLASS_W'(NUM_CLASSES));
+  a_alloc_rsp_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_valid_o && alloc_ready_i && alloc_rsp_i.ok |->
+                   (alloc_rsp_i.block.block_class >= alloc_o.min_class) &&
+                   (alloc_rsp_i.block.block_class < CLASS_W'(NUM_CLASSES)));
 `endif
 
 endmodule
