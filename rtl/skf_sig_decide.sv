@@ -403,7 +403,7 @@ module skf_sig_decide #(
     end else begin
       if (compare_free) compare_valid_q <= issue;
       if (tally_free) tally_valid_q <= compare_valid_q;
-      if (decision_free) decision_valid_q <= tally_valid_q;
+      if (decision_free) decision_valid_q <= tally_advance;
     end
   end
 
@@ -688,6 +688,12 @@ module skf_sig_decide #(
                    issue_valid_i && !issue_ready_o |=> issue_valid_i && $stable(
       issue_ab_i
   ));
+  a_stage_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(compare_valid_q) + 32'(tally_valid_q) + 32'(decision_valid_q) +
+                   32'(commit_valid_q) == 32'($countones(
+      stage_slots
+  )));
   a_issue_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue_valid_i |-> !stage_slots[issue_ab_i]);
