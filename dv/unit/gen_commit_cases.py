@@ -69,7 +69,7 @@ class Desc:
         split_page = self.base_page + (offset if video else self.size_pages)
         uv_base_page = (self.base_page - offset) & PAGE_MASK
         uv_body_page = (self.body_page - 2 * offset) & PAGE_MASK
-        fields = [(1, 1), (self.elim, 1), (0, 1), (self.code, 3), (self.base_page, 28), (self.size_pages, 16),
+        fields = [(1, 1), (self.elim, 1), (0, 1), (0, 1), (self.code, 3), (self.base_page, 28), (self.size_pages, 16),
                   (self.hdr_page, 28), (self.body_page, 28), (self.sig_page, 28), (self.plane_pages, 16),
                   (self.epoch, 8), (split_page, 29), (uv_base_page, 28), (uv_body_page, 28)]
         value = 0
@@ -702,7 +702,7 @@ class Generator:
             return 0
         d = self.tiles.desc[surf]
         page = 0xFFFFFFF
-        fields = [(1, 1), (d.elim, 1), (1, 1), (d.fmt, 3), (d.base >> 12, 28), (d.pages, 16), (d.hdr >> 12, 28),
+        fields = [(1, 1), (d.elim, 1), (1, 1), (0, 1), (d.fmt, 3), (d.base >> 12, 28), (d.pages, 16), (d.hdr >> 12, 28),
                   (d.body >> 12, 28), (d.sig >> 12, 28), (0, 16), (self.tiles.fbc.epoch[surf], 8),
                   ((d.base >> 12) + d.pages, 29), (d.base >> 12 & page, 28), (d.body >> 12 & page, 28)]
         value = 0
