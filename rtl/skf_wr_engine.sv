@@ -40,6 +40,17 @@ module skf_wr_engine #(
     output skf_pkg::skf_count_event_t                         count_o,
     output logic                                              count_valid_o,
     output logic                                              wr_err_o,
+    // pool frees, ring entry writes and log
+    output skf_pkg::skf_free_req_t                            free_o,
+    output logic                                              free_valid_o,
+    input  logic                                              free_ready_i,
+    input  skf_pkg::skf_free_write_t                          free_wr_i,
+    input  logic                                              free_wr_valid_i,
+    output logic                                              free_wr_ready_o,
+    output logic                      [                  1:0] free_b_resp_o,
+    output logic                                              free_b_valid_o,
+    output skf_pkg::skf_pool_log_t                            pool_log_o,
+    output logic                                              pool_log_valid_o,
     output logic                                              idle_o
 );
 
@@ -49,6 +60,8 @@ module skf_wr_engine #(
   localparam int unsigned EntryW = (NumCommit > 1) ? $clog2(NumCommit) : 1;
   localparam int unsigned CountW = $clog2(NumCommit + 1);
   localparam int unsigned WarSettle = 2;  // busy low for WarSettle + 1 cycles with one key
+  localparam int unsigned FreeQueueDepth = NumCommit;
+  localparam int unsigned FreeCountW = $clog2(FreeQueueDepth + 1);
 
   localparam int unsigned BurstCountW = $clog2(NUM_TILES + 1);
   localparam int unsigned RegionOffsetW = SB_OFS_W + 2;  // up to two SBs and an SB offset
@@ -96,6 +109,10 @@ module skf_wr_engine #(
   logic [NumCommit-1:0] sig_b_q;
   logic [NumCommit-1:0] err_q;
   logic [NumCommit-1:0] partial_q;
+  logic [NumCommit-1:0] compact_q;
+  logic [NumCommit-1:0] alloc_q;
+  logic [NumCommit-1:0] free_old_q;
+  logic [NumCommit-1:0] leak_old_q;
   logic [NumCommit-1:0] body_done;
   skf_key_t [NumCommit-1:0] key_q;
   tile_mask_t [NumCommit-1:0] changed_q;
@@ -118,11 +135,15 @@ module skf_wr_engine #(
   logic [NUM_TILES-1:0][LEN_W-1:0] record_len_q[NumCommit];
   logic [NUM_TILES-1:0][SB_OFS_W-1:0] packed_offset_q[NumCommit];
   logic [NUM_TILES-1:0][SB_OFS_W-1:0] tile_offset_q[NumCommit];
+  skf_block_t new_block_q[NumCommit];
+  skf_block_t old_block_q[NumCommit];
 
   // ACCEPT
   logic accept;
   logic accept_entry;
   logic accept_eliminate;
+  logic accept_fail;
+  logic accept_compact;
   logic free_any;
   entry_t free_entry;
   logic [NumCommit-1:0] alloc_hit;
@@ -162,6 +183,7 @@ module skf_wr_engine #(
   logic aw_ready;
   logic aw_load_hdr;
   logic aw_load_data;
+  logic free_load;
   logic aw_load;
   entry_t aw_entry;
   skf_wr_kind_e aw_kind;
@@ -208,6 +230,8 @@ module skf_wr_engine #(
   logic wdata_idle;
 
   // RESPONSES
+  logic b_free;
+  logic b_commit;
   entry_t b_entry;
   logic b_err;
   logic b_is_poison;
@@ -227,6 +251,23 @@ module skf_wr_engine #(
   skf_count_event_t count_q;
   logic wr_err_q;
 
+  // POOL
+  logic free_room;
+  logic [FreeCountW-1:0] free_owed_q;  // compacted entries live and free requests not yet taken
+  skf_free_req_t retire_free;
+  logic retire_free_valid;
+  logic retire_quiet;
+  logic retire_quiet_q;
+  logic retire_log;
+  logic free_stage_valid_q;
+  skf_free_req_t free_stage_q;
+  logic free_push_ready;
+  logic free_pop;
+  logic [FreeCountW-1:0] free_queued;
+  logic fail_hold_q;
+  skf_key_t fail_key_q;
+  logic retire_log_q;
+
   // ACCEPT
   always_comb begin
     free_entry = '0;
@@ -237,11 +278,17 @@ module skf_wr_engine #(
     end
   end
 
+  // A compacted entry also needs room for its free request, so the free queue can't overflow
+  // however long the pool holds it. An eliminated SB, and one that got no block, take no entry.
   assign free_any = (valid_q != '1);
-  assign commit_req_ready_o = !elim_hold_q && (commit_req_i.eliminate || free_any);
+  assign free_room = (free_owed_q < FreeCountW'(FreeQueueDepth));
+  assign commit_req_ready_o = !elim_hold_q && !fail_hold_q && (commit_req_i.eliminate ||
+      commit_req_i.alloc_fail || (free_any && (!commit_req_i.compact || free_room)));
   assign accept = commit_req_valid_i && commit_req_ready_o;
   assign accept_eliminate = accept && commit_req_i.eliminate;
-  assign accept_entry = accept && !commit_req_i.eliminate;
+  assign accept_fail = accept && !commit_req_i.eliminate && commit_req_i.alloc_fail;
+  assign accept_entry = accept && !commit_req_i.eliminate && !commit_req_i.alloc_fail;
+  assign accept_compact = accept_entry && commit_req_i.compact;
   assign alloc_hit = accept_entry ? entry_onehot(free_entry) : '0;
 
   // Partial commits: signature beats with a changed word, tiles left alone, region offsets
@@ -298,6 +345,8 @@ module skf_wr_engine #(
       record_len_q[free_entry] <= commit_req_i.new_len;
       packed_offset_q[free_entry] <= commit_req_i.packed_offset;
       tile_offset_q[free_entry] <= commit_req_i.tile_offset;
+      new_block_q[free_entry] <= commit_req_i.new_block;
+      old_block_q[free_entry] <= commit_req_i.old_block;
     end
   end
 
@@ -402,9 +451,13 @@ module skf_wr_engine #(
       .valid_o      (hdr_grant_valid)
   );
 
+  // Ring entry writes go after headers and ahead of data writes. They are single beats, about one
+  // per commit, so data writes lose little.
   assign aw_load_hdr = aw_ready && hdr_grant_valid;
-  assign aw_load_data = aw_ready && !hdr_grant_valid && data_req;
+  assign free_load = aw_ready && !hdr_grant_valid && free_wr_valid_i;
+  assign aw_load_data = aw_ready && !hdr_grant_valid && !free_wr_valid_i && data_req;
   assign aw_load = aw_load_hdr || aw_load_data;
+  assign free_wr_ready_o = aw_ready && !hdr_grant_valid;
   assign aw_entry = aw_load_hdr ? hdr_entry : head_entry;
 
   always_comb begin
@@ -515,7 +568,8 @@ module skf_wr_engine #(
 
   // A buffer with nothing to read goes back at acceptance. A failed poisoned header leaves its
   // body unread, so that buffer goes back with the retirement.
-  assign release_accept = accept && (commit_req_i.eliminate || commit_req_i.body_beats == '0);
+  assign release_accept = accept && (commit_req_i.eliminate || commit_req_i.alloc_fail ||
+      commit_req_i.body_beats == '0);
   assign release_poison = poison_fail && has_body_q[b_entry];
   assign release_unread = (release_accept ? ab_onehot(
       commit_req_i.ab
@@ -539,6 +593,8 @@ module skf_wr_engine #(
       .burst_reserve_len_i  (tile_reserve_len),
       .burst_valid_i        (aw_load),
       .burst_ready_o        (aw_ready),
+      .free_wr_i            (free_wr_i),
+      .free_wr_valid_i      (free_load),
       .beat_o               (w_beat),
       .beat_data_i          (w_beat_data),
       .beat_strb_i          (w_beat_strb),
@@ -561,6 +617,8 @@ module skf_wr_engine #(
   // Per entry the B responses return in AW order: poisoned header, body bursts, signatures, then
   // the header. An entry whose body or signature write failed retires at its last data response,
   // with no header, and one whose poisoned header failed retires at that response.
+  assign b_free = (b_i.id[ID_INDEX_W-1:0] == FREE_WRITE_INDEX);
+  assign b_commit = b_valid_i && !b_free;
   assign b_entry = b_i.id[EntryW-1:0];
   assign b_err = b_i.resp[1];
   assign b_is_poison = poison_q[b_entry] && !poison_b_q[b_entry];
@@ -570,10 +628,9 @@ module skf_wr_engine #(
   assign b_err_after = err_q[b_entry] || (!b_is_hdr && b_err);
   assign b_data_done_after = (!has_body_q[b_entry] || body_aw_q[b_entry]) &&
       (body_open_q[b_entry] == burst_count_t'(b_is_body)) && (sig_b_q[b_entry] || b_is_sig);
-  assign poison_fail = b_valid_i && b_is_poison && b_err;
-  assign retire_now = (b_valid_i && (b_is_hdr || (b_err_after && b_data_done_after))) ||
-      poison_fail;
-  assign b_hit = b_valid_i ? entry_onehot(b_entry) : '0;
+  assign poison_fail = b_commit && b_is_poison && b_err;
+  assign retire_now = (b_commit && (b_is_hdr || (b_err_after && b_data_done_after))) || poison_fail;
+  assign b_hit = b_commit ? entry_onehot(b_entry) : '0;
   assign body_b_hit = b_is_body ? b_hit : '0;
   assign retire_hit = retire_now ? entry_onehot(b_entry) : '0;
 
@@ -592,6 +649,10 @@ module skf_wr_engine #(
       sig_b_q     <= '0;
       err_q       <= '0;
       partial_q   <= '0;
+      compact_q   <= '0;
+      alloc_q     <= '0;
+      free_old_q  <= '0;
+      leak_old_q  <= '0;
       changed_q   <= '0;
       unsent_q    <= '0;
       body_open_q <= '0;
@@ -608,6 +669,10 @@ module skf_wr_engine #(
       sig_b_q     <= (sig_b_q & ~alloc_hit) | (b_is_sig ? b_hit : '0);
       err_q       <= (err_q & ~alloc_hit) | ((b_err && !b_is_hdr) ? b_hit : '0);
       partial_q   <= (partial_q & ~alloc_hit) | (commit_req_i.partial ? alloc_hit : '0);
+      compact_q   <= (compact_q & ~alloc_hit) | (commit_req_i.compact ? alloc_hit : '0);
+      alloc_q     <= (alloc_q & ~alloc_hit) | (commit_req_i.alloc ? alloc_hit : '0);
+      free_old_q  <= (free_old_q & ~alloc_hit) | (commit_req_i.free_old ? alloc_hit : '0);
+      leak_old_q  <= (leak_old_q & ~alloc_hit) | (commit_req_i.leak_old ? alloc_hit : '0);
       for (int entry = 0; entry < NumCommit; entry++) begin
         if (alloc_hit[entry]) begin
           changed_q[entry]   <= commit_req_i.changed;
@@ -635,7 +700,7 @@ module skf_wr_engine #(
     end else begin
       retire_q           <= retire_hit;
       hdr_update_valid_q <= retire_now;
-      wr_err_q           <= b_valid_i && b_err;
+      wr_err_q           <= b_commit && b_err;
       if (retire_now && b_is_hdr && !b_err) begin
         count_valid_q <= 1'b1;
       end else if (elim_hold_q) begin
@@ -679,8 +744,104 @@ module skf_wr_engine #(
   assign count_valid_o = count_valid_q;
   assign wr_err_o = wr_err_q;
 
+  // POOL FREES
+  // A header that landed frees the block its old header named, or counts that block as leaked when
+  // the old header was faulty. A body or signature error returns the new block. A header error
+  // frees neither block, because memory may name either of them, and counts one leak.
+  always_comb begin
+    retire_free.kind  = FREE_LEAK;
+    retire_free.block = old_block_q[b_entry];
+    retire_free_valid = 1'b0;
+    retire_log        = 1'b0;
+    if (retire_now && compact_q[b_entry]) begin
+      if (!b_is_hdr) begin
+        retire_free.kind  = FREE_RETURN;
+        retire_free.block = new_block_q[b_entry];
+        retire_free_valid = alloc_q[b_entry];
+      end else if (b_err) begin
+        retire_free_valid = 1'b1;
+      end else if (free_old_q[b_entry]) begin
+        retire_free.kind  = FREE_OLD;
+        retire_free_valid = 1'b1;
+      end else if (leak_old_q[b_entry]) begin
+        retire_free_valid = 1'b1;
+        retire_log        = 1'b1;
+      end
+    end
+  end
+
+  assign retire_quiet = retire_now && compact_q[b_entry] && !retire_free_valid;
+  assign free_pop = free_valid_o && free_ready_i;
+
+  // The request is staged for one cycle, in which the header update goes out, so the header cache
+  // holds the new header before the pool can see the old block. A retirement with no request
+  // gives its place back a cycle later, which keeps the response decode off the counter.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_stage_valid_q <= 1'b0;
+      retire_quiet_q     <= 1'b0;
+      free_owed_q        <= '0;
+    end else begin
+      free_stage_valid_q <= retire_free_valid;
+      retire_quiet_q <= retire_quiet;
+      free_owed_q <= free_owed_q + FreeCountW'(accept_compact) - FreeCountW'(free_pop) -
+          FreeCountW'(retire_quiet_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (retire_free_valid) begin
+      free_stage_q <= retire_free;
+    end
+  end
+
+  skf_fifo #(
+      .data_t(skf_free_req_t),
+      .Depth (FreeQueueDepth)
+  ) u_free_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (free_stage_q),
+      .in_valid_i (free_stage_valid_q),
+      .in_ready_o (free_push_ready),
+      .out_data_o (free_o),
+      .out_valid_o(free_valid_o),
+      .out_ready_i(free_ready_i),
+      .count_o    (free_queued)
+  );
+
+  // POOL LOG
+  // A leak is logged with the header update, from its key register. A failed allocation is logged
+  // in the cycle after its acceptance unless a leak is logged then, and commit requests wait while
+  // it is pending, so one register holds it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_log_q <= 1'b0;
+      fail_hold_q  <= 1'b0;
+    end else begin
+      retire_log_q <= retire_log;
+      fail_hold_q  <= accept_fail || (fail_hold_q && retire_log_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_fail) begin
+      fail_key_q <= commit_req_i.key;
+    end
+  end
+
+  assign pool_log_o.key = retire_log_q ? hdr_update_q.key : fail_key_q;
+  assign pool_log_o.cause = retire_log_q ? POOL_CAUSE_OLD : POOL_CAUSE_EMPTY;
+  assign pool_log_valid_o = retire_log_q || fail_hold_q;
+
+  // RING ENTRY WRITE RESPONSES
+  assign free_b_resp_o = b_i.resp;
+  assign free_b_valid_o = b_valid_i && b_free;
+
   // STATUS
-  assign idle_o = (valid_q == '0) && !elim_hold_q && wdata_idle;
+  assign idle_o = (valid_q == '0) && !elim_hold_q && !fail_hold_q && (free_owed_q == '0) &&
+      !retire_log_q && wdata_idle;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -731,7 +892,7 @@ module skf_wr_engine #(
                    b_valid_i |-> b_i.id[MST_ID_W-1-:ID_CLASS_W] == ID_BODY);
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   b_valid_i |-> valid_q[b_entry] &&
+                   b_commit |-> valid_q[b_entry] &&
                    (b_is_poison ? poison_aw_q[b_entry] :
                     b_is_body ? has_body_q[b_entry] :
                     b_is_sig ? sig_aw_q[b_entry] : hdr_aw_q[b_entry]));
@@ -764,7 +925,7 @@ module skf_wr_engine #(
         end else begin
           data_open_q[entry] <= data_open_q[entry] +
               6'(aw_load_data && aw_entry == entry_t'(entry)) -
-              6'(b_valid_i && !b_is_hdr && b_entry == entry_t'(entry));
+              6'(b_commit && !b_is_hdr && b_entry == entry_t'(entry));
         end
       end
     end
@@ -820,6 +981,75 @@ module skf_wr_engine #(
                    aw_addr[BEAT_SHIFT] == (changed_q[head_entry][NUM_TILES/2-1:0] == '0) &&
                    aw_beats == BEATS_W'(changed_q[head_entry][NUM_TILES/2-1:0] != '0) +
                    BEATS_W'(changed_q[head_entry][NUM_TILES-1:NUM_TILES/2] != '0));
+
+  // Pool
+  logic [7:0] free_open_q;  // ring entry writes issued and not yet answered
+  logic [NumCommit-1:0] compact_live;
+  logic [FreeCountW:0] compact_count;
+  logic [FreeCountW:0] free_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_open_q <= '0;
+    end else begin
+      free_open_q <= free_open_q + 8'(free_load) - 8'(free_b_valid_o);
+    end
+  end
+
+  assign compact_live = valid_q & compact_q;
+  assign compact_count = $countones(compact_live);
+  assign free_live = compact_count + (FreeCountW + 1)'(free_stage_valid_q) +
+      (FreeCountW + 1)'(retire_quiet_q) + (FreeCountW + 1)'(free_queued);
+
+  a_compact_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept_compact |-> !commit_req_i.poison && !commit_req_i.partial &&
+                   !(commit_req_i.free_old && commit_req_i.leak_old) &&
+                   commit_req_i.alloc == (commit_req_i.body_beats != '0) &&
+                   (!commit_req_i.alloc || commit_req_i.body_beats <= class_beats(
+      commit_req_i.new_block.block_class
+  )));
+  a_plain_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept && !commit_req_i.compact |-> !commit_req_i.alloc &&
+                   !commit_req_i.alloc_fail && !commit_req_i.free_old && !commit_req_i.leak_old);
+  a_fail_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept && (commit_req_i.eliminate || commit_req_i.alloc_fail) |->
+                   !commit_req_i.alloc && !(commit_req_i.eliminate && commit_req_i.alloc_fail));
+  a_free_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_owed_q <= FreeCountW'(FreeQueueDepth) &&
+                   (FreeCountW + 1)'(free_owed_q) == free_live);
+  a_free_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_stage_valid_q |-> free_push_ready);
+  a_free_after_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_stage_valid_q |-> hdr_update_valid_q);
+  a_free_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_valid_o && !free_ready_i |=> free_valid_o && $stable(
+      free_o
+  ));
+  a_free_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_valid_o |-> free_o.kind != skf_free_kind_e'(2'd3));
+  a_free_wr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_wr_valid_i && !free_wr_ready_o |=> free_wr_valid_i && $stable(
+      free_wr_i
+  ));
+  a_free_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_b_valid_o |-> free_open_q != '0);
+  a_no_poison_compact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   retire_now && compact_q[b_entry] |-> !b_is_poison);
+  a_log_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fail_hold_q && !retire_log_q |=> !fail_hold_q);
+  a_log_with_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   retire_log_q |-> hdr_update_valid_q && !hdr_update_q.drop);
 `endif
 
 endmodule

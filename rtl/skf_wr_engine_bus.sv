@@ -17,6 +17,9 @@ module skf_wr_engine_bus #(
     input logic [skf_pkg::LEN_W-1:0] burst_reserve_len_i,
     input logic burst_valid_i,
     output logic burst_ready_o,
+    // ring entry write, taken in place of a burst
+    input skf_pkg::skf_free_write_t free_wr_i,
+    input logic free_wr_valid_i,
     // entry data of the beat being generated
     output skf_pkg::skf_wr_beat_t beat_o,
     input logic [skf_pkg::DATA_W-1:0] beat_data_i,
@@ -50,8 +53,11 @@ module skf_wr_engine_bus #(
   localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
   localparam int unsigned ByteW = BEAT_SHIFT;  // byte index inside a beat
   localparam int unsigned EdgeW = BEAT_SHIFT + 1;  // byte count 0 to 32 inside a beat
+  localparam int unsigned LaneW = $clog2(RING_BEAT_ENTRIES);  // ring entry inside a beat
+  localparam logic [MST_ID_W-1:0] FreeWriteId = mst_id(ID_BODY, FREE_WRITE_INDEX);
 
   typedef logic [AB_IDX_W-1:0] ab_index_t;
+  typedef logic [LaneW-1:0] lane_t;
 
   // Accepted burst with the tile fields of a partial body burst
   typedef struct packed {
@@ -63,6 +69,9 @@ module skf_wr_engine_bus #(
     logic [SB_OFS_W-1:0] packed_offset;
     logic [LEN_W-1:0] record_len;
     logic [LEN_W-1:0] reserve_len;
+    logic free;
+    lane_t lane;
+    logic [BLOCK_OFS_W-1:0] offset;
   } aw_item_t;
 
   // Slot plan of a queued burst. A slot reads one buffer or entry beat, and every slot but a
@@ -79,6 +88,9 @@ module skf_wr_engine_bus #(
     logic [EdgeW-1:0] tail_hi;  // strobed bytes of the last W beat
     logic [BEAT_W-1:0] keep_end;  // last slot holding record bytes
     logic [EdgeW-1:0] keep_hi;  // record bytes in that slot
+    logic free;  // ring entry write: one beat with the offset word in its lane
+    lane_t lane;
+    logic [BLOCK_OFS_W-1:0] offset;
     // tile burst and its reservation, read by the assertions only
     logic partial;
     logic [SB_OFS_W-1:0] tile_offset;
@@ -105,12 +117,20 @@ module skf_wr_engine_bus #(
     return NumAb'(1) << ab;
   endfunction
 
+  function automatic logic [STRB_W-1:0] lane_strobe(lane_t lane);
+    return STRB_W'({RING_ENTRY_BYTES{1'b1}}) << {lane, 2'b00};
+  endfunction
+
   // AW
   logic aw_valid_q;
   skf_axi_mst_ax_t aw_q;
   aw_item_t aw_item_q;
   logic aw_done;
   logic room;
+  logic aw_load;
+  skf_wr_burst_t free_burst;
+  logic [MST_ID_W-1:0] load_id;
+  logic [ADDR_W-1:0] load_addr;
 
   // SLOT PLAN
   wr_item_t plan;
@@ -135,6 +155,7 @@ module skf_wr_engine_bus #(
   logic [BEAT_W-1:0] slot_beat;
   logic [STRB_W-1:0] slot_strb;
   logic [STRB_W-1:0] slot_keep;
+  logic [DATA_W-1:0] slot_data;
 
   // DATA CAPTURE
   logic fetch_valid_q;
@@ -175,30 +196,43 @@ module skf_wr_engine_bus #(
   // A burst is taken only when the write queue has room for it behind the AW in flight.
   assign room = ({1'b0, queue_count} + {{WriteQueueCountW{1'b0}}, aw_valid_q}) < WriteQueueLimit;
   assign burst_ready_o = (!aw_valid_q || aw_ready_i) && room;
+  assign aw_load = burst_valid_i || free_wr_valid_i;
+
+  // A ring entry write moves like a one-beat header burst with its own ID, data and strobe.
+  assign free_burst.entry = '0;
+  assign free_burst.ab = '0;
+  assign free_burst.kind = WR_HDR;
+  assign free_burst.beats = BEATS_W'(1);
+  assign load_id = free_wr_valid_i ? FreeWriteId : mst_id(ID_BODY, ID_INDEX_W'(burst_i.entry));
+  assign load_addr = free_wr_valid_i ? {free_wr_i.addr[ADDR_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}} :
+      burst_addr_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_item_q  <= '0;
-    end else if (burst_valid_i) begin
+    end else if (aw_load) begin
       aw_valid_q              <= 1'b1;
-      aw_item_q.burst         <= burst_i;
-      aw_item_q.first         <= burst_first_i;
-      aw_item_q.release_ab    <= burst_release_i;
-      aw_item_q.partial       <= burst_partial_i;
+      aw_item_q.burst         <= free_wr_valid_i ? free_burst : burst_i;
+      aw_item_q.first         <= free_wr_valid_i ? '0 : burst_first_i;
+      aw_item_q.release_ab    <= burst_release_i && !free_wr_valid_i;
+      aw_item_q.partial       <= burst_partial_i && !free_wr_valid_i;
       aw_item_q.tile_offset   <= burst_tile_offset_i;
       aw_item_q.packed_offset <= burst_packed_offset_i;
       aw_item_q.record_len    <= burst_record_len_i;
       aw_item_q.reserve_len   <= burst_reserve_len_i;
+      aw_item_q.free          <= free_wr_valid_i;
+      aw_item_q.lane          <= free_wr_i.addr[BEAT_SHIFT-1:2];
+      aw_item_q.offset        <= free_wr_i.offset;
     end else if (aw_ready_i) begin
       aw_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (burst_valid_i) begin
-      aw_q.id    <= mst_id(ID_BODY, ID_INDEX_W'(burst_i.entry));
-      aw_q.addr  <= burst_addr_i;
+    if (aw_load) begin
+      aw_q.id    <= load_id;
+      aw_q.addr  <= load_addr;
       aw_q.len   <= 8'(burst_i.beats - 1'b1);
       aw_q.size  <= AxSizeBeat;
       aw_q.burst <= BURST_INCR;
@@ -209,7 +243,15 @@ module skf_wr_engine_bus #(
     end
   end
 
-  assign aw_o = aw_q;
+  // The length of a ring entry write is cleared after the register, because the burst length comes
+  // late from the tile burst plan.
+  always_comb begin
+    aw_o = aw_q;
+    if (aw_item_q.free) begin
+      aw_o.len = '0;
+    end
+  end
+
   assign aw_valid_o = aw_valid_q;
   assign aw_done = aw_valid_q && aw_ready_i;
 
@@ -239,6 +281,9 @@ module skf_wr_engine_bus #(
     plan.tail_hi = EdgeW'(BEAT_BYTES);
     plan.keep_end = BEAT_W'(aw_item_q.burst.beats - 1'b1);
     plan.keep_hi = EdgeW'(BEAT_BYTES);
+    plan.free = aw_item_q.free;
+    plan.lane = aw_item_q.lane;
+    plan.offset = aw_item_q.offset;
     if (aw_item_q.partial) begin
       plan.first = aw_item_q.packed_offset[SB_OFS_W-1:BEAT_SHIFT];
       plan.preload = (plan_head < plan_packed_head);
@@ -280,9 +325,17 @@ module skf_wr_engine_bus #(
   assign slot_emit = !(queue_head.preload && slot_q == '0);
   assign slot_read = (queue_head.burst.kind == WR_BODY) && ({1'b0, slot_q} < queue_head.reads);
   assign slot_beat = queue_head.first + slot_q;
+  assign slot_data = queue_head.free ?
+      {RING_BEAT_ENTRIES{(8 * RING_ENTRY_BYTES)'(queue_head.offset)}} : beat_data_i;
 
   always_comb begin
-    slot_strb = (queue_head.burst.kind == WR_SIG) ? beat_strb_i : '1;
+    if (queue_head.free) begin
+      slot_strb = lane_strobe(queue_head.lane);
+    end else if (queue_head.burst.kind == WR_SIG) begin
+      slot_strb = beat_strb_i;
+    end else begin
+      slot_strb = '1;
+    end
     if (slot_head) begin
       slot_strb &= ~bytes_below(EdgeW'(queue_head.head_lo));
     end
@@ -330,7 +383,7 @@ module skf_wr_engine_bus #(
 
   always_ff @(posedge clk_i) begin
     if (slot_go) begin
-      fetch_data_q  <= beat_data_i;
+      fetch_data_q  <= slot_data;
       fetch_shift_q <= queue_head.shift;
       fetch_strb_q  <= slot_strb;
       fetch_keep_q  <= slot_keep & slot_strb;
@@ -418,7 +471,9 @@ module skf_wr_engine_bus #(
   assign ab_release_valid_o = ab_release_valid_q;
 
   // STATUS
-  assign idle_o = (release_pend_q == '0) && !ab_release_valid_q;
+  // Commit bursts are done once their entries retire, but a ring entry write is tracked here.
+  assign idle_o = (release_pend_q == '0) && !ab_release_valid_q && !aw_valid_q && !queue_valid &&
+      !fetch_valid_q && !align_emit_q && (skid_count == '0);
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -433,6 +488,9 @@ module skf_wr_engine_bus #(
   logic [SB_OFS_W:0] align_hi_q;
   logic [STRB_W-1:0] align_expect_strb;
   logic [BEAT_W:0] queue_beats;
+  logic fetch_free_q;
+  logic align_free_q;
+  logic [DATA_W-1:0] align_free_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -444,12 +502,14 @@ module skf_wr_engine_bus #(
 
   // Reservation [O_t, O_t + R_t) and beat address of each partial body beat
   always_ff @(posedge clk_i) begin
+    fetch_free_q <= queue_head.free;
     fetch_partial_q <= queue_head.partial && queue_head.burst.kind == WR_BODY;
     fetch_beat_addr_q <= {queue_head.tile_offset[SB_OFS_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}} +
         (SB_OFS_W'(slot_q - BEAT_W'(queue_head.preload)) << BEAT_SHIFT);
     fetch_lo_q <= {1'b0, queue_head.tile_offset};
     fetch_hi_q <= {1'b0, queue_head.tile_offset} + (SB_OFS_W + 1)'(queue_head.reserve_len);
     if (fetch_valid_q) begin
+      align_free_q      <= fetch_free_q;
       align_partial_q   <= fetch_partial_q;
       align_beat_addr_q <= fetch_beat_addr_q;
       align_lo_q        <= fetch_lo_q;
@@ -465,6 +525,7 @@ module skf_wr_engine_bus #(
   end
 
   assign queue_beats = {1'b0, queue_head.slot_end} + 1'b1 - (BEAT_W + 1)'(queue_head.preload);
+  assign align_free_data = align_data & ~bytes_to_bits(align_strb_q);
 
   a_release_set_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (release_pend_q & release_set) == '0);
@@ -472,7 +533,9 @@ module skf_wr_engine_bus #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fetch_release_q |-> !release_i[fetch_ab_q]);
   a_burst_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_valid_i |-> burst_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> burst_ready_o);
+  a_burst_or_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(burst_valid_i && free_wr_valid_i));
   a_write_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_done |-> queue_push_ready);
   a_aw_stable :
@@ -503,6 +566,21 @@ module skf_wr_engine_bus #(
   a_partial_strobe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    align_emit_q && align_partial_q |-> align_strb_q == align_expect_strb);
+  a_free_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aw_valid_o && aw_o.id == FreeWriteId |-> aw_o.len == 8'd0 &&
+                   aw_o.addr[BEAT_SHIFT-1:0] == '0 && aw_o.size == AxSizeBeat &&
+                   aw_o.burst == BURST_INCR);
+  a_free_item :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   queue_valid && queue_head.free |-> queue_head.slot_end == '0 &&
+                   queue_head.reads == '0 && !queue_head.release_ab && !queue_head.partial);
+  a_free_w :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   align_emit_q && align_free_q |-> align_last_q && $countones(
+      align_strb_q
+  ) == RING_ENTRY_BYTES && (align_strb_q & (align_strb_q << RING_ENTRY_BYTES)) == '0 &&
+      align_free_data == '0);
   a_partial_keep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    align_emit_q |-> (align_keep_q & ~align_strb_q) == '0);
