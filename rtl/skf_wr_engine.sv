@@ -715,8 +715,10 @@ module skf_wr_engine #(
     end
   end
 
+  // The header update is loaded with every B and read only with its valid, so the wide register
+  // takes its enable straight from the port and not from the response decode.
   always_ff @(posedge clk_i) begin
-    if (retire_now) begin
+    if (b_valid_i) begin
       hdr_update_q.key  <= key_q[b_entry];
       hdr_update_q.drop <= !b_is_hdr || b_err;
       hdr_update_q.hdr  <= hdr_q[b_entry];
