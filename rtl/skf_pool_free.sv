@@ -301,8 +301,9 @@ module skf_pool_free #(
   end
 
   // POINTERS
-  // A FRAME that writes RING_TAIL sets the tail and the issue pointer, and any reprogramming of the
-  // class releases a held tail.
+  // A FRAME that writes RING_TAIL sets the tail and the issue pointer. Any reprogramming of the
+  // class releases a held tail and brings the issue pointer back to the tail, because the entries
+  // past a held tail belong to frees already counted as leaked.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q  <= '0;
@@ -313,6 +314,8 @@ module skf_pool_free #(
         if (load_tail_i[block_class]) begin
           tail_q[block_class]  <= load_value_i[block_class];
           issue_q[block_class] <= load_value_i[block_class];
+        end else if (load_ring_i[block_class]) begin
+          issue_q[block_class] <= tail_q[block_class];
         end else begin
           if (retire_advance && (retire_class == CLASS_W'(block_class))) begin
             tail_q[block_class] <= (tail_q[block_class] + 1'b1) & ptr_mask[block_class];
