@@ -774,9 +774,9 @@ def corrupt_header(case, rng):
     header.lens = header.lens[:4] + (0,) + header.lens[5:]
     case.poke(d.hdr + 32 * zero_length, model.build_header(header))
 
-    case.comment("reserved bits, sig_valid, epoch and body_page never fault")
+    case.comment("reserved bit 239, sig_valid, epoch and body_page never fault")
     header = model.parse_header(headers[harmless])
-    header.reserved, header.sig_valid, header.epoch, header.body_page = 0x1F, 0, header.epoch ^ 0x5A, 0x1234567
+    header.reserved, header.sig_valid, header.epoch, header.body_page = 0x2, 0, header.epoch ^ 0x5A, 0x1234567
     case.poke(d.hdr + 32 * harmless, model.build_header(header))
     if solid:
         header = model.parse_header(headers[solid[0]])

@@ -60,6 +60,10 @@ IRQ_RD_HDR_ERR = 0x01
 IRQ_MERGE_HDR_ERR = 0x02
 IRQ_MST_WR_ERR = 0x04
 IRQ_MST_RD_ERR = 0x08
+IRQ_ILLEGAL = 0x10
+IRQ_FRAME_DONE = 0x20
+IRQ_POOL_EMPTY = 0x40
+IRQ_POOL_ERR = 0x80
 
 BEAT = 32
 SAVED_MASK = (1 << 48) - 1
@@ -406,13 +410,30 @@ class Header:
     colour: int = 0
     digest: int = 0
     body_page: int = 0
-    reserved: int = 0  # bits 239:238 in bits 1:0
+    reserved: int = 0  # bits 239:238 in bits 1:0, bit 238 being the compacted bit
     check: int = 0
     plane: int = 0  # byte 0 bit 7, set for a UV plane
     region_hi: int = 0  # bit 236, region bit 1
     layout: int = 0  # bit 237, set for the three-region layout
     delta: int = 0  # compressed: tiles live in the region after the base
     raw: int = 0  # compressed: raw tiles of a three-region header
+    block: int = 0  # compacted compressed: {class, offset} in bytes 22 to 25
+
+    @property
+    def compact(self):
+        return self.reserved & 1
+
+    @compact.setter
+    def compact(self, value):
+        self.reserved = (self.reserved & 2) | (value & 1)
+
+    @property
+    def block_class(self):
+        return self.block >> 28 & 0xF
+
+    @property
+    def block_offset(self):
+        return self.block & BLOCK_OFFSET_MASK
 
     @property
     def region(self):
@@ -437,8 +458,11 @@ def build_header(header):
     else:
         raw[2:18] = bytes(header.lens)
         raw[18:22] = header.digest.to_bytes(4, "little")
-        raw[22:24] = (header.delta & 0xFFFF).to_bytes(2, "little")
-        raw[24:26] = (header.raw & 0xFFFF).to_bytes(2, "little")
+        if header.compact:
+            raw[22:26] = (header.block & 0xFFFFFFFF).to_bytes(4, "little")
+        else:
+            raw[22:24] = (header.delta & 0xFFFF).to_bytes(2, "little")
+            raw[24:26] = (header.raw & 0xFFFF).to_bytes(2, "little")
     page = (header.body_page & 0xFFFFFFF) | (header.region_hi & 1) << 28 | (header.layout & 1) << 29
     page |= (header.reserved & 3) << 30
     raw[26:30] = page.to_bytes(4, "little")
@@ -468,14 +492,18 @@ def parse_header(raw):
     else:
         header.lens = tuple(raw[2:18])
         header.digest = int.from_bytes(raw[18:22], "little")
-        header.delta = int.from_bytes(raw[22:24], "little")
-        header.raw = int.from_bytes(raw[24:26], "little")
+        if header.compact:
+            header.block = int.from_bytes(raw[22:26], "little")
+        else:
+            header.delta = int.from_bytes(raw[22:24], "little")
+            header.raw = int.from_bytes(raw[24:26], "little")
     return header
 
 
-def header_faults(raw, fmt, plane=0, tile_elim=0):
+def header_faults(raw, fmt, plane=0, tile_elim=0, compact=0, pool=None):
     """Fault numbers of a header read for a display read or a merge of an SB of surface format fmt, [] when valid.
-    tile_elim is SURF_CFG.tile_elim of the surface."""
+    tile_elim is the effective tile_elim of the surface (SURF_CFG.tile_elim and not compact), compact its
+    SURF_CFG.compact, and pool the active (POOL_BASE page, POOL_PAGES) that a compacted header is checked against."""
     fmt = surface_code(fmt)
     tile = sb_code(fmt, plane).tile_bytes
     header = parse_header(raw)
@@ -485,17 +513,95 @@ def header_faults(raw, fmt, plane=0, tile_elim=0):
         faults.append(1)
     if header.mode >= 2:
         faults.append(2)
-    if compressed and (header.format != fmt or header.plane != plane or header.layout != tile_elim):
+    if compressed and (header.format != fmt or header.plane != plane or header.layout != tile_elim
+                       or header.compact != compact):
         faults.append(3)
     if compressed and any(length == 0 or length > tile for length in header.lens):
         faults.append(4)
     if header.region == 3 or (header.region == 2 and not tile_elim):
         faults.append(5)
-    if compressed and not tile_elim and header.delta:
+    if compressed and not tile_elim and not header.compact and header.delta:
         faults.append(6)
     if compressed and tile_elim and any(header.raw >> t & 1 and length != tile for t, length in enumerate(header.lens)):
         faults.append(7)
+    if compressed and header.compact and compact and compacted_fault(header, pool):
+        faults.append(8)
     return faults
+
+
+def compacted_fault(header, pool):
+    """Fault 8 of a compacted compressed header: class, block range, body page and region."""
+    base_page, pages = pool
+    beats = -(-sum(header.lens) // BEAT)
+    return (block_fault(header.block_offset, header.block_class, pages)
+            or class_beats(header.block_class) < beats
+            or header.body_page != base_page
+            or header.region != 0)
+
+
+# BODY POOL
+
+NUM_CLASSES = 10
+CLASS_BEATS = (2, 4, 6, 8, 12, 16, 24, 32, 48, 64)
+PAGE_UNITS = 4096 // BEAT
+BLOCK_OFFSET_MASK = (1 << 28) - 1
+RING_LOG_MIN = 3
+RING_LOG_MAX = 20
+RING_ENTRY_BYTES = 4
+POOL_QUEUE = 16  # Cfg.pool_queue, prefetched entries per class
+LEAK_MASK = (1 << 32) - 1
+CAUSE_EMPTY = 0
+CAUSE_OLD = 1
+
+REG_IRQ_STATUS = 0x010
+REG_POOL_BASE = 0x028
+REG_POOL_PAGES = 0x02C
+REG_POOL_LEAK = 0x030
+REG_POOL_LOG = 0x034
+RING_BASE_LO, RING_BASE_HI, RING_SIZE, RING_HEAD, RING_TAIL = range(5)
+
+
+def ring_reg(c, field):
+    return 0x600 + 0x20 * c + 4 * field
+
+
+RING_FIELD_MASKS = (0xFFFFFFE0, 0xFF, 0x1F, 0x1FFFFF, 0x1FFFFF)
+
+
+def pool_reg_mask(offset):
+    """Writable bits of a shadowed pool register, None for any other offset."""
+    if offset == REG_POOL_BASE:
+        return 0x0FFFFFFF
+    if offset == REG_POOL_PAGES:
+        return 0x3FFFFF
+    if 0x600 <= offset < 0x600 + 0x20 * NUM_CLASSES and (offset & 0x1F) < 4 * len(RING_FIELD_MASKS):
+        return RING_FIELD_MASKS[(offset & 0x1F) // 4]
+    return None
+
+
+def class_beats(c):
+    return CLASS_BEATS[c] if 0 <= c < NUM_CLASSES else 0
+
+
+def beats_class(beats):
+    """Smallest class of at least the given body beats (1 to 64)."""
+    return next(c for c, size in enumerate(CLASS_BEATS) if beats <= size)
+
+
+def block_fault(offset, c, pages):
+    """Class above 9, block across 4 KB or past the end of a pool of the given pages."""
+    if not 0 <= c < NUM_CLASSES:
+        return True
+    size = CLASS_BEATS[c]
+    return offset % PAGE_UNITS + size > PAGE_UNITS or offset + size > PAGE_UNITS * pages
+
+
+def pool_block_addr(base_page, offset):
+    return ((base_page << 12) + BEAT * offset) & ((1 << 40) - 1)
+
+
+def block_word(c, offset):
+    return c << 28 | offset & BLOCK_OFFSET_MASK
 
 
 # BODY REGIONS
@@ -629,11 +735,17 @@ class Descriptor:
     sig: int
     enable: int = 1
     plane: int = 0  # SURF_PLANE, first UV page counted from base
-    tile_elim: int = 0  # SURF_CFG bit 5, three-region body slots
+    tile_elim: int = 0  # SURF_CFG bit 5 as written
+    compact: int = 0  # SURF_CFG bit 6, bodies in pool blocks
+
+    @property
+    def three_region(self):
+        """The effective tile_elim, which the header builder, the header check and elimination use."""
+        return int(bool(self.tile_elim and not self.compact))
 
     @property
     def regions(self):
-        return 3 if self.tile_elim else 2
+        return 3 if self.three_region else 2
 
     @property
     def video(self):
@@ -713,11 +825,72 @@ class Descriptor:
         return self.body >> 12 & 0xFFFFFFF
 
     def plane_body_page(self, plane):
-        """Body page kept in a header: the UV slots move with the plane offset, so UV keeps body - 2*P (3*P with
-        tile_elim)."""
+        """Body page kept in a header of a surface that is not compacted: the UV slots move with the plane offset,
+        so UV keeps body - 2*P (3*P with tile_elim)."""
         if plane and self.video:
             return (self.body_page - self.regions * self.plane) & 0xFFFFFFF
         return self.body_page
+
+
+@dataclass
+class Ring:
+    """Free ring of one class: active registers, pointers and the prefetched entries."""
+
+    base: int = 0  # byte address, 32-byte aligned
+    size_log: int = 0
+    head: int = 0
+    tail: int = 0
+    issue: int = 0  # next entry a free takes
+    refill: int = 0  # next entry a refill reads
+    queue: list = field(default_factory=list)  # prefetched entry words, the one at head first
+    held: bool = False  # a free failed twice, the tail stays until the ring is reprogrammed
+    starved: bool = False  # the last refill failed twice, no prefetch until an allocation asks
+
+    @property
+    def on(self):
+        return RING_LOG_MIN <= self.size_log <= RING_LOG_MAX
+
+    @property
+    def entries(self):
+        return 1 << self.size_log
+
+    @property
+    def modulus(self):
+        return 2 << self.size_log
+
+    def entry_addr(self, pointer):
+        return self.base + RING_ENTRY_BYTES * (pointer % self.entries)
+
+    def count(self):
+        """Free entries between head and tail."""
+        return (self.tail - self.head) % self.modulus if self.on else 0
+
+    def full(self):
+        return (self.issue - self.head) % self.modulus == self.entries
+
+    def step(self, pointer, by=1):
+        return (pointer + by) % self.modulus
+
+
+@dataclass
+class Pool:
+    """Pool registers as software wrote them, the active pool and rings, POOL_LEAK and POOL_LOG."""
+
+    shadow: dict = field(default_factory=dict)  # offset: value of every pool register written since reset
+    written: set = field(default_factory=set)  # offsets written since the last FRAME
+    base_page: int = 0
+    pages: int = 0
+    rings: list = field(default_factory=lambda: [Ring() for _ in range(NUM_CLASSES)])
+    leak: int = 0
+    log: int = 0  # POOL_LOG, bit 31 valid
+    bad: list = field(default_factory=list)  # (class, pointer, word) of every discarded entry
+
+    @property
+    def view(self):
+        return self.base_page, self.pages
+
+    def block_addr(self, offset):
+        return pool_block_addr(self.base_page, offset)
 
 
 class Dram:
@@ -790,6 +963,9 @@ class Commit:
     bursts: list = field(default_factory=list)
     result: str = ""  # "ok", "error" or "cut"
     saved: int = 0  # SAVED increment
+    block: tuple = None  # (class, offset) taken for the body of a compacted commit
+    old_block: tuple = None  # block of the old header that retirement frees
+    old_leak: bool = False  # the old header was faulty or unreadable, its block counts as leaked
 
     def body_bursts(self):
         """(address, beats) of the body or tile bursts in issue order."""
@@ -816,6 +992,7 @@ class Fbc:
         self.read_errors = []  # [lo, hi, bursts left] of master reads answered with SLVERR
         self.cut_before_header = False  # a reset ends the next commit before its header
         self.cut_after = None  # a reset ends the next commit after this many of its writes
+        self.pool = Pool()
 
     # CONTROL
 
@@ -828,16 +1005,189 @@ class Fbc:
         self.eliminated = [0] * 16
         self.saved = [0] * 16
         self.tiles_kept = [0] * 16
+        self.pool = Pool()
 
     def program(self, surface, descriptor):
         self.shadow[surface] = descriptor
 
     def frame(self):
+        moved = self.pool_apply()
         for s in range(16):
             changed = key_of(self.shadow[s]) != key_of(self.active[s])
+            # A new pool changes every compacted descriptor, because their cached headers were checked against
+            # the old one.
+            changed |= moved and self.shadow[s] is not None and bool(self.shadow[s].compact)
             self.active[s] = self.shadow[s]
             if changed:
                 self.epoch[s] = (self.epoch[s] + 1) & 0xFF
+        self.pool_settle()
+
+    # REGISTERS
+
+    def write_reg(self, offset, value):
+        """APB write of a register that the pool cases program. Pool registers are shadowed until FRAME."""
+        value &= 0xFFFFFFFF
+        if offset == REG_IRQ_STATUS:
+            self.clear_irq(value)
+            return
+        mask = pool_reg_mask(offset)
+        if mask is None:
+            raise ValueError(f"register {offset:#x} is not modelled")
+        self.pool.shadow[offset] = value & mask
+        self.pool.written.add(offset)
+
+    def read_reg(self, offset):
+        if offset == REG_IRQ_STATUS:
+            return self.irq
+        if offset == REG_POOL_LEAK:
+            return self.pool.leak & LEAK_MASK
+        if offset == REG_POOL_LOG:
+            return self.pool.log
+        if pool_reg_mask(offset) is None:
+            raise ValueError(f"register {offset:#x} is not modelled")
+        if offset >= 0x600 and (offset & 0x1F) in (4 * RING_HEAD, 4 * RING_TAIL):
+            ring = self.pool.rings[(offset - 0x600) // 0x20]
+            return ring.head if (offset & 0x1F) == 4 * RING_HEAD else ring.tail
+        return self.pool.shadow.get(offset, 0)
+
+    def clear_irq(self, mask):
+        """Write 1 to clear. Clearing POOL_EMPTY or POOL_ERR also clears POOL_LOG."""
+        self.irq &= ~mask
+        if mask & (IRQ_POOL_EMPTY | IRQ_POOL_ERR):
+            self.pool.log = 0
+
+    # POOL
+
+    def pool_apply(self):
+        """FRAME: apply the pool registers written since the last FRAME. True when POOL_BASE or POOL_PAGES applied."""
+        pool = self.pool
+        written = pool.written
+        moved = bool({REG_POOL_BASE, REG_POOL_PAGES} & written)
+        if REG_POOL_BASE in written:
+            pool.base_page = pool.shadow[REG_POOL_BASE]
+        if REG_POOL_PAGES in written:
+            pool.pages = pool.shadow[REG_POOL_PAGES]
+        for c, ring in enumerate(pool.rings):
+            offsets = {ring_reg(c, f) for f in range(5)}
+            if offsets & written:
+                lo = pool.shadow.get(ring_reg(c, RING_BASE_LO), 0)
+                hi = pool.shadow.get(ring_reg(c, RING_BASE_HI), 0)
+                ring.base = hi << 32 | lo
+                ring.size_log = pool.shadow.get(ring_reg(c, RING_SIZE), 0)
+                if ring_reg(c, RING_HEAD) in written:
+                    ring.head = pool.shadow[ring_reg(c, RING_HEAD)]
+                if ring_reg(c, RING_TAIL) in written:
+                    ring.tail = pool.shadow[ring_reg(c, RING_TAIL)]
+                # Frees counted as leaks while the tail was held took no entry.
+                ring.issue = ring.tail
+                ring.held = False
+            if offsets & written or moved:
+                ring.queue = []
+                ring.refill = ring.head
+                ring.starved = False
+        written.clear()
+        return moved
+
+    def refill(self, c):
+        """One refill read of class c at its refill pointer, retried once after an error. False when both fail."""
+        ring = self.pool.rings[c]
+        addr = ring.entry_addr(ring.refill)
+        for _ in range(2):
+            data = self.master_read(addr & ~(BEAT - 1), BEAT)
+            if data is not None:
+                break
+        else:
+            return False
+        lane = (addr % BEAT) // RING_ENTRY_BYTES
+        take = min(BEAT // RING_ENTRY_BYTES - lane, (ring.tail - ring.refill) % ring.modulus)
+        for k in range(lane, lane + take):
+            ring.queue.append(int.from_bytes(data[4 * k:4 * k + 4], "little"))
+        ring.refill = ring.step(ring.refill, take)
+        return True
+
+    def pool_discard(self, c):
+        ring = self.pool.rings[c]
+        word = ring.queue.pop(0)
+        self.pool.bad.append((c, ring.head, word))
+        ring.head = ring.step(ring.head)
+        self.irq |= IRQ_POOL_ERR
+
+    def pool_settle(self, classes=range(NUM_CLASSES)):
+        """Prefetch at rest: a bad entry at the front of a queue is discarded and the head passes it."""
+        for c in classes:
+            ring = self.pool.rings[c]
+            while ring.on and ring.count():
+                if not ring.queue:
+                    if ring.starved:
+                        break
+                    if not self.refill(c):
+                        ring.starved = True
+                        break
+                if not block_fault(ring.queue[0] & BLOCK_OFFSET_MASK, c, self.pool.pages):
+                    break
+                self.pool_discard(c)
+
+    def allocate(self, min_class):
+        """Block for a body of min_class or, when that ring is empty, of the smallest larger class with a free block.
+        None when no class can serve."""
+        for c in range(min_class, NUM_CLASSES):
+            ring = self.pool.rings[c]
+            while ring.on and ring.count():
+                if not ring.queue:
+                    # A refill that fails twice counts the class as empty for this allocation.
+                    if not self.refill(c):
+                        ring.starved = True
+                        break
+                    ring.starved = False
+                offset = ring.queue[0] & BLOCK_OFFSET_MASK
+                if block_fault(offset, c, self.pool.pages):
+                    self.pool_discard(c)
+                    continue
+                ring.queue.pop(0)
+                ring.head = ring.step(ring.head)
+                self.pool_settle([c])
+                return c, offset
+        return None
+
+    def pool_leak(self):
+        self.pool.leak = (self.pool.leak + 1) & LEAK_MASK
+
+    def pool_log(self, s, j, cause):
+        self.irq |= IRQ_POOL_EMPTY if cause == CAUSE_EMPTY else IRQ_POOL_ERR
+        if not self.pool.log >> 31:
+            self.pool.log = 1 << 31 | cause << 28 | s << 24 | j
+
+    def pool_free(self, commit, block):
+        """Free a block into its class ring: one entry write at the issue pointer, retried once at the same entry.
+        A ring that is off or full drops it, and a held tail counts it, as one leak."""
+        c, offset = block
+        ring = self.pool.rings[c]
+        if not ring.on or ring.full():
+            self.irq |= IRQ_POOL_ERR
+            self.pool_leak()
+            return
+        if ring.held:
+            self.pool_leak()
+            return
+        pointer = ring.issue
+        ring.issue = ring.step(pointer)
+        addr = ring.entry_addr(pointer)
+        lane = addr % BEAT
+        data = bytearray(BEAT)
+        data[lane:lane + 4] = (offset & BLOCK_OFFSET_MASK).to_bytes(4, "little")
+        strobe = np.zeros(BEAT, bool)
+        strobe[lane:lane + 4] = True
+        for _ in range(2):
+            self.cut_point(commit)
+            ok = self.try_write(addr - lane, bytes(data), strobe)
+            commit.bursts.append(Burst("free", addr - lane, bytes(data), strobe, ok))
+            if ok:
+                ring.tail = ring.issue
+                self.pool_settle([c])
+                return
+        self.irq |= IRQ_MST_WR_ERR | IRQ_POOL_ERR
+        ring.held = True
+        self.pool_leak()
 
     def counters(self, s):
         """SAVED and ELIM of a surface as the registers hold them, wrapped to 48 and 32 bits."""
@@ -868,16 +1218,22 @@ class Fbc:
 
     # SB ACCESS
 
-    def master_write(self, addr, data, strobe=None):
-        """One commit burst, False when an injected error drops it."""
+    def try_write(self, addr, data, strobe=None):
+        """One master write burst, False when an injected error answers it."""
         for fault in self.write_errors:
             lo, hi, left = fault
             if left and addr < hi and addr + len(data) > lo:
                 fault[2] -= 1
-                self.irq |= IRQ_MST_WR_ERR
                 return False
         self.dram.write(addr, data, strobe=strobe)
         return True
+
+    def master_write(self, addr, data, strobe=None):
+        """One commit burst, False when an injected error drops it."""
+        ok = self.try_write(addr, data, strobe)
+        if not ok:
+            self.irq |= IRQ_MST_WR_ERR
+        return ok
 
     def master_read(self, addr, size):
         """One master read burst, None when an injected error answers it."""
@@ -900,6 +1256,15 @@ class Fbc:
     def header_addr(self, s, j):
         return self.active[s].hdr_addr(j)
 
+    def faults(self, s, j, raw):
+        """Header faults of SB j of surface s under its active descriptor and the active pool."""
+        d = self.active[s]
+        return header_faults(raw, d.fmt, d.sb_plane(j), d.three_region, d.compact, self.pool.view)
+
+    def trusted_page(self, d, plane):
+        """Body page that elimination's trust check expects in an old header."""
+        return self.pool.base_page if d.compact else d.plane_body_page(plane)
+
     def sig_addr(self, s, j):
         return self.active[s].sig_addr(j)
 
@@ -916,8 +1281,10 @@ class Fbc:
         d = self.active[s]
         raw = self.dram.read(self.header_addr(s, j), HEADER_BYTES)
         header = parse_header(raw)
-        if header_faults(raw, d.fmt, d.sb_plane(j), d.tile_elim) or header.mode == MODE_SOLID:
+        if self.faults(s, j, raw) or header.mode == MODE_SOLID:
             return []
+        if d.compact:
+            return [(self.pool.block_addr(header.block_offset), -(-sum(header.lens) // BEAT))]
         if header.layout:
             return [(self.run_addr(s, j, header, run), run.beats) for run in body_runs(header.lens, header.delta)]
         return [(self.body_addr(s, j, header.half), -(-sum(header.lens) // BEAT))]
@@ -928,11 +1295,15 @@ class Fbc:
         plane = d.sb_plane(j)
         fmt = d.coding(plane)
         raw = self.dram.read(self.header_addr(s, j), HEADER_BYTES)
-        if header_faults(raw, d.fmt, plane, d.tile_elim):
+        if self.faults(s, j, raw):
             return None
         header = parse_header(raw)
         if header.mode == MODE_SOLID:
             return decode_solid(fmt, header.colour)
+        if d.compact:
+            size = sum(header.lens)
+            body = self.dram.read(self.pool.block_addr(header.block_offset), -(-size // BEAT) * BEAT)
+            return decode_body(fmt, header.lens, body)
         if header.layout:
             body = gather_body(header.lens, header.delta,
                                lambda run: self.dram.read(self.run_addr(s, j, header, run), BEAT * run.beats))
@@ -983,10 +1354,13 @@ class Fbc:
             return "merged"
         return "partial" if commit.kind == "partial" else "written"
 
-    def issue(self, commit, kind, addr, data, strobe=None):
-        """One master write of a commit, False when it gets an error. Raises Cut where a reset is armed."""
+    def cut_point(self, commit):
         if self.cut_after is not None and len(commit.bursts) >= self.cut_after:
             raise Cut
+
+    def issue(self, commit, kind, addr, data, strobe=None):
+        """One master write of a commit, False when it gets an error. Raises Cut where a reset is armed."""
+        self.cut_point(commit)
         if kind == "header" and self.cut_before_header:
             self.cut_before_header = False
             raise Cut
@@ -997,7 +1371,7 @@ class Fbc:
     def refusal(self, d, trust, old, new_lens, changed):
         """Why a compressed commit is full rather than partial: "two_region", "elim_off", "trust", "old_solid",
         "unchanged", "no_fit", "runs" or "beats". None when it is partial."""
-        if not d.tile_elim:
+        if not d.three_region:
             return "two_region"
         if not d.elim:
             return "elim_off"
@@ -1020,13 +1394,18 @@ class Fbc:
         old_sig = self.master_read(self.sig_addr(s, j), SIG_BYTES)
         lost = raw is None
         if lost:
-            # Both reads failed, so the live half is unknown. The poisoned header goes out first and leaves the
-            # SB faulty until the new header lands. An error on it ends the commit.
             raw = bytes(HEADER_BYTES)
-            if not self.issue(commit, "poison", self.header_addr(s, j), POISONED_HEADER):
+            # Both reads failed, so the live half is unknown. The poisoned header goes out first and leaves the
+            # SB faulty until the new header lands. An error on it ends the commit. A compacted commit writes
+            # into a block that no header names and needs none.
+            if not d.compact and not self.issue(commit, "poison", self.header_addr(s, j), POISONED_HEADER):
                 return "error"
-        faults = header_faults(raw, d.fmt, plane, d.tile_elim)
+        faults = self.faults(s, j, raw)
         old = parse_header(raw)
+        if d.compact:
+            commit.old_leak = lost or bool(faults)
+            if not commit.old_leak and old.mode == MODE_COMPRESSED:
+                commit.old_block = (old.block_class, old.block_offset)
         stored = [None] * 16 if old_sig is None else [int.from_bytes(old_sig[4 * t:4 * t + 4], "little")
                                                       for t in range(16)]
         trust = (
@@ -1037,8 +1416,9 @@ class Fbc:
             and old.format == d.fmt
             and old.plane == plane
             and old.epoch == self.epoch[s]
-            and old.body_page == d.plane_body_page(plane)
-            and old.layout == d.tile_elim
+            and old.body_page == self.trusted_page(d, plane)
+            and old.layout == d.three_region
+            and old.compact == d.compact
             and digest(old_sig) == old.digest
         )
 
@@ -1074,9 +1454,17 @@ class Fbc:
         else:
             header, beats = self.full_writes(commit, d, fmt, old, code, crcs, lost or bool({1, 2} & set(faults)))
         if header is None:
-            return "error"
+            return commit.result or "error"
         if not self.issue(commit, "header", self.header_addr(s, j), build_header(header)):
+            if d.compact:
+                # Either block may be the one memory names, and the next commit of the SB frees that one.
+                self.pool_leak()
             return "error"
+        if commit.old_leak:
+            self.pool_leak()
+            self.pool_log(s, j, CAUSE_OLD)
+        elif commit.old_block is not None:
+            self.pool_free(commit, commit.old_block)
         commit.saved = size - BEAT * beats
         self.saved[s] += commit.saved
         if commit.kind == "partial":
@@ -1089,28 +1477,41 @@ class Fbc:
     def new_header(self, d, commit, **fields):
         plane = d.sb_plane(commit.j)
         header = Header(format=d.fmt, sig_valid=1, epoch=self.epoch[commit.surface],
-                        body_page=d.plane_body_page(plane), plane=plane, layout=d.tile_elim, **fields)
+                        body_page=self.trusted_page(d, plane), plane=plane, layout=d.three_region, **fields)
         header.region = commit.region
+        header.compact = d.compact
+        if commit.block is not None:
+            header.block = block_word(*commit.block)
         return header
 
     def full_writes(self, commit, d, fmt, old, code, crcs, corrupt):
         """Body and signatures of a full or solid commit. Returns the new header, None after an error."""
         # Only a corrupt header (faults 1 and 2, region 3) loses its live region; a format or length fault still
         # names the region that may hold the only good body.
-        if corrupt or old.region == 3:
+        if corrupt or old.region == 3 or d.compact:
             commit.region = 0
         else:
-            commit.region = region_free(old.region) if d.tile_elim else 1 - old.half
+            commit.region = region_free(old.region) if d.three_region else 1 - old.half
         body_ok = True
-        if code.mode == MODE_COMPRESSED:
+        if code.mode == MODE_COMPRESSED and d.compact:
+            commit.block = self.allocate(beats_class(code.body_beats))
+            if commit.block is None:
+                # Nothing is written and the SB keeps its old image.
+                self.pool_log(commit.surface, commit.j, CAUSE_EMPTY)
+                commit.result = "pool_empty"
+                return None, 0
+            body_ok = self.issue(commit, "body", self.pool.block_addr(commit.block[1]), code.body)
+        elif code.mode == MODE_COMPRESSED:
             body_ok = self.issue(commit, "body", d.body_addr(commit.j, commit.region), code.body)
         sigs = sig_block(crcs)
         # The signatures go out after the body AW, not after its B, so they land even when the body fails.
         sig_ok = self.issue(commit, "sig", d.sig_addr(commit.j), sigs)
         if not (body_ok and sig_ok):
+            if commit.block is not None:
+                self.pool_free(commit, commit.block)
             return None, 0
         raw = 0
-        if d.tile_elim and code.mode == MODE_COMPRESSED:
+        if d.three_region and code.mode == MODE_COMPRESSED:
             raw = sum(1 << t for t, length in enumerate(code.lens) if length == fmt.tile_bytes)
         header = self.new_header(d, commit, mode=code.mode, lens=code.lens, colour=code.colour,
                                  digest=digest(sigs), raw=raw)

@@ -230,7 +230,7 @@ def test_header_faults():
         lens = (bad,) + (64,) * 15
         assert model.header_faults(model.build_header(compressed_header(lens=lens)), 3) == [4]
     assert model.header_faults(model.build_header(compressed_header(lens=(64,) * 16)), 3) == []
-    harmless = compressed_header(reserved=3, sig_valid=0, epoch=200, body_page=1)
+    harmless = compressed_header(reserved=2, sig_valid=0, epoch=200, body_page=1)
     assert model.header_faults(model.build_header(harmless), 3) == []
     solid = model.Header(mode=0, format=5, colour=0xFFFF_FFFF_FFFF_FFFF, plane=1)
     for fmt, plane in surface_planes():
@@ -852,11 +852,11 @@ def committed(fbc, addr, data, outcome):
 
 def test_three_region_header_bytes():
     lens = (10, 64) + tuple(range(12, 26))
-    header = compressed_header(layout=1, delta=0x8001, raw=0x0002, lens=lens, reserved=3)
+    header = compressed_header(layout=1, delta=0x8001, raw=0x0002, lens=lens, reserved=2)
     header.region = 2
     raw = model.build_header(header)
     assert raw[0] >> 6 & 1 == 0 and raw[29] >> 4 & 1 == 1 and region_field(raw) == 2
-    assert raw[29] >> 5 & 1 == 1 and raw[29] >> 6 == 3
+    assert raw[29] >> 5 & 1 == 1 and raw[29] >> 6 == 2
     assert raw[22:26] == bytes([0x01, 0x80, 0x02, 0x00]) and raw[18:22] == bytes([0xEF, 0xBE, 0xAD, 0xDE])
     assert int.from_bytes(raw[26:30], "little") & 0xFFFFFFF == 0xABCDEF1
     parsed = model.parse_header(raw)
@@ -882,7 +882,7 @@ def test_three_region_faults():
     good.region = 2
     assert faults(good) == []
     assert faults(good, tile_elim=0) == [3, 5, 6]
-    assert faults(replace(good, delta=0x5555)) == [] and faults(replace(good, delta=0xFFFF, reserved=3)) == []
+    assert faults(replace(good, delta=0x5555)) == [] and faults(replace(good, delta=0xFFFF, reserved=2)) == []
     assert faults(replace(good, raw=0)) == []  # coded record in a raw-size reservation
     assert faults(replace(good, raw=0x0003)) == [7]
     assert faults(replace(good, raw=0x8000, lens=lens[:15] + (0,))) == [4, 7]
