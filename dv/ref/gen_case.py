@@ -2,7 +2,8 @@
 # OPS.TXT
 # One operation a line, numbers in hex, "#" starts a comment. The testbench plays them in order.
 #
-#   desc S FMT ELIM BASE PAGES HDR BODY SIG [PLANE]   program shadow descriptor S, SURF_PLANE 0 if left out
+#   desc S FMT ELIM BASE PAGES HDR BODY SIG [PLANE]   program shadow descriptor S, SURF_PLANE 0 if left out,
+#                                            ELIM bit 0 elim_en, bit 1 tile_elim, bit 2 compact
 #   region LO HI                             memory range that check compares in full
 #   frame | inval MASK                       FRAME, or INVALIDATE of MASK, and wait for FRAME_DONE
 #   write ADDR BYTES BURST FILE              full-beat INCR writes, B must be OKAY
@@ -48,6 +49,14 @@
 #   hold_r CYCLES              client RREADY low for CYCLES cycles beside the next operations
 #   measure_write NAME | measure_scan NAME   the next write or read is the one that write_throughput or
 #                              scan_throughput measures, and its MEASURE names end in _NAME
+#
+#   wreg OFFSET DATA           APB write, PSLVERR must be low
+#   rreg OFFSET MASK VALUE     APB read, PRDATA & MASK must equal VALUE and PSLVERR be low
+#   apb_err OFFSET             an APB write of 0 and a read of OFFSET both get PSLVERR, the read returns 0
+#   dram_latency CYCLES        memory gives every B and first R beat no sooner than CYCLES cycles after the
+#                              last W beat or the AR, 0 restores the default
+#   pool_check FILE            dump the registers and memory ranges that FILE lists, run its checker on the
+#                              dump (python3 SCRIPT FILE DUMP) and fail when it exits nonzero
 import argparse
 import shutil
 import subprocess
@@ -158,25 +167,26 @@ class Case:
     def comment(self, text):
         self.ops.append(f"# {text}")
 
-    def surface(self, s, fmt, pages, elim=1, tile_elim=0):
+    def surface(self, s, fmt, pages, elim=1, tile_elim=0, compact=0):
         fmt = model.fmt_of(fmt)
         d = model.Descriptor(
             fmt.code, elim, CLIENT_BASE + s * CLIENT_STRIDE, pages,
             HDR_BASE + s * HDR_STRIDE, BODY_BASE + s * BODY_STRIDE, SIG_BASE + s * SIG_STRIDE, tile_elim=tile_elim,
+            compact=compact,
         )
         return self.program(s, d)
 
-    def video(self, s, code, pages, plane, elim=1, tile_elim=0):
+    def video(self, s, code, pages, plane, elim=1, tile_elim=0, compact=0):
         d = model.Descriptor(
             code, elim, CLIENT_BASE + s * CLIENT_STRIDE, pages,
             HDR_BASE + s * HDR_STRIDE, BODY_BASE + s * BODY_STRIDE, SIG_BASE + s * SIG_STRIDE, plane=plane,
-            tile_elim=tile_elim,
+            tile_elim=tile_elim, compact=compact,
         )
         return self.program(s, d)
 
     def program(self, s, d):
         self.fbc.program(s, d)
-        cfg = d.elim | d.tile_elim << 1
+        cfg = d.elim | d.tile_elim << 1 | d.compact << 2
         line = f"desc {s:x} {d.fmt:x} {cfg:x} {d.base:x} {d.pages:x} {d.hdr:x} {d.body:x} {d.sig:x}"
         if d.plane:
             line += f" {d.plane:x}"
@@ -245,8 +255,29 @@ class Case:
     def expect_irq(self, mask):
         if self.fbc.irq & mask != mask:
             raise AssertionError(f"model raised interrupts {self.fbc.irq:#x}, case expects {mask:#x}")
-        self.fbc.irq &= ~mask
+        self.fbc.clear_irq(mask)
         self.ops.append(f"expect_irq {mask:x}")
+
+    def wreg(self, offset, value):
+        self.fbc.write_reg(offset, value)
+        self.ops.append(f"wreg {offset:x} {value & 0xFFFFFFFF:x}")
+
+    def rreg(self, offset, mask=0xFFFFFFFF, expected=None):
+        """APB read of a register against the model's value."""
+        value = self.fbc.read_reg(offset) & mask
+        if expected is not None and value != expected:
+            raise AssertionError(f"model reads {value:#x} at {offset:#x}, case expects {expected:#x}")
+        self.ops.append(f"rreg {offset:x} {mask:x} {value:x}")
+        return value
+
+    def apb_err(self, offset):
+        self.ops.append(f"apb_err {offset:x}")
+
+    def dram_latency(self, cycles):
+        self.ops.append(f"dram_latency {cycles:x}")
+
+    def pool_check(self, lines):
+        self.ops.append(f"pool_check {self.file('pool', lines)}")
 
     def count_reset(self):
         self.mark = len(self.fbc.dram.log)
@@ -1781,9 +1812,11 @@ CASES = {
 def main():
     # The edge cases import this module, so they join the table here rather than at import.
     from partial_cases import CASES as PARTIAL_CASES
+    from pool_cases import CASES as POOL_CASES
     from video_edge_cases import CASES as VIDEO_EDGE_CASES
     CASES.update(VIDEO_EDGE_CASES)
     CASES.update(PARTIAL_CASES)
+    CASES.update(POOL_CASES)
     parser = argparse.ArgumentParser(description="Write a top-level test case folder.")
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("outdir")

@@ -893,6 +893,92 @@ class Pool:
         return pool_block_addr(self.base_page, offset)
 
 
+def ring_blocks(read, ring):
+    """(pointer, word) of every entry of a ring between head and tail."""
+    out = []
+    pointer = ring.head
+    for _ in range(ring.count()):
+        addr = ring.entry_addr(pointer)
+        row = read(addr - addr % BEAT, BEAT)
+        out.append((pointer, int.from_bytes(row[addr % BEAT:addr % BEAT + RING_ENTRY_BYTES], "little")))
+        pointer = ring.step(pointer)
+    return out
+
+
+def named_block(raw, d, j, pool_view):
+    """The block that header raw of SB j names when it is a good compacted compressed header, else None."""
+    header = parse_header(raw)
+    if header.mode != MODE_COMPRESSED or not header.compact:
+        return None
+    if header_faults(raw, d.fmt, d.sb_plane(j), d.three_region, d.compact, pool_view):
+        return None
+    return header.block_class, header.block_offset
+
+
+def block_places(read, pool, surfaces):
+    """Where memory puts each block: {(class, offset): [place, ...]}, and the bad ring entries.
+
+    read(addr, size) reads memory, pool holds the active pool and the rings with their live pointers, and surfaces
+    maps each compacted surface to its active descriptor."""
+    places = {}
+    bad = []
+    for c, ring in enumerate(pool.rings):
+        if not ring.on:
+            continue
+        for pointer, word in ring_blocks(read, ring):
+            offset = word & BLOCK_OFFSET_MASK
+            if block_fault(offset, c, pool.pages):
+                bad.append((c, pointer, word))
+            else:
+                places.setdefault((c, offset), []).append(f"ring {c} entry {pointer:#x}")
+    for s, d in surfaces.items():
+        for j in range(d.sb_count):
+            block = named_block(read(d.hdr_addr(j), HEADER_BYTES), d, j, pool.view)
+            if block is not None:
+                places.setdefault(block, []).append(f"surface {s} SB {j}")
+    return places, bad
+
+
+def block_invariant(carved, read, pool, surfaces, held=(), lost=None):
+    """Problems of the block invariant, [] when it holds, and the carved blocks found nowhere.
+
+    Every carved block must be in exactly one place: a ring between head and tail, one good compacted header,
+    software's hands (held), or the leaked set (lost, when given). A ring or header must name no block outside
+    carved."""
+    places, _ = block_places(read, pool, surfaces)
+    for block in held:
+        places.setdefault(tuple(block), []).append("software")
+    carved = {tuple(b) for b in carved}
+    problems = []
+    for block, where in sorted(places.items()):
+        if block not in carved:
+            problems.append(f"block {block} is not in the pool but named by {', '.join(where)}")
+        elif len(where) > 1:
+            problems.append(f"block {block} is in {len(where)} places: {', '.join(where)}")
+    missing = sorted(carved - set(places))
+    if lost is not None and set(missing) != {tuple(b) for b in lost}:
+        extra = sorted(set(missing) - {tuple(b) for b in lost})
+        found = sorted({tuple(b) for b in lost} - set(missing))
+        problems.append(f"blocks found nowhere {extra} should be placed, and leaked blocks {found} were found")
+    return problems, missing
+
+
+def footprint(read, pool, surfaces):
+    """Bytes of headers, signatures and live blocks of the compacted surfaces, and the class waste in them."""
+    sbs = sum(d.sb_count for d in surfaces.values())
+    blocks = 0
+    waste = 0
+    for s, d in surfaces.items():
+        for j in range(d.sb_count):
+            raw = read(d.hdr_addr(j), HEADER_BYTES)
+            block = named_block(raw, d, j, pool.view)
+            if block is not None:
+                blocks += BEAT * class_beats(block[0])
+                waste += BEAT * (class_beats(block[0]) - -(-sum(parse_header(raw).lens) // BEAT))
+    return {"headers": HEADER_BYTES * sbs, "signatures": SIG_BYTES * sbs, "blocks": blocks, "waste": waste,
+            "raw": sum(4096 * d.pages for d in surfaces.values())}
+
+
 class Dram:
     """Sparse DRAM image of 32-byte beats, with a log of the master write beats."""
 
@@ -1030,6 +1116,8 @@ class Fbc:
         if offset == REG_IRQ_STATUS:
             self.clear_irq(value)
             return
+        if offset in (REG_POOL_LEAK, REG_POOL_LOG):
+            return
         mask = pool_reg_mask(offset)
         if mask is None:
             raise ValueError(f"register {offset:#x} is not modelled")
@@ -1043,6 +1131,8 @@ class Fbc:
             return self.pool.leak & LEAK_MASK
         if offset == REG_POOL_LOG:
             return self.pool.log
+        if 0x100 <= offset < 0x300 and offset % 0x20 == 0x18:
+            return self.epoch[(offset - 0x100) // 0x20]
         if pool_reg_mask(offset) is None:
             raise ValueError(f"register {offset:#x} is not modelled")
         if offset >= 0x600 and (offset & 0x1F) in (4 * RING_HEAD, 4 * RING_TAIL):
@@ -1148,6 +1238,12 @@ class Fbc:
                 self.pool_settle([c])
                 return c, offset
         return None
+
+    def compacted(self):
+        return {s: d for s, d in enumerate(self.active) if d is not None and d.enable and d.compact}
+
+    def block_invariant(self, carved, held=(), lost=None):
+        return block_invariant(carved, self.dram.read, self.pool, self.compacted(), held, lost)
 
     def pool_leak(self):
         self.pool.leak = (self.pool.leak + 1) & LEAK_MASK

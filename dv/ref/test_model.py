@@ -1571,3 +1571,450 @@ def test_case_folder(tmp_path, name):
         for word in words[1:]:
             if word.endswith((".hex", ".img")):
                 assert (tmp_path / name / word).is_file()
+
+
+# BODY POOL
+
+POOL_PAGE = 0xB0000
+RING = 0xC000_0000
+
+
+def crc16_xmodem(data):
+    crc = 0
+    for byte in data:
+        crc ^= byte << 8
+        for _ in range(8):
+            crc = (crc << 1 ^ 0x1021 if crc & 0x8000 else crc << 1) & 0xFFFF
+    return crc
+
+
+def compacted_header(block, lens=(16,) * 16, **fields):
+    header = model.Header(mode=1, format=3, sig_valid=1, lens=lens, digest=0x1234, body_page=POOL_PAGE, block=block,
+                          **fields)
+    header.compact = 1
+    return header
+
+
+def pool_faults(header, pool=(POOL_PAGE, 4), compact=1, fmt=3, plane=0):
+    return model.header_faults(model.build_header(header), fmt, plane, 0, compact, pool)
+
+
+def test_compacted_header_bytes():
+    header = compacted_header(model.block_word(7, 0xABCDEF1))
+    raw = model.build_header(header)
+    assert raw[29] >> 6 & 1 == 1 and raw[29] >> 7 == 0
+    assert int.from_bytes(raw[22:26], "little") == 0x7ABCDEF1
+    assert int.from_bytes(raw[30:32], "little") == crc16_xmodem(raw[:30])
+    parsed = model.parse_header(raw)
+    assert (parsed.compact, parsed.block_class, parsed.block_offset) == (1, 7, 0xABCDEF1)
+    assert parsed.delta == 0 and parsed.raw == 0
+    assert model.parse_header(model.build_header(replace(header, reserved=3))).reserved == 3
+
+    # a header without the bit keeps its masks in bytes 22 to 25
+    plain = compressed_header(delta=0, raw=0x8001)
+    assert model.parse_header(model.build_header(plain)).compact == 0
+    assert model.build_header(plain)[24:26] == b"\x01\x80"
+
+
+def test_compacted_faults():
+    lens = (64,) * 4 + (16,) * 12  # 448 bytes, 14 beats
+    good = compacted_header(model.block_word(5, 0), lens)
+    assert pool_faults(good) == []
+    assert pool_faults(good, compact=0) == [3]
+    assert pool_faults(replace(good, reserved=0), compact=1) == [3]
+    assert pool_faults(replace(good, reserved=0), compact=0) == []
+    assert pool_faults(replace(good, block=model.block_word(10, 0))) == [8]
+    assert pool_faults(replace(good, block=model.block_word(4, 0))) == [8]  # 12 beats for a 14-beat body
+    assert pool_faults(replace(good, block=model.block_word(5, 120))) == [8]  # across 4 KB
+    assert pool_faults(replace(good, block=model.block_word(5, 3 * 128 + 112))) == []
+    assert pool_faults(replace(good, block=model.block_word(5, 4 * 128))) == [8]  # past the pool end
+    assert pool_faults(replace(good, body_page=POOL_PAGE + 1)) == [8]
+    assert pool_faults(replace(good, half=1)) == [8]
+    assert pool_faults(replace(good, block=model.block_word(5, 0xFFFF))) == [8]
+    # bytes 22 and 23 hold the offset, not a delta mask, so a large offset is no fault 6
+    assert pool_faults(replace(good, block=model.block_word(5, 0x10 + 0x7F0000)), pool=(POOL_PAGE, 0x10000)) == []
+
+    # a compacted solid header names no block and keeps the release 1.2 rules
+    solid = model.Header(mode=0, format=3, colour=0x11223344, body_page=POOL_PAGE)
+    solid.compact = 1
+    assert pool_faults(solid) == [] and pool_faults(solid, compact=0) == []
+
+
+def test_classes_and_blocks():
+    sizes = (2, 4, 6, 8, 12, 16, 24, 32, 48, 64)
+    for beats in range(1, 65):
+        c = model.beats_class(beats)
+        assert sizes[c] >= beats and (c == 0 or sizes[c - 1] < beats)
+    for c in range(16):
+        for offset in range(0, 3 * 128):
+            size = sizes[c] if c < 10 else None
+            expected = size is None or (offset // 128 != (offset + size - 1) // 128) or offset + size > 2 * 128
+            assert model.block_fault(offset, c, 2) == expected, (c, offset)
+    assert model.pool_block_addr(POOL_PAGE, 3) == 0xB000_0060
+
+
+def pool_fbc(counts, logs=None, pages=8, entries=None):
+    """A block with a pool of pages pages, counts[c] blocks of class c in ring c, applied by FRAME."""
+    fbc = model.Fbc()
+    fbc.write_reg(model.REG_POOL_BASE, POOL_PAGE)
+    fbc.write_reg(model.REG_POOL_PAGES, pages)
+    page = 0
+    blocks = {}
+    for c, count in enumerate(counts):
+        if not count and not (logs and c in logs):
+            continue
+        size = model.CLASS_BEATS[c]
+        per_page = 128 // size
+        blocks[c] = [(page + k // per_page) * 128 + (k % per_page) * size for k in range(count)]
+        page += -(-count // per_page)
+        words = (entries or {}).get(c, blocks[c])
+        log = (logs or {}).get(c, 4)
+        base = RING + 0x10000 * c
+        for k, word in enumerate(words):
+            row = base + 4 * k - (4 * k) % 32
+            beat = bytearray(fbc.dram.read(row, 32))
+            beat[(4 * k) % 32:(4 * k) % 32 + 4] = word.to_bytes(4, "little")
+            fbc.dram.write(row, bytes(beat), poke=True)
+        for field, value in ((model.RING_BASE_LO, base), (model.RING_BASE_HI, 0), (model.RING_SIZE, log),
+                             (model.RING_HEAD, 0), (model.RING_TAIL, len(words))):
+            fbc.write_reg(model.ring_reg(c, field), value)
+    assert page <= pages
+    fbc.frame()
+    carved = {(c, o) for c, offsets in blocks.items() for o in offsets}
+    return fbc, carved
+
+
+def test_allocation_order_and_fallback():
+    fbc, carved = pool_fbc([0, 0, 0, 2, 0, 1, 0, 0, 0, 3], logs={4: 3})
+    taken = [fbc.allocate(3) for _ in range(7)]
+    assert taken == [(3, 0), (3, 8), (5, 128), (9, 256), (9, 320), (9, 384), None]
+    assert [fbc.read_reg(model.ring_reg(c, model.RING_HEAD)) for c in (3, 4, 5, 9)] == [2, 0, 1, 3]
+    assert fbc.allocate(9) is None and fbc.irq == 0
+
+
+def test_bad_entries_are_consumed():
+    """A ring whose last entries are bad reads empty, so the fallback runs (design review CP2)."""
+    good = [0, 6, 12]
+    entries = {2: [good[0], 8 * 128, good[1], 127, 4 * 128 + 126, good[2], 1 << 27, 9 * 128]}
+    fbc, _ = pool_fbc([3, 0, 3, 2], pages=8, entries=entries)
+    assert fbc.irq == 0
+    assert fbc.allocate(2) == (2, 0) and fbc.irq == model.IRQ_POOL_ERR
+    assert fbc.read_reg(model.ring_reg(2, model.RING_HEAD)) == 2
+    fbc.clear_irq(model.IRQ_POOL_ERR)
+    assert fbc.allocate(2) == (2, 6)
+    assert fbc.read_reg(model.ring_reg(2, model.RING_HEAD)) == 5 and fbc.irq == model.IRQ_POOL_ERR
+    assert fbc.allocate(2) == (2, 12)
+    assert fbc.read_reg(model.ring_reg(2, model.RING_HEAD)) == 8
+    assert fbc.allocate(2) == (3, 2 * 128)
+    assert [bad[1] for bad in fbc.pool.bad] == [1, 3, 4, 6, 7]
+
+
+def test_bad_front_discarded_at_frame():
+    fbc, _ = pool_fbc([2], entries={0: [1 << 20, 0, 2]}, pages=1)
+    assert fbc.irq == model.IRQ_POOL_ERR and fbc.read_reg(model.ring_reg(0, model.RING_HEAD)) == 1
+
+
+def free_block(fbc, block):
+    commit = model.Commit(0, 0, False)
+    fbc.pool_free(commit, block)
+    return commit.bursts
+
+
+def ring_words(fbc, c, count, start=0):
+    ring = fbc.pool.rings[c]
+    out = []
+    for k in range(start, start + count):
+        addr = ring.entry_addr(k)
+        out.append(int.from_bytes(fbc.dram.read(addr - addr % 32, 32)[addr % 32:addr % 32 + 4], "little"))
+    return out
+
+
+def test_frees_take_distinct_entries():
+    """Frees of one class take the issue pointer in turn, each writes one entry with a 4-byte strobe, the tail
+    follows the OKAY responses (design review CP1)."""
+    fbc, carved = pool_fbc([0, 0, 0, 8], logs={3: 3})
+    blocks = [fbc.allocate(3) for _ in range(8)]
+    for block in blocks[:5]:
+        bursts = free_block(fbc, block)
+        assert len(bursts) == 1 and bursts[0].strobe.sum() == 4 and bursts[0].kind == "free"
+    ring = fbc.pool.rings[3]
+    assert (ring.head, ring.tail, ring.issue) == (8, 13, 13)
+    assert ring_words(fbc, 3, 5, 8) == [o for _, o in blocks[:5]]
+    assert ring_words(fbc, 3, 3, 5) == [o for _, o in blocks[5:]]  # the lap before is untouched
+    assert fbc.allocate(3) == blocks[0]
+    problems, missing = fbc.block_invariant(carved, held=blocks[5:])
+    assert problems == [] and missing == [blocks[0]]
+
+
+def test_ring_full_and_class_off():
+    fbc, carved = pool_fbc([0, 0, 0, 9], logs={3: 3}, entries={3: [0, 8, 16, 24, 32, 40, 48, 56]})
+    assert fbc.pool.rings[3].full()
+    assert free_block(fbc, (3, 64)) == []
+    assert fbc.irq == model.IRQ_POOL_ERR and fbc.pool.leak == 1
+    fbc.write_reg(model.ring_reg(3, model.RING_SIZE), 21)
+    fbc.frame()
+    assert not fbc.pool.rings[3].on and fbc.allocate(3) is None
+    assert free_block(fbc, (3, 0)) == [] and fbc.pool.leak == 2
+
+
+def test_free_write_errors():
+    """SLVERR once is retried at the same entry. Twice holds the tail: that free and the later ones leak until
+    FRAME reprograms the ring (design review CP3)."""
+    fbc, carved = pool_fbc([0, 0, 0, 8], logs={3: 3})
+    ring = fbc.pool.rings[3]
+    blocks = [fbc.allocate(3) for _ in range(8)]
+    fbc.write_errors.append([RING + 0x30000, RING + 0x30004, 1])
+    bursts = free_block(fbc, blocks[0])
+    assert [b.ok for b in bursts] == [False, True] and bursts[0].addr == bursts[1].addr
+    assert ring.tail == 9 and fbc.irq == 0
+    fbc.write_errors.append([RING + 0x30000, RING + 0x30020, 2])
+    assert [b.ok for b in free_block(fbc, blocks[1])] == [False, False]
+    assert fbc.irq == model.IRQ_MST_WR_ERR | model.IRQ_POOL_ERR and ring.held and ring.tail == 9
+    assert free_block(fbc, blocks[2]) == [] and fbc.pool.leak == 2
+    fbc.write_reg(model.ring_reg(3, model.RING_SIZE), 3)
+    fbc.frame()
+    assert not ring.held and ring.issue == ring.tail == 9
+    assert len(free_block(fbc, blocks[3])) == 1 and ring.tail == 10
+    problems, missing = fbc.block_invariant(carved, held=blocks[4:])
+    assert problems == [] and missing == sorted(blocks[1:3])
+
+
+def test_refill_errors():
+    fbc, _ = pool_fbc([0, 0, 0, 2, 2])
+    fbc.read_errors.append([RING + 0x30000, RING + 0x30020, 1])
+    fbc.write_reg(model.ring_reg(3, model.RING_SIZE), 4)
+    fbc.frame()
+    assert fbc.irq == model.IRQ_MST_RD_ERR and fbc.pool.rings[3].queue
+    assert fbc.allocate(3) == (3, 0)
+    fbc.read_errors.append([RING + 0x30000, RING + 0x30020, 1 << 30])
+    fbc.write_reg(model.ring_reg(3, model.RING_SIZE), 4)
+    fbc.frame()
+    assert fbc.allocate(3) == (4, 128) and fbc.read_reg(model.ring_reg(3, model.RING_HEAD)) == 1
+
+
+def test_pool_registers_frame_rule():
+    fbc, _ = pool_fbc([0, 0, 2])
+    assert fbc.read_reg(model.REG_POOL_BASE) == POOL_PAGE
+    fbc.allocate(2)
+    fbc.write_reg(model.ring_reg(2, model.RING_HEAD), 0)
+    assert fbc.read_reg(model.ring_reg(2, model.RING_HEAD)) == 1  # live, not the shadow
+    fbc.frame()
+    assert fbc.read_reg(model.ring_reg(2, model.RING_HEAD)) == 0
+    fbc.allocate(2)
+    fbc.write_reg(model.ring_reg(2, model.RING_SIZE), 4)
+    fbc.frame()
+    assert fbc.read_reg(model.ring_reg(2, model.RING_HEAD)) == 1  # an unwritten pointer keeps its value
+    fbc.frame()
+    assert fbc.read_reg(model.ring_reg(2, model.RING_HEAD)) == 1
+    fbc.write_reg(model.REG_POOL_LEAK, 5)
+    fbc.write_reg(model.ring_reg(2, model.RING_BASE_LO), 0xFFFFFFFF)
+    assert fbc.read_reg(model.REG_POOL_LEAK) == 0 and fbc.read_reg(model.ring_reg(2, 0)) == 0xFFFFFFE0
+    with pytest.raises(ValueError):
+        fbc.write_reg(0x614, 1)
+
+
+def test_pool_base_change_is_a_descriptor_change():
+    fbc, _ = pool_fbc([4])
+    plain = model.Descriptor(3, 1, SURFACE, 1, 0x8000_0000, 0x9000_0000, 0xA000_0000)
+    compact = model.Descriptor(3, 1, SURFACE + 0x100000, 1, 0x8010_0000, 0x9010_0000, 0xA010_0000, compact=1)
+    fbc.program(0, plain)
+    fbc.program(1, compact)
+    fbc.frame()
+    assert fbc.epoch[:2] == [1, 1]
+    fbc.write_reg(model.ring_reg(0, model.RING_TAIL), 3)
+    fbc.frame()
+    assert fbc.epoch[:2] == [1, 1]
+    fbc.write_reg(model.REG_POOL_PAGES, 8)
+    fbc.frame()
+    assert fbc.epoch[:2] == [1, 2]
+
+
+def compact_surface(fbc, s=0, pages=4, fmt=3, **fields):
+    d = model.Descriptor(fmt, 1, SURFACE + s * 0x100000, pages, 0x8000_0000 + s * 0x100000, 0x9000_0000,
+                         0xA000_0000 + s * 0x100000, compact=1, **fields)
+    fbc.program(s, d)
+    fbc.frame()
+    return d
+
+
+def smooth(fmt, seed):
+    return vectors.smooth_sb(fmt, np.random.default_rng(seed)).tobytes()
+
+
+def test_compacted_commits():
+    fbc, carved = pool_fbc([0, 0, 4, 4, 4, 4, 4, 4])
+    d = compact_surface(fbc)
+    rgba8 = model.BY_NAME["RGBA8"]
+    data = [smooth(rgba8, k) for k in range(4)]
+    assert fbc.write(d.base, b"".join(data)) == ["written"] * 4
+    for j in range(4):
+        commit = fbc.commits[j]
+        header = model.parse_header(fbc.dram.read(d.hdr_addr(j), 32))
+        code = model.encode_sb(rgba8, data[j])
+        assert [b.kind for b in commit.bursts] == ["body", "sig", "header"]
+        assert commit.bursts[0].addr == model.pool_block_addr(POOL_PAGE, commit.block[1])
+        assert commit.bursts[0].beats == code.body_beats and commit.block[0] == model.beats_class(code.body_beats)
+        assert (header.block_class, header.block_offset) == commit.block and header.compact == 1
+        assert header.body_page == POOL_PAGE and header.layout == 0 and header.region == 0
+        assert header.digest == zlib.crc32(b"".join(zlib.crc32(data[j][64 * t:64 * t + 64]).to_bytes(4, "little")
+                                                    for t in range(16)))
+        assert fbc.load_sb(0, j) == data[j]
+        assert fbc.body_reads(0, j) == [(commit.bursts[0].addr, code.body_beats)]
+    assert fbc.block_invariant(carved)[0] == []
+
+    # identical: eliminated, nothing allocated or freed
+    heads = [r.head for r in fbc.pool.rings]
+    assert fbc.write(d.base, data[0]) == ["eliminated"]
+    assert heads == [r.head for r in fbc.pool.rings]
+
+    # changed: new block, the old one freed after the header
+    old = fbc.commits[1].block
+    assert fbc.write(d.base + 1024, data[2]) == ["written"]
+    assert [b.kind for b in fbc.last_commit.bursts] == ["body", "sig", "header", "free"]
+    assert fbc.last_commit.old_block == old and fbc.last_commit.block != old
+
+    # solid: nothing allocated, the old block freed
+    block = fbc.last_commit.block
+    assert fbc.write(d.base + 1024, bytes([7]) * 1024) == ["written"]
+    assert [b.kind for b in fbc.last_commit.bursts] == ["sig", "header", "free"]
+    assert fbc.last_commit.old_block == block and fbc.last_commit.block is None
+    header = model.parse_header(fbc.dram.read(d.hdr_addr(1), 32))
+    assert header.mode == 0 and header.compact == 1 and header.body_page == POOL_PAGE and header.region == 0
+    problems, missing = fbc.block_invariant(carved)
+    assert problems == [] and missing == []
+
+
+def test_compacted_failures():
+    rgba8 = model.BY_NAME["RGBA8"]
+    fbc, carved = pool_fbc([0, 0, 3, 3, 3, 3, 3, 3])
+    d = compact_surface(fbc)
+    data = [smooth(rgba8, 10 + k) for k in range(4)]
+    fbc.write(d.base, b"".join(data))
+    state = copy.deepcopy(fbc)
+
+    # body error: the new block returns to its ring
+    fbc.write_errors.append([0xB000_0000, 0xB800_0000, 1])
+    assert fbc.write(d.base, data[1]) == ["error"]
+    assert [b.kind for b in fbc.last_commit.bursts] == ["body", "sig", "free"]
+    assert fbc.pool.leak == 0 and fbc.load_sb(0, 0) == data[0]
+    assert fbc.block_invariant(carved) == ([], [])
+
+    # header error: one leak, no free
+    fbc = copy.deepcopy(state)
+    fbc.write_errors.append([d.hdr_addr(0), d.hdr_addr(1), 1])
+    assert fbc.write(d.base, data[1]) == ["error"]
+    assert [b.kind for b in fbc.last_commit.bursts] == ["body", "sig", "header"] and fbc.pool.leak == 1
+    problems, missing = fbc.block_invariant(carved)
+    assert problems == [] and missing == [fbc.last_commit.block]
+
+    # old header unreadable: no poisoned header, the old block leaks and is logged
+    fbc = copy.deepcopy(state)
+    old = fbc.commits[2].block
+    fbc.read_errors.append([d.hdr_addr(2), d.hdr_addr(3), 2])
+    assert fbc.write(d.base + 2048, data[0]) == ["written"]
+    assert [b.kind for b in fbc.last_commit.bursts] == ["body", "sig", "header"]
+    assert fbc.pool.leak == 1 and fbc.pool.log == 1 << 31 | 1 << 28 | 2
+    assert fbc.irq == model.IRQ_MST_RD_ERR | model.IRQ_POOL_ERR
+    assert fbc.block_invariant(carved) == ([], [old])
+    fbc.clear_irq(model.IRQ_POOL_ERR)
+    assert fbc.pool.log == 0
+
+    # no class can serve: nothing written, POOL_EMPTY, old image kept
+    fbc = copy.deepcopy(state)
+    noise = np.random.default_rng(3).integers(0, 256, 1024, dtype=np.uint8).tobytes()
+    for ring in fbc.pool.rings[7:]:
+        ring.size_log = 0
+    assert fbc.write(d.base + 3072, noise) == ["pool_empty"]
+    assert fbc.last_commit.bursts == [] and fbc.irq == model.IRQ_POOL_EMPTY
+    assert fbc.pool.log == 1 << 31 | 3 and fbc.load_sb(0, 3) == data[3] and fbc.counters(0) == state.counters(0)
+
+
+def test_effective_tile_elim():
+    """compact and tile_elim together write two-region compacted headers and still eliminate (design review CP5)."""
+    rgba8 = model.BY_NAME["RGBA8"]
+    fbc, carved = pool_fbc([0, 0, 4, 4, 4, 4, 4, 4])
+    d = compact_surface(fbc, tile_elim=1)
+    assert d.three_region == 0 and d.regions == 2
+    data = smooth(rgba8, 30)
+    assert fbc.write(d.base, data) == ["written"]
+    header = model.parse_header(fbc.dram.read(d.hdr_addr(0), 32))
+    assert header.layout == 0 and header.compact == 1
+    assert fbc.write(d.base, data) == ["eliminated"]
+    assert fbc.last_commit.bursts == []
+
+
+def test_block_invariant_finds_faults():
+    fbc, carved = pool_fbc([0, 0, 0, 4, 4, 4, 4, 4], logs={3: 3})
+    d = compact_surface(fbc)
+    data = smooth(model.BY_NAME["RGBA8"], 40)
+    fbc.write(d.base, data)
+    block = fbc.last_commit.block
+    assert fbc.block_invariant(carved) == ([], [])
+    # a stale ring entry naming the live block, as two frees on one entry would leave (CP1)
+    ring = fbc.pool.rings[block[0]]
+    addr = ring.entry_addr(ring.tail)
+    beat = bytearray(fbc.dram.read(addr - addr % 32, 32))
+    beat[addr % 32:addr % 32 + 4] = block[1].to_bytes(4, "little")
+    fbc.dram.write(addr - addr % 32, bytes(beat), poke=True)
+    ring.tail = ring.step(ring.tail)
+    problems, _ = fbc.block_invariant(carved)
+    assert len(problems) == 1 and "2 places" in problems[0]
+    ring.tail = ring.step(ring.tail, -2)
+    problems, missing = fbc.block_invariant(carved)
+    assert problems == [] and len(missing) == 1
+    assert fbc.block_invariant(carved, lost=[])[0] != []
+    assert fbc.block_invariant(carved - {block})[0] != []
+
+
+def test_pool_check_script(tmp_path):
+    """pool_check.py on a dump built from the model's memory passes, and fails on a duplicated ring entry."""
+    import pool_cases
+    import pool_check
+
+    case = gen_case.Case(tmp_path / "case")
+    pool_cases.CASES["pool_solid_free"](case, np.random.default_rng(1))
+    spec = tmp_path / "case" / [w for w in case.ops if w.startswith("pool_check")][-1].split()[1]
+    lines = []
+    for line in spec.read_text().splitlines():
+        kind, *values = line.split()
+        if kind == "reg":
+            lines.append(f"reg {values[0]} {case.fbc.read_reg(int(values[0], 16)):08x}")
+        elif kind == "mem":
+            for row in range(int(values[0], 16), int(values[1], 16), 32):
+                lines.append(f"mem {row:010x} {case.fbc.dram.read(row, 32)[::-1].hex()}")
+    dump = tmp_path / "dump.txt"
+    dump.write_text("\n".join(lines) + "\n")
+    sys.argv = ["pool_check.py", str(spec), str(dump)]
+    with pytest.raises(SystemExit) as done:
+        pool_check.main()
+    assert done.value.code == 0
+
+    # the first live header's block also put into ring entry head - 1, with the head moved back over it
+    d = case.fbc.active[0]
+    header = model.parse_header(case.fbc.dram.read(d.hdr_addr(0), 32))
+    ring = case.fbc.pool.rings[header.block_class]
+    head = (ring.head - 1) % ring.modulus
+    addr = ring.entry_addr(head)
+    row = addr - addr % 32
+    beat = bytearray(case.fbc.dram.read(row, 32))
+    beat[addr % 32:addr % 32 + 4] = header.block_offset.to_bytes(4, "little")
+    bad = [line for line in lines if not line.startswith((f"mem {row:010x}", f"reg {model.ring_reg(header.block_class, 3):03x}"))]
+    bad += [f"mem {row:010x} {bytes(beat)[::-1].hex()}", f"reg {model.ring_reg(header.block_class, 3):03x} {head:08x}"]
+    dump.write_text("\n".join(bad) + "\n")
+    with pytest.raises(SystemExit) as done:
+        pool_check.main()
+    assert done.value.code == 1
+
+
+@pytest.mark.parametrize("name", ["pool_exhaustion", "pool_cp2_bad_entries", "pool_cp3_free_error", "pool_registers"])
+def test_pool_case_folder(tmp_path, name):
+    import pool_cases
+
+    case = gen_case.Case(tmp_path / name)
+    pool_cases.CASES[name](case, np.random.default_rng(1))
+    case.save()
+    for line in (tmp_path / name / "ops.txt").read_text().splitlines():
+        words = line.split()
+        for word in words[1:]:
+            if word.endswith((".hex", ".img", ".pool")):
+                assert (tmp_path / name / word).is_file()
