@@ -190,12 +190,13 @@ def counts_by_range(case, d, pool_bytes=None):
     return out
 
 
-def write_pool_frame(case, d, data, burst=1024, read_burst=2048):
+def write_pool_frame(case, d, data, burst=1024, read_burst=2048, check=True):
     case.count_reset()
     case.write(d.base, data, burst)
     case.idle()
     counts = counts_by_range(case, d)
-    case.check()
+    if check:
+        case.check()
     back, resp = case.read(d.base, len(data), read_burst)
     assert back == data and resp == 0
     return counts
@@ -388,13 +389,13 @@ def pool_merges(case, rng):
     write_pool_frame(case, d, bytes(data), 1024, 1024)
     pool_check(case)
 
-    case.comment("partial writes merged with compacted images")
+    case.comment("partial writes merged with compacted images, each closed by FRAME")
     for k in (1, 5, 9, 14):
         offset = k * 1024 + 256 * (k % 4)
         patch = rng.integers(0, 256, 256, dtype=np.uint8).tobytes()
         assert case.write(d.base + offset, patch, 256) == ["merged"]
         data[offset:offset + 256] = patch
-    case.frame()
+        case.frame()
     case.idle()
     case.check()
     back, _ = case.read(d.base, len(data), 1024)
@@ -506,7 +507,9 @@ def pool_ring_full(case, rng):
     case.rreg(model.REG_POOL_LEAK, expected=1)
     pool_check(case)
 
-    case.comment(f"class {c} turned off: a free to it is dropped and leaks")
+    case.comment(f"class {c} turned off: its entries go back to software, a free to it is dropped and leaks")
+    ring = case.fbc.pool.rings[c]
+    plan.held = {(c, word & model.BLOCK_OFFSET_MASK) for _, word in model.ring_blocks(case.fbc.dram.read, ring)}
     case.wreg(model.ring_reg(c, model.RING_SIZE), 0)
     case.frame()
     case.write(d.base + 1024, solid_sb(RGBA8, 0x12), 1024)
@@ -756,19 +759,10 @@ def pool_write_errors(case, rng):
     pool_check(case)
 
     case.comment("header write error on SB 3, memory stores the header anyway: one leak")
-    case.inject_write_error_stored(d.hdr_addr(3), d.hdr_addr(4), 1)
-    case.fbc.write_errors.pop()
-    stored = case.fbc.dram.read(d.hdr_addr(3), 32)
-    assert case.write(d.base + 3072, new[3], 1024) == ["written"]
-    written = case.fbc.commits[-1]
-    # The model wrote the header and freed the old block. The design writes it too but gets SLVERR, frees
-    # neither block and counts one leak, so the model is put in that state.
-    ring = case.fbc.pool.rings[written.old_block[0]]
-    ring.tail = ring.issue = ring.step(ring.tail, -1)
-    case.fbc.dram.log.pop()
-    case.fbc.pool_leak()
-    case.fbc.irq |= model.IRQ_MST_WR_ERR
-    assert stored != case.fbc.dram.read(d.hdr_addr(3), 32)
+    case.ops.append(f"inject_write_error_stored {d.hdr_addr(3):x} {d.hdr_addr(4):x} 1")
+    case.fbc.write_errors.append([d.hdr_addr(3), d.hdr_addr(4), 1, True])
+    assert case.write(d.base + 3072, new[3], 1024) == ["error"]
+    assert model.parse_header(case.fbc.dram.read(d.hdr_addr(3), 32)).block == model.block_word(*case.fbc.last_commit.block)
     case.idle()
     case.expect_irq(model.IRQ_MST_WR_ERR)
     case.rreg(model.REG_POOL_LEAK, expected=2)
@@ -819,7 +813,7 @@ def pool_hdr_faults(case, rng):
         0: dict(reserved=0),  # not compacted on a compacted surface, fault 3
         1: dict(block=model.block_word(10, 0)),  # class above 9
         2: dict(block_class=0),  # class smaller than the body
-        3: dict(block=model.block_word(1, model.PAGE_UNITS - 2)),  # across 4 KB
+        3: dict(block=model.block_word(2, model.PAGE_UNITS - 4)),  # across 4 KB
         4: dict(block=model.block_word(2, plan.pages * model.PAGE_UNITS)),  # past the pool end
         5: dict(body_page=base_page + 1),  # not the pool base page
         6: dict(half=1),  # region 1
@@ -1037,10 +1031,10 @@ def pool_reset_mid_traffic(case, rng):
     case.comment("headers zero-filled and the pool carved afresh")
     for row in range(d.hdr, d.hdr + 32 * d.sb_count, model.BEAT):
         case.poke(row, bytes(model.BEAT))
-    case.fbc.dram.log.clear()
     carve(case, counts)
     case.frame()
-    write_pool_frame(case, d, second)
+    case.comment("no image compare: the cut frame left bodies and signatures that the model did not write")
+    write_pool_frame(case, d, second, check=False)
     pool_check(case)
 
 

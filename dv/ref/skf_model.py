@@ -1074,7 +1074,7 @@ class Fbc:
         self.tiles_kept = [0] * 16
         self.max_runs = max_runs  # Cfg.max_runs
         self.commits = []
-        self.write_errors = []  # [lo, hi, bursts left] of master writes answered with SLVERR
+        self.write_errors = []  # [lo, hi, bursts left, stored] of master writes answered with SLVERR
         self.read_errors = []  # [lo, hi, bursts left] of master reads answered with SLVERR
         self.cut_before_header = False  # a reset ends the next commit before its header
         self.cut_after = None  # a reset ends the next commit after this many of its writes
@@ -1317,9 +1317,12 @@ class Fbc:
     def try_write(self, addr, data, strobe=None):
         """One master write burst, False when an injected error answers it."""
         for fault in self.write_errors:
-            lo, hi, left = fault
+            lo, hi, left = fault[:3]
             if left and addr < hi and addr + len(data) > lo:
                 fault[2] -= 1
+                if fault[3:] == [True]:
+                    # memory keeps the beats although the B is SLVERR
+                    self.dram.write(addr, data, strobe=strobe)
                 return False
         self.dram.write(addr, data, strobe=strobe)
         return True
