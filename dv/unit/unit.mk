@@ -40,3 +40,10 @@ unit-%-icarus: $$(UNIT_VEC_$$*)
 	mkdir -p $(UNIT_DIR)
 	$(UNIT_ICARUS) -f $(RTL_F) dv/unit/tb_$*.sv -s tb_$* -o $(UNIT_DIR)/tb_$*.vvp
 	cd $(UNIT_DIR) && vvp -n tb_$*.vvp $(UNIT_ARGS_$*) +seed=1
+
+# pool unit: stimulus and expected values from the reference model, POOL_ARGS=+bp=N adds backpressure
+$(UNIT_DIR)/vec_pool/pool.txt: dv/unit/gen_pool_vectors.py dv/ref/skf_model.py
+	python3 dv/unit/gen_pool_vectors.py --out $@
+
+UNIT_VEC_pool := $(UNIT_DIR)/vec_pool/pool.txt
+UNIT_ARGS_pool = +vec=$(abspath $(UNIT_DIR))/vec_pool/pool.txt $(POOL_ARGS)
