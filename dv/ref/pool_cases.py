@@ -609,12 +609,18 @@ def pool_cp3_free_error(case, rng):
     case.expect_irq(model.IRQ_MST_WR_ERR | model.IRQ_POOL_ERR)
     case.rreg(model.ring_reg(c, model.RING_TAIL), expected=12)
     case.rreg(model.REG_POOL_LEAK, expected=4)
-    pool_check(case)
 
-    case.comment("FRAME reprograms the ring, frees land again")
-    case.wreg(model.ring_reg(c, model.RING_SIZE), 3)
+    case.comment("software appends the four leaked blocks at the held tail, FRAME reprograms the ring")
+    lost = pool_check(case)
+    assert len(lost) == 4
+    head = case.rreg(model.ring_reg(c, model.RING_HEAD))
+    tail = case.rreg(model.ring_reg(c, model.RING_TAIL))
+    assert head == tail == 12
+    for k, (_, offset) in enumerate(lost):
+        poke_words(case, ring.entry_addr(tail + k), [offset])
+    case.wreg(model.ring_reg(c, model.RING_TAIL), (tail + len(lost)) % ring.modulus)
     case.frame()
-    rewrite("fourth round, class allocations fall back once the ring is empty")
+    rewrite("fourth round, frees land again")
     case.rreg(model.REG_POOL_LEAK, expected=4)
     case.read(d.base, 4 * 1024, 1024)
     pool_check(case)

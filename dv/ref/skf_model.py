@@ -1555,7 +1555,7 @@ class Fbc:
         if header is None:
             return commit.result or "error"
         if not self.issue(commit, "header", self.header_addr(s, j), build_header(header)):
-            if d.compact:
+            if d.compact and (commit.block or commit.old_block or commit.old_leak):
                 # Either block may be the one memory names, and the next commit of the SB frees that one.
                 self.pool_leak()
             return "error"

@@ -5,7 +5,8 @@
 #   cfg BASE_PAGE PAGES        pool fields of cfg_i
 #   ring C BASE SIZE_LOG       ring fields of cfg_i for class C, BASE a byte address
 #   ptr C HEAD TAIL            pointer values of load_i for class C
-#   load RING HEAD TAIL        one load_valid_i pulse with these class masks, hold_i high around it
+#   load RING HEAD TAIL POOL   one load_valid_i pulse with these class masks and the pool bit, hold_i high
+#                              around it
 #   mem ADDR WORD              ring memory word behind the pool
 #   alloc MIN OK CLASS OFFSET  one allocation from class MIN, the response in the ready cycle must match
 #   free KIND CLASS OFFSET     one free request, kind 0 old, 1 return, 2 leak
@@ -95,14 +96,14 @@ class Vectors:
         ring_mask = head_mask = tail_mask = 0
         for c, ring in enumerate(pool.rings):
             self.lines.append(f"ring {c:x} {ring.base:x} {ring.size_log:x}")
-            if moved or any(model.ring_reg(c, f) in written for f in range(5)):
+            if any(model.ring_reg(c, f) in written for f in range(5)):
                 ring_mask |= 1 << c
             if model.ring_reg(c, model.RING_HEAD) in written:
                 head_mask |= 1 << c
             if model.ring_reg(c, model.RING_TAIL) in written:
                 tail_mask |= 1 << c
             self.lines.append(f"ptr {c:x} {ring.head:x} {ring.tail:x}")
-        self.lines.append(f"load {ring_mask:x} {head_mask:x} {tail_mask:x}")
+        self.lines.append(f"load {ring_mask:x} {head_mask:x} {tail_mask:x} {int(moved):x}")
 
     def alloc(self, min_class, expected=...):
         block = self.fbc.allocate(min_class)

@@ -270,7 +270,7 @@ module tb_pool;
   endtask
 
   task automatic do_load(input logic [NUM_CLASSES-1:0] ring, input logic [NUM_CLASSES-1:0] heads,
-                         input logic [NUM_CLASSES-1:0] tails);
+                         input logic [NUM_CLASSES-1:0] tails, input logic pool);
     @(negedge clk);
     hold = 1'b1;
     repeat (2) @(negedge clk);
@@ -279,6 +279,7 @@ module tb_pool;
     load.ring = ring;
     load.head = heads;
     load.tail = tails;
+    load.pool = pool;
     load_valid = 1'b1;
     @(negedge clk);
     load_valid = 1'b0;
@@ -387,7 +388,7 @@ module tb_pool;
           load_next.head_value[v[0]] = RING_PTR_W'(v[1]);
           load_next.tail_value[v[0]] = RING_PTR_W'(v[2]);
         end
-        "load": do_load(NUM_CLASSES'(v[0]), NUM_CLASSES'(v[1]), NUM_CLASSES'(v[2]));
+        "load": do_load(NUM_CLASSES'(v[0]), NUM_CLASSES'(v[1]), NUM_CLASSES'(v[2]), v[3][0]);
         "mem": ring_mem[v[0][ADDR_W-1:0]] = v[1][31:0];
         "alloc": do_alloc(int'(v[0]), v[1][0], int'(v[2]), v[3]);
         "free": do_free(int'(v[0]), int'(v[1]), v[2]);
