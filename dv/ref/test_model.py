@@ -2018,3 +2018,15 @@ def test_pool_case_folder(tmp_path, name):
         for word in words[1:]:
             if word.endswith((".hex", ".img", ".pool")):
                 assert (tmp_path / name / word).is_file()
+
+
+def test_header_error_leak_needs_a_block():
+    """A header write error counts a leak only when the commit took a block or its old header named one or was
+    faulty or unreadable."""
+    fbc, carved = pool_fbc([0, 0, 4, 4, 4, 4, 4, 4])
+    d = compact_surface(fbc)
+    fbc.write(d.base, bytes([1]) * 1024)
+    fbc.write_errors.append([d.hdr_addr(0), d.hdr_addr(1), 1])
+    assert fbc.write(d.base, bytes([2]) * 1024) == ["error"] and fbc.pool.leak == 0
+    fbc.write_errors.append([d.hdr_addr(0), d.hdr_addr(1), 1])
+    assert fbc.write(d.base, smooth(model.BY_NAME["RGBA8"], 50)) == ["error"] and fbc.pool.leak == 1
