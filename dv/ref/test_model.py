@@ -2006,7 +2006,12 @@ def test_pool_check_script(tmp_path):
     assert done.value.code == 1
 
 
-@pytest.mark.parametrize("name", ["pool_exhaustion", "pool_cp2_bad_entries", "pool_cp3_free_error", "pool_registers"])
+def pool_case_names():
+    import pool_cases
+    return sorted(pool_cases.CASES)
+
+
+@pytest.mark.parametrize("name", pool_case_names())
 def test_pool_case_folder(tmp_path, name):
     import pool_cases
 
