@@ -245,8 +245,12 @@ def free_errors(v):
     for block in taken[2:5]:
         v.free(block)
     v.idle()
-    v.comment("FRAME reprograms the ring: the hold ends, frees land at the tail again")
-    v.write(4, model.RING_SIZE, 3)
+    v.comment("software appends the four leaked blocks at the held tail and writes RING_TAIL, frees land again")
+    ring = v.fbc.pool.rings[4]
+    tail = ring.tail
+    for k, block in enumerate(taken[1:5]):
+        v.poke(ring.entry_addr(tail + k), block[1])
+    v.write(4, model.RING_TAIL, tail + 4)
     v.apply()
     v.idle()
     for block in taken[5:]:

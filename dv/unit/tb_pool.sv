@@ -84,6 +84,7 @@ module tb_pool;
   string current_op = "start";
   int seed = 1;
   int backpressure = 0;  // percent of cycles with a ready low
+  logic trace = 1'b0;  // list every operation as it starts
 
   initial begin
     clk = 1'b0;
@@ -373,6 +374,7 @@ module tb_pool;
         default: fields = -1;
       endcase
       if (fields != count_tokens(line)) $fatal(1, "FAIL tb_pool unparsed line: %s", line);
+      if (trace) $display("cycle %0d: %s", cycle, current_op);
       ops_done++;
       case (op)
         "reset": do_reset();
@@ -453,6 +455,7 @@ module tb_pool;
     free_b_resp = RespOkay;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("bp=%d", backpressure));
+    trace = $test$plusargs("trace");
     void'($urandom(seed));
     if (!$value$plusargs("vec=%s", path)) $fatal(1, "FAIL tb_pool no +vec=FILE given");
     play(path);
