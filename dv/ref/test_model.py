@@ -2011,13 +2011,40 @@ def pool_case_names():
     return sorted(pool_cases.CASES)
 
 
-@pytest.mark.parametrize("name", pool_case_names())
-def test_pool_case_folder(tmp_path, name):
-    import pool_cases
+def model_dump(fbc, spec):
+    """The dump the testbench writes for a pool_check file, taken from the model's registers and memory."""
+    lines = []
+    for line in spec.read_text().splitlines():
+        kind, *values = line.split()
+        if kind == "reg":
+            lines.append(f"reg {values[0]} {fbc.read_reg(int(values[0], 16)):08x}")
+        elif kind == "mem":
+            for row in range(int(values[0], 16), int(values[1], 16), 32):
+                lines.append(f"mem {row:010x} {fbc.dram.read(row, 32)[::-1].hex()}")
+    return "\n".join(lines) + "\n"
 
-    case = gen_case.Case(tmp_path / name)
+
+@pytest.mark.parametrize("name", pool_case_names())
+def test_pool_case_folder(tmp_path, name, capsys):
+    """Every pool case generates, and the checker passes each of its pool_check dumps taken from the model."""
+    import pool_cases
+    import pool_check
+
+    class Checked(gen_case.Case):
+        def pool_check(self, lines):
+            super().pool_check(lines)
+            spec = self.out / self.ops[-1].split()[1]
+            dump = self.out / f"dump_{spec.stem}.txt"
+            dump.write_text(model_dump(self.fbc, spec))
+            sys.argv = ["pool_check.py", str(spec), str(dump)]
+            with pytest.raises(SystemExit) as done:
+                pool_check.main()
+            assert done.value.code == 0, capsys.readouterr().out
+
+    case = Checked(tmp_path / name)
     pool_cases.CASES[name](case, np.random.default_rng(1))
     case.save()
+    assert any(op.startswith("pool_check") for op in case.ops)
     for line in (tmp_path / name / "ops.txt").read_text().splitlines():
         words = line.split()
         for word in words[1:]:
