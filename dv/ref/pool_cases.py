@@ -13,7 +13,7 @@ from gen_case import (
     lavfi_frame,
     video_frame,
 )
-from gen_vectors import smooth_sb
+from gen_vectors import beat_lines, smooth_sb
 
 import skf_model as model
 
@@ -709,7 +709,7 @@ def pool_refill_error(case, rng):
     c = 3
     counts = [0] * model.NUM_CLASSES
     counts[c], counts[c + 1], counts[c + 3] = 4, 6, 4
-    plan = carve(case, counts)
+    carve(case, counts)
     case.comment(f"class {c + 3}: its first refill read fails once and is retried")
     case.inject_read_error(ring_base(c + 3), ring_base(c + 3) + 32, 1)
     case.comment(f"class {c}: every refill read fails, so its allocations fall back to class {c + 1}")
@@ -727,7 +727,6 @@ def pool_refill_error(case, rng):
     case.rreg(model.ring_reg(c, model.RING_HEAD), expected=0)
     case.check()
     case.read(d.base, 5 * 1024, 1024)
-    assert plan
     pool_check(case)
 
 
@@ -1116,11 +1115,6 @@ def pool_registers(case, rng):
     assert fbc.epoch[0] == 1
     case.rreg(0x118, 0xFF, 1)
     pool_check(case)
-
-
-def beat_lines(data):
-    from gen_vectors import beat_lines as lines
-    return lines(data)
 
 
 CASES = {

@@ -208,9 +208,8 @@ def back_to_back_frees(v):
     for block in held:
         v.free(block)
     v.idle()
-    assert v.fbc.pool.rings[5].count() == 16 and sorted(o for _, o in held)
+    assert v.fbc.pool.rings[5].count() == len(blocks[5])
     v.lines.append("latency 8 8")
-    assert blocks
 
 
 def ring_full_and_leaks(v):
@@ -256,7 +255,7 @@ def free_errors(v):
     for block in taken[5:]:
         v.free(block)
     v.idle()
-    assert blocks
+    assert v.fbc.pool.rings[4].count() == len(blocks[4])
 
 
 def refill_errors(v):
