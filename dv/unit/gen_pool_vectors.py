@@ -25,6 +25,8 @@ import argparse
 import sys
 from pathlib import Path
 
+import numpy as np
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "ref"))
 import skf_model as model  # noqa: E402
 
@@ -342,8 +344,34 @@ def reset_clears(v):
     v.idle()
 
 
+def random_traffic(v, seed=5):
+    """Bursts of allocations of random classes, then frees of a random part of the blocks held, back to back.
+    Small rings wrap many times, and some allocations fall back or fail."""
+    rng = np.random.default_rng(seed)
+    v.comment(f"random allocations and frees, seed {seed}")
+    counts = [int(n) for n in rng.integers(0, 12, model.NUM_CLASSES)]
+    blocks = v.carve(counts, pages=64, logs={c: 4 for c in range(model.NUM_CLASSES)})
+    v.lines.append("latency 20 30")
+    v.apply()
+    v.idle()
+    held = []
+    for _ in range(40):
+        for _ in range(int(rng.integers(1, 10))):
+            block = v.alloc(int(rng.integers(0, model.NUM_CLASSES)))
+            if block:
+                held.append(block)
+        rng.shuffle(held)
+        count = int(rng.integers(0, len(held) + 1))
+        for block in held[:count]:
+            v.free(block, "return" if rng.integers(0, 4) == 0 else "old")
+        held = held[count:]
+        v.idle(words=False)
+    v.idle()
+    assert sum(len(b) for b in blocks.values()) == sum(r.count() for r in v.fbc.pool.rings) + len(held)
+
+
 SCENARIOS = (allocation_and_fallback, bad_entries, back_to_back_frees, ring_full_and_leaks, free_errors,
-             refill_errors, hold_and_reprogram, new_pool, slow_refill, reset_clears)
+             refill_errors, hold_and_reprogram, new_pool, slow_refill, reset_clears, random_traffic)
 
 
 def main():
