@@ -548,7 +548,6 @@ BLOCK_OFFSET_MASK = (1 << 28) - 1
 RING_LOG_MIN = 3
 RING_LOG_MAX = 20
 RING_ENTRY_BYTES = 4
-POOL_QUEUE = 16  # Cfg.pool_queue, prefetched entries per class
 LEAK_MASK = (1 << 32) - 1
 CAUSE_EMPTY = 0
 CAUSE_OLD = 1
@@ -1168,7 +1167,8 @@ class Fbc:
                     ring.head = pool.shadow[ring_reg(c, RING_HEAD)]
                 if ring_reg(c, RING_TAIL) in written:
                     ring.tail = pool.shadow[ring_reg(c, RING_TAIL)]
-                # Frees counted as leaks while the tail was held took no entry.
+                # The issue pointer returns to the tail, because the model writes no entry for a free counted
+                # as a leak while the tail was held.
                 ring.issue = ring.tail
                 ring.held = False
             if offsets & written or moved:
