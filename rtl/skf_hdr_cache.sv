@@ -5,6 +5,10 @@ module skf_hdr_cache #(
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  skf_pkg::skf_desc_t       [skf_pkg::NUM_SURF-1:0] desc_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The ring settings belong to the pool unit. Reads need the pool base and size only.
+    input  skf_pkg::skf_pool_cfg_t                           pool_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                     [                  7:0] fetch_lead_i,
     input  logic                                             flush_i,
     input  logic                     [skf_pkg::NUM_SURF-1:0] flush_mask_i,
@@ -190,11 +194,12 @@ module skf_hdr_cache #(
     endcase
   end
 
-  // CHECK STAGE 1: CHECK CODE, FIELD TESTS, RUN STARTS, OFFSET SUMS IN GROUPS OF FOUR
+  // CHECK STAGE 1: CHECK CODE, FIELD TESTS, BLOCK FIELDS, RUN STARTS, OFFSET SUMS IN GROUPS OF FOUR
   logic check1_valid_q;
   check_in_t check1_q;
   logic check1_ready;
   logic check1_fault;
+  logic check1_block;  // compacted compressed header
   logic [NUM_TILES-1:0] check1_raw;
   logic [NUM_TILES-1:0] check1_run_start;
   logic [NUM_TILES-1:0][PrefixW-1:0] check1_prefix;
@@ -216,9 +221,30 @@ module skf_hdr_cache #(
   always_comb begin
     logic [NUM_TILES-1:0] delta;
     logic [NUM_TILES-1:0][LEN_W-1:0] lengths;
+    logic tile_elim;
+    logic compact;
+    skf_block_t block;
+    logic [PAGE_UNIT_SHIFT:0] page_end;
+    logic code_fault;
+    logic field_fault;
+    logic block_range_fault;
+    tile_elim = desc_i[check1_q.key.surf].tile_elim;
+    compact = desc_i[check1_q.key.surf].compact;
     lengths = check1_q.hdr.len;
-    check1_fault = (check1_q.hdr.check != hdr_check_code(check1_q.hdr)) ||
-        hdr_field_fault(check1_q.hdr, check1_q.sb_fmt, desc_i[check1_q.key.surf].tile_elim, 1'b0);
+    block = hdr_block(check1_q.hdr);
+    check1_block = check1_q.hdr.compact && (check1_q.hdr.mode == MODE_COMP);
+
+    // Block fields that need no wide add. The pool end and the class size are tested in the last
+    // stage, the size against the length sum of the beat count.
+    page_end = {1'b0, block.offset[PAGE_UNIT_SHIFT-1:0]} +
+        (PAGE_UNIT_SHIFT + 1)'(class_beats(block.block_class));
+    block_range_fault = (block.block_class >= CLASS_W'(NUM_CLASSES)) ||
+        (page_end > (PAGE_UNIT_SHIFT + 1)'(1 << PAGE_UNIT_SHIFT)) ||
+        (check1_q.hdr.body_page != pool_cfg_i.base_page) || (hdr_region(check1_q.hdr) != '0);
+
+    code_fault = (check1_q.hdr.check != hdr_check_code(check1_q.hdr));
+    field_fault = hdr_field_fault(check1_q.hdr, check1_q.sb_fmt, tile_elim, compact);
+    check1_fault = code_fault || field_fault || (check1_block && block_range_fault);
     check1_raw = hdr_tile_raw(check1_q.hdr, sb_tile_bytes(check1_q.sb_fmt));
     delta = check1_q.hdr.layout ? hdr_delta(check1_q.hdr) : '0;
     check1_run_start = {delta[NUM_TILES-1:1] ^ delta[NUM_TILES-2:0], 1'b1};
@@ -237,6 +263,8 @@ module skf_hdr_cache #(
   logic check2_ready;
   check_in_t check2_q;
   logic check2_fault_q;
+  logic check2_block_q;
+  logic [BLOCK_OFS_W:0] check2_block_end;
   logic [NUM_TILES-1:0] check2_raw_q;
   logic [NUM_TILES-1:0] check2_run_start_q;
   logic [NUM_TILES-1:0][PrefixW-1:0] check2_prefix_q;
@@ -259,6 +287,7 @@ module skf_hdr_cache #(
     if (check1_ready && check1_valid_q) begin
       check2_q           <= check1_q;
       check2_fault_q     <= check1_fault;
+      check2_block_q     <= check1_block;
       check2_raw_q       <= check1_raw;
       check2_run_start_q <= check1_run_start;
       check2_prefix_q    <= check1_prefix;
@@ -281,22 +310,30 @@ module skf_hdr_cache #(
   end
 
   // Region r of SB j starts (2 or 3) * j + r SBs above the body page. The SB count is formed
-  // before the shift, which keeps the carry chain of the page add alone in the next stage.
+  // before the shift, which keeps the carry chain of the page add alone in the next stage. A
+  // compacted body is one run in its block above the pool base page.
   always_comb begin
     logic tile_elim;
     logic [SB_IDX_W+1:0] slot;
     logic [SB_IDX_W+1:0] base_index;
     logic [SB_IDX_W+1:0] next_index;
     skf_region_t region;
+    skf_block_t block;
     tile_elim = desc_i[check2_q.key.surf].tile_elim;
     check2_page = sb_body_page(desc_i[check2_q.key.surf], check2_q.sb_fmt);
     region = hdr_region(check2_q.hdr);
+    block = hdr_block(check2_q.hdr);
+    check2_block_end = {1'b0, block.offset} + (BLOCK_OFS_W + 1)'(class_beats(block.block_class));
     slot = (SB_IDX_W + 2)'(check2_q.key.sb) << 1;
     if (tile_elim) slot += (SB_IDX_W + 2)'(check2_q.key.sb);
     base_index = slot + (SB_IDX_W + 2)'(tile_elim ? region : {1'b0, region[0]});
     next_index = slot + (SB_IDX_W + 2)'(region_next(region));
     check2_region_offset[0] = ADDR_W'(base_index) << sb_shift(check2_q.sb_fmt);
     check2_region_offset[1] = ADDR_W'(next_index) << sb_shift(check2_q.sb_fmt);
+    if (desc_i[check2_q.key.surf].compact) begin
+      check2_page = pool_cfg_i.base_page;
+      check2_region_offset[0] = ADDR_W'(block.offset) << BEAT_SHIFT;
+    end
   end
 
   // CHECK STAGE 3: RUN TABLE, REGION ADDRESSES, JOB BUILD
@@ -304,6 +341,11 @@ module skf_hdr_cache #(
   logic check3_ready;
   check_in_t check3_q;
   logic check3_fault_q;
+  logic check3_block_q;
+  logic [BLOCK_OFS_W:0] check3_block_end_q;
+  skf_block_t check3_block;
+  logic [OffsetW-1:0] check3_class_bytes;
+  logic check3_fault;
   logic [NUM_TILES-1:0] check3_raw_q;
   logic [NUM_TILES-1:0] check3_run_start_q;
   logic [NUM_TILES-1:0][OffsetW-1:0] check3_end_q;
@@ -328,6 +370,8 @@ module skf_hdr_cache #(
     if (check2_ready && check2_valid_q) begin
       check3_q               <= check2_q;
       check3_fault_q         <= check2_fault_q;
+      check3_block_q         <= check2_block_q;
+      check3_block_end_q     <= check2_block_end;
       check3_raw_q           <= check2_raw_q;
       check3_run_start_q     <= check2_run_start_q;
       check3_end_q           <= check2_end;
@@ -336,6 +380,13 @@ module skf_hdr_cache #(
       check3_region_offset_q <= check2_region_offset;
     end
   end
+
+  // The class must hold ceil(total / 32) beats, that is at least total bytes.
+  assign check3_block = hdr_block(check3_q.hdr);
+  assign check3_class_bytes = OffsetW'(class_beats(check3_block.block_class)) << BEAT_SHIFT;
+  assign check3_fault = check3_fault_q || (check3_block_q &&
+      ((check3_end_q[NUM_TILES-1] > check3_class_bytes) ||
+       (check3_block_end_q > ((BLOCK_OFS_W + 1)'(pool_cfg_i.pages) << PAGE_UNIT_SHIFT))));
 
   always_comb begin
     logic [NUM_TILES-1:0][OffsetW-1:0] start;
@@ -386,7 +437,7 @@ module skf_hdr_cache #(
     check3_issue.job.to_ab = check3_q.to_ab;
     check3_issue.job.dest = check3_q.dest;
     check3_issue.job.sb_fmt = check3_q.sb_fmt;
-    check3_issue.job.err = check3_fault_q || check3_q.fetch_err;
+    check3_issue.job.err = check3_fault || check3_q.fetch_err;
     check3_issue.job.solid = (check3_q.hdr.mode == MODE_SOLID);
     check3_issue.job.len = check3_q.hdr.len;
     check3_issue.job.raw = check3_raw_q;
@@ -405,7 +456,7 @@ module skf_hdr_cache #(
     check3_issue.region_addr[1] = page_addr(check3_page_q) + check3_region_offset_q[1];
   end
 
-  assign hdr_err_valid_o = check3_valid_q && check3_ready && check3_fault_q && !check3_q.fetch_err;
+  assign hdr_err_valid_o = check3_valid_q && check3_ready && check3_fault && !check3_q.fetch_err;
   assign hdr_err_o.key   = check3_q.key;
   assign hdr_err_o.merge = check3_q.to_ab;
 
@@ -578,9 +629,39 @@ module skf_hdr_cache #(
   a_job_with_first_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    job_issue && head_needs_body |-> run_issue && run_first);
+
+  // faults of the unstaged package functions
+  logic check3_fault_reference;
+
+  always_comb begin
+    logic tile_elim;
+    logic compact;
+    skf_hdr_t hdr;
+    tile_elim = desc_i[check3_q.key.surf].tile_elim;
+    compact = desc_i[check3_q.key.surf].compact;
+    hdr = check3_q.hdr;
+    check3_fault_reference = (hdr.check != hdr_check_code(hdr)) ||
+        hdr_field_fault(hdr, check3_q.sb_fmt, tile_elim, compact) ||
+        (hdr.compact && (hdr.mode == MODE_COMP) &&
+         hdr_block_fault(hdr, pool_cfg_i.base_page, pool_cfg_i.pages));
+  end
+
+  a_fault_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check3_valid_q |-> check3_fault == check3_fault_reference);
+  a_block_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check3_valid_q && (check3_issue.job.fetch_beats != '0) &&
+                   desc_i[check3_q.key.surf].compact |->
+                   check3_issue.region_addr[0] == pool_block_addr(
+      pool_cfg_i.base_page, check3_block.offset
+  ) && check3_issue.last_run == '0 && check3_issue.run[0].beats == hdr_body_beats(
+      check3_q.hdr
+  ));
   a_region_addr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   check3_valid_q && (check3_issue.job.fetch_beats != '0) |->
+                   check3_valid_q && (check3_issue.job.fetch_beats != '0) &&
+                   !desc_i[check3_q.key.surf].compact |->
                    check3_issue.region_addr[0] == body_addr(
       desc_i[check3_q.key.surf], check3_q.sb_fmt, check3_q.key.sb, hdr_region(check3_q.hdr)
   ) && (!check3_q.hdr.layout || check3_issue.region_addr[1] == body_addr(
