@@ -201,13 +201,17 @@ module skf_pool #(
   logic select_retry;
   logic ar_free;
   logic ar_load;
+  logic pick_valid_q;
+  logic pick_move;
   logic [NUM_CLASSES-1:0] issue_new;
 
-  assign want_retry = retry_q & ~drop;
+  // A FRAME load comes only while the pool is idle and held, when no refill is wanted, so the load
+  // stays off the AR select path (a_load_no_refill).
+  assign want_retry = retry_q;
   assign select_retry = (want_retry != '0);
   assign select_first = select_retry ? want_retry : want_demand;
   assign select = (select_first != '0) ? (select_first & (~select_first + 1'b1)) : prefetch_grant;
-  assign ar_free = !refill_ar_valid_o || refill_ar_ready_i;
+  assign ar_free = !pick_valid_q || pick_move;
   assign prefetch_go = ar_free && (select_first == '0);
 
   skf_rr_arb #(
@@ -224,10 +228,15 @@ module skf_pool #(
   assign ar_load   = ar_free && (select != '0);
   assign issue_new = (ar_load && !select_retry) ? select : '0;
 
-  // AR REGISTER
+  // AR REGISTERS
+  // The class pick is registered with its ring base and beat, and the address is added in the next
+  // cycle, because the pick over ten classes and the 35-bit add do not fit one cycle together.
   skf_axi_mst_ax_t ar_q;
   logic ar_valid_q;
   skf_class_t ar_class_q;
+  skf_class_t pick_class_q;
+  logic [ADDR_W-1:BEAT_SHIFT] pick_base_q;
+  logic [RING_LOG_MAX-1:BeatW] pick_beat_q;
   skf_class_t select_index;
   ptr_t select_ptr;
   ptr_t select_mask;
@@ -251,16 +260,34 @@ module skf_pool #(
 
   assign select_beat = (RING_LOG_MAX - BeatW)'((select_ptr & (select_mask >> 1)) >> BeatW);
 
+  assign pick_move = !ar_valid_q || refill_ar_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_class_q <= '0;
+      pick_base_q  <= '0;
+      pick_beat_q  <= '0;
+    end else begin
+      pick_valid_q <= ar_load || (pick_valid_q && !pick_move);
+      if (ar_load) begin
+        pick_class_q <= select_index;
+        pick_base_q  <= select_base;
+        pick_beat_q  <= select_beat;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
       ar_q       <= '0;
       ar_class_q <= '0;
-    end else if (ar_load) begin
+    end else if (pick_valid_q && pick_move) begin
       ar_valid_q <= 1'b1;
-      ar_class_q <= select_index;
+      ar_class_q <= pick_class_q;
       ar_q.id <= mst_id(ID_WRP, REFILL_READ_INDEX);
-      ar_q.addr <= {select_base + (ADDR_W - BEAT_SHIFT)'(select_beat), BEAT_SHIFT'(0)};
+      ar_q.addr <= {pick_base_q + (ADDR_W - BEAT_SHIFT)'(pick_beat_q), BEAT_SHIFT'(0)};
       ar_q.len <= '0;
       ar_q.size <= 3'(BEAT_SHIFT);
       ar_q.burst <= BURST_INCR;
@@ -378,7 +405,7 @@ module skf_pool #(
     assign room = ({1'b0, count_q[block_class]} + (CountW + 1)'(take_q[block_class])) <=
         (CountW + 1)'(QueueDepth);
     assign eligible = ring_on[block_class] && !pending_q[block_class] && fresh_q[block_class] &&
-        !drop[block_class] && (take_q[block_class] != '0) && room;
+        (take_q[block_class] != '0) && room;
     assign want_demand[block_class] = eligible && wait_q[block_class] &&
         (count_q[block_class] == '0);
     assign want_new[block_class] = eligible && !hold_i && !broken_q[block_class] &&
@@ -576,7 +603,10 @@ module skf_pool #(
 
   assign event_o.err = discard_err_q || free_err;
   assign event_o.leak = free_leak;
-  assign idle_o = free_idle && !ar_valid_q && (pending_q == '0);
+  // A wanted refill and a bad entry still to discard keep the pool busy, so that the head does not
+  // move after IDLE.
+  assign idle_o = free_idle && !pick_valid_q && !ar_valid_q && (pending_q == '0) &&
+      (want_new == '0) && (discard == '0);
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -593,6 +623,9 @@ module skf_pool #(
                    refill_ar_valid_o && !refill_ar_ready_i |=> refill_ar_valid_o && $stable(
       refill_ar_o
   ));
+  a_load_no_refill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load_valid_i |-> !ar_load && (retry_q == '0));
   a_alloc_good_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_fire && alloc_rsp_o.ok |-> !block_fault(
