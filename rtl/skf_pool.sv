@@ -61,8 +61,8 @@ module skf_pool #(
   // CLASS STATE
   // The queue of a class holds ring entries head to refill - 1, each in the slot given by the low
   // bits of its pointer, so a refill beat lands in place and allocation pops the head slot.
-  logic [NUM_CLASSES-1:0] ring_on;
-  ptr_t [NUM_CLASSES-1:0] ptr_mask;
+  logic [NUM_CLASSES-1:0] ring_on_q;
+  ptr_t [NUM_CLASSES-1:0] ptr_mask_q;
   logic [NUM_CLASSES-1:0][ADDR_W-1:BEAT_SHIFT] ring_base;
   ptr_t [NUM_CLASSES-1:0] head_q;
   ptr_t [NUM_CLASSES-1:0] refill_q;
@@ -252,7 +252,7 @@ module skf_pool #(
       if (select[block_class]) begin
         select_index = CLASS_W'(block_class);
         select_ptr   = select_retry ? start_q[block_class] : refill_q[block_class];
-        select_mask  = ptr_mask[block_class];
+        select_mask  = ptr_mask_q[block_class];
         select_base  = ring_base[block_class];
       end
     end
@@ -388,10 +388,20 @@ module skf_pool #(
     // geometry
     logic [RING_LOG_W-1:0] size_log;
 
+    // The ring size changes only at a FRAME load, when the pool is idle, so its decode is
+    // registered to keep it off the allocation and refill paths.
     assign size_log = pool_cfg.ring[block_class].size_log;
-    assign ring_on[block_class] = (size_log >= RING_LOG_W'(RING_LOG_MIN)) &&
-        (size_log <= RING_LOG_W'(RING_LOG_MAX));
-    assign ptr_mask[block_class] = size_mask(size_log);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ring_on_q[block_class]  <= 1'b0;
+        ptr_mask_q[block_class] <= '0;
+      end else begin
+        ring_on_q[block_class] <= (size_log >= RING_LOG_W'(RING_LOG_MIN)) &&
+            (size_log <= RING_LOG_W'(RING_LOG_MAX));
+        ptr_mask_q[block_class] <= size_mask(size_log);
+      end
+    end
     assign ring_base[block_class] = pool_cfg.ring[block_class].base;
 
     // queue front
@@ -404,7 +414,7 @@ module skf_pool #(
     // refill wanted
     assign room = ({1'b0, count_q[block_class]} + (CountW + 1)'(take_q[block_class])) <=
         (CountW + 1)'(QueueDepth);
-    assign eligible = ring_on[block_class] && !pending_q[block_class] && fresh_q[block_class] &&
+    assign eligible = ring_on_q[block_class] && !pending_q[block_class] && fresh_q[block_class] &&
         (take_q[block_class] != '0) && room;
     assign want_demand[block_class] = eligible && wait_q[block_class] &&
         (count_q[block_class] == '0);
@@ -430,7 +440,7 @@ module skf_pool #(
       head_next  = head_q[block_class];
       count_next = count_q[block_class];
       if (pop[block_class] || discard[block_class]) begin
-        head_next  = (head_q[block_class] + 1'b1) & ptr_mask[block_class];
+        head_next  = (head_q[block_class] + 1'b1) & ptr_mask_q[block_class];
         count_next = count_next - 1'b1;
       end
       if (load_valid_i && load_i.head[block_class]) head_next = load_i.head_value[block_class];
@@ -476,7 +486,7 @@ module skf_pool #(
           start_q[block_class] <= refill_q[block_class];
           size_q[block_class] <= take_q[block_class];
           refill_q[block_class] <= (refill_q[block_class] + RING_PTR_W'(take_q[block_class])) &
-              ptr_mask[block_class];
+              ptr_mask_q[block_class];
         end
         if (ar_load && select_retry && select[block_class]) begin
           retry_q[block_class]  <= 1'b0;
@@ -530,7 +540,7 @@ module skf_pool #(
     ptr_t  available;
     take_t to_beat_end;
 
-    assign available   = (tail[block_class] - refill_q[block_class]) & ptr_mask[block_class];
+    assign available   = (tail[block_class] - refill_q[block_class]) & ptr_mask_q[block_class];
     assign to_beat_end = TakeW'(RING_BEAT_ENTRIES) - TakeW'(refill_q[block_class][BeatW-1:0]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -548,8 +558,8 @@ module skf_pool #(
           reach_end_q[block_class] <= 1'b0;
         end
         fresh_q[block_class] <= !jump[block_class];
-        nonempty_q[block_class] <= ring_on[block_class] &&
-            (((head_q[block_class] ^ tail[block_class]) & ptr_mask[block_class]) != '0);
+        nonempty_q[block_class] <= ring_on_q[block_class] &&
+            (((head_q[block_class] ^ tail[block_class]) & ptr_mask_q[block_class]) != '0);
       end
     end
   end
@@ -647,28 +657,28 @@ module skf_pool #(
     ptr_t free_count;
     ptr_t issued;
 
-    assign filled = (refill_q[block_class] - head_q[block_class]) & ptr_mask[block_class];
-    assign free_count = (tail[block_class] - head_q[block_class]) & ptr_mask[block_class];
-    assign issued = (issue[block_class] - head_q[block_class]) & ptr_mask[block_class];
+    assign filled = (refill_q[block_class] - head_q[block_class]) & ptr_mask_q[block_class];
+    assign free_count = (tail[block_class] - head_q[block_class]) & ptr_mask_q[block_class];
+    assign issued = (issue[block_class] - head_q[block_class]) & ptr_mask_q[block_class];
 
     a_queue_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      count_q[block_class] <= CountW'(QueueDepth));
     a_queue_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     ring_on[block_class] |-> filled == RING_PTR_W'(count_q[block_class]));
+                     ring_on_q[block_class] |-> filled == RING_PTR_W'(count_q[block_class]));
     // head <= refill <= tail <= issue <= head + 2^n in ring arithmetic
     a_pointer_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     ring_on[block_class] |-> (filled <= free_count) && (free_count <= issued) &&
-                     (issued <= (ptr_mask[block_class] >> 1) + 1'b1));
+                     ring_on_q[block_class] |-> (filled <= free_count) && (free_count <= issued) &&
+                     (issued <= (ptr_mask_q[block_class] >> 1) + 1'b1));
     a_settled_queue :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !pending_q[block_class] && (count_q[block_class] != '0) |->
                      front_valid[block_class]);
     a_off_class_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !ring_on[block_class] |-> !issue_new[block_class]);
+                     !ring_on_q[block_class] |-> !issue_new[block_class]);
     a_single_pop :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !(pop[block_class] && discard[block_class]));
