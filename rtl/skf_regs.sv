@@ -403,6 +403,19 @@ module skf_regs #(
   skf_pool_load_t pool_load_q;
   logic pool_load_valid_q;
 
+  // Icarus Verilog takes no variable index into a struct member on the left, so the per-class
+  // values are formed by generate loops.
+  skf_ring_cfg_t [NUM_CLASSES-1:0] ring_cfg_next;
+  logic [NUM_CLASSES-1:0][RING_PTR_W-1:0] head_values;
+  logic [NUM_CLASSES-1:0][RING_PTR_W-1:0] tail_values;
+
+  for (genvar ring = 0; ring < NUM_CLASSES; ring++) begin : g_ring_apply
+    assign ring_cfg_next[ring] = ring_written_q[ring] ?
+        {ring_shadow_q[ring].base, ring_shadow_q[ring].size_log} : pool_cfg_q.ring[ring];
+    assign head_values[ring] = ring_shadow_q[ring].head;
+    assign tail_values[ring] = ring_shadow_q[ring].tail;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pool_cfg_q        <= '0;
@@ -413,14 +426,9 @@ module skf_regs #(
       if (pool_apply) begin
         if (pool_base_written_q) pool_cfg_q.base_page <= pool_base_q;
         if (pool_pages_written_q) pool_cfg_q.pages <= pool_pages_q;
-        for (int ring = 0; ring < NUM_CLASSES; ring++) begin
-          if (ring_written_q[ring]) begin
-            pool_cfg_q.ring[ring].base <= ring_shadow_q[ring].base;
-            pool_cfg_q.ring[ring].size_log <= ring_shadow_q[ring].size_log;
-          end
-          pool_load_q.head_value[ring] <= ring_shadow_q[ring].head;
-          pool_load_q.tail_value[ring] <= ring_shadow_q[ring].tail;
-        end
+        pool_cfg_q.ring <= ring_cfg_next;
+        pool_load_q.head_value <= head_values;
+        pool_load_q.tail_value <= tail_values;
         pool_load_q.pool <= pool_moved;
         pool_load_q.ring <= ring_written_q;
         pool_load_q.head <= head_written_q;
