@@ -260,7 +260,6 @@ module skf_sig_decide #(
   skf_alloc_rsp_t tally_rsp_q;
   logic tally_alloc_done;
   logic alloc_take;
-  skf_alloc_rsp_t tally_rsp;
 
   // decision stage
   logic [LEN_W:0] head_tile_bytes;
@@ -500,13 +499,12 @@ module skf_sig_decide #(
 
   // block allocation
   // The request is held from a register until the pool takes it, also while the decision stage
-  // is stalled by the commit handshake. A response that cannot advance at once is kept in the
-  // tally stage, so the decision stage always loads the block from a register or the response.
+  // is stalled by the commit handshake. The response is registered in the tally stage and moves
+  // on a cycle later, so the pool's ready does not reach the stall chain and the issue logic.
   assign alloc_valid_o = tally_valid_q && tally_alloc_q && !tally_granted_q;
   assign alloc_o.min_class = tally_class_q;
   assign alloc_take = alloc_valid_o && alloc_ready_i;
-  assign tally_alloc_done = !tally_alloc_q || tally_granted_q || alloc_ready_i;
-  assign tally_rsp = tally_granted_q ? tally_rsp_q : alloc_rsp_i;
+  assign tally_alloc_done = !tally_alloc_q || tally_granted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -552,8 +550,8 @@ module skf_sig_decide #(
       decision_region_q    <= head_partial ? head_old_region : tally_region_q;
       decision_digest_q    <= tally_digest_q;
       decision_alloc_q     <= tally_alloc_q;
-      decision_alloc_ok_q  <= tally_alloc_q && tally_rsp.ok;
-      decision_block_q     <= (tally_alloc_q && tally_rsp.ok) ? tally_rsp.block : '0;
+      decision_alloc_ok_q  <= tally_alloc_q && tally_rsp_q.ok;
+      decision_block_q     <= (tally_alloc_q && tally_rsp_q.ok) ? tally_rsp_q.block : '0;
     end
   end
 
