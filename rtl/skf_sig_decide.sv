@@ -196,7 +196,8 @@ module skf_sig_decide #(
 
   // BLOCK CHECK
   skf_block_t hdr_beat_block;
-  logic hdr_beat_fault;
+  logic hdr_beat_range_fault;  // class above 9, past the pool end or across 4 KB
+  logic hdr_beat_place_fault;  // body page or region
   logic hdr_scan_check_q;  // compressed header of a compacted surface
   logic hdr_scan_fault_q;  // class, pool range, 4 KB crossing, body page or region
   logic [BEATS_W-1:0] hdr_scan_class_beats_q;
@@ -352,17 +353,15 @@ module skf_sig_decide #(
   // compared with the length sum of the plan and no second adder tree is needed. The slot's body
   // page is the pool base page on a compacted surface.
   assign hdr_beat_block = hdr_block(hdr_beat_i);
-  assign hdr_beat_fault = block_fault(
-      hdr_beat_block, pool_pages_i
-  ) || (hdr_beat_i.body_page != slot_body_page_i[hdr_beat_ab_i]) || (hdr_region(
-      hdr_beat_i
-  ) != '0);
+  assign hdr_beat_range_fault = block_fault(hdr_beat_block, pool_pages_i);
+  assign hdr_beat_place_fault = (hdr_beat_i.body_page != slot_body_page_i[hdr_beat_ab_i]) ||
+      hdr_beat_i.region_hi || hdr_beat_i.half;
   assign hdr_prefix_short = hdr_prefix_q.total > (SumW'(hdr_prefix_class_beats_q) << BEAT_SHIFT);
 
   always_ff @(posedge clk_i) begin
     if (hdr_beat_valid_i) begin
       hdr_scan_check_q <= slot_compact_i[hdr_beat_ab_i] && (hdr_beat_i.mode == MODE_COMP);
-      hdr_scan_fault_q <= hdr_beat_fault;
+      hdr_scan_fault_q <= hdr_beat_range_fault || hdr_beat_place_fault;
       hdr_scan_class_beats_q <= class_beats(hdr_beat_block.block_class);
     end
     if (hdr_scan_valid_q) begin
