@@ -1,4 +1,5 @@
-# Unit testbenches: make unit-NAME-verilator or unit-NAME-icarus (NAME: enc, dec, commit, rd_buf, rd_front, wr_front).
+# Unit testbenches: make unit-NAME-verilator or unit-NAME-icarus (NAME: enc, dec, commit, sig_decide, rd_buf, rd_front,
+# wr_front). The sig_decide testbench drives the commit decision alone and computes its expected values itself.
 # The mst_arb and rr_arb testbenches run in Verilator only, because Icarus does not elaborate the first one's
 # arrays of structs and stops with a segmentation fault on the second.
 
