@@ -149,7 +149,6 @@ module skf_sig_cache #(
   skf_sb_fmt_t check_sb_fmt;
   logic check_tile_elim;
   logic check_compact;
-  skf_hdr_t check_fields;
   logic [15:0] check_code;
   logic check_sb_fmt_equal;
   logic check_faulty;
@@ -459,13 +458,6 @@ module skf_sig_cache #(
   assign check_sb_fmt = info_q[hdr_beat_ab_q].sb_fmt;
   assign check_tile_elim = info_q[hdr_beat_ab_q].tile_elim;
   assign check_compact = info_q[hdr_beat_ab_q].compact;
-
-  // A compacted header keeps its block where a two-region header has the delta mask, which the
-  // field check requires to be zero, so the block is cleared for that check.
-  always_comb begin
-    check_fields = hdr_beat_q;
-    if (check_compact) check_fields.colour[COLOUR_W-1:CRC_W] = '0;
-  end
   assign check_code = hdr_check_code(hdr_beat_q);
   assign check_sb_fmt_equal = (hdr_sb_fmt(hdr_beat_q) == check_sb_fmt);
 
@@ -475,7 +467,7 @@ module skf_sig_cache #(
   // compacted bit, which the field faults test on compressed headers only.
   assign check_corrupt = (hdr_beat_q.check != check_code) || hdr_beat_q.mode[1];
   assign check_faulty = check_corrupt || hdr_field_fault(
-      check_fields, check_sb_fmt, check_tile_elim, check_compact
+      hdr_beat_q, check_sb_fmt, check_tile_elim, check_compact
   );
   assign check_match = !check_faulty && hdr_beat_q.sig_valid && check_sb_fmt_equal &&
       (hdr_beat_q.layout == check_tile_elim) &&
@@ -804,7 +796,6 @@ module skf_sig_cache #(
   skf_region_t commit_body_region;
   logic [NUM_TILES-1:0] commit_delta;
   logic [NUM_TILES-1:0] commit_old_delta;
-  skf_hdr_t commit_fields;  // block cleared, as in the old header check
   logic commit_fault;
   logic [15:0] commit_check;
   logic [ADDR_W-1:0] commit_body_expect;
@@ -819,13 +810,8 @@ module skf_sig_cache #(
   assign commit_delta = hdr_delta(commit_req_o.hdr);
   assign commit_old_delta = hdr_delta(old_hdr_q[commit_ab]);
   assign commit_fault = hdr_field_fault(
-      commit_fields, info_q[commit_ab].sb_fmt, commit_three, commit_req_o.compact
+      commit_req_o.hdr, info_q[commit_ab].sb_fmt, commit_three, commit_req_o.compact
   );
-
-  always_comb begin
-    commit_fields = commit_req_o.hdr;
-    if (commit_req_o.compact) commit_fields.colour[COLOUR_W-1:CRC_W] = '0;
-  end
   assign commit_check = hdr_check_code(commit_req_o.hdr);
   assign commit_body_expect = skf_pkg::body_addr(
       desc_i[commit_req_o.key.surf],
