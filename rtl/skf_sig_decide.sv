@@ -731,10 +731,12 @@ module skf_sig_decide #(
   a_tile_elim_effective :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue_valid_i |-> !(slot_tile_elim_i[issue_ab_i] && slot_compact_i[issue_ab_i]));
+
   // The package function truncates a length sum above 4064 bytes, which only a header with
   // lengths beyond every tile size (fault 4) can reach, so those headers are left out.
   logic block_fault_expect;
   logic hdr_beat_lengths_legal;
+  logic commit_block_fits;
 
   always_comb begin
     tile_lens_t lengths;
@@ -749,6 +751,12 @@ module skf_sig_decide #(
       (hdr_beat_i.mode == MODE_COMP) && hdr_block_fault(
       hdr_beat_i, slot_body_page_i[hdr_beat_ab_i], pool_pages_i
   );
+
+  assign commit_block_fits = !block_fault(
+      commit_new_block_o, pool_pages_i
+  ) && (class_beats(
+      commit_new_block_o.block_class
+  ) >= commit_body_beats_o);
 
   a_block_check :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -771,17 +779,12 @@ module skf_sig_decide #(
   a_commit_compact_plain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_valid_o && slot_compact_i[commit_ab_o] |->
-                   !commit_poison_o && !commit_partial_o && (hdr_region(
-      commit_hdr_o
-  ) == '0) && !commit_hdr_o.layout && !(commit_free_old_o && commit_leak_old_o));
+                   !commit_poison_o && !commit_partial_o && !commit_hdr_o.region_hi &&
+                   !commit_hdr_o.half && !commit_hdr_o.layout &&
+                   !(commit_free_old_o && commit_leak_old_o));
   a_commit_block_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_valid_o && commit_alloc_o |->
-                   !block_fault(
-      commit_new_block_o, pool_pages_i
-  ) && (class_beats(
-      commit_new_block_o.block_class
-  ) >= commit_body_beats_o));
+                   commit_valid_o && commit_alloc_o |-> commit_block_fits);
 
   // allocation handshake
   a_alloc_stable :
