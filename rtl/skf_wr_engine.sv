@@ -749,7 +749,8 @@ module skf_wr_engine #(
   // POOL FREES
   // A header that landed frees the block its old header named, or counts that block as leaked when
   // the old header was faulty. A body or signature error returns the new block. A header error
-  // frees neither block, because memory may name either of them, and counts one leak.
+  // frees neither block, because memory may name either of them, and counts one leak when the
+  // commit had a block at all.
   always_comb begin
     retire_free.kind  = FREE_LEAK;
     retire_free.block = old_block_q[b_entry];
@@ -761,7 +762,7 @@ module skf_wr_engine #(
         retire_free.block = new_block_q[b_entry];
         retire_free_valid = alloc_q[b_entry];
       end else if (b_err) begin
-        retire_free_valid = 1'b1;
+        retire_free_valid = alloc_q[b_entry] || free_old_q[b_entry] || leak_old_q[b_entry];
       end else if (free_old_q[b_entry]) begin
         retire_free.kind  = FREE_OLD;
         retire_free_valid = 1'b1;
