@@ -376,6 +376,445 @@ class TileCommits:
                 raise AssertionError(f"surface {surf}: no partial tile burst with {sorted(missing)}")
 
 
+# Compacted surfaces: testbench surface -> surface format code. Headers, header faults, classes and blocks
+# come from the model. The free or leak that each outcome of a commit carries, and the ring entry write that
+# the testbench issues for a free, are written here from the interface specification, sections "Counters"
+# and "Page pool errors", because the model applies those rules inside its own commit.
+POOL_SURFACES = {13: 3, 14: 0}
+POOL_PAGE = 0x1C0
+POOL_PAGES = 48
+POOL_VIEW = (POOL_PAGE, POOL_PAGES)
+RING_BASE = 0x1F8000  # class c ring at RING_BASE + 0x100 * c, 64 entries
+RING_LOG = 6
+CLASS_BEATS = model.CLASS_BEATS
+FREE_OLD, FREE_RETURN, FREE_LEAK = 0, 1, 2
+CAUSE_EMPTY, CAUSE_OLD = model.CAUSE_EMPTY, model.CAUSE_OLD
+POOL_OLD_GOOD, POOL_OLD_SOLID, POOL_OLD_ZERO, POOL_OLD_CHECK, POOL_OLD_CLASS, POOL_OLD_PLAIN = range(6)
+
+beats_class = model.beats_class
+block_word = model.block_word
+
+
+def block_fault(block_class, offset):
+    return model.block_fault(offset, block_class, POOL_PAGES)
+
+
+def compact_header(code, plane, epoch, solid, lens, colour, sigs, block=(0, 0)):
+    """Compacted header: compacted bit set, region and layout 0, body_page the pool page, block in bytes 22-25."""
+    header = model.Header(mode=model.MODE_SOLID if solid else model.MODE_COMPRESSED, format=code, plane=plane,
+                          sig_valid=1, half=0, epoch=epoch, lens=tuple(lens), colour=colour,
+                          digest=model.digest(sigs), body_page=POOL_PAGE)
+    header.compact = 1
+    if not solid:
+        header.block = block_word(*block)
+    return model.build_header(header)
+
+
+def compact_faults(raw, code, plane=0):
+    """Header faults of a header read on a compacted surface."""
+    return set(model.header_faults(raw, code, plane, tile_elim=0, compact=1, pool=POOL_VIEW))
+
+
+def old_block_action(raw, desc, sb, read_failed=False):
+    """(free_old, leak_old, old block) that a commit over this old header carries."""
+    if read_failed or compact_faults(raw, desc.fmt, desc.sb_plane(sb)):
+        return 0, 1, (0, 0)
+    block = model.named_block(raw, desc, sb, POOL_VIEW)
+    return (1, 0, block) if block is not None else (0, 0, (0, 0))
+
+
+class PoolCommits:
+    """Commits of compacted surfaces driven straight into the engine, with their frees and pool log."""
+
+    def __init__(self, seed):
+        self.rng = random.Random(seed + 17)
+        self.mem = Memory()
+        self.initial = {}
+        self.cases = []
+        self.next_page = 0
+        self.carve = {}  # class -> next free offset in its current page, and the end of that page
+        self.ring_next = [0] * 10
+        self.rings = {}  # ring entry beat address -> bytearray of the beat
+        self.used = set()  # SBs committed so far, whose memory the testbench no longer starts from
+        self.cached = []
+        self.allocs = []  # allocations through the signature cache in order: (min class, block or None)
+        self.alloc_blocks = []  # the testbench allocator's blocks: (class, offset, allocation it appears at)
+        self.last_crcs = {}
+        self.desc = {}
+        for surf, code in POOL_SURFACES.items():
+            k = surf - min(POOL_SURFACES)
+            self.desc[surf] = dict(code=code, hdr_page=0x3C + k, sig_page=0x3E + k, base_page=0x3000 + 0x100 * k,
+                                   size_pages=0x10, epoch=(0x52 + 11 * k) & 0xFF)
+            d = self.desc[surf]
+            d["model"] = model.Descriptor(fmt=code, elim=1, base=d["base_page"] << 12, pages=d["size_pages"],
+                                          hdr=d["hdr_page"] << 12, body=0, sig=d["sig_page"] << 12, compact=1)
+
+    def fmt(self, surf):
+        return model.sb_code(POOL_SURFACES[surf])
+
+    def hdr_addr(self, surf, sb):
+        return (self.desc[surf]["hdr_page"] << 12) + 32 * sb
+
+    def sig_addr(self, surf, sb):
+        return (self.desc[surf]["sig_page"] << 12) + 64 * sb
+
+    def packed(self, surf):
+        """Active descriptor word of a compacted surface (tile_elim is 0 there)."""
+        d = self.desc[surf]
+        fields = [(1, 1), (1, 1), (0, 1), (1, 1), (d["code"], 3), (d["base_page"], 28), (d["size_pages"], 16),
+                  (d["hdr_page"], 28), (0, 28), (d["sig_page"], 28), (0, 16), (d["epoch"], 8),
+                  (d["base_page"] + d["size_pages"], 29), (d["base_page"], 28), (0, 28)]
+        value = 0
+        for field, width in fields:
+            value = value << width | (field & ((1 << width) - 1))
+        return value
+
+    # BLOCKS
+    # Blocks are carved page by page and never reused, so every block names one case.
+
+    def take_block(self, block_class):
+        beats = CLASS_BEATS[block_class]
+        offset, end = self.carve.get(block_class, (0, 0))
+        if offset + beats > end:
+            if self.next_page >= POOL_PAGES:
+                raise AssertionError("pool pages used up")
+            offset, end = 128 * self.next_page, 128 * (self.next_page + 1)
+            self.next_page += 1
+        self.carve[block_class] = (offset + beats, end)
+        if block_fault(block_class, offset):
+            raise AssertionError("carved a faulty block")
+        return block_class, offset
+
+    def ring_write(self, block):
+        """Ring entry write of a freed block at its class's next entry: address, beat data and strobe."""
+        block_class, offset = block
+        ring = model.Ring(base=RING_BASE + 0x100 * block_class, size_log=RING_LOG)
+        if self.ring_next[block_class] >= ring.entries:
+            raise AssertionError(f"ring of class {block_class} used up")
+        addr = ring.entry_addr(self.ring_next[block_class])
+        self.ring_next[block_class] += 1
+        lane = addr % BEAT // 4
+        strobe = 0xF << 4 * lane
+        data = offset << 32 * lane
+        return addr, lane, strobe, data
+
+    # OLD IMAGES
+
+    def old_image(self, surf, sb, kind, crcs=None):
+        if (surf, sb) in self.used:
+            raise AssertionError(f"surface {surf} SB {sb}: old image after a commit")
+        code = POOL_SURFACES[surf]
+        d = self.desc[surf]
+        sigs = model.sig_block(crcs or [self.rng.getrandbits(32) for _ in range(16)])
+        lens = [self.rng.randint(2, self.fmt(surf).tile_bytes) for _ in range(16)]
+        if kind in (POOL_OLD_GOOD, POOL_OLD_CHECK):
+            beats = (sum(lens) + BEAT - 1) // BEAT
+            raw = bytearray(compact_header(code, 0, d["epoch"], False, lens, 0, sigs,
+                                           self.take_block(beats_class(beats))))
+            if kind == POOL_OLD_CHECK:
+                raw[31] ^= 0x3C
+        elif kind == POOL_OLD_CLASS:
+            raw = bytearray(compact_header(code, 0, d["epoch"], False, lens, 0, sigs, (12, 0)))
+        elif kind == POOL_OLD_PLAIN:
+            header = model.Header(mode=model.MODE_COMPRESSED, format=code, sig_valid=1, epoch=d["epoch"],
+                                  lens=tuple(lens), digest=model.digest(sigs), body_page=0x300)
+            raw = bytearray(model.build_header(header))
+        elif kind == POOL_OLD_SOLID:
+            raw = bytearray(compact_header(code, 0, d["epoch"], True, (0,) * 16, self.rng.getrandbits(32), sigs))
+        else:
+            raw = bytearray(32)
+        for addr, data in ((self.hdr_addr(surf, sb), bytes(raw)), (self.sig_addr(surf, sb), sigs)):
+            self.mem.write(addr, data)
+            for offset in range(0, len(data), BEAT):
+                self.initial[addr + offset] = bytes(data[offset:offset + BEAT])
+        return bytes(raw)
+
+    # ONE COMMIT
+
+    def commit(self, surf, sb, old=None, solid=False, eliminate=False, merged=False, fail=False, wr_err=WR_NONE,
+               free_err=False, war=0, stall=False):
+        """old: the old image to craft first, else memory as it is. fail: no class can serve the allocation.
+        stall: the pool takes no free request for a long time from this commit on."""
+        code = POOL_SURFACES[surf]
+        fmt = self.fmt(surf)
+        d = self.desc[surf]
+        if old is not None:
+            self.old_image(surf, sb, old)
+        old_raw = self.mem.read(self.hdr_addr(surf, sb), 32)
+        free_old, leak_old, old_block = old_block_action(old_raw, d["model"], sb)
+        crcs = [self.rng.getrandbits(32) for _ in range(16)]
+        sigs = model.sig_block(crcs)
+        if solid:
+            lens, colour, body_beats = (0,) * 16, self.rng.getrandbits(32), 0
+        else:
+            target = self.rng.randint(1, fmt.tile_bytes * 16 // BEAT)
+            lens = [fmt.tile_bytes] * 16
+            while sum(lens) > BEAT * target:
+                t = self.rng.randrange(16)
+                lens[t] = max(1, lens[t] - self.rng.randint(1, fmt.tile_bytes // 2))
+            colour = 0
+            body_beats = (sum(lens) + BEAT - 1) // BEAT
+        body = [self.rng.getrandbits(256) for _ in range(body_beats)]
+        if eliminate or fail or (wr_err == WR_BODY and not body_beats):
+            wr_err = WR_NONE
+        alloc = int(not solid and not eliminate and not fail)
+        new_block = self.take_block(beats_class(body_beats)) if alloc else (0, 0)
+        new_raw = compact_header(code, 0, d["epoch"], solid, lens, colour, sigs, new_block)
+        if (alloc or solid) and compact_faults(new_raw, code):
+            raise AssertionError("new compacted header is faulty")
+        body_addr = model.pool_block_addr(POOL_PAGE, new_block[1])
+
+        # bursts in issue order, and what lands in memory
+        bursts = []
+        if not eliminate and not fail:
+            if body_beats:
+                data = b"".join(beat.to_bytes(32, "little") for beat in body)
+                bursts.append(model.Burst("body", body_addr, data, ok=wr_err != WR_BODY))
+            bursts.append(model.Burst("sig", self.sig_addr(surf, sb), sigs, ok=wr_err != WR_SIG))
+            if wr_err in (WR_NONE, WR_HDR):
+                bursts.append(model.Burst("header", self.hdr_addr(surf, sb), new_raw, ok=wr_err != WR_HDR))
+        for b in bursts:
+            if b.ok:
+                self.mem.write(b.addr, b.data)
+        written = bool(bursts) and wr_err == WR_NONE
+
+        # free request, pool log and ring entry write
+        free = None
+        log = None
+        if fail:
+            log = CAUSE_EMPTY
+        elif not eliminate:
+            if wr_err in (WR_BODY, WR_SIG):
+                free = (FREE_RETURN, new_block) if alloc else None
+            elif wr_err == WR_HDR:
+                free = (FREE_LEAK, None) if alloc or free_old or leak_old else None
+            elif free_old:
+                free = (FREE_OLD, old_block)
+            elif leak_old:
+                free, log = (FREE_LEAK, None), CAUSE_OLD
+        ring = None
+        if free is not None and free[0] != FREE_LEAK:
+            ring = self.ring_write(free[1])
+            if not free_err:
+                addr = ring[0] - ring[0] % BEAT
+                beat = self.rings.setdefault(addr, bytearray(BEAT))
+                beat[ring[0] % BEAT:ring[0] % BEAT + 4] = free[1][1].to_bytes(4, "little")
+
+        sb_bytes = fmt.sb_bytes
+        case = dict(
+            surf=surf, sb=sb, plane=0, partial=0, solid=int(solid), body_beats=body_beats, hdr_rd_err=0,
+            sig_rd_err=0, wr_err=WR_NONE, eliminate=int(eliminate), drop=int(bool(bursts) and not written),
+            war=war, lens=lens, colour=colour, saved=sb_bytes if eliminate else sb_bytes - BEAT * body_beats,
+            sb_bytes=sb_bytes, counted=int(eliminate or written), hdr_addr=self.hdr_addr(surf, sb),
+            sig_addr=self.sig_addr(surf, sb), body_addr=body_addr, merge_body_addr=0, old_hdr=old_raw, crcs=crcs,
+            new_hdr=new_raw, body=body, direct=1, commit_partial=0, cut=0, changed=0 if eliminate else 0xFFFF,
+            tile_offset=[0] * 16, packed_offset=[0] * 16, buf_beats=body_beats, kept=0,
+            errors=sum(not b.ok for b in bursts), bursts=bursts, merged=int(merged),
+            pool=dict(alloc_fail=int(fail), alloc=alloc, new_block=new_block, free_old=free_old, leak_old=leak_old,
+                      old_block=old_block, free=free, log=log, ring=ring, free_err=int(free_err),
+                      stall=int(stall)))
+        self.cases.append(case)
+        self.used.add((surf, sb))
+        return case
+
+    def cached_commit(self, surf, sb, old=None, crcs=None, solid=False, partial=False, hdr_rd_err=0,
+                      sig_rd_err=0, wr_err=WR_NONE, war=0, serve="min", free_err=False):
+        """A compacted commit through the signature cache. serve: the allocator's answer, from the body's
+        class ("min"), from the next larger class because that one is empty ("larger"), or none ("fail")."""
+        code = POOL_SURFACES[surf]
+        fmt = self.fmt(surf)
+        d = self.desc[surf]
+        if old is not None:
+            self.old_image(surf, sb, old, crcs if old in (POOL_OLD_GOOD, POOL_OLD_SOLID) else None)
+        if crcs is None:
+            crcs = [self.rng.getrandbits(32) for _ in range(16)]
+        if solid:
+            lens, colour, body_beats = (0,) * 16, self.rng.getrandbits(8 * fmt.bpp), 0
+        else:
+            lens = [self.rng.randint(2, fmt.tile_bytes) for _ in range(16)]
+            colour = 0
+            body_beats = (sum(lens) + BEAT - 1) // BEAT
+        body = [self.rng.getrandbits(256) for _ in range(body_beats)]
+
+        old_raw = self.mem.read(self.hdr_addr(surf, sb), 32)
+        old_sig = self.mem.read(self.sig_addr(surf, sb), 64)
+        old = model.parse_header(old_raw)
+        faulty = bool(compact_faults(old_raw, code))
+        read_failed = hdr_rd_err >= 2
+        eliminate = (not partial and not read_failed and not sig_rd_err and not faulty and old.sig_valid
+                     and old.reserved & 1 and old.body_page == POOL_PAGE and old.format == code
+                     and old.plane == 0 and old.epoch == d["epoch"] and crc_words(old_sig) == crcs
+                     and model.digest(old_sig) == old.digest)
+
+        # allocation at the decision, from the testbench allocator
+        alloc = fail = 0
+        new_block = (0, 0)
+        if not eliminate and not solid:
+            min_class = beats_class(body_beats)
+            if serve == "fail":
+                fail = 1
+                self.allocs.append((min_class, None))
+            else:
+                block_class = min(min_class + (serve == "larger"), 9)
+                new_block = self.take_block(block_class)
+                self.alloc_blocks.append((block_class, new_block[1], len(self.allocs)))
+                self.allocs.append((min_class, new_block))
+                alloc = 1
+        if eliminate or fail:
+            wr_err = WR_NONE
+        if wr_err == WR_BODY and not body_beats:
+            wr_err = WR_NONE
+        placed = not eliminate and not fail
+        free_old, leak_old, old_block = old_block_action(old_raw, d["model"], sb, read_failed=read_failed)
+        if not placed:
+            free_old, leak_old, old_block = 0, 0, (0, 0)
+
+        sigs = model.sig_block(crcs)
+        new_raw = compact_header(code, 0, d["epoch"], solid, lens, colour, sigs, new_block)
+        body_addr = model.pool_block_addr(POOL_PAGE, new_block[1])
+        if placed:
+            if body_beats and wr_err != WR_BODY:
+                self.mem.write(body_addr, b"".join(beat.to_bytes(32, "little") for beat in body))
+            if wr_err != WR_SIG:
+                self.mem.write(self.sig_addr(surf, sb), sigs)
+            if wr_err == WR_NONE:
+                self.mem.write(self.hdr_addr(surf, sb), new_raw)
+        written = placed and wr_err == WR_NONE
+
+        free = log = ring = None
+        if fail:
+            log = CAUSE_EMPTY
+        elif placed:
+            if wr_err in (WR_BODY, WR_SIG):
+                free = (FREE_RETURN, new_block) if alloc else None
+            elif wr_err == WR_HDR:
+                free = (FREE_LEAK, None) if alloc or free_old or leak_old else None
+            elif free_old:
+                free = (FREE_OLD, old_block)
+            elif leak_old:
+                free, log = (FREE_LEAK, None), CAUSE_OLD
+        if free is not None and free[0] != FREE_LEAK:
+            ring = self.ring_write(free[1])
+            if not free_err:
+                addr = ring[0] - ring[0] % BEAT
+                beat = self.rings.setdefault(addr, bytearray(BEAT))
+                beat[ring[0] % BEAT:ring[0] % BEAT + 4] = free[1][1].to_bytes(4, "little")
+
+        sb_bytes = fmt.sb_bytes
+        case = dict(
+            surf=surf, sb=sb, plane=0, partial=int(partial), solid=int(solid), body_beats=body_beats,
+            hdr_rd_err=hdr_rd_err, sig_rd_err=sig_rd_err, wr_err=wr_err, eliminate=int(eliminate),
+            drop=int(placed and wr_err != WR_NONE), war=war, lens=lens, colour=colour,
+            saved=sb_bytes if eliminate else sb_bytes - BEAT * body_beats, sb_bytes=sb_bytes,
+            counted=int(eliminate or written), hdr_addr=self.hdr_addr(surf, sb), sig_addr=self.sig_addr(surf, sb),
+            body_addr=body_addr, merge_body_addr=0, old_hdr=old_raw, crcs=crcs, new_hdr=new_raw, body=body,
+            merged=0,
+            pool=dict(alloc_fail=fail, alloc=alloc, new_block=new_block, free_old=free_old, leak_old=leak_old,
+                      old_block=old_block, free=free, log=log, ring=ring, free_err=int(free_err), stall=0))
+        self.cached.append(case)
+        self.used.add((surf, sb))
+        self.last_crcs[(surf, sb)] = crcs
+        return case
+
+    def build_cached(self, random_count):
+        rgba8, r8 = 13, 14
+        crcs = [self.rng.getrandbits(32) for _ in range(16)]
+        # new data over a good compacted header; the same data as a good header's signatures is eliminated,
+        # new data is written, and the same data again is eliminated against the header just written
+        self.cached_commit(rgba8, 32, old=POOL_OLD_GOOD)
+        self.cached_commit(rgba8, 33, old=POOL_OLD_GOOD, crcs=crcs)
+        self.cached_commit(rgba8, 33)
+        self.cached_commit(rgba8, 33, crcs=self.last_crcs[(rgba8, 33)])
+        # solid over a block, then a body over the solid header
+        self.cached_commit(rgba8, 34, old=POOL_OLD_GOOD, solid=True)
+        self.cached_commit(rgba8, 34)
+        # a merged buffer, an empty body class served from the next one, and no class at all
+        self.cached_commit(rgba8, 35, old=POOL_OLD_GOOD, partial=True)
+        self.cached_commit(rgba8, 36, old=POOL_OLD_SOLID, serve="larger")
+        self.cached_commit(rgba8, 37, old=POOL_OLD_GOOD, serve="fail")
+        self.cached_commit(rgba8, 37)
+        # write errors
+        self.cached_commit(rgba8, 38, old=POOL_OLD_GOOD, wr_err=WR_BODY)
+        self.cached_commit(rgba8, 39, old=POOL_OLD_GOOD, wr_err=WR_SIG)
+        self.cached_commit(rgba8, 40, old=POOL_OLD_GOOD, wr_err=WR_HDR)
+        self.cached_commit(rgba8, 40)
+        # faulty old headers and an old header that could not be read
+        self.cached_commit(rgba8, 41, old=POOL_OLD_CHECK)
+        self.cached_commit(rgba8, 42, old=POOL_OLD_CLASS)
+        self.cached_commit(rgba8, 43, old=POOL_OLD_PLAIN)
+        self.cached_commit(rgba8, 44, old=POOL_OLD_GOOD, hdr_rd_err=2)
+        self.cached_commit(rgba8, 45, old=POOL_OLD_GOOD, hdr_rd_err=1, crcs=crcs)
+        # a reader holds the first write, and a ring entry write gets SLVERR
+        self.cached_commit(rgba8, 46, old=POOL_OLD_GOOD, war=30, free_err=True)
+        # a header error with no block
+        self.cached_commit(rgba8, 47, old=POOL_OLD_ZERO, solid=True, wr_err=WR_HDR)
+        # random mix
+        for _ in range(random_count):
+            surf = self.rng.choice((rgba8, r8))
+            sb = self.rng.randrange(48, 56)
+            key = (surf, sb)
+            old = None if key in self.used else self.rng.choice([POOL_OLD_GOOD, POOL_OLD_SOLID, POOL_OLD_ZERO])
+            again = key in self.last_crcs and self.rng.random() < 0.4
+            self.cached_commit(surf, sb, old=old, crcs=self.last_crcs[key] if again else None,
+                               solid=self.rng.random() < 0.15, partial=self.rng.random() < 0.1,
+                               hdr_rd_err=self.rng.choice([0] * 12 + [1, 2]),
+                               wr_err=self.rng.choice([WR_NONE] * 12 + [WR_BODY, WR_SIG, WR_HDR]),
+                               serve=self.rng.choice(["min"] * 10 + ["larger", "fail"]),
+                               war=self.rng.choice([0] * 8 + [9]), free_err=self.rng.random() < 0.1)
+
+    # CASE LIST
+
+    def build(self):
+        rgba8, r8 = 13, 14
+        # full commit over a good compacted header, then the same SB again, then solid over it
+        self.commit(rgba8, 0, old=POOL_OLD_GOOD)
+        self.commit(rgba8, 0)
+        self.commit(rgba8, 0, solid=True)
+        self.commit(rgba8, 0)
+        # over a good solid header and over an all-zero one
+        self.commit(rgba8, 1, old=POOL_OLD_SOLID)
+        self.commit(rgba8, 2, old=POOL_OLD_ZERO)
+        # eliminated, merged, and an allocation that no class could serve
+        self.commit(rgba8, 3, old=POOL_OLD_GOOD, eliminate=True)
+        self.commit(rgba8, 3, merged=True)
+        self.commit(rgba8, 4, old=POOL_OLD_GOOD, fail=True)
+        self.commit(rgba8, 4)
+        # write errors: body and signatures return the new block, the header counts one leak
+        self.commit(rgba8, 5, old=POOL_OLD_GOOD, wr_err=WR_BODY)
+        self.commit(rgba8, 5, wr_err=WR_SIG)
+        self.commit(rgba8, 5, solid=True, wr_err=WR_SIG)
+        self.commit(rgba8, 5, wr_err=WR_HDR)
+        self.commit(rgba8, 5)
+        # faulty old headers leak their block once the new header lands
+        self.commit(rgba8, 6, old=POOL_OLD_CHECK)
+        self.commit(rgba8, 7, old=POOL_OLD_CLASS, solid=True)
+        self.commit(rgba8, 8, old=POOL_OLD_PLAIN)
+        self.commit(rgba8, 9, old=POOL_OLD_CHECK, wr_err=WR_HDR)
+        # a header error of a commit with no block at all counts no leak
+        self.commit(rgba8, 12, old=POOL_OLD_SOLID, solid=True, wr_err=WR_HDR)
+        # a ring entry write that gets SLVERR, and a commit held by a reader
+        self.commit(rgba8, 10, old=POOL_OLD_GOOD, free_err=True)
+        self.commit(rgba8, 11, old=POOL_OLD_GOOD, war=30)
+        # back-to-back commits of one class, then a random mix over both surfaces
+        # while the pool stalls, so the engine's free queue fills and holds compacted commits back
+        for sb in range(16, 26):
+            self.commit(r8, sb, old=POOL_OLD_GOOD, stall=sb == 16)
+        for _ in range(40):
+            surf = self.rng.choice((rgba8, r8))
+            sb = self.rng.randrange(26, 32)
+            roll = self.rng.random()
+            old = self.rng.choice([POOL_OLD_GOOD, POOL_OLD_GOOD, POOL_OLD_CHECK, POOL_OLD_SOLID, POOL_OLD_ZERO])
+            self.commit(surf, sb, old=None if (surf, sb) in self.used else old,
+                        solid=roll < 0.15, eliminate=0.15 <= roll < 0.22, fail=0.22 <= roll < 0.27,
+                        wr_err=self.rng.choice([WR_NONE] * 12 + [WR_BODY, WR_SIG, WR_HDR]),
+                        free_err=self.rng.random() < 0.1, war=self.rng.choice([0] * 8 + [7]))
+
+    def final(self):
+        image = {a: self.mem.read(a, BEAT) for a in self.mem.beats}
+        image.update({a: bytes(v) for a, v in self.rings.items()})
+        return image
+
+
 class Generator:
     def __init__(self, seed):
         self.rng = random.Random(seed)
@@ -385,6 +824,7 @@ class Generator:
         self.cases = []
         self.last_crcs = {}
         self.tiles = TileCommits(seed)
+        self.pool = PoolCommits(seed)
 
     # MEMORY PRELOAD
 
@@ -621,7 +1061,13 @@ class Generator:
         # THREE-REGION COMMITS
         # Driven into the engine by the testbench, after the cases above have drained.
         self.tiles.build()
-        self.cases += self.tiles.cached + self.tiles.cases
+
+        # COMPACTED COMMITS
+        # Through the signature cache with the testbench's block allocator, then driven into the engine
+        # with their frees and pool log.
+        self.pool.build()
+        self.pool.build_cached(random_count // 2)
+        self.cases += self.tiles.cached + self.pool.cached + self.tiles.cases + self.pool.cases
 
     # FILES
 
@@ -643,7 +1089,9 @@ class Generator:
         direct = []
         bursts = []
         beats = []
+        pool = []
         for c in self.cases:
+            pool.append(self.pool_word(c))
             poison_err = int(c["wr_err"] == WR_POISON)
             wr_err = WR_NONE if poison_err else c["wr_err"]
             word = (c["surf"] | c["sb"] << 4 | c["partial"] << 24 | c["solid"] << 25 | c["body_beats"] << 26
@@ -676,6 +1124,7 @@ class Generator:
         lines("exp_hdr.hex", [le(c["new_hdr"]) for c in self.cases], 64)
         lines("body.hex", body, 64)
         lines("direct.hex", direct, 128)
+        lines("pool.hex", pool, 64)
         lines("bursts.hex", bursts, 16)
         lines("beats.hex", beats, 72)
         lines("desc.hex", [d.packed() for d in self.desc] + [self.tile_desc(s) for s in range(len(self.desc), 16)], 64)
@@ -683,21 +1132,55 @@ class Generator:
         # memory images, with the three-region surfaces from the model's own memory
         initial = dict(self.initial)
         initial.update(self.tiles.initial)
+        initial.update(self.pool.initial)
         final = {a: self.mem.read(a, BEAT) for a in set(self.mem.beats) | set(self.initial)}
         final.update({a: self.tiles.fbc.dram.read(a, BEAT) for a in set(self.tiles.fbc.dram.beats)
                       | set(self.tiles.initial)})
+        final.update(self.pool.final())
         lines("init_addr.hex", [a // BEAT for a in sorted(initial)], 8)
         lines("init_data.hex", [le(initial[a]) for a in sorted(initial)], 64)
         lines("final_addr.hex", [a // BEAT for a in sorted(final)], 8)
         lines("final_data.hex", [le(final[a]) for a in sorted(final)], 64)
-        lines("count.hex", [len(self.cases), len(initial), len(final), len(bursts), len(beats)], 8)
+        lines("count.hex", [len(self.cases), len(initial), len(final), len(bursts), len(beats),
+                            len(self.pool.alloc_blocks), len(self.pool.allocs)], 8)
+
+        # the testbench allocator's blocks, each visible from the allocation it was put in for, and the
+        # allocations that the signature cache must ask for in order, with the answer expected
+        lines("alloc_blocks.hex", [block_word(c, o) | k << 32 for c, o, k in self.pool.alloc_blocks] or [0], 16)
+        lines("allocs.hex", [m | (b is not None) << 4 | (block_word(*b) if b else 0) << 8
+                             for m, b in self.pool.allocs] or [0], 16)
+        lines("pool_cfg.hex", [POOL_PAGE, POOL_PAGES], 8)
 
         # counters of the three-region surfaces from the model
         kept = [self.tiles.fbc.tile_elim_count(s) for s in range(16)]
         lines("tiles_kept.hex", kept, 8)
 
+    @staticmethod
+    def pool_word(c):
+        """Pool fields of a compacted case: request flags and blocks, the free request, the pool log and the
+        ring entry write that the testbench issues for the free."""
+        p = c.get("pool")
+        if p is None:
+            return 0
+        free = p["free"]
+        ring = p["ring"]
+        word = (1 | p["alloc_fail"] << 1 | p["alloc"] << 2 | p["free_old"] << 3 | p["leak_old"] << 4
+                | c["merged"] << 5 | block_word(*p["new_block"]) << 6 | block_word(*p["old_block"]) << 38)
+        if free is not None:
+            word |= 1 << 70 | free[0] << 71 | (block_word(*free[1]) if free[1] else 0) << 73
+        if p["log"] is not None:
+            word |= 1 << 105 | p["log"] << 106
+        if ring is not None:
+            addr, lane, strobe, data = ring
+            word |= 1 << 108 | addr << 109 | p["free_err"] << 149 | strobe << 150 | (data >> 32 * lane) << 182
+            word |= lane << 214
+        word |= p["stall"] << 217
+        return word
+
     def tile_desc(self, surf):
-        """Descriptor of a three-region surface in the layout of the active descriptor, or zero."""
+        """Descriptor of a three-region or compacted surface in the layout of the active descriptor, or zero."""
+        if surf in POOL_SURFACES:
+            return self.pool.packed(surf)
         if surf not in TILE_SURFACES:
             return 0
         d = self.tiles.desc[surf]

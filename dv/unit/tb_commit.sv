@@ -17,6 +17,9 @@ module tb_commit;
   localparam int Latency = 60;
   localparam int QueueDepth = 64;
   localparam int Timeout = 400000;
+  localparam int MaxAllocs = 256;
+  localparam logic [MST_ID_W-1:0] FreeWriteId = 6'h18;
+  localparam int FreeStall = 3000;  // cycles without a free request taken, from a stall case on
 
   // case states
   localparam int CaseIdle = 0;
@@ -47,6 +50,11 @@ module tb_commit;
 
   // DUT NETS
   skf_desc_t [NUM_SURF-1:0] desc;
+  skf_pool_cfg_t pool_cfg;
+  skf_alloc_req_t alloc_req;
+  logic alloc_valid;
+  logic alloc_ready;
+  skf_alloc_rsp_t alloc_rsp;
   logic rd_err;
   logic sig_cache_idle;
   skf_ab_event_t prefetch_start;
@@ -101,6 +109,16 @@ module tb_commit;
   logic count_valid;
   logic wr_err;
   logic engine_idle;
+  skf_free_req_t free_req;
+  logic free_req_valid;
+  logic free_req_ready;
+  skf_free_write_t free_wr;
+  logic free_wr_valid;
+  logic free_wr_ready;
+  logic [1:0] free_b_resp;
+  logic free_b_valid;
+  skf_pool_log_t pool_log;
+  logic pool_log_valid;
 
   skf_sig_cache #(
       .Cfg(Cfg)
@@ -108,6 +126,7 @@ module tb_commit;
       .clk_i                 (clk),
       .rst_ni                (rst_n),
       .desc_i                (desc),
+      .pool_cfg_i            (pool_cfg),
       .rd_err_o              (rd_err),
       .idle_o                (sig_cache_idle),
       .prefetch_start_i      (prefetch_start),
@@ -126,6 +145,10 @@ module tb_commit;
       .merge_req_o           (merge_req),
       .merge_req_valid_o     (merge_req_valid),
       .merge_req_ready_i     (merge_req_ready),
+      .alloc_o               (alloc_req),
+      .alloc_valid_o         (alloc_valid),
+      .alloc_ready_i         (alloc_ready),
+      .alloc_rsp_i           (alloc_rsp),
       .commit_req_o          (cache_commit_req),
       .commit_req_valid_o    (cache_commit_req_valid),
       .commit_req_ready_i    (cache_commit_req_ready)
@@ -170,6 +193,16 @@ module tb_commit;
       .count_o           (count),
       .count_valid_o     (count_valid),
       .wr_err_o          (wr_err),
+      .free_o            (free_req),
+      .free_valid_o      (free_req_valid),
+      .free_ready_i      (free_req_ready),
+      .free_wr_i         (free_wr),
+      .free_wr_valid_i   (free_wr_valid),
+      .free_wr_ready_o   (free_wr_ready),
+      .free_b_resp_o     (free_b_resp),
+      .free_b_valid_o    (free_b_valid),
+      .pool_log_o        (pool_log),
+      .pool_log_valid_o  (pool_log_valid),
       .idle_o            (engine_idle)
   );
 
@@ -182,8 +215,14 @@ module tb_commit;
   logic [255:0] exp_hdr_mem[MaxCases];
   logic [255:0] body_mem[MaxCases*MaxBodyBeats];
   logic [255:0] desc_mem[NUM_SURF];
-  logic [31:0] count_mem[5];
+  logic [31:0] count_mem[7];
   logic [511:0] direct_mem[MaxCases];
+  logic [255:0] pool_mem[MaxCases];
+  logic [63:0] alloc_block_mem[MaxAllocs];
+  logic [63:0] alloc_mem[MaxAllocs];
+  logic [31:0] pool_cfg_mem[2];
+  int num_alloc_blocks;
+  int num_allocs;
   logic [63:0] burst_mem[MaxBursts];
   logic [287:0] beat_mem[MaxBeats];
   logic [31:0] kept_mem[NUM_SURF];
@@ -220,6 +259,11 @@ module tb_commit;
 
   function automatic logic case_hdr_rd_twice(int index);
     return ctrl_mem[index][39];
+  endfunction
+
+  // a compacted surface never writes a poisoned header
+  function automatic logic case_poison(int index);
+    return case_hdr_rd_twice(index) && !pool_mem[index][0];
   endfunction
 
   function automatic int case_hdr_rd_fails(int index);
@@ -334,6 +378,87 @@ module tb_commit;
     return direct_mem[index][427:252];
   endfunction
 
+  // compacted cases
+  function automatic logic case_compact(int index);
+    return pool_mem[index][0];
+  endfunction
+
+  function automatic logic case_alloc_fail(int index);
+    return pool_mem[index][1];
+  endfunction
+
+  function automatic logic case_alloc(int index);
+    return pool_mem[index][2];
+  endfunction
+
+  function automatic logic case_free_old(int index);
+    return pool_mem[index][3];
+  endfunction
+
+  function automatic logic case_leak_old(int index);
+    return pool_mem[index][4];
+  endfunction
+
+  function automatic logic case_merged(int index);
+    return case_partial(index) || pool_mem[index][5];
+  endfunction
+
+  function automatic skf_block_t case_new_block(int index);
+    return pool_mem[index][37:6];
+  endfunction
+
+  function automatic skf_block_t case_old_block(int index);
+    return pool_mem[index][69:38];
+  endfunction
+
+  function automatic logic case_frees(int index);
+    return pool_mem[index][70];
+  endfunction
+
+  function automatic skf_free_kind_e case_free_kind(int index);
+    return skf_free_kind_e'(pool_mem[index][72:71]);
+  endfunction
+
+  function automatic skf_block_t case_free_block(int index);
+    return pool_mem[index][104:73];
+  endfunction
+
+  function automatic logic case_logs(int index);
+    return pool_mem[index][105];
+  endfunction
+
+  function automatic skf_pool_cause_e case_log_cause(int index);
+    return skf_pool_cause_e'(pool_mem[index][107:106]);
+  endfunction
+
+  function automatic logic case_ring_write(int index);
+    return pool_mem[index][108];
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] case_ring_addr(int index);
+    return pool_mem[index][148:109];
+  endfunction
+
+  function automatic logic case_ring_err(int index);
+    return pool_mem[index][149];
+  endfunction
+
+  function automatic logic [STRB_W-1:0] case_ring_strobe(int index);
+    return pool_mem[index][181:150];
+  endfunction
+
+  function automatic logic [31:0] case_ring_word(int index);
+    return pool_mem[index][213:182];
+  endfunction
+
+  function automatic int case_ring_lane(int index);
+    return int'(pool_mem[index][216:214]);
+  endfunction
+
+  function automatic logic case_stall(int index);
+    return pool_mem[index][217];
+  endfunction
+
   function automatic logic burst_ok(int burst);
     return burst_mem[burst][0];
   endfunction
@@ -396,6 +521,16 @@ module tb_commit;
   longint kept_total[NUM_SURF];
   logic cut_request = 1'b0;  // a direct case asks for a reset after its last burst
   int resets = 0;
+  int retire_cycle[MaxCases];  // cycle of the header update, -1 before
+  logic free_seen[MaxCases];
+  logic log_seen[MaxCases];
+  logic ring_b_seen[MaxCases];
+  int frees_taken = 0;
+  int logs_taken = 0;
+  int ring_writes = 0;
+  int ring_bs = 0;
+  int free_stalls = 0;
+  int max_free_wait = 0;  // retired cases whose free request is not yet taken
 
   function automatic logic key_busy(int index);
     for (int other = 0; other < index; other++) begin
@@ -525,12 +660,19 @@ module tb_commit;
   // AW, W and B
   // Writes of a direct case are told apart by entry and checked against its expected bursts in
   // order. Those of the other cases are told apart by address.
-  int   write_case [QueueDepth];  // direct case of the burst, -1 for the others
-  int   write_burst[QueueDepth];  // its index in the burst list
-  int   write_beat [QueueDepth];  // its first beat in the beat list
-  logic write_drop [QueueDepth];  // issued after the reset point of a cut case
-  int   resp_case  [QueueDepth];
-  int   resp_burst [QueueDepth];
+  int write_case[QueueDepth];  // direct case of the burst, -1 for the others
+  int write_burst[QueueDepth];  // its index in the burst list
+  int write_beat[QueueDepth];  // its first beat in the beat list
+  logic write_drop[QueueDepth];  // issued after the reset point of a cut case
+  int resp_case[QueueDepth];
+  int resp_burst[QueueDepth];
+  int write_free[QueueDepth];  // case of a ring entry write, -1 for the others
+  int resp_free[QueueDepth];
+
+  // ring entry writes handed to the engine, in order
+  int ring_case[QueueDepth];
+  int ring_head = 0;
+  int ring_tail = 0;
 
   function automatic int direct_case_of(logic [MST_ID_W-1:0] id);
     int index;
@@ -559,7 +701,7 @@ module tb_commit;
       w_ready  <= ($urandom_range(0, 9) < 7);
 
       // first write of a commit held by a reader
-      if (aw_valid) begin
+      if (aw_valid && aw.id != FreeWriteId) begin
         index = direct_case_of(aw.id);
         if (index < 0) index = case_at(aw.addr, WrBody);
         if (index < 0) index = case_at(aw.addr, WrSig);
@@ -577,8 +719,29 @@ module tb_commit;
         write_poison[write_tail%QueueDepth] = 1'b0;
         write_case[write_tail%QueueDepth] = -1;
         write_drop[write_tail%QueueDepth] = 1'b0;
-        index = direct_case_of(aw.id);
-        if (index >= 0) begin
+        write_free[write_tail%QueueDepth] = -1;
+        index = (aw.id == FreeWriteId) ? -1 : direct_case_of(aw.id);
+        if (aw.id == FreeWriteId) begin
+          // ring entry write: one beat at the 32-byte line of the entry, after the commit retired
+          if (ring_head == ring_tail) fail("ring entry write that the pool did not issue");
+          index = ring_case[ring_head%QueueDepth];
+          ring_head++;
+          if (aw.addr != (case_ring_addr(index) & ~ADDR_W'(BEAT_BYTES - 1)) || aw.len != 8'd0)
+            fail($sformatf(
+                 "case %0d ring entry write AW %h len %0d, expected %h and one beat",
+                 index,
+                 aw.addr,
+                 aw.len,
+                 case_ring_addr(
+                     index
+                 )
+                 ));
+          if (retire_cycle[index] < 0 || (case_free_kind(index) == FREE_OLD && !hdr_ok_seen[index]))
+            fail($sformatf("case %0d ring entry write before its commit ended", index));
+          write_free[write_tail%QueueDepth] = index;
+          write_err[write_tail%QueueDepth]  = case_ring_err(index);
+          ring_writes++;
+        end else if (index >= 0) begin
           burst = case_burst_first(index) + bursts_seen[index];
           if (bursts_seen[index] >= case_bursts(index)) begin
             if (!case_cut(index))
@@ -616,7 +779,7 @@ module tb_commit;
           index = case_at(aw.addr, WrHdr);
           if (index >= 0 && state[index] == CaseCommitted) begin
             if (aw.len != 8'd0) fail("header AW length");
-            if (case_hdr_rd_twice(index) && !poison_aw_seen[index]) begin
+            if (case_poison(index) && !poison_aw_seen[index]) begin
               if (sig_ok_seen[index] || body_ok_seen[index])
                 fail($sformatf("case %0d poisoned header after its data", index));
               poison_aw_seen[index] = 1'b1;
@@ -629,7 +792,7 @@ module tb_commit;
           // a poisoned case writes body and signatures only after the poisoned header's OKAY
           index = case_at(aw.addr, WrBody);
           if (index < 0) index = case_at(aw.addr, WrSig);
-          if (index >= 0 && state[index] == CaseCommitted && case_hdr_rd_twice(
+          if (index >= 0 && state[index] == CaseCommitted && case_poison(
                   index
               ) && !poison_ok_seen[index])
             fail($sformatf("case %0d data AW before the poisoned header B", index));
@@ -647,7 +810,22 @@ module tb_commit;
           fail("poisoned header data");
         index = write_case[write_head%QueueDepth];
         mask  = strobe_bits(w.strb);
-        if (index < 0) begin
+        if (write_free[write_head%QueueDepth] >= 0) begin
+          index = write_free[write_head%QueueDepth];
+          expect_beat[255:0] = DATA_W'(case_ring_word(index)) << (32 * case_ring_lane(index));
+          if (w.strb != case_ring_strobe(index) || (w.data & mask) != (expect_beat[255:0] & mask))
+            fail($sformatf(
+                 "case %0d ring entry beat %h strobe %h, expected %h strobe %h",
+                 index,
+                 w.data,
+                 w.strb,
+                 expect_beat[255:0],
+                 case_ring_strobe(
+                     index
+                 )
+                 ));
+          index = -1;
+        end else if (index < 0) begin
           if (w.strb != '1) fail("W strobe not all ones");
         end else if (!write_drop[write_head%QueueDepth]) begin
           expect_beat = beat_mem[write_beat[write_head%QueueDepth]+w_beat];
@@ -684,6 +862,7 @@ module tb_commit;
           resp_poison[resp_tail%QueueDepth] = write_poison[write_head%QueueDepth];
           resp_case[resp_tail%QueueDepth] = index;
           resp_burst[resp_tail%QueueDepth] = write_burst[write_head%QueueDepth];
+          resp_free[resp_tail%QueueDepth] = write_free[write_head%QueueDepth];
           resp_time[resp_tail%QueueDepth] = cycle + Latency + $urandom_range(0, 3);
           resp_tail++;
           write_head++;
@@ -701,7 +880,9 @@ module tb_commit;
         b.resp <= resp_err[resp_head%QueueDepth] ? RESP_SLVERR : RESP_OKAY;
         b_valid <= 1'b1;
         index = resp_case[resp_head%QueueDepth];
-        if (index >= 0) begin
+        if (resp_free[resp_head%QueueDepth] >= 0) begin
+          ring_b_seen[resp_free[resp_head%QueueDepth]] = 1'b1;
+        end else if (index >= 0) begin
           if (!resp_err[resp_head%QueueDepth] && resp_burst[resp_head%QueueDepth] >= 0) begin
             bursts_okay[index]++;
             if (burst_kind(resp_burst[resp_head%QueueDepth]) == KindHdr) hdr_ok_seen[index] = 1'b1;
@@ -716,6 +897,192 @@ module tb_commit;
           else if (index >= 0) hdr_ok_seen[index] = 1'b1;
         end
         resp_head++;
+      end
+    end
+  end
+
+  // POOL MODEL
+  // Free requests are taken with random backpressure and now and then a long stall, which fills the
+  // engine's free queue. A free of a block is answered with that case's ring entry write.
+  function automatic int free_case(skf_free_req_t request);
+    int leak_case;
+    leak_case = -1;
+    for (int index = 0; index < num_cases; index++) begin
+      if (case_compact(
+              index
+          ) && case_frees(
+              index
+          ) && !free_seen[index] && case_free_kind(
+              index
+          ) == request.kind) begin
+        if (request.kind != FREE_LEAK && case_free_block(index) == request.block) return index;
+        // leaks name no block, so the one of the earliest retirement is taken
+        if (request.kind == FREE_LEAK && retire_cycle[index] >= 0 &&
+            (leak_case < 0 || retire_cycle[index] < retire_cycle[leak_case]))
+          leak_case = index;
+      end
+    end
+    return leak_case;
+  endfunction
+
+  int ring_time[QueueDepth];
+  int ring_issue = 0;  // next ring entry write to offer
+
+  always @(posedge clk) begin
+    int index;
+    skf_block_t block;
+    if (!rst_n) begin
+      free_req_ready <= 1'b0;
+      free_wr_valid  <= 1'b0;
+      free_wr        <= '0;
+    end else begin
+      if (free_stalls > 0) begin
+        free_stalls--;
+        free_req_ready <= 1'b0;
+      end else begin
+        if ($urandom_range(0, 499) == 0) free_stalls = $urandom_range(100, 400);
+        free_req_ready <= ($urandom_range(0, 9) < 6);
+      end
+      if (free_req_valid && free_req_ready) begin
+        index = free_case(free_req);
+        if (index < 0)
+          fail($sformatf(
+               "free request kind %0d block %h that no case expects", free_req.kind, free_req.block
+               ));
+        if (retire_cycle[index] < 0 || cycle <= retire_cycle[index])
+          fail($sformatf("case %0d free request before its header update", index));
+        free_seen[index] = 1'b1;
+        frees_taken++;
+        if (case_ring_write(index)) begin
+          ring_case[ring_tail%QueueDepth] = index;
+          ring_time[ring_tail%QueueDepth] = cycle + $urandom_range(1, 20);
+          ring_tail++;
+        end else if (case_free_kind(index) != FREE_LEAK) begin
+          fail($sformatf("case %0d free without its ring entry write", index));
+        end
+      end
+
+      // ring entry writes, offered in order
+      if (free_wr_valid && free_wr_ready) ring_issue++;
+      if (!free_wr_valid || free_wr_ready) begin
+        free_wr_valid <= 1'b0;
+        if (ring_issue < ring_tail && ring_time[ring_issue%QueueDepth] <= cycle) begin
+          index = ring_case[ring_issue%QueueDepth];
+          block = case_free_block(index);
+          free_wr.addr   <= case_ring_addr(index);
+          free_wr.offset <= block.offset;
+          free_wr_valid  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    int waiting;
+    waiting = 0;
+    for (int index = 0; index < num_cases; index++) begin
+      if (case_compact(index) && case_frees(index) && retire_cycle[index] >= 0 && !free_seen[index])
+        waiting++;
+    end
+    if (waiting > max_free_wait) max_free_wait = waiting;
+  end
+
+  // responses of ring entry writes go to the pool side in order, never to the commit entries
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (free_b_valid != (b_valid && b.id == FreeWriteId)) fail("ring entry write B misrouted");
+      if (free_b_valid) begin
+        if (free_b_resp != b.resp) fail("ring entry write response");
+        ring_bs++;
+      end
+    end
+  end
+
+  // pool log
+  always @(posedge clk) begin
+    int   index;
+    logic landed;
+    if (rst_n && pool_log_valid) begin
+      index = -1;
+      for (int other = num_cases - 1; other >= 0; other--) begin
+        if (case_compact(
+                other
+            ) && case_logs(
+                other
+            ) && !log_seen[other] && case_key(
+                other
+            ) == pool_log.key && state[other] >= CaseCommitted)
+          index = other;
+      end
+      if (index < 0)
+        fail($sformatf("pool log of surface %0d SB %0d", pool_log.key.surf, pool_log.key.sb));
+      if (pool_log.cause != case_log_cause(index))
+        fail($sformatf("case %0d pool log cause", index));
+      // a leak is logged with the header update of its retirement, or later
+      landed = hdr_ok_seen[index] && (retire_cycle[index] >= 0 || (hdr_update_valid &&
+                                                                  hdr_update.key == pool_log.key));
+      if (pool_log.cause == POOL_CAUSE_OLD && !landed)
+        fail($sformatf("case %0d leak logged before its header landed", index));
+      log_seen[index] = 1'b1;
+      logs_taken++;
+    end
+  end
+
+  // BLOCK ALLOCATOR
+  // Allocation k takes the first unused block of the smallest class from the minimum up that holds
+  // one visible at k, and fails when no class does. Blocks are laid out so that the order of the
+  // answers is known ahead, as long as the signature cache allocates in case order.
+  int allocs_done = 0;
+  logic block_used[MaxAllocs];
+
+  function automatic int alloc_pick(skf_class_t min_class);
+    logic [63:0] entry;
+    int pick;
+    int pick_class;
+    pick = -1;
+    pick_class = NUM_CLASSES;
+    for (int block = num_alloc_blocks - 1; block >= 0; block--) begin
+      entry = alloc_block_mem[block];
+      if (!block_used[block] && entry[31:28] >= min_class && entry[63:32] <= allocs_done &&
+          entry[31:28] <= pick_class) begin
+        pick = block;
+        pick_class = entry[31:28];
+      end
+    end
+    return pick;
+  endfunction
+
+  // The answer is valid in the cycle of ready, so it is formed at the falling edge.
+  int alloc_answer;
+
+  always @(negedge clk) begin
+    alloc_answer = alloc_pick(alloc_req.min_class);
+    if (alloc_answer >= 0) alloc_rsp <= {1'b1, alloc_block_mem[alloc_answer][31:0]};
+    else alloc_rsp <= '0;
+  end
+
+  always @(posedge clk) begin
+    int block;
+    int expect_class;
+    if (!rst_n) begin
+      alloc_ready <= 1'b0;
+    end else begin
+      alloc_ready <= ($urandom_range(0, 9) < 6);
+      if (alloc_valid && alloc_ready) begin
+        if (allocs_done >= num_allocs) fail("more allocations than the compacted cases need");
+        expect_class = int'(alloc_mem[allocs_done][3:0]);
+        if (int'(alloc_req.min_class) != expect_class)
+          fail($sformatf(
+               "allocation %0d for class %0d, expected %0d",
+               allocs_done,
+               int'(alloc_req.min_class),
+               expect_class
+               ));
+        block = alloc_pick(alloc_req.min_class);
+        if ((block >= 0) != alloc_mem[allocs_done][4] || alloc_rsp.ok != (block >= 0))
+          fail($sformatf("allocation %0d answered %0d", allocs_done, block));
+        if (block >= 0) block_used[block] = 1'b1;
+        allocs_done++;
       end
     end
   end
@@ -857,7 +1224,7 @@ module tb_commit;
     direct_req.ab <= AB_IDX_W'(ab);
     direct_req.key <= case_key(index);
     direct_req.eliminate <= case_eliminate(index);
-    direct_req.merged <= 1'b0;
+    direct_req.merged <= case_merged(index);
     direct_req.poison <= 1'b0;
     direct_req.partial <= case_tile_partial(index);
     direct_req.changed <= case_changed(index);
@@ -871,6 +1238,13 @@ module tb_commit;
     direct_req.sb_bytes <= (SB_OFS_W + 1)'(case_sb_bytes(index));
     direct_req.hdr <= exp_hdr_mem[index];
     direct_req.sig <= crc_mem[index];
+    direct_req.compact <= case_compact(index);
+    direct_req.alloc_fail <= case_alloc_fail(index);
+    direct_req.alloc <= case_alloc(index);
+    direct_req.new_block <= case_new_block(index);
+    direct_req.free_old <= case_free_old(index);
+    direct_req.leak_old <= case_leak_old(index);
+    direct_req.old_block <= case_old_block(index);
     direct_req_valid <= 1'b1;
     do @(posedge clk); while (!commit_req_ready);
     direct_req_valid <= 1'b0;
@@ -1033,7 +1407,23 @@ module tb_commit;
                  index
              )
              ));
-      if (commit_req.merged != case_partial(index)) fail("commit merged flag");
+      if (commit_req.merged != case_merged(index)) fail("commit merged flag");
+      if (commit_req.compact != case_compact(
+              index
+          ) || commit_req.alloc_fail != case_alloc_fail(
+              index
+          ) || commit_req.free_old != case_free_old(
+              index
+          ) || commit_req.leak_old != case_leak_old(
+              index
+          ) || commit_req.alloc != case_alloc(
+              index
+          ))
+        fail($sformatf("case %0d pool flags of the commit", index));
+      if (commit_req.alloc && commit_req.new_block != case_new_block(index))
+        fail($sformatf("case %0d new block %h", index, commit_req.new_block));
+      if (commit_req.free_old && commit_req.old_block != case_old_block(index))
+        fail($sformatf("case %0d old block %h", index, commit_req.old_block));
       if (!commit_req.eliminate) begin
         if (commit_req.hdr != exp_hdr_mem[index])
           fail($sformatf(
@@ -1043,10 +1433,12 @@ module tb_commit;
         if (commit_req.body_addr != case_body_addr(index)) fail("commit body address");
         if (int'(commit_req.body_beats) != case_body_beats(index)) fail("commit body beats");
         if (commit_req.sig != crc_mem[index]) fail("commit signatures");
-        if (commit_req.poison != case_hdr_rd_twice(index)) fail("commit poison flag");
+        if (commit_req.poison != case_poison(index)) fail("commit poison flag");
       end
       if (int'(commit_req.sb_bytes) != case_sb_bytes(index)) fail("commit SB size");
-      committed_elim[index] = commit_req.eliminate;
+      // neither an eliminated SB nor one that got no block takes an entry
+      committed_elim[index] = commit_req.eliminate || commit_req.alloc_fail;
+      if (case_stall(index)) free_stalls = FreeStall;
       state[index] = CaseCommitted;
     end
 
@@ -1078,6 +1470,7 @@ module tb_commit;
           if (index < 0 || state[index] != CaseCommitted) fail("retirement of an idle entry");
           if (ce_valid[entry]) fail("entry still valid at retirement");
           if (hdr_update.key != case_key(index)) fail("header update key");
+          retire_cycle[index] = cycle;
           if (hdr_update.drop != case_drop(index)) fail($sformatf("case %0d drop flag", index));
           if (!hdr_update.drop) begin
             if (hdr_update.hdr != exp_hdr_mem[index]) fail("header update contents");
@@ -1093,8 +1486,7 @@ module tb_commit;
                      index
                  )
                  ));
-          if (case_hdr_rd_twice(index) && !poison_aw_seen[index])
-            fail("poisoned header never written");
+          if (case_poison(index) && !poison_aw_seen[index]) fail("poisoned header never written");
           // a failed poisoned header hands back its unread buffer just after the retirement
           entry_case[entry] = -1;
           if (ab_owner[case_ab[index]] != index) begin
@@ -1135,6 +1527,10 @@ module tb_commit;
     int num_beats;
     int partial_count;
     int cut_count;
+    int compact_count;
+    int exp_frees;
+    int exp_logs;
+    int exp_rings;
     logic [ADDR_W-1:0] addr;
 
     if (!$value$plusargs("vec=%s", vec_dir)) vec_dir = ".";
@@ -1158,6 +1554,20 @@ module tb_commit;
     $readmemh({vec_dir, "/body.hex"}, body_mem, 0, num_cases * MaxBodyBeats - 1);
     $readmemh({vec_dir, "/desc.hex"}, desc_mem);
     $readmemh({vec_dir, "/direct.hex"}, direct_mem, 0, num_cases - 1);
+    $readmemh({vec_dir, "/pool.hex"}, pool_mem, 0, num_cases - 1);
+    num_alloc_blocks = int'(count_mem[5]);
+    num_allocs = int'(count_mem[6]);
+    if ($isunknown(count_mem[6]) || num_alloc_blocks > MaxAllocs || num_allocs > MaxAllocs)
+      fail("allocator counts missing or too large");
+    $readmemh({vec_dir, "/alloc_blocks.hex"}, alloc_block_mem, 0,
+                (num_alloc_blocks > 0) ? num_alloc_blocks - 1 : 0);
+    $readmemh({vec_dir, "/allocs.hex"}, alloc_mem, 0, (num_allocs > 0) ? num_allocs - 1 : 0);
+    $readmemh({vec_dir, "/pool_cfg.hex"}, pool_cfg_mem);
+    if ($isunknown(pool_cfg_mem[1])) fail("pool settings missing");
+    pool_cfg = '0;
+    pool_cfg.base_page = PAGE_W'(pool_cfg_mem[0]);
+    pool_cfg.pages = POOL_PAGES_W'(pool_cfg_mem[1]);
+    for (int block = 0; block < MaxAllocs; block++) block_used[block] = 1'b0;
     if (num_bursts > 0) begin
       $readmemh({vec_dir, "/bursts.hex"}, burst_mem, 0, num_bursts - 1);
       $readmemh({vec_dir, "/beats.hex"}, beat_mem, 0, num_beats - 1);
@@ -1205,6 +1615,10 @@ module tb_commit;
       bursts_seen[index] = 0;
       bursts_okay[index] = 0;
       beats_next[index] = 0;
+      retire_cycle[index] = -1;
+      free_seen[index] = 1'b0;
+      log_seen[index] = 1'b0;
+      ring_b_seen[index] = 1'b0;
     end
     for (int ab = 0; ab < NumAb; ab++) begin
       ab_owner[ab] = -1;
@@ -1223,10 +1637,20 @@ module tb_commit;
         fail($sformatf("timeout with %0d of %0d cases done", done_count, num_cases));
       end
     end
+    // the pool takes its last frees, and their ring entry writes are answered
+    free_stalls = 0;
     repeat (Latency * 2) @(posedge clk);
+    for (int wait_cycle = 0; wait_cycle < 4000; wait_cycle++) begin
+      if (engine_idle && sig_cache_idle && ring_head == ring_tail && ring_bs == ring_writes) break;
+      @(posedge clk);
+    end
 
     // final checks
-    if (!sig_cache_idle || !engine_idle) fail("units not idle at the end");
+    if (!sig_cache_idle || !engine_idle)
+      fail(
+          $sformatf(
+          "units not idle at the end (signature cache %0d, engine %0d)", sig_cache_idle, engine_idle
+          ));
     if (ce_valid != '0) fail("commit entries left");
     for (int line = 0; line < num_final; line++) begin
       if (mem[final_addr_mem[line]] != final_data_mem[line]) begin
@@ -1282,9 +1706,45 @@ module tb_commit;
     end
     if (held_count < 2) fail("fewer than two commits held by a reader");
     if (max_live < 3) fail("never more than two commits in flight");
+
+    // frees, ring entry writes and pool log of the compacted cases
+    compact_count = 0;
+    exp_frees = 0;
+    exp_logs = 0;
+    exp_rings = 0;
+    for (int index = 0; index < num_cases; index++) begin
+      if (!case_compact(index)) continue;
+      compact_count++;
+      if (case_frees(index)) exp_frees++;
+      if (case_logs(index)) exp_logs++;
+      if (case_ring_write(index)) exp_rings++;
+      if (case_frees(index) != free_seen[index])
+        fail($sformatf(
+             "case %0d free request %0d, expected %0d", index, free_seen[index], case_frees(index)
+             ));
+      if (case_logs(index) != log_seen[index]) fail($sformatf("case %0d pool log missing", index));
+      if (case_ring_write(index) != ring_b_seen[index])
+        fail($sformatf("case %0d ring entry write not answered", index));
+    end
+    if (max_free_wait < NumCommit) fail("the free queue never filled");
+    if (allocs_done != num_allocs)
+      fail($sformatf("%0d allocations, expected %0d", allocs_done, num_allocs));
+    if (frees_taken != exp_frees || logs_taken != exp_logs || ring_writes != exp_rings ||
+        ring_bs != exp_rings || ring_head != ring_tail)
+      fail($sformatf(
+           "%0d frees, %0d logs, %0d ring entry writes and %0d responses, expected %0d, %0d and %0d",
+           frees_taken,
+           logs_taken,
+           ring_writes,
+           ring_bs,
+           exp_frees,
+           exp_logs,
+           exp_rings
+           ));
     $display(
-        "PASS tb_commit (%0d cases, %0d partial, %0d reset, %0d held, up to %0d entries live, %0d cycles)",
-        num_cases, partial_count, resets, held_count, max_live, cycle);
+        "PASS tb_commit (%0d cases, %0d partial, %0d compacted, %0d reset, %0d held, up to %0d entries live, %0d allocations, %0d frees, up to %0d waiting, %0d ring entry writes, %0d pool logs, %0d cycles)",
+        num_cases, partial_count, compact_count, resets, held_count, max_live, allocs_done,
+        frees_taken, max_free_wait, ring_writes, logs_taken, cycle);
     $finish;
   end
 
