@@ -1044,4 +1044,51 @@ package skf_pkg;
     return {id_class, index};
   endfunction
 
+  // BODY RUN SPANS
+  localparam int unsigned RUN_IDX_W = $clog2(NUM_TILES);
+
+  typedef struct packed {
+    logic more;  // a later run follows
+    logic [SB_OFS_W:0] start;  // first packed byte
+    logic [SB_OFS_W:0] stop;  // first byte of the next run, or the body end
+  } skf_run_span_t;
+
+  typedef skf_run_span_t [NUM_TILES-1:0] skf_run_spans_t;
+
+  // Packed byte range of each run of a body, from the tile ends, the tiles that open a run and the
+  // run index of each tile
+  function automatic skf_run_spans_t run_spans(logic [NUM_TILES-1:0][SB_OFS_W:0] tile_end,
+                                               logic [NUM_TILES-1:0] run_start,
+                                               logic [NUM_TILES-1:0][RUN_IDX_W-1:0] rank);
+    logic [NUM_TILES-1:0][SB_OFS_W:0] tile_start;
+    logic [NUM_TILES:0][SB_OFS_W:0] first;
+    logic [NUM_TILES:0] exists;
+    skf_run_spans_t spans;
+    tile_start[0] = '0;
+    for (int unsigned tile = 1; tile < NUM_TILES; tile++) begin
+      tile_start[tile] = tile_end[tile-1];
+    end
+
+    // run k opens at the tile of rank k that starts a run
+    first  = '0;
+    exists = '0;
+    for (int unsigned run = 0; run < NUM_TILES; run++) begin
+      for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+        if (run_start[tile] && (rank[tile] == RUN_IDX_W'(run))) begin
+          first[run]  = first[run] | tile_start[tile];
+          exists[run] = 1'b1;
+        end
+      end
+    end
+
+    for (int unsigned run = 0; run < NUM_TILES; run++) begin
+      skf_run_span_t span;
+      span.more = exists[run+1];
+      span.start = first[run];
+      span.stop = exists[run+1] ? first[run+1] : tile_end[NUM_TILES-1];
+      spans[run] = span;
+    end
+    return spans;
+  endfunction
+
 endpackage
