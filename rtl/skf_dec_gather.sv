@@ -20,7 +20,7 @@ module skf_dec_gather #(
 
   import skf_pkg::*;
 
-  localparam int unsigned RankW = $clog2(NUM_TILES);
+  localparam int unsigned RankW = RUN_IDX_W;
 
   // Run k of a job covers packed bytes [start, end). Its fetched beats are floor(start/32) to
   // ceil(end/32) - 1, and the first beat of the next run is its last one when end is not aligned.
@@ -67,32 +67,18 @@ module skf_dec_gather #(
   plan_t plan;
 
   always_comb begin
-    logic [NUM_TILES-1:0][OffsetW-1:0] start;
-    logic [NUM_TILES:0][OffsetW-1:0] run_first;
-    logic [NUM_TILES:0] run_exists;
-    logic [OffsetW-1:0] run_end;
-    for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
-      start[tile] = (tile == 0) ? '0 : rank_end_q[tile-1];
-    end
-    run_first  = '0;
-    run_exists = '0;
+    skf_run_spans_t spans;
+    spans = run_spans(rank_end_q, rank_start_q, rank_q);
     for (int unsigned run = 0; run < NUM_TILES; run++) begin
-      for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
-        if (rank_start_q[tile] && (rank_q[tile] == RankW'(run))) begin
-          run_first[run]  = run_first[run] | start[tile];
-          run_exists[run] = 1'b1;
-        end
-      end
-    end
-    for (int unsigned run = 0; run < NUM_TILES; run++) begin
+      skf_run_span_t span;
       run_t entry;
-      run_end = run_exists[run+1] ? run_first[run+1] : rank_end_q[NUM_TILES-1];
-      entry.first_byte = BEAT_SHIFT'(run_first[run]);
-      entry.last_beat = BEAT_W'(run_end[OffsetW-1:BEAT_SHIFT]) -
-          BEAT_W'(run_end[BEAT_SHIFT-1:0] == '0);
-      entry.end_byte = run_end[BEAT_SHIFT-1:0];
-      entry.shared = run_exists[run+1] && (run_end[BEAT_SHIFT-1:0] != '0);
-      entry.last = !run_exists[run+1];
+      span = spans[run];
+      entry.first_byte = BEAT_SHIFT'(span.start);
+      entry.last_beat = BEAT_W'(span.stop[OffsetW-1:BEAT_SHIFT]) -
+          BEAT_W'(span.stop[BEAT_SHIFT-1:0] == '0);
+      entry.end_byte = span.stop[BEAT_SHIFT-1:0];
+      entry.shared = span.more && (span.stop[BEAT_SHIFT-1:0] != '0);
+      entry.last = !span.more;
       plan[run] = entry;
     end
   end

@@ -51,7 +51,7 @@ module skf_hdr_cache #(
   localparam int unsigned WorkW = 10;
   localparam int unsigned PrefixW = LEN_W + 2;
   localparam int unsigned OffsetW = SB_OFS_W + 1;
-  localparam int unsigned RankW = $clog2(NUM_TILES);
+  localparam int unsigned RankW = RUN_IDX_W;
   localparam int unsigned JobQueueDepth = 4;
   localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
   localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
@@ -389,45 +389,25 @@ module skf_hdr_cache #(
        (check3_block_end_q > ((BLOCK_OFS_W + 1)'(pool_cfg_i.pages) << PAGE_UNIT_SHIFT))));
 
   always_comb begin
-    logic [NUM_TILES-1:0][OffsetW-1:0] start;
-    logic [NUM_TILES:0][OffsetW-1:0] run_first;
-    logic [NUM_TILES:0] run_exists;
-    logic [OffsetW-1:0] run_end;
     logic [OffsetW-1:0] total;
     logic [BEATS_W-1:0] shared_beats;
+    skf_run_spans_t spans;
     run_t [NUM_TILES-1:0] runs;
 
     total = check3_end_q[NUM_TILES-1];
-    for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
-      start[tile] = (tile == 0) ? '0 : check3_end_q[tile-1];
-    end
-
-    // run k starts at the tile of rank k that opens a run
-    run_first  = '0;
-    run_exists = '0;
-    for (int unsigned run = 0; run < NUM_TILES; run++) begin
-      for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
-        if (check3_run_start_q[tile] && (check3_rank_q[tile] == RankW'(run))) begin
-          run_first[run]  = run_first[run] | start[tile];
-          run_exists[run] = 1'b1;
-        end
-      end
-    end
-
-    for (int unsigned run = 0; run < NUM_TILES; run++) begin
-      run_t entry;
-      run_end = run_exists[run+1] ? run_first[run+1] : total;
-      entry.first_beat = BEAT_W'(run_first[run] >> BEAT_SHIFT);
-      entry.beats = BEATS_W'(run_end >> BEAT_SHIFT) + BEATS_W'(run_end[BEAT_SHIFT-1:0] != '0) -
-          BEATS_W'(run_first[run] >> BEAT_SHIFT);
-      runs[run] = entry;
-    end
+    spans = run_spans(check3_end_q, check3_run_start_q, check3_rank_q);
 
     // A run boundary inside a beat fetches that beat twice.
     shared_beats = '0;
-    for (int unsigned tile = 1; tile < NUM_TILES; tile++) begin
-      shared_beats += BEATS_W'(check3_run_start_q[tile] &&
-                               ((start[tile] & OffsetW'(BEAT_BYTES - 1)) != '0));
+    for (int unsigned run = 0; run < NUM_TILES; run++) begin
+      skf_run_span_t span;
+      run_t entry;
+      span = spans[run];
+      entry.first_beat = BEAT_W'(span.start >> BEAT_SHIFT);
+      entry.beats = BEATS_W'(span.stop >> BEAT_SHIFT) + BEATS_W'(span.stop[BEAT_SHIFT-1:0] != '0) -
+          BEATS_W'(span.start >> BEAT_SHIFT);
+      runs[run] = entry;
+      shared_beats += BEATS_W'(span.more && (span.stop[BEAT_SHIFT-1:0] != '0));
     end
 
     check3_issue = '0;
