@@ -657,7 +657,7 @@ Rates per format
 The encoder and the decoder move 32 bytes a cycle in every format, but a client sees that rate only where an SB
 is large enough to cover the round trips that each SB makes. Every assembly buffer and every slot holds one SB,
 so N buffers that each stay busy for T cycles per SB of S beats allow at most N * S / T beats a cycle. S is 8 in
-R8, 16 in RG8 and RGB565, 32 in RGBA8 and RGB10A2 and 64 in RGBA16F.
+R8, 16 in RG8, RGB565 and the P010 Y plane, 32 in RGBA8, RGB10A2 and the P010 UV plane and 64 in RGBA16F.
 
 .. list-table::
    :header-rows: 1
@@ -670,20 +670,20 @@ R8, 16 in RG8 and RGB565, 32 in RGBA8 and RGB10A2 and 64 in RGBA16F.
      - limit
    * - R8
      - ``frame_r8``
-     - 39.42%
-     - 42.60%
+     - 37.43%
+     - 42.33%
      - 14
      - assembly buffers, slots
    * - RG8
      - ``frame_rg8``
-     - 76.86%
-     - 79.49%
+     - 73.20%
+     - 79.00%
      - 26
      - assembly buffers, slots
    * - RGB565
      - ``frame_rgb565``
-     - 76.20%
-     - 79.47%
+     - 72.96%
+     - 78.86%
      - 26
      - assembly buffers, slots
    * - RGBA8
@@ -704,10 +704,23 @@ R8, 16 in RG8 and RGB565, 32 in RGBA8 and RGB10A2 and 64 in RGBA16F.
      - 92.04%
      - -1
      - body fetch pacing
+   * - P010, Y plane
+     - ``frame_p010_testsrc2``
+     - 73.86%
+     - 79.18%
+     - 29
+     - assembly buffers, slots
+   * - P010, UV plane
+     - ``frame_p010_testsrc2``
+     - 99.90%
+     - 92.38%
+     - 32
+     - body fetch pacing
 
 The figures come from ``make sim-verilator TEST=write_throughput CASE=case SIM_ARGS=+targets_advisory`` and the
-same command with ``TEST=scan_throughput``, against the DRAM model with 60-cycle latency. First data is the worst
-SB of the scan, counted from its last body beat on the master to its first R beat on the slave.
+same command with ``TEST=scan_throughput``, against the DRAM model with 60-cycle latency. The P010 case reports
+each plane apart. First data is the worst SB of the scan, counted from its last body beat on the master to its
+first R beat on the slave.
 
 Writes. Once fill and encode take less time than the prefetch, an assembly buffer stays busy for about 79 cycles
 per SB whatever the format. The signatures and the old header are requested a few cycles after allocation and
@@ -735,6 +748,26 @@ had just received its body, and the second is solid and has no body. The body of
 into that work and waited 14 cycles. Its AR had been issued with 52 cycles of work queued, below FETCH_LEAD, so
 neither the lead nor a queue held it back. R returned the three SBs back to back, so in AXI order the data could not have
 reached the client earlier, and the wait costs no throughput.
+
+The P010 planes reach their worst first data at the start of each scan, and no SB is delayed by a stall or an
+idle pipeline stage. The eight lookups of the first SBs miss together, so their headers leave the checks in
+consecutive cycles, and the body ARs follow back to back while the queued decode work is within FETCH_LEAD: five
+in the Y plane (0, 16, 32, 48 and 64 cycles of work queued) and three in the UV plane (0, 32 and 64). The bodies
+are short, 9 to 11 beats of 16 in Y and 15 to 17 beats of 32 in UV, and they return back to back about 60 cycles
+later, faster than the decoder turns them into client beats. Each SB ahead in the burst therefore adds its
+client beats less its body beats to the wait, about 6 cycles in Y and 16 in UV. This gives 4, 10, 16, 22 and 29
+cycles for the five Y SBs and -1, 15 and 32 for the three UV SBs. From the first R beat on, the slave returns
+the SBs of the burst back to back, one beat every cycle, so in AXI order no data could have reached the client
+earlier. RGBA8 SBs have the size of the UV ones, but the first testsrc2 bodies take 24 to 27 beats of 32 and
+arrive almost as slowly as they are decoded, so the same burst stays within 4 cycles there.
+
+After the start, UV SBs stay within 9 cycles. Y SBs stay within 22 cycles and most of them take 11. The worst
+of them is the in-order wait described for RG8: its body came back while the decoder still had two SBs to
+decode, because the first of these had waited 31 cycles for a body whose header came late, its lookup having
+waited for a free slot.
+
+We keep the reset value of FETCH_LEAD and change no RTL for these figures, because the burst at the start of a
+scan costs no throughput and the 14-cycle target applies to RGBA8.
 
 Protocol models
 ---------------
