@@ -588,6 +588,15 @@ module skf_hdr_cache #(
     end
   end
 
+  // byte after the run inside its 4 KB page
+  logic [PAGE_SHIFT:0] run_page_end;
+
+  assign run_page_end = {1'b0, body_ar.addr[PAGE_SHIFT-1:0]} +
+      (PAGE_SHIFT + 1)'({run.beats, {BEAT_SHIFT{1'b0}}});
+
+  a_run_in_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run_issue |-> run_page_end <= (PAGE_SHIFT + 1)'(1 << PAGE_SHIFT));
   a_credit_covers_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_issue |-> body_credit_q >= CreditW'(run.beats));
