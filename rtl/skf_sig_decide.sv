@@ -196,7 +196,8 @@ module skf_sig_decide #(
 
   // BLOCK CHECK
   skf_block_t hdr_beat_block;
-  logic hdr_beat_fault;
+  logic hdr_beat_range_fault;  // class above 9, past the pool end or across 4 KB
+  logic hdr_beat_place_fault;  // body page or region
   logic hdr_scan_check_q;  // compressed header of a compacted surface
   logic hdr_scan_fault_q;  // class, pool range, 4 KB crossing, body page or region
   logic [BEATS_W-1:0] hdr_scan_class_beats_q;
@@ -260,7 +261,6 @@ module skf_sig_decide #(
   skf_alloc_rsp_t tally_rsp_q;
   logic tally_alloc_done;
   logic alloc_take;
-  skf_alloc_rsp_t tally_rsp;
 
   // decision stage
   logic [LEN_W:0] head_tile_bytes;
@@ -353,17 +353,15 @@ module skf_sig_decide #(
   // compared with the length sum of the plan and no second adder tree is needed. The slot's body
   // page is the pool base page on a compacted surface.
   assign hdr_beat_block = hdr_block(hdr_beat_i);
-  assign hdr_beat_fault = block_fault(
-      hdr_beat_block, pool_pages_i
-  ) || (hdr_beat_i.body_page != slot_body_page_i[hdr_beat_ab_i]) || (hdr_region(
-      hdr_beat_i
-  ) != '0);
+  assign hdr_beat_range_fault = block_fault(hdr_beat_block, pool_pages_i);
+  assign hdr_beat_place_fault = (hdr_beat_i.body_page != slot_body_page_i[hdr_beat_ab_i]) ||
+      hdr_beat_i.region_hi || hdr_beat_i.half;
   assign hdr_prefix_short = hdr_prefix_q.total > (SumW'(hdr_prefix_class_beats_q) << BEAT_SHIFT);
 
   always_ff @(posedge clk_i) begin
     if (hdr_beat_valid_i) begin
       hdr_scan_check_q <= slot_compact_i[hdr_beat_ab_i] && (hdr_beat_i.mode == MODE_COMP);
-      hdr_scan_fault_q <= hdr_beat_fault;
+      hdr_scan_fault_q <= hdr_beat_range_fault || hdr_beat_place_fault;
       hdr_scan_class_beats_q <= class_beats(hdr_beat_block.block_class);
     end
     if (hdr_scan_valid_q) begin
@@ -500,13 +498,12 @@ module skf_sig_decide #(
 
   // block allocation
   // The request is held from a register until the pool takes it, also while the decision stage
-  // is stalled by the commit handshake. A response that cannot advance at once is kept in the
-  // tally stage, so the decision stage always loads the block from a register or the response.
+  // is stalled by the commit handshake. The response is registered in the tally stage and moves
+  // on a cycle later, so the pool's ready does not reach the stall chain and the issue logic.
   assign alloc_valid_o = tally_valid_q && tally_alloc_q && !tally_granted_q;
   assign alloc_o.min_class = tally_class_q;
   assign alloc_take = alloc_valid_o && alloc_ready_i;
-  assign tally_alloc_done = !tally_alloc_q || tally_granted_q || alloc_ready_i;
-  assign tally_rsp = tally_granted_q ? tally_rsp_q : alloc_rsp_i;
+  assign tally_alloc_done = !tally_alloc_q || tally_granted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -552,8 +549,8 @@ module skf_sig_decide #(
       decision_region_q    <= head_partial ? head_old_region : tally_region_q;
       decision_digest_q    <= tally_digest_q;
       decision_alloc_q     <= tally_alloc_q;
-      decision_alloc_ok_q  <= tally_alloc_q && tally_rsp.ok;
-      decision_block_q     <= (tally_alloc_q && tally_rsp.ok) ? tally_rsp.block : '0;
+      decision_alloc_ok_q  <= tally_alloc_q && tally_rsp_q.ok;
+      decision_block_q     <= (tally_alloc_q && tally_rsp_q.ok) ? tally_rsp_q.block : '0;
     end
   end
 
@@ -734,10 +731,12 @@ module skf_sig_decide #(
   a_tile_elim_effective :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue_valid_i |-> !(slot_tile_elim_i[issue_ab_i] && slot_compact_i[issue_ab_i]));
+
   // The package function truncates a length sum above 4064 bytes, which only a header with
   // lengths beyond every tile size (fault 4) can reach, so those headers are left out.
   logic block_fault_expect;
   logic hdr_beat_lengths_legal;
+  logic commit_block_fits;
 
   always_comb begin
     tile_lens_t lengths;
@@ -752,6 +751,12 @@ module skf_sig_decide #(
       (hdr_beat_i.mode == MODE_COMP) && hdr_block_fault(
       hdr_beat_i, slot_body_page_i[hdr_beat_ab_i], pool_pages_i
   );
+
+  assign commit_block_fits = !block_fault(
+      commit_new_block_o, pool_pages_i
+  ) && (class_beats(
+      commit_new_block_o.block_class
+  ) >= commit_body_beats_o);
 
   a_block_check :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -774,17 +779,12 @@ module skf_sig_decide #(
   a_commit_compact_plain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_valid_o && slot_compact_i[commit_ab_o] |->
-                   !commit_poison_o && !commit_partial_o && (hdr_region(
-      commit_hdr_o
-  ) == '0) && !commit_hdr_o.layout && !(commit_free_old_o && commit_leak_old_o));
+                   !commit_poison_o && !commit_partial_o && !commit_hdr_o.region_hi &&
+                   !commit_hdr_o.half && !commit_hdr_o.layout &&
+                   !(commit_free_old_o && commit_leak_old_o));
   a_commit_block_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_valid_o && commit_alloc_o |->
-                   !block_fault(
-      commit_new_block_o, pool_pages_i
-  ) && (class_beats(
-      commit_new_block_o.block_class
-  ) >= commit_body_beats_o));
+                   commit_valid_o && commit_alloc_o |-> commit_block_fits);
 
   // allocation handshake
   a_alloc_stable :
