@@ -20,6 +20,7 @@ CASE ?= frame_rgba8_testsrc2
 TEST ?= ops
 SEED ?= 1
 SIM_ARGS ?=
+SIM_JOBS ?= 4
 COVERAGE ?= 0
 
 SIM_NO_CASE := apb_regs bfm_selftest
@@ -32,7 +33,7 @@ SIM_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(if $(filter $(TEST),$(SIM_NO_CASE))
 SIM_TARGET_frame_rgba8_testsrc2 := +target_dram_pct=60
 SIM_TARGET_frame_rgba8_smptebars := +target_dram_pct=60
 
-VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --top-module tb_top -j 4 \
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --top-module tb_top -j $(SIM_JOBS) \
   --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1
 ifeq ($(COVERAGE),1)
 VERILATOR_FLAGS += --coverage-line
@@ -58,9 +59,16 @@ $(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/r
 	python3 dv/ref/gen_case.py $* $(@D)
 
 # sim-run SIMULATOR, COMMAND
+# The checkers that pool_check operations listed in pool_checks.txt run after the simulation, on their dumps, and
+# their output goes into sim.log. One that exits nonzero adds a FAIL line.
 define sim-run
 	@rm -rf $(SIM_BUILD)/run/$(1)/$(SIM_NAME) && mkdir -p $(SIM_BUILD)/run/$(1)/$(SIM_NAME)
 	cd $(SIM_BUILD)/run/$(1)/$(SIM_NAME) && $(2) $(SIM_PLUSARGS) > sim.log 2>&1; \
+	if [ -f pool_checks.txt ]; then \
+	  while read -r script check dump; do \
+	    python3 "$$script" "$$check" "$$dump" >> sim.log 2>&1 || echo "FAIL pool check of $$dump" >> sim.log; \
+	  done < pool_checks.txt; \
+	fi; \
 	tail -n 20 sim.log; grep -q "^PASS " sim.log && ! grep -q "^FAIL" sim.log
 endef
 

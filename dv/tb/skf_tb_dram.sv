@@ -79,6 +79,9 @@ module skf_tb_dram
   logic [ADDR_W-1:0] mark_addr[0:MaxMarks-1];
   int unsigned mark_left[0:MaxMarks-1];
   int unsigned rand_rd_errors = 0;
+  logic [IdWidth-1:0] rand_refill_id = '1;  // reads of this ID fail at rand_refill_pct, never marked again
+  int unsigned rand_refill_pct = 0;
+  int unsigned rand_refill_errors = 0;
   int unsigned rand_wr_errors = 0;
   int unsigned rand_poison_errors = 0;
 
@@ -140,6 +143,7 @@ module skf_tb_dram
   logic [ADDR_W-1:0] surf_sig[0:NUM_SURF-1];
   logic [2:0] surf_fmt[0:NUM_SURF-1];
   bit surf_tile_elim[0:NUM_SURF-1];  // three regions of S bytes in a body slot
+  bit surf_compact[0:NUM_SURF-1];  // bodies in pool blocks, no body buffer
 
   int hl_outstanding[0:NUM_SURF*MaxSb-1];
   bit [SIG_BEATS-1:0] hl_sig_done[0:NUM_SURF*MaxSb-1];
@@ -158,6 +162,49 @@ module skf_tb_dram
   longint unsigned hlb_stamp[0:HlbEntries-1];
   logic [STRB_W-1:0] hlb_strb[0:HlbEntries*HlbBeats-1];
   int unsigned hlb_evictions = 0;
+
+  // BODY POOL
+  // The pool and the class rings as the last FRAME applied them. Every pool beat keeps the header slot that
+  // names it, so a commit write into a named block fails at its W beat. The blocks seen in a ring or a header
+  // since the pool was set form the universe that the block invariant counts.
+  localparam int unsigned PoolPagesMax = 512;
+  localparam int unsigned PoolBeatsMax = PoolPagesMax * PageBeats;
+  localparam int unsigned MaxBlocks = 16384;
+  localparam int unsigned MaxHeld = 256;
+
+  bit pool_on;
+  logic [PAGE_W-1:0] pool_page;
+  int unsigned pool_pages;
+  logic [ADDR_W-1:0] ring_base[0:NUM_CLASSES-1];
+  int unsigned ring_log[0:NUM_CLASSES-1];  // 0 while the class is off
+  logic [RING_PTR_W-1:0] ring_head[0:NUM_CLASSES-1];  // live pointers, read by the testbench before a check
+  logic [RING_PTR_W-1:0] ring_tail[0:NUM_CLASSES-1];
+  int pool_owner[0:PoolBeatsMax-1];  // header slot + 1 that names the beat, 0 for none
+  int pool_reads[0:PoolBeatsMax-1];  // reads in flight over the beat, pass-through reads aside
+  bit pool_done[0:PoolBeatsMax-1];  // a commit write of the beat returned OKAY since it was last named
+  int named_first[0:NUM_SURF*MaxSb-1];  // first beat of the block a header names, -1 for none
+  int named_class[0:NUM_SURF*MaxSb-1];
+  int unsigned pool_violations = 0;
+  bit pool_stale = 1'b0;  // surfaces or pool changed since the header slots were last taken from memory
+  int unsigned ring_classes = NUM_CLASSES;  // a variable bound keeps the loops over the rings rolled
+  int unsigned pool_beats_checked = 0;  // commit beats checked against the headers and reads in flight
+
+  // universe of blocks, and the blocks in software's hands
+  int block_first[0:MaxBlocks-1];
+  int block_class_of[0:MaxBlocks-1];
+  int block_places[0:MaxBlocks-1];
+  int block_count;
+  int block_at[0:PoolBeatsMax-1];  // block index + 1 of the block that starts at the beat
+  int block_cover[0:PoolBeatsMax-1];  // block index + 1 of the block over the beat
+  int held_first[0:MaxHeld-1];
+  int held_class[0:MaxHeld-1];
+  int held_count = 0;
+
+  // Kind of buffer of an address; surface, SB, body half or region and beat index go to the cls_ variables.
+  int cls_surf;
+  int cls_sb;
+  int cls_half;
+  int cls_beat;
 
   // READ TABLE
   bit rd_busy[0:MaxReads-1];
@@ -204,10 +251,10 @@ module skf_tb_dram
   longint unsigned ar_open_at = 0;
   longint unsigned aw_open_at = 0;
   bit seeded = 1'b0;
-  bit in_reset = 1'b0;
+  bit wr_in_reset = 1'b0;
+  bit rd_in_reset = 1'b0;
 
   rsp_t rsp_q;
-  rsp_t rsp_n;
 
   assign rsp_o = rsp_q;
 
@@ -228,10 +275,15 @@ module skf_tb_dram
       bp_b  = bp_ar;
     end
     for (int i = 0; i < HashSize; i++) hash_slot[i] = 0;
-    for (int s = 0; s < NUM_SURF; s++) surf_enable[s] = 1'b0;
+    for (int s = 0; s < NUM_SURF; s++) begin
+      surf_enable[s]  = 1'b0;
+      surf_compact[s] = 1'b0;
+    end
+    pool_clear();
     for (int i = 0; i < NUM_SURF * MaxSb; i++) body_last_cycle[i] = -1;
     for (int i = 0; i < MaxMarks; i++) mark_left[i] = 0;
-    clear_channels();
+    clear_writes();
+    clear_reads();
   end
 
   // FAILURES
@@ -300,6 +352,7 @@ module skf_tb_dram
     if (index < 0) return;
     mem[index] = data;
     written[index] = 1'b1;
+    if (!pool_stale && classify(addr) == KindHdr && surf_compact[cls_surf]) pool_name(cls_surf, cls_sb);
   endfunction
 
   function automatic void store(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data,
@@ -354,28 +407,16 @@ module skf_tb_dram
     end
   endfunction
 
-  function automatic longint unsigned count_bursts(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi);
+  // Write beats, or write bursts by their first beat, in [lo, hi) since count_reset
+  function automatic longint unsigned count_range(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi,
+                                                  input bit bursts);
     longint unsigned total;
     logic [ADDR_W-1:0] addr;
     total = 0;
     for (int p = 0; p < page_used; p++) begin
       for (int b = 0; b < PageBeats; b++) begin
         addr = {page_tag[p], PAGE_SHIFT'(b * BEAT_BYTES)};
-        if (addr >= lo && addr < hi) total += burst_count[p*PageBeats+b];
-      end
-    end
-    return total;
-  endfunction
-
-  function automatic longint unsigned count_writes(input logic [ADDR_W-1:0] lo,
-                                                   input logic [ADDR_W-1:0] hi);
-    longint unsigned total;
-    logic [ADDR_W-1:0] addr;
-    total = 0;
-    for (int p = 0; p < page_used; p++) begin
-      for (int b = 0; b < PageBeats; b++) begin
-        addr = {page_tag[p], PAGE_SHIFT'(b * BEAT_BYTES)};
-        if (addr >= lo && addr < hi) total += write_count[p*PageBeats+b];
+        if (addr >= lo && addr < hi) total += bursts ? burst_count[p*PageBeats+b] : write_count[p*PageBeats+b];
       end
     end
     return total;
@@ -462,7 +503,8 @@ module skf_tb_dram
   function automatic void set_surface(input int s, input bit enable, input logic [2:0] format,
                                       input int unsigned pages, input logic [ADDR_W-1:0] hdr,
                                       input logic [ADDR_W-1:0] body, input logic [ADDR_W-1:0] sig,
-                                      input int unsigned plane = 0, input bit tile_elim = 1'b0);
+                                      input int unsigned plane = 0, input bit tile_elim = 1'b0,
+                                      input bit compact = 1'b0);
     skf_sb_fmt_t luma;
     skf_sb_fmt_t chroma;
     int unsigned y_pages;
@@ -473,7 +515,8 @@ module skf_tb_dram
     y_pages = fmt_video(luma.format) && plane < pages ? plane : pages;
     surf_enable[s] = enable;
     surf_fmt[s] = format;
-    surf_tile_elim[s] = tile_elim;
+    surf_tile_elim[s] = tile_elim && !compact;
+    surf_compact[s] = compact;
     surf_shift[s] = sb_shift(luma);
     surf_uv_shift[s] = sb_shift(chroma);
     surf_split[s] = (y_pages << PAGE_SHIFT) >> surf_shift[s];
@@ -484,6 +527,7 @@ module skf_tb_dram
     surf_hdr[s] = hdr;
     surf_body[s] = body;
     surf_sig[s] = sig;
+    pool_stale = 1'b1;
   endfunction
 
   function automatic int unsigned regions_of(input int s);
@@ -493,12 +537,6 @@ module skf_tb_dram
   function automatic int unsigned sb_shift_of(input int s, input int sb);
     return sb >= int'(surf_split[s]) ? surf_uv_shift[s] : surf_shift[s];
   endfunction
-
-  // Kind of buffer of an address; surface, SB, body half or region and beat index go to the cls_ variables.
-  int cls_surf;
-  int cls_sb;
-  int cls_half;
-  int cls_beat;
 
   function automatic bit classify_slot(input logic [ADDR_W-1:0] offset, input int unsigned shift,
                                        input int unsigned regions, input int unsigned slots, input int first);
@@ -532,6 +570,7 @@ module skf_tb_dram
         cls_beat = int'(offset[5]);
         return KindSig;
       end
+      if (surf_compact[s]) continue;
       offset = addr - surf_body[s];
       if (addr >= surf_body[s] && offset < surf_uv_body[s] &&
           classify_slot(offset, surf_shift[s], regions_of(s), surf_split[s], 0)) begin
@@ -614,6 +653,10 @@ module skf_tb_dram
   endfunction
 
   function automatic void hl_header_data(input int entry, input int s, input int sb, input logic [DATA_W-1:0] data);
+    if (surf_compact[s] && !hdr_check_ok(data)) begin
+      hl_violation($sformatf("header of surface %0d SB %0d fails its check code on a compacted surface", s, sb));
+      return;
+    end
     if (hl_allow_poison && !hdr_check_ok(data)) begin
       poisoned_headers++;
       return;
@@ -622,6 +665,327 @@ module skf_tb_dram
       hl_violation($sformatf("header AW of surface %0d SB %0d with body or signature beats unanswered", s, sb));
     end
     hl_check_header(s, sb, data, wr_hl_late[entry][1]);
+  endfunction
+
+  // POOL CHECKS
+  function automatic int class_size(input int block_class);
+    case (block_class)
+      0: return 2;
+      1: return 4;
+      2: return 6;
+      3: return 8;
+      4: return 12;
+      5: return 16;
+      6: return 24;
+      7: return 32;
+      8: return 48;
+      9: return 64;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit block_good(input longint unsigned offset, input int block_class);
+    return block_class <= 9 && (offset % PageBeats) + class_size(block_class) <= PageBeats &&
+        offset + class_size(block_class) <= longint'(pool_pages) * PageBeats;
+  endfunction
+
+  function automatic void pool_violation(input string msg);
+    pool_violations++;
+    if (hl_fatal) fail({"pool: ", msg});
+    else $display("%m: cycle %0d: pool (expected): %s", cycle_i, msg);
+  endfunction
+
+  function automatic void pool_universe_clear();
+    for (int b = 0; b < PoolBeatsMax; b++) begin
+      block_at[b] = 0;
+      block_cover[b] = 0;
+    end
+    block_count = 0;
+  endfunction
+
+  function automatic void pool_clear();
+    pool_on = 1'b0;
+    pool_pages = 0;
+    pool_page = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) ring_log[c] = 0;
+    for (int b = 0; b < PoolBeatsMax; b++) begin
+      pool_owner[b] = 0;
+      pool_done[b] = 1'b0;
+    end
+    for (int i = 0; i < NUM_SURF * MaxSb; i++) named_first[i] = -1;
+    pool_universe_clear();
+  endfunction
+
+  // A new base page gives up every block the model knew.
+  function automatic void set_pool(input logic [PAGE_W-1:0] page, input int unsigned pages);
+    if (pages > PoolPagesMax) begin
+      fail($sformatf("a pool of %0d pages is more than the memory model tracks (%0d)", pages, PoolPagesMax));
+      pages = 0;
+    end
+    if (page != pool_page || pages == 0) pool_universe_clear();
+    pool_on = pages != 0;
+    pool_page = page;
+    pool_pages = pages;
+    pool_stale = 1'b1;
+  endfunction
+
+  function automatic void set_ring(input int block_class, input logic [ADDR_W-1:0] base, input int unsigned size_log);
+    ring_base[block_class] = base;
+    ring_log[block_class] = size_log >= RING_LOG_MIN && size_log <= RING_LOG_MAX ? size_log : 0;
+  endfunction
+
+  function automatic int pool_beat(input logic [ADDR_W-1:0] addr);
+    logic [ADDR_W-1:0] start;
+    start = ADDR_W'(pool_page) << PAGE_SHIFT;
+    if (!pool_on || addr < start || addr - start >= ADDR_W'(pool_pages) << PAGE_SHIFT) return -1;
+    return int'((addr - start) >> BEAT_SHIFT);
+  endfunction
+
+  // Block of a good compacted compressed header of SB sb, as the format specification places its fields:
+  // first beat into found_first and class into found_class.
+  int found_first;
+  int found_class;
+  int found_beats;  // body beats the lengths need
+
+  function automatic bit hdr_names_block(input int s, input int sb, input logic [DATA_W-1:0] data);
+    skf_hdr_t header;
+    int tile;
+    int total;
+    logic [31:0] word;
+    header = data;
+    if (!pool_on || !surf_compact[s] || !hdr_check_ok(data) || header.mode != MODE_COMP || !header.compact ||
+        header.layout || hdr_region_of(data) != 0 || header.format != surf_fmt[s] ||
+        header.plane != (sb >= int'(surf_split[s])) || header.body_page != pool_page) begin
+      return 1'b0;
+    end
+    tile = (1 << sb_shift_of(s, sb)) / NUM_TILES;
+    total = 0;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      if (hdr_len(data, t) == 0 || hdr_len(data, t) > tile) return 1'b0;
+      total += hdr_len(data, t);
+    end
+    word = data[176+:32];
+    found_first = int'(word[27:0]);
+    found_class = int'(word[31:28]);
+    found_beats = (total + BEAT_BYTES - 1) / BEAT_BYTES;
+    return block_good(longint'(found_first), found_class) && class_size(found_class) >= found_beats;
+  endfunction
+
+  // Header slot of SB sb after its header in memory changed.
+  function automatic void pool_name(input int s, input int sb);
+    int slot;
+    int owner;
+    slot = s * MaxSb + sb;
+    if (named_first[slot] >= 0) begin
+      for (int b = named_first[slot]; b < named_first[slot] + class_size(named_class[slot]); b++) begin
+        if (pool_owner[b] == slot + 1) begin
+          pool_owner[b] = 0;
+          pool_done[b]  = 1'b0;
+        end
+      end
+      named_first[slot] = -1;
+    end
+    if (!surf_enable[s] || sb >= int'(surf_count[s]) ||
+        !hdr_names_block(s, sb, peek(surf_hdr[s] + ADDR_W'(32 * sb)))) begin
+      return;
+    end
+    for (int b = found_first; b < found_first + class_size(found_class); b++) begin
+      owner = pool_owner[b] - 1;
+      if (owner >= 0 && owner != slot) begin
+        pool_violation($sformatf("block at offset %h (class %0d) named by the headers of surface %0d SB %0d and surface %0d SB %0d",
+                                 found_first, found_class, owner / MaxSb, owner % MaxSb, s, sb));
+        break;
+      end
+      pool_owner[b] = slot + 1;
+    end
+    named_first[slot] = found_first;
+    named_class[slot] = found_class;
+  endfunction
+
+  // Every header slot taken afresh from memory. Surface and pool changes only mark the slots stale, and the next
+  // write beat or block count takes them here, so that this runs once for a whole FRAME.
+  function automatic void pool_rename();
+    pool_stale = 1'b0;
+    for (int b = 0; b < PoolBeatsMax; b++) pool_owner[b] = 0;
+    for (int i = 0; i < NUM_SURF * MaxSb; i++) named_first[i] = -1;
+    if (!pool_on) return;
+    for (int slot = 0; slot < NUM_SURF * MaxSb; slot++) begin
+      if (surf_enable[slot/MaxSb] && surf_compact[slot/MaxSb] && slot % MaxSb < int'(surf_count[slot/MaxSb])) begin
+        pool_name(slot / MaxSb, slot % MaxSb);
+      end
+    end
+  endfunction
+
+  // A read opened (step 1) or ended (step -1): the count of every pool beat it covers.
+  function automatic void pool_read_count(input int entry, input int step);
+    int beat;
+    if (!pool_on || (IdWidth == MST_ID_W && rd_id[entry][IdWidth-1-:ID_CLASS_W] == ID_PT)) return;
+    for (int i = 0; i <= int'(rd_len[entry]); i++) begin
+      beat = pool_beat(beat_addr(rd_addr[entry], rd_len[entry], rd_size[entry], rd_burst[entry], i));
+      if (beat >= 0 && (i == 0 || beat != pool_beat(beat_addr(rd_addr[entry], rd_len[entry], rd_size[entry],
+                                                                 rd_burst[entry], i - 1)))) begin
+        pool_reads[beat] += step;
+      end
+    end
+  endfunction
+
+  // A commit beat into the pool: its block must be named by no header in memory and read by no read in flight.
+  function automatic void pool_write_check(input logic [IdWidth-1:0] id, input logic [ADDR_W-1:0] addr,
+                                           input logic [STRB_W-1:0] strb);
+    int beat;
+    int owner;
+    if (strb == '0 || (IdWidth == MST_ID_W && id[IdWidth-1-:ID_CLASS_W] == ID_PT)) return;
+    beat = pool_beat(addr);
+    if (beat < 0) return;
+    pool_beats_checked++;
+    owner = pool_owner[beat] - 1;
+    if (owner >= 0) begin
+      pool_violation($sformatf("write at %h (pool beat %h) into a block that the header of surface %0d SB %0d names",
+                               addr, beat, owner / MaxSb, owner % MaxSb));
+    end
+    if (pool_reads[beat] != 0) begin
+      pool_violation($sformatf("write at %h (pool beat %h) while %0d reads of it are in flight", addr, beat,
+                               pool_reads[beat]));
+    end
+    pool_done[beat] = 1'b0;
+  endfunction
+
+  // Header data of a compacted compressed header: a good block whose body beats have all returned OKAY.
+  function automatic void pool_header_check(input int s, input int sb, input logic [DATA_W-1:0] data);
+    if (!hdr_names_block(s, sb, data)) begin
+      hl_violation($sformatf("header of surface %0d SB %0d is compacted but names no good block of the pool", s, sb));
+      return;
+    end
+    for (int b = 0; b < found_beats; b++) begin
+      if (!pool_done[found_first+b]) begin
+        hl_violation($sformatf("header of surface %0d SB %0d written before beat %0d of its block at offset %h", s, sb,
+                               b, found_first));
+        break;
+      end
+    end
+  endfunction
+
+  // BLOCK INVARIANT
+  function automatic void pool_hold_clear();
+    held_count = 0;
+  endfunction
+
+  function automatic void pool_hold(input int first, input int block_class);
+    if (held_count == MaxHeld) begin
+      fail("too many blocks in software's hands");
+      return;
+    end
+    held_first[held_count] = first;
+    held_class[held_count] = block_class;
+    held_count++;
+  endfunction
+
+  function automatic logic [31:0] ring_word(input int block_class, input int index);
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] beat;
+    addr = ring_base[block_class] + ADDR_W'(RING_ENTRY_BYTES * index);
+    beat = peek({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)});
+    return beat[32*addr[4:2]+:32];
+  endfunction
+
+  // Block at a place: joins the universe, or is found in it, and with count set adds one place to it.
+  function automatic int pool_place(input int first, input int block_class, input bit count);
+    int k;
+    k = block_at[first] - 1;
+    if (k >= 0 && block_class_of[k] != block_class) begin
+      $display("%m: block at offset %h is taken as class %0d and as class %0d", first, block_class_of[k], block_class);
+      return 1;
+    end
+    if (k < 0) begin
+      if (block_count == MaxBlocks) begin
+        fail("the pool holds more blocks than the memory model tracks");
+        return 1;
+      end
+      for (int b = first; b < first + class_size(block_class); b++) begin
+        if (block_cover[b] != 0) begin
+          $display("%m: block at offset %h (class %0d) overlaps the block at offset %h (class %0d)", first,
+                   block_class, block_first[block_cover[b]-1], block_class_of[block_cover[b]-1]);
+          return 1;
+        end
+      end
+      k = block_count;
+      block_first[k] = first;
+      block_class_of[k] = block_class;
+      block_places[k] = 0;
+      block_count++;
+      block_at[first] = k + 1;
+      for (int b = first; b < first + class_size(block_class); b++) block_cover[b] = k + 1;
+    end
+    if (count) block_places[k]++;
+    return 0;
+  endfunction
+
+  // Every block of the rings between head and tail (ring_head, ring_tail) and of the good compacted headers
+  // joins the universe; with count set the held blocks are placed too and each block's places are counted.
+  function automatic int pool_gather(input bit count);
+    int errors;
+    int entries;
+    int size;
+    logic [RING_PTR_W:0] span;
+    logic [31:0] word;
+    errors = 0;
+    if (pool_stale) pool_rename();
+    if (!pool_on) return 0;
+    for (int k = 0; k < block_count; k++) block_places[k] = 0;
+    for (int c = 0; c < int'(ring_classes); c++) begin
+      if (ring_log[c] == 0) continue;
+      size = 1 << ring_log[c];
+      span = ((RING_PTR_W + 1)'(ring_tail[c]) - (RING_PTR_W + 1)'(ring_head[c])) & ((RING_PTR_W + 1)'(2 * size) - 1);
+      entries = int'(span);
+      if (entries > size) begin
+        $display("%m: ring %0d holds %0d entries between head %h and tail %h, more than its %0d", c, entries,
+                 ring_head[c], ring_tail[c], size);
+        errors++;
+        continue;
+      end
+      for (int i = 0; i < entries; i++) begin
+        word = ring_word(c, (int'(ring_head[c]) + i) % size);
+        if (block_good(longint'(word[27:0]), c)) errors += pool_place(int'(word[27:0]), c, count);
+      end
+    end
+    for (int i = 0; i < NUM_SURF * MaxSb; i++) begin
+      if (named_first[i] >= 0) errors += pool_place(named_first[i], named_class[i], count);
+    end
+    if (count) begin
+      for (int i = 0; i < held_count; i++) begin
+        if (!block_good(longint'(held_first[i]), held_class[i])) begin
+          $display("%m: block at offset %h of class %0d in software's hands is not a block of the pool", held_first[i],
+                   held_class[i]);
+          errors++;
+        end else begin
+          errors += pool_place(held_first[i], held_class[i], 1'b1);
+        end
+      end
+    end
+    return errors;
+  endfunction
+
+  // After pool_gather(1): every block of the universe is in exactly one ring, header or software's hands, or
+  // counted in POOL_LEAK. Returns the number of errors, each listed.
+  function automatic int pool_count(input longint unsigned leak);
+    int errors;
+    int lost;
+    errors = 0;
+    lost = 0;
+    for (int k = 0; k < block_count; k++) begin
+      if (block_places[k] == 0) lost++;
+      if (block_places[k] > 1) begin
+        $display("%m: block at offset %h (class %0d) is in %0d places", block_first[k], block_class_of[k],
+                 block_places[k]);
+        errors++;
+      end
+    end
+    if (longint'(lost) != leak) begin
+      $display("%m: %0d of %0d blocks are in no ring, header or software's hands, and POOL_LEAK is %0d", lost,
+               block_count, leak);
+      errors++;
+    end
+    return errors;
   endfunction
 
   // LIVE BYTES
@@ -643,7 +1007,7 @@ module skf_tb_dram
   function automatic bit hdr_names_body(input int s, input int sb, input logic [DATA_W-1:0] data);
     int tile;
     int region;
-    if (!hdr_check_ok(data) || data[1:0] != MODE_COMP) return 1'b0;
+    if (!hdr_check_ok(data) || data[1:0] != MODE_COMP || data[238] || surf_compact[s]) return 1'b0;
     if (data[4:2] != surf_fmt[s] || data[7] != (sb >= int'(surf_split[s])) || data[237] != surf_tile_elim[s]) begin
       return 1'b0;
     end
@@ -751,7 +1115,12 @@ module skf_tb_dram
     sb_beats = (1 << sb_shift_of(s, sb)) / BEAT_BYTES;
     partial = 1'b0;
     headers_checked++;
-    if (header.mode == MODE_COMP && data[237] != surf_tile_elim[s]) begin
+    if (data[238] != surf_compact[s]) begin
+      hl_violation($sformatf("header of surface %0d SB %0d with compacted bit %0d on a surface with compact %0d", s,
+                             sb, data[238], surf_compact[s]));
+    end else if (header.mode == MODE_COMP && data[238]) begin
+      pool_header_check(s, sb, data);
+    end else if (header.mode == MODE_COMP && data[237] != surf_tile_elim[s]) begin
       hl_violation($sformatf("header of surface %0d SB %0d with layout bit %0d on a surface with tile_elim %0d", s,
                              sb, data[237], surf_tile_elim[s]));
     end else if (header.mode == MODE_COMP && data[237] && hdr_region_of(data) == 3) begin
@@ -844,12 +1213,17 @@ module skf_tb_dram
 
   // Body and signature beats of a write, opened at AW and closed at B.
   function automatic void hl_track(input int entry, input bit open, input bit okay);
+    logic [ADDR_W-1:0] addr;
     int half;
     int beat;
     int slot;
     int kind;
     for (int i = 0; i <= int'(wr_len[entry]); i++) begin
-      kind = classify(beat_addr(wr_addr[entry], wr_len[entry], wr_size[entry], wr_burst[entry], i));
+      addr = beat_addr(wr_addr[entry], wr_len[entry], wr_size[entry], wr_burst[entry], i);
+      if (!open && okay && pool_beat(addr) >= 0 && wr_id[entry][IdWidth-1-:ID_CLASS_W] != ID_PT) begin
+        pool_done[pool_beat(addr)] = 1'b1;
+      end
+      kind = classify(addr);
       if (kind != KindBody && kind != KindSig) continue;
       half = cls_half;
       beat = cls_beat;
@@ -889,24 +1263,30 @@ module skf_tb_dram
   endfunction
 
   // CHANNEL STATE
-  function automatic void clear_channels();
-    for (int i = 0; i < MaxReads; i++) rd_busy[i] = 1'b0;
+  function automatic void clear_writes();
     for (int i = 0; i < MaxWrites; i++) wr_busy[i] = 1'b0;
     for (int i = 0; i < NumIds; i++) begin
-      rd_fifo_head[i]  = 0;
-      rd_fifo_count[i] = 0;
       wr_fifo_head[i]  = 0;
       wr_fifo_count[i] = 0;
     end
-    rd_used = 0;
     wr_used = 0;
-    r_active = -1;
     b_active = -1;
     w_order_head = 0;
     w_order_count = 0;
-    seq_next = 0;
     trigger_fired = 1'b0;
     hl_clear();
+  endfunction
+
+  function automatic void clear_reads();
+    for (int i = 0; i < MaxReads; i++) rd_busy[i] = 1'b0;
+    for (int i = 0; i < NumIds; i++) begin
+      rd_fifo_head[i]  = 0;
+      rd_fifo_count[i] = 0;
+    end
+    rd_used = 0;
+    r_active = -1;
+    seq_next = 0;
+    for (int b = 0; b < PoolBeatsMax; b++) pool_reads[b] = 0;
   endfunction
 
   // Oldest transaction at the head of its ID whose response is due.
@@ -1020,6 +1400,10 @@ module skf_tb_dram
   endfunction
 
   function automatic bit random_read_error(input logic [IdWidth-1:0] id, input logic [ADDR_W-1:0] addr);
+    if (id == rand_refill_id && chance(rand_refill_pct)) begin
+      rand_refill_errors++;
+      return 1'b1;
+    end
     if (id < rand_rd_id_lo || id > rand_rd_id_hi) return 1'b0;
     for (int i = 0; i < MaxMarks; i++) begin
       if (mark_left[i] != 0 && mark_addr[i] == addr) begin
@@ -1077,30 +1461,43 @@ module skf_tb_dram
   endfunction
 
   // CHANNELS
+  // The write channels and the read channels are two processes, so the simulator compiles them apart. Each keeps
+  // the order of its own channels within a cycle. A read beat and a write beat of the same address in one cycle
+  // are unordered, as AXI leaves them.
+  rsp_t wr_rsp_q;
+  rsp_t wr_rsp_n;
+  rsp_t rd_rsp_q;
+  rsp_t rd_rsp_n;
+
+  always_comb begin
+    rsp_q = wr_rsp_q;
+    rsp_q.ar_ready = rd_rsp_q.ar_ready;
+    rsp_q.r_valid = rd_rsp_q.r_valid;
+    rsp_q.r = rd_rsp_q.r;
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     int entry;
     int id;
     int kind;
     int s;
     int sb;
-    int half;
-    int beat;
     int index;
     logic [ADDR_W-1:0] addr;
-    logic [DATA_W-1:0] noise;
     if (!rst_ni) begin
       // Channel state goes with the block's reset; memory keeps what it has written.
-      if (!in_reset) clear_channels();
-      in_reset = 1'b1;
-      rsp_q <= '0;
+      if (!wr_in_reset) clear_writes();
+      wr_in_reset = 1'b1;
+      wr_rsp_q <= '0;
     end else begin
-      in_reset = 1'b0;
+      wr_in_reset = 1'b0;
+      if (pool_stale) pool_rename();
       if (!seeded) begin
         seed = seed * 7919 + Salt;
         void'($urandom(seed));
         seeded = 1'b1;
       end
-      rsp_n = rsp_q;
+      wr_rsp_n = wr_rsp_q;
 
       // header AW before this edge's responses
       if (req_i.aw_valid && !hdr_aw_checked) begin
@@ -1108,10 +1505,10 @@ module skf_tb_dram
         hl_check_aw(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst);
         hdr_aw_checked = 1'b1;
       end
-      if (req_i.aw_valid && rsp_q.aw_ready) hdr_aw_checked = 1'b0;
+      if (req_i.aw_valid && wr_rsp_q.aw_ready) hdr_aw_checked = 1'b0;
 
       // B
-      if (rsp_q.b_valid && req_i.b_ready) begin
+      if (wr_rsp_q.b_valid && req_i.b_ready) begin
         entry = b_active;
         id = int'(wr_id[entry]);
         hl_track(entry, 1'b0, !wr_error[entry]);
@@ -1133,56 +1530,19 @@ module skf_tb_dram
         wr_busy[entry] = 1'b0;
         wr_used--;
         b_active = -1;
-        rsp_n.b_valid = 1'b0;
+        wr_rsp_n.b_valid = 1'b0;
       end
-      if (!rsp_n.b_valid) begin
+      if (!wr_rsp_n.b_valid) begin
         if (b_active < 0) b_active = pick_write();
         if (b_active >= 0 && !chance(bp_b)) begin
-          rsp_n.b_valid = 1'b1;
-          rsp_n.b.id = wr_id[b_active];
-          rsp_n.b.resp = wr_inject[b_active] ? RESP_SLVERR : wr_error[b_active] ? err_resp : RESP_OKAY;
-        end
-      end
-
-      // R
-      if (rsp_q.r_valid && req_i.r_ready) begin
-        entry = r_active;
-        if (rsp_q.r.last) begin
-          kind = classify(rd_addr[entry]);
-          if (kind == KindBody) body_last_cycle[cls_surf*MaxSb+cls_sb] = longint'(cycle_i);
-          id = int'(rd_id[entry]);
-          rd_fifo_head[id] = (rd_fifo_head[id] + 1) % MaxReads;
-          rd_fifo_count[id]--;
-          rd_busy[entry] = 1'b0;
-          rd_used--;
-          r_active = -1;
-        end else begin
-          rd_beat[entry]++;
-        end
-        rsp_n.r_valid = 1'b0;
-      end
-      if (!rsp_n.r_valid) begin
-        if (r_active < 0) r_active = pick_read();
-        if (r_active >= 0 && !chance(bp_r)) begin
-          entry = r_active;
-          addr = beat_addr(rd_addr[entry], rd_len[entry], rd_size[entry], rd_burst[entry], rd_beat[entry]);
-          rsp_n.r_valid = 1'b1;
-          rsp_n.r.id = rd_id[entry];
-          rsp_n.r.last = rd_beat[entry] == int'(rd_len[entry]);
-          if (error_addr(addr) || rd_inject[entry]) begin
-            // Error beats carry noise, so a design that forwards them is caught.
-            rsp_n.r.resp = rd_inject[entry] ? RESP_SLVERR : err_resp;
-            for (int w = 0; w < DATA_W / 32; w++) noise[32*w+:32] = $urandom();
-            rsp_n.r.data = noise;
-          end else begin
-            rsp_n.r.resp = RESP_OKAY;
-            rsp_n.r.data = peek({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)});
-          end
+          wr_rsp_n.b_valid = 1'b1;
+          wr_rsp_n.b.id = wr_id[b_active];
+          wr_rsp_n.b.resp = wr_inject[b_active] ? RESP_SLVERR : wr_error[b_active] ? err_resp : RESP_OKAY;
         end
       end
 
       // W
-      if (req_i.w_valid && rsp_q.w_ready) begin
+      if (req_i.w_valid && wr_rsp_q.w_ready) begin
         entry = w_order[w_order_head];
         addr = beat_addr(wr_addr[entry], wr_len[entry], wr_size[entry], wr_burst[entry], wr_beat[entry]);
         if ((req_i.w.strb & ~lane_mask(addr, wr_size[entry])) != '0) begin
@@ -1194,6 +1554,7 @@ module skf_tb_dram
                    wr_addr[entry], wr_id[entry], addr, req_i.w.strb, req_i.w.data);
         end
         live_write_check(wr_id[entry], addr, req_i.w.strb);
+        pool_write_check(wr_id[entry], addr, req_i.w.strb);
         kind = classify(addr);
         s = cls_surf;
         sb = cls_sb;
@@ -1209,6 +1570,7 @@ module skf_tb_dram
           store({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, req_i.w.data, req_i.w.strb);
         end
         if (kind == KindHdr) hl_header_data(entry, s, sb, req_i.w.data);
+        if (kind == KindHdr && surf_compact[s]) pool_name(s, sb);
         if (req_i.w.last != (wr_beat[entry] == int'(wr_len[entry]))) begin
           fail($sformatf("WLAST %0d on beat %0d of a %0d-beat burst at %h", req_i.w.last, wr_beat[entry],
                          wr_len[entry] + 1, wr_addr[entry]));
@@ -1224,7 +1586,7 @@ module skf_tb_dram
       end
 
       // AW
-      if (req_i.aw_valid && rsp_q.aw_ready) begin
+      if (req_i.aw_valid && wr_rsp_q.aw_ready) begin
         entry = free_entry(1'b0);
         id = int'(req_i.aw.id);
         check_ax("AW", req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst);
@@ -1260,8 +1622,77 @@ module skf_tb_dram
         hl_track(entry, 1'b1, 1'b1);
       end
 
+      wr_rsp_n.aw_ready = wr_used < MaxWrites && !trigger_fired && !chance(bp_aw) &&
+          cycle_i + 1 >= aw_open_at;
+      if (cut_on && cut_writes == 0) begin
+        // AWREADY rises only for an AW already seen outside the ranges, one handshake at a time.
+        wr_rsp_n.aw_ready = wr_rsp_n.aw_ready && req_i.aw_valid && !(wr_rsp_q.aw_ready) &&
+            !in_cut(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst);
+        if (req_i.aw_valid && in_cut(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst)) begin
+          cut_on = 1'b0;
+          cut_ranges = 0;
+          trigger_fired = 1'b1;
+        end
+      end
+      wr_rsp_n.w_ready = w_order_count > 0 && !chance(bp_w);
+      wr_rsp_q <= wr_rsp_n;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    int entry;
+    int id;
+    int kind;
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] noise;
+    if (!rst_ni) begin
+      if (!rd_in_reset) clear_reads();
+      rd_in_reset = 1'b1;
+      rd_rsp_q <= '0;
+    end else begin
+      rd_in_reset = 1'b0;
+      rd_rsp_n = rd_rsp_q;
+
+      // R
+      if (rd_rsp_q.r_valid && req_i.r_ready) begin
+        entry = r_active;
+        if (rd_rsp_q.r.last) begin
+          kind = classify(rd_addr[entry]);
+          if (kind == KindBody) body_last_cycle[cls_surf*MaxSb+cls_sb] = longint'(cycle_i);
+          id = int'(rd_id[entry]);
+          pool_read_count(entry, -1);
+          rd_fifo_head[id] = (rd_fifo_head[id] + 1) % MaxReads;
+          rd_fifo_count[id]--;
+          rd_busy[entry] = 1'b0;
+          rd_used--;
+          r_active = -1;
+        end else begin
+          rd_beat[entry]++;
+        end
+        rd_rsp_n.r_valid = 1'b0;
+      end
+      if (!rd_rsp_n.r_valid) begin
+        if (r_active < 0) r_active = pick_read();
+        if (r_active >= 0 && !chance(bp_r)) begin
+          entry = r_active;
+          addr = beat_addr(rd_addr[entry], rd_len[entry], rd_size[entry], rd_burst[entry], rd_beat[entry]);
+          rd_rsp_n.r_valid = 1'b1;
+          rd_rsp_n.r.id = rd_id[entry];
+          rd_rsp_n.r.last = rd_beat[entry] == int'(rd_len[entry]);
+          if (error_addr(addr) || rd_inject[entry]) begin
+            // Error beats carry noise, so a design that forwards them is caught.
+            rd_rsp_n.r.resp = rd_inject[entry] ? RESP_SLVERR : err_resp;
+            for (int w = 0; w < DATA_W / 32; w++) noise[32*w+:32] = $urandom();
+            rd_rsp_n.r.data = noise;
+          end else begin
+            rd_rsp_n.r.resp = RESP_OKAY;
+            rd_rsp_n.r.data = peek({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)});
+          end
+        end
+      end
+
       // AR
-      if (req_i.ar_valid && rsp_q.ar_ready) begin
+      if (req_i.ar_valid && rd_rsp_q.ar_ready) begin
         entry = free_entry(1'b1);
         id = int'(req_i.ar.id);
         check_ax("AR", req_i.ar.addr, req_i.ar.len, req_i.ar.size, req_i.ar.burst);
@@ -1284,26 +1715,39 @@ module skf_tb_dram
         end
         rd_fifo[id*MaxReads+(rd_fifo_head[id]+rd_fifo_count[id])%MaxReads] = entry;
         rd_fifo_count[id]++;
+        pool_read_count(entry, 1);
         rd_used++;
         ar_open_at = cycle_i + ar_gap;
       end
 
-      rsp_n.aw_ready = wr_used < MaxWrites && !trigger_fired && !chance(bp_aw) &&
-          cycle_i + 1 >= aw_open_at;
-      if (cut_on && cut_writes == 0) begin
-        // AWREADY rises only for an AW already seen outside the ranges, one handshake at a time.
-        rsp_n.aw_ready = rsp_n.aw_ready && req_i.aw_valid && !(rsp_q.aw_ready) &&
-            !in_cut(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst);
-        if (req_i.aw_valid && in_cut(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst)) begin
-          cut_on = 1'b0;
-          cut_ranges = 0;
-          trigger_fired = 1'b1;
-        end
-      end
-      rsp_n.w_ready = w_order_count > 0 && !chance(bp_w);
-      rsp_n.ar_ready = rd_used < MaxReads && !chance(bp_ar) && cycle_i + 1 >= ar_open_at;
-      rsp_q <= rsp_n;
+      rd_rsp_n.ar_ready = rd_used < MaxReads && !chance(bp_ar) && cycle_i + 1 >= ar_open_at;
+      rd_rsp_q <= rd_rsp_n;
     end
+  end
+
+
+  // REQUESTS OF THE TESTBENCH
+  // The heavier requests of the testbench run in this process, so that each is compiled once rather than into
+  // every process that asks for it. The caller sets the arguments and request, then waits for the request to clear.
+  localparam int RequestNone = 0;
+  localparam int RequestImage = 1;  // check_image(request_path)
+  localparam int RequestGather = 2;  // pool_gather(0)
+  localparam int RequestInvariant = 3;  // pool_gather(1), then pool_count(request_leak)
+
+  int request = RequestNone;
+  string request_path;
+  longint unsigned request_leak;
+  int request_result;
+
+  initial forever begin
+    wait (request != RequestNone);
+    if (request == RequestImage) begin
+      request_result = check_image(request_path);
+    end else begin
+      request_result = pool_gather(request == RequestInvariant);
+      if (request == RequestInvariant) request_result += pool_count(request_leak);
+    end
+    request = RequestNone;
   end
 
   // MASTER MONITOR

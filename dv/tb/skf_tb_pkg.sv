@@ -12,10 +12,23 @@ package skf_tb_pkg;
   localparam logic [11:0] RegQos = 12'h01C;
   localparam logic [11:0] RegWfloor = 12'h020;
   localparam logic [11:0] RegFetchLead = 12'h024;
+  localparam logic [11:0] RegPoolBase = 12'h028;
+  localparam logic [11:0] RegPoolPages = 12'h02C;
+  localparam logic [11:0] RegPoolLeak = 12'h030;
+  localparam logic [11:0] RegPoolLog = 12'h034;
   localparam logic [11:0] RegSurf = 12'h100;
   localparam logic [11:0] RegCount = 12'h400;
+  localparam logic [11:0] RegRing = 12'h600;  // five registers per class, 32 bytes apart
+  localparam logic [11:0] RegRingEnd = 12'h740;
   localparam logic [31:0] IrqFrameDone = 32'h20;
   localparam logic [31:0] IrqErrors = 32'h1F;
+  localparam logic [31:0] IrqPoolEmpty = 32'h40;
+  localparam logic [31:0] IrqPoolErr = 32'h80;
+
+  // Ring registers of a class: base low and high, size, head and tail
+  function automatic logic [11:0] ring_reg(input int block_class, input int index);
+    return RegRing + 12'(32 * block_class + 4 * index);
+  endfunction
 
   // BURST
   typedef struct packed {

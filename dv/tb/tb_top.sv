@@ -120,6 +120,7 @@ module tb_top;
   string run_name = "";
   string current_op = "start";
   int unsigned seed = 1;
+  int unsigned dram_latency = 60;  // latency that dram_latency 0 restores
   bit finished = 1'b0;
   bit dry_run = 1'b0;  // parse the case and load its files, no bus traffic
   int target_misses = 0;
@@ -130,6 +131,7 @@ module tb_top;
   logic [2:0] desc_fmt[0:NUM_SURF-1];
   bit desc_elim[0:NUM_SURF-1];
   bit desc_tile_elim[0:NUM_SURF-1];
+  bit desc_compact[0:NUM_SURF-1];
   logic [ADDR_W-1:0] desc_base[0:NUM_SURF-1];
   int unsigned desc_pages[0:NUM_SURF-1];
   logic [ADDR_W-1:0] desc_hdr[0:NUM_SURF-1];
@@ -256,7 +258,7 @@ module tb_top;
   endtask
 
   task automatic program_desc(input int s);
-    reg_write(RegSurf + 12'(32 * s) + 12'h00, {26'b0, desc_tile_elim[s], desc_elim[s], desc_fmt[s], 1'b1});
+    reg_write(RegSurf + 12'(32 * s) + 12'h00, {25'b0, desc_compact[s], desc_tile_elim[s], desc_elim[s], desc_fmt[s], 1'b1});
     reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'(desc_base[s] >> PAGE_SHIFT));
     reg_write(RegSurf + 12'(32 * s) + 12'h08, desc_pages[s]);
     reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'(desc_hdr[s] >> PAGE_SHIFT));
@@ -288,8 +290,154 @@ module tb_top;
       active_pages[s] = desc_pages[s];
       active_plane[s] = desc_plane[s];
       u_dram.set_surface(s, desc_valid[s], desc_fmt[s], desc_pages[s], desc_hdr[s], desc_body[s], desc_sig[s],
-                         desc_plane[s], desc_tile_elim[s]);
+                         desc_plane[s], desc_tile_elim[s], desc_compact[s]);
     end
+    pool_apply();
+  endtask
+
+  // BODY POOL
+  // Pool and ring registers as written, and which of them the next FRAME applies to the memory model. After each
+  // FRAME the blocks of the rings and headers join the memory model's universe of blocks.
+  logic [31:0] pool_base_shadow = '0;
+  logic [31:0] pool_pages_shadow = '0;
+  logic [31:0] ring_shadow[0:5*NUM_CLASSES-1];
+  bit pool_written = 1'b0;
+  bit ring_written[0:NUM_CLASSES-1];
+
+  function automatic void pool_reset();
+    pool_base_shadow = '0;
+    pool_pages_shadow = '0;
+    pool_written = 1'b0;
+    for (int i = 0; i < 5 * NUM_CLASSES; i++) ring_shadow[i] = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      ring_written[c] = 1'b0;
+      u_dram.set_ring(c, '0, 0);
+    end
+    u_dram.set_pool('0, 0);
+  endfunction
+
+  function automatic void pool_reg_written(input logic [11:0] addr, input logic [31:0] data);
+    if (addr == RegPoolBase || addr == RegPoolPages) begin
+      if (addr == RegPoolBase) pool_base_shadow = data;
+      else pool_pages_shadow = data;
+      pool_written = 1'b1;
+    end else if (addr >= RegRing && addr < RegRingEnd && (addr - RegRing) % 32 < 20) begin
+      ring_shadow[(addr-RegRing)/32*5+(addr-RegRing)%32/4] = data;
+      ring_written[(addr-RegRing)/32] = 1'b1;
+    end
+  endfunction
+
+  // Live RING_HEAD and RING_TAIL into the memory model
+  task automatic pool_pointers();
+    logic [31:0] value;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      reg_read(ring_reg(c, 3), value);
+      u_dram.ring_head[c] = value[RING_PTR_W-1:0];
+      reg_read(ring_reg(c, 4), value);
+      u_dram.ring_tail[c] = value[RING_PTR_W-1:0];
+    end
+  endtask
+
+  task automatic pool_apply();
+    if (pool_written) u_dram.set_pool(pool_base_shadow[PAGE_W-1:0], int'(pool_pages_shadow[POOL_PAGES_W-1:0]));
+    pool_written = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (ring_written[c]) begin
+        u_dram.set_ring(c, {ring_shadow[5*c+1][7:0], ring_shadow[5*c][31:5], 5'b0}, int'(ring_shadow[5*c+2][4:0]));
+      end
+      ring_written[c] = 1'b0;
+    end
+    if (u_dram.pool_on) begin
+      pool_pointers();
+      u_dram.request = u_dram.RequestGather;
+      wait (u_dram.request == u_dram.RequestNone);
+      if (u_dram.request_result != 0) fail("the rings and headers hold overlapping blocks");
+    end
+  endtask
+
+  // Memory and registers that FILE lists are dumped for its checker, which runs on the dump after the simulation
+  // and fails the run when it exits nonzero (see sim.mk). Other lines of FILE are skipped.
+  int pool_checks = 0;
+
+  task automatic pool_check(input string file);
+    int fd;
+    int dump_fd;
+    int list_fd;
+    string line;
+    string kind;
+    string script;
+    string dump;
+    logic [63:0] v[0:1];
+    logic [31:0] value;
+    fd = $fopen({case_dir, "/", file}, "r");
+    if (fd == 0) fail($sformatf("can't open %s/%s", case_dir, file));
+    dump = $sformatf("pool_check_%0d.txt", pool_checks);
+    dump_fd = 0;
+    if (!dry_run) dump_fd = $fopen(dump, "w");
+    if (!dry_run && dump_fd == 0) fail({"can't write ", dump});
+    script = "";
+    while ($fgets(line, fd) != 0) begin
+      kind = "";
+      if (tokens(line) == 0 || $sscanf(line, "%s", kind) != 1) continue;
+      if (kind == "script") begin
+        if (tokens(line) != 2 || $sscanf(line, "%s %s", kind, script) != 2) fail({"bad line in ", file, ": ", line});
+      end else if (kind == "reg") begin
+        if (tokens(line) != 2 || !hex_fields(line, 0) || $sscanf(line, "%s %h", kind, v[0]) != 2 || v[0] > 12'hFFC ||
+            v[0][1:0] != 0) begin
+          fail({"bad line in ", file, ": ", line});
+        end
+        if (!dry_run) begin
+          reg_read(v[0][11:0], value);
+          $fdisplay(dump_fd, "reg %03h %08h", v[0][11:0], value);
+        end
+      end else if (kind == "mem") begin
+        if (tokens(line) != 3 || !hex_fields(line, 0) || $sscanf(line, "%s %h %h", kind, v[0], v[1]) != 3 ||
+            v[0][4:0] != 0 || v[1][4:0] != 0 || v[1] < v[0] || v[1] >> ADDR_W != 0) begin
+          fail({"bad line in ", file, ": ", line});
+        end
+        if (!dry_run) begin
+          for (logic [63:0] addr = v[0]; addr < v[1]; addr += BEAT_BYTES) begin
+            $fdisplay(dump_fd, "mem %010h %064h", addr[ADDR_W-1:0], u_dram.peek(addr[ADDR_W-1:0]));
+          end
+        end
+      end
+    end
+    $fclose(fd);
+    if (script == "") fail({"no script line in ", file});
+    pool_checks++;
+    if (dry_run) return;
+    $fclose(dump_fd);
+    list_fd = $fopen("pool_checks.txt", "a");
+    if (list_fd == 0) fail("can't write pool_checks.txt");
+    $fdisplay(list_fd, "%s %s/%s %s", script, case_dir, file, dump);
+    $fclose(list_fd);
+  endtask
+
+  // Block invariant at a quiet point, with the listed blocks in software's hands
+  task automatic pool_invariant_check(input string held);
+    logic [31:0] leak;
+    int first;
+    int block_class;
+    int offset;
+    int count;
+    u_dram.pool_hold_clear();
+    offset = 0;
+    while (offset < held.len()) begin
+      count = $sscanf(held.substr(offset, held.len() - 1), "%h %h", first, block_class);
+      if (count != 2) fail({"bad block list: ", held});
+      u_dram.pool_hold(first, block_class);
+      for (int k = 0; k < 2; k++) begin
+        while (offset < held.len() && held[offset] == " ") offset++;
+        while (offset < held.len() && held[offset] != " ") offset++;
+      end
+      while (offset < held.len() && held[offset] == " ") offset++;
+    end
+    pool_pointers();
+    reg_read(RegPoolLeak, leak);
+    u_dram.request_leak = longint'(leak);
+    u_dram.request = u_dram.RequestInvariant;
+    wait (u_dram.request == u_dram.RequestNone);
+    if (u_dram.request_result != 0) fail("block invariant broken");
   endtask
 
   // SB size of the active surface that holds an address, 0 outside every surface. The surface goes to
@@ -1094,8 +1242,6 @@ module tb_top;
     end
   endtask
 
-  bit op_done;
-
   // OPERATIONS PLAYER
   // Tokens after the first must be hex numbers, except those flagged as file names.
   function automatic bit hex_fields(input string line, input int unsigned file_mask);
@@ -1202,21 +1348,47 @@ module tb_top;
     join_none
   endtask
 
+  // OPERATION PROCESSES
+  // Each group of operations runs in a process of its own, so the simulator compiles the groups apart and the
+  // build spreads them over its jobs. The player hands one line at a time to the group that owns it and waits
+  // until the group has finished it.
+  localparam int OpNone = 0;
+  localparam int OpControl = 1;
+  localparam int OpReset = 2;
+  localparam int OpTraffic = 3;
+  localparam int OpEither = 4;
+  localparam int OpBurst = 5;
+  localparam int OpMemory = 6;
+  localparam int OpCounter = 7;
+
+  int op_group = OpNone;  // group working on op_line
+  string op_line;
+  string op_name;
+
+  function automatic int group_of(input string op);
+    case (op)
+      "desc", "frame", "frame_start", "frame_wait", "hold_r", "measure_write", "measure_scan", "inval", "idle",
+      "expect_irq", "first_access", "expect_status", "wait", "backpressure", "wreg", "rreg", "apb_err", "dram_latency":
+      return OpControl;
+      "reset", "reset_after_b", "wait_reset", "cut_range", "reset_at_write": return OpReset;
+      "write", "read": return OpTraffic;
+      "read_either", "read_either_err", "pt_read_rates": return OpEither;
+      "aw", "w_rest", "ar", "sync": return OpBurst;
+      "check", "region", "poke", "count_writes", "count_bursts", "count_reset", "measure_bytes",
+      "inject_write_error", "inject_read_error", "inject_write_error_stored", "pool_check", "pool_invariant":
+      return OpMemory;
+      "counters", "watch", "unwatch", "floor", "scan_write": return OpCounter;
+      default: return OpNone;
+    endcase
+  endfunction
+
   task automatic run_ops();
     int fd;
-    int fields;
     int line_number;
     int ops;
-    int errors;
-    int buf_index;
+    int group;
     string line;
     string op;
-    string file;
-    string token;
-    logic [63:0] v[0:8];
-    logic [DATA_W-1:0] data;
-    logic [31:0] status;
-    longint unsigned count;
     fd = $fopen({case_dir, "/ops.txt"}, "r");
     if (fd == 0) fail($sformatf("can't open %s/ops.txt", case_dir));
     line_number = 0;
@@ -1230,276 +1402,19 @@ module tb_top;
       end
       current_op = $sformatf("ops.txt line %0d: %s", line_number, line);
       ops++;
-      counter_qos_op(line, op_done);
-      if (op_done) begin
-        note_progress();
-        continue;
-      end
-      if (!hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
+      group = group_of(op);
+      if (group == OpNone) fail({"unknown operation: ", line});
+      if (group != OpCounter &&
+          !hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
                       (op == "aw" || op == "ar") ? 32'h40 : (op == "read_either" || op == "read_either_err") ? 32'h60 :
-                      op == "pt_read_rates" ? 32'h8 :
+                      op == "pt_read_rates" ? 32'h8 : op == "pool_check" ? 32'h2 :
                       (op == "measure_write" || op == "measure_scan" || op == "measure_bytes") ? 32'h2 : 32'h0)) begin
         fail({"bad number in operation: ", line});
       end
-      if (op == "desc") begin
-        v[8] = 0;
-        fields = tokens(line) == 9 ? $sscanf(line, "%s %h %h %h %h %h %h %h %h", op, v[0], v[1], v[2], v[3], v[4],
-                                             v[5], v[6], v[7]) :
-            tokens(line) == 10 ? $sscanf(line, "%s %h %h %h %h %h %h %h %h %h", op, v[0], v[1], v[2], v[3], v[4],
-                                         v[5], v[6], v[7], v[8]) - 1 : 0;
-        if (fields != 9 || v[0] >= NUM_SURF || v[1] > 7 || v[2] > 3 || v[4] == 0 || v[4] >> SIZE_W != 0 ||
-            v[8] >> SIZE_W != 0) begin
-          fail({"bad operation: ", line});
-        end
-        for (int i = 3; i < 8; i++) begin
-          if (i != 4 && (v[i][PAGE_SHIFT-1:0] != 0 || v[i] >> ADDR_W != 0)) fail({"unaligned address: ", line});
-        end
-        desc_valid[v[0]] = 1'b1;
-        desc_fmt[v[0]] = v[1][2:0];
-        desc_elim[v[0]] = v[2][0];
-        desc_tile_elim[v[0]] = v[2][1];
-        desc_base[v[0]] = v[3][ADDR_W-1:0];
-        desc_pages[v[0]] = v[4];
-        desc_hdr[v[0]] = v[5][ADDR_W-1:0];
-        desc_body[v[0]] = v[6][ADDR_W-1:0];
-        desc_sig[v[0]] = v[7][ADDR_W-1:0];
-        desc_plane[v[0]] = int'(v[8]);
-        if (!dry_run) program_desc(int'(v[0]));
-      end else if (op == "frame") begin
-        if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
-        if (!dry_run) frame();
-      end else if (op == "frame_start") begin
-        if (tokens(line) != 1) fail({"bad operation: ", line});
-        if (frame_open) fail("frame_start while another FRAME is open");
-        frame_open = 1'b1;
-        if (!dry_run) frame_start();
-      end else if (op == "frame_wait") begin
-        if (tokens(line) != 1) fail({"bad operation: ", line});
-        if (!frame_open) fail("frame_wait with no FRAME open");
-        frame_open = 1'b0;
-        if (!dry_run) frame_wait();
-      end else if (op == "hold_r") begin
-        if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
-        if (!dry_run) hold_r(int'(v[0]));
-      end else if (op == "measure_write" || op == "measure_scan") begin
-        if (tokens(line) != 2 || $sscanf(line, "%s %s", op, token) != 2) fail({"bad operation: ", line});
-        if (op == "measure_write") write_label = {"_", token};
-        else scan_label = {"_", token};
-        if (op == "measure_write" && test_name == "write_throughput") measure_writes = 1'b1;
-        if (op == "measure_scan" && test_name == "scan_throughput") measure_scan = 1'b1;
-      end else if (op == "inval") begin
-        if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
-        if (!dry_run) begin
-          reg_write(RegInvalMask, v[0][31:0]);
-          reg_write(RegCtrl, 32'h2);
-          wait_frame_done();
-        end
-      end else if (op == "write") begin
-        if (tokens(line) != 5 || $sscanf(line, "%s %h %h %h %s", op, v[0], v[1], v[2], file) != 5) begin
-          fail({"bad operation: ", line});
-        end
-        if (dry_run) load_hex(file, int'(v[1]) / BEAT_BYTES, 0);
-        else op_write(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]), file);
-      end else if (op == "read") begin
-        if (tokens(line) != 6 || $sscanf(line, "%s %h %h %h %s %h", op, v[0], v[1], v[2], file, v[3]) != 6) begin
-          fail({"bad operation: ", line});
-        end
-        if (dry_run) load_hex(file, int'(v[1]) / BEAT_BYTES, 1);
-        else op_read(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]), file, int'(v[3]));
-      end else if (op == "idle") begin
-        if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
-        if (!dry_run) wait_idle();
-      end else if (op == "check") begin
-        case (tokens(line))
-          2: fields = $sscanf(line, "%s %s", op, file);
-          4: fields = $sscanf(line, "%s %s %h %h", op, file, v[0], v[1]);
-          6: fields = $sscanf(line, "%s %s %h %h %h %h", op, file, v[0], v[1], v[2], v[3]);
-          8: fields = $sscanf(line, "%s %s %h %h %h %h %h %h", op, file, v[0], v[1], v[2], v[3], v[4], v[5]);
-          10: fields = $sscanf(line, "%s %s %h %h %h %h %h %h %h %h", op, file, v[0], v[1], v[2], v[3], v[4], v[5],
-                               v[6], v[7]);
-          default: fields = 0;
-        endcase
-        if (fields != tokens(line)) fail({"bad operation: ", line});
-        u_dram.window_count = (fields - 2) / 2;
-        for (int w = 0; w < u_dram.window_count; w++) begin
-          u_dram.window_lo[w] = v[2*w][ADDR_W-1:0];
-          u_dram.window_hi[w] = v[2*w+1][ADDR_W-1:0];
-        end
-        errors = u_dram.check_image({case_dir, "/", file});
-        u_dram.window_count = 0;
-        if (errors < 0 || u_dram.image_parse_errors != 0 || (errors != 0 && !dry_run)) fail($sformatf("memory image differs from %s in %0d beats", file, errors));
-      end else if (op == "region") begin
-        if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3) fail({"bad operation: ", line});
-        u_dram.add_region(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
-      end else if (op == "poke") begin
-        if (tokens(line) != 3 || $sscanf(line, "%s %h %s", op, v[0], token) != 3 || token.len() != 2 * BEAT_BYTES ||
-            $sscanf(token, "%h", data) != 1 || v[0][4:0] != 0) begin
-          fail({"bad operation: ", line});
-        end
-        if (!dry_run) u_dram.poke(v[0][ADDR_W-1:0], data);
-      end else if (op == "expect_irq") begin
-        if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
-        if (!dry_run) begin
-          reg_read(RegIrqStatus, status);
-          if ((status & v[0][31:0]) != v[0][31:0]) fail($sformatf("IRQ_STATUS %h lacks %h", status, v[0][31:0]));
-          reg_write(RegIrqStatus, v[0][31:0]);
-        end
-      end else if (op == "count_writes") begin
-        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
-        count = u_dram.count_writes(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
-        if (count != v[2] && !dry_run) begin
-          fail($sformatf("%0d write beats into [%h, %h), the model wrote %0d", count, v[0], v[1], v[2]));
-        end
-      end else if (op == "count_bursts") begin
-        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) begin
-          fail({"bad operation: ", line});
-        end
-        count = u_dram.count_bursts(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
-        if (count != v[2] && !dry_run) begin
-          fail($sformatf("%0d write bursts start in [%h, %h), the model issued %0d", count, v[0], v[1], v[2]));
-        end
-      end else if (op == "count_reset") begin
-        if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
-        u_dram.count_reset();
-        count_mark = u_dram.total_write_beats;
-      end else if (op == "measure_bytes") begin
-        if (tokens(line) != 3 || $sscanf(line, "%s %s %h", op, token, v[0]) != 3) fail({"bad operation: ", line});
-        count = (u_dram.total_write_beats - count_mark) * BEAT_BYTES;
-        $display("MEASURE dram_write_bytes_%s %0d (model %0d)", token, count, v[0]);
-        if (count != v[0] && !dry_run) begin
-          fail($sformatf("%0d bytes written since count_reset, the model wrote %0d", count, v[0]));
-        end
-      end else if (op == "first_access") begin
-        if (tokens(line) != 1) fail({"bad operation: ", line});
-        first_access = 1'b1;
-      end else if (op == "reset") begin
-        if (tokens(line) != 1) fail({"bad operation: ", line});
-        if (!dry_run) block_reset(1'b0);
-      end else if (op == "reset_after_b") begin
-        if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3) fail({"bad operation: ", line});
-        if (cut_armed) fail("a reset is already armed");
-        cut_armed = 1'b1;
-        if (!dry_run) u_dram.arm_trigger(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
-      end else if (op == "wait_reset") begin
-        if (tokens(line) != 1) fail({"bad operation: ", line});
-        if (!cut_armed) fail("wait_reset with no reset armed");
-        if (!dry_run) begin
-          cut_waiting = 1'b1;
-          wait (cut_done);
-          cut_waiting = 1'b0;
-          cut_done = 1'b0;
-        end
-        cut_armed = 1'b0;
-      end else if (op == "expect_status") begin
-        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
-        if (!dry_run) begin
-          count = cycle + v[2];
-          do begin
-            reg_read(RegStatus, status);
-            if ((status & v[0][31:0]) != v[1][31:0]) begin
-              fail($sformatf("STATUS %h, expected %h under mask %h", status, v[1][31:0], v[0][31:0]));
-            end
-          end while (cycle < count);
-        end
-      end else if (op == "wait") begin
-        if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
-        if (!dry_run) repeat (int'(v[0])) @(posedge clk);
-      end else if (op == "backpressure") begin
-        if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3 || v[0] > 100 || v[1] > 100) begin
-          fail({"bad operation: ", line});
-        end
-        u_client.set_backpressure(int'(v[0]), int'(v[0]) / 2);
-        u_dram.set_backpressure(int'(v[1]));
-      end else if (op == "inject_write_error") begin
-        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
-        if (!dry_run) u_dram.inject_write_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
-      end else if (op == "read_either" || op == "read_either_err") begin
-        if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %s %s", op, v[0], v[1], v[2], v[3], file, token) != 7 ||
-            v[0][4:0] != 0 || v[1] == 0 || v[1] % v[3] != 0 || v[3] % BEAT_BYTES != 0 || v[2] % BEAT_BYTES != 0) begin
-          fail({"bad operation: ", line});
-        end
-        load_hex(file, int'(v[1]) / BEAT_BYTES, 0);
-        load_hex(token, int'(v[1]) / BEAT_BYTES, 1);
-        if (!dry_run) begin
-          rp_compare = 1'b0;
-          client_read(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]));
-          rp_compare = 1'b1;
-          if (op == "read_either") check_either(int'(v[1]), int'(v[3]));
-          else check_either_err(int'(v[1]), int'(v[3]));
-        end
-      end else if (op == "inject_read_error" || op == "inject_write_error_stored") begin
-        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) begin
-          fail({"bad operation: ", line});
-        end
-        if (!dry_run && op == "inject_read_error") begin
-          u_dram.inject_read_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
-        end else if (!dry_run) begin
-          u_dram.inject_stored_write_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
-        end
-      end else if (op == "cut_range") begin
-        if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3) fail({"bad operation: ", line});
-        if (!dry_run) u_dram.add_cut_range(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
-      end else if (op == "reset_at_write") begin
-        if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
-        if (cut_armed) fail("a reset is already armed");
-        cut_armed = 1'b1;
-        if (!dry_run) u_dram.arm_cut(int'(v[0]));
-      end else if (op == "pt_read_rates") begin
-        if (tokens(line) != 4 || $sscanf(line, "%s %h %h %s", op, v[0], v[1], file) != 4 || v[0][8:0] != 0 ||
-            v[1] == 0 || v[1] % 512 != 0) begin
-          fail({"bad operation: ", line});
-        end
-        load_hex(file, int'(v[1]) / BEAT_BYTES, 1);
-        if (!dry_run) pt_read_rates(v[0][ADDR_W-1:0], int'(v[1]));
-      end else if (op == "aw") begin
-        if (tokens(line) != 8 || $sscanf(line, "%s %h %h %h %h %h %s %h", op, v[0], v[1], v[2], v[3], v[4], file,
-                                          v[5]) != 8 || v[0] >> SLV_ID_W != 0 || v[2] > 255 || v[3] > BEAT_SHIFT ||
-            v[4] > 2 || v[5] > v[2] + 1) begin
-          fail({"bad operation: ", line});
-        end
-        if (held_open) fail("aw while the W beats of another burst are held");
-        load_beats(file, int'(v[2]) + 1);
-        if (!dry_run) begin
-          push_write(SLV_ID_W'(v[0]), v[1][ADDR_W-1:0], v[2][7:0], v[3][2:0], v[4][1:0]);
-          held_last = int'(v[2]);
-          for (int b = 0; b < int'(v[5]); b++) u_client.write_beat(held_data[b], held_strb[b], b == held_last);
-          held_next = int'(v[5]);
-          held_open = held_next <= held_last;
-        end
-      end else if (op == "w_rest") begin
-        if (tokens(line) != 1) fail({"bad operation: ", line});
-        if (!dry_run) begin
-          if (!held_open) fail("w_rest with no beats held");
-          for (int b = held_next; b <= held_last; b++) u_client.write_beat(held_data[b], held_strb[b], b == held_last);
-          held_open = 1'b0;
-        end
-      end else if (op == "ar") begin
-        if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %h %s", op, v[0], v[1], v[2], v[3], v[4], file) != 7 ||
-            v[0] >> SLV_ID_W != 0 || v[2] > 255 || v[3] > BEAT_SHIFT || v[4] > 2) begin
-          fail({"bad operation: ", line});
-        end
-        buf_index = (rp_slot % (BufBeats / 256)) * 256;
-        load_hex_at(file, int'(v[2]) + 1, 1, buf_index);
-        if (!dry_run) begin
-          rp_allow_slverr = 1'b0;
-          read_by_beat = 1'b1;
-          push_read(SLV_ID_W'(v[0]), v[1][ADDR_W-1:0], v[2][7:0], v[3][2:0], v[4][1:0], buf_index);
-          read_by_beat = 1'b0;
-        end
-        rp_slot++;
-      end else if (op == "sync") begin
-        if (tokens(line) != 1) fail({"bad operation: ", line});
-        if (held_open) fail("sync while W beats are held");
-        if (!dry_run) begin
-          rp_allow_slverr = 1'b0;
-          drain_reads();
-          drain_writes();
-          if (rp_mismatches != 0) fail($sformatf("%0d read beats differ from their files", rp_mismatches));
-          rp_mismatches = 0;
-        end
-      end else begin
-        fail({"unknown operation: ", line});
-      end
+      op_line = line;
+      op_name = op;
+      op_group = group;
+      wait (op_group == OpNone);
       note_progress();
     end
     $fclose(fd);
@@ -1509,6 +1424,396 @@ module tb_top;
     if (held_open || rp_count != 0 || wp_count != 0) fail("ops.txt ends with bursts open, sync missing");
     current_op = "end of ops.txt";
   endtask
+
+  task automatic ops_control(input string line, input string op);
+    int fields;
+    string token;
+    logic [63:0] v[0:8];
+    logic [31:0] status;
+    bit slverr;
+    longint unsigned count;
+    if (op == "desc") begin
+      v[8] = 0;
+      fields = tokens(line) == 9 ? $sscanf(line, "%s %h %h %h %h %h %h %h %h", op, v[0], v[1], v[2], v[3], v[4],
+                                           v[5], v[6], v[7]) :
+          tokens(line) == 10 ? $sscanf(line, "%s %h %h %h %h %h %h %h %h %h", op, v[0], v[1], v[2], v[3], v[4],
+                                       v[5], v[6], v[7], v[8]) - 1 : 0;
+      if (fields != 9 || v[0] >= NUM_SURF || v[1] > 7 || v[2] > 7 || v[4] == 0 || v[4] >> SIZE_W != 0 ||
+          v[8] >> SIZE_W != 0) begin
+        fail({"bad operation: ", line});
+      end
+      for (int i = 3; i < 8; i++) begin
+        if (i != 4 && (v[i][PAGE_SHIFT-1:0] != 0 || v[i] >> ADDR_W != 0)) fail({"unaligned address: ", line});
+      end
+      desc_valid[v[0]] = 1'b1;
+      desc_fmt[v[0]] = v[1][2:0];
+      desc_elim[v[0]] = v[2][0];
+      desc_tile_elim[v[0]] = v[2][1];
+      desc_compact[v[0]] = v[2][2];
+      desc_base[v[0]] = v[3][ADDR_W-1:0];
+      desc_pages[v[0]] = v[4];
+      desc_hdr[v[0]] = v[5][ADDR_W-1:0];
+      desc_body[v[0]] = v[6][ADDR_W-1:0];
+      desc_sig[v[0]] = v[7][ADDR_W-1:0];
+      desc_plane[v[0]] = int'(v[8]);
+      if (!dry_run) program_desc(int'(v[0]));
+    end else if (op == "frame" || op == "frame_start" || op == "frame_wait") begin
+      if (tokens(line) != 1) fail({"bad operation: ", line});
+      if (op == "frame_start" && frame_open) fail("frame_start while another FRAME is open");
+      if (op == "frame_wait" && !frame_open) fail("frame_wait with no FRAME open");
+      if (op != "frame") frame_open = op == "frame_start";
+      if (!dry_run && op != "frame_wait") frame_start();
+      if (!dry_run && op != "frame_start") frame_wait();
+    end else if (op == "hold_r") begin
+      if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
+      if (!dry_run) hold_r(int'(v[0]));
+    end else if (op == "measure_write" || op == "measure_scan") begin
+      if (tokens(line) != 2 || $sscanf(line, "%s %s", op, token) != 2) fail({"bad operation: ", line});
+      if (op == "measure_write") write_label = {"_", token};
+      else scan_label = {"_", token};
+      if (op == "measure_write" && test_name == "write_throughput") measure_writes = 1'b1;
+      if (op == "measure_scan" && test_name == "scan_throughput") measure_scan = 1'b1;
+    end else if (op == "inval") begin
+      if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
+      if (!dry_run) begin
+        reg_write(RegInvalMask, v[0][31:0]);
+        reg_write(RegCtrl, 32'h2);
+        wait_frame_done();
+      end
+    end else if (op == "idle") begin
+      if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
+      if (!dry_run) wait_idle();
+    end else if (op == "expect_irq") begin
+      if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
+      if (!dry_run) begin
+        reg_read(RegIrqStatus, status);
+        if ((status & v[0][31:0]) != v[0][31:0]) fail($sformatf("IRQ_STATUS %h lacks %h", status, v[0][31:0]));
+        reg_write(RegIrqStatus, v[0][31:0]);
+      end
+    end else if (op == "first_access") begin
+      if (tokens(line) != 1) fail({"bad operation: ", line});
+      first_access = 1'b1;
+    end else if (op == "expect_status") begin
+      if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
+      if (!dry_run) begin
+        count = cycle + v[2];
+        do begin
+          reg_read(RegStatus, status);
+          if ((status & v[0][31:0]) != v[1][31:0]) begin
+            fail($sformatf("STATUS %h, expected %h under mask %h", status, v[1][31:0], v[0][31:0]));
+          end
+        end while (cycle < count);
+      end
+    end else if (op == "wait") begin
+      if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
+      if (!dry_run) repeat (int'(v[0])) @(posedge clk);
+    end else if (op == "backpressure") begin
+      if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3 || v[0] > 100 || v[1] > 100) begin
+        fail({"bad operation: ", line});
+      end
+      u_client.set_backpressure(int'(v[0]), int'(v[0]) / 2);
+      u_dram.set_backpressure(int'(v[1]));
+    end else if (op == "wreg") begin
+      if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3 || v[0] > 12'hFFC || v[0][1:0] != 0 ||
+          v[1] >> 32 != 0) begin
+        fail({"bad operation: ", line});
+      end
+      if (!dry_run) reg_write(v[0][11:0], v[1][31:0]);
+      pool_reg_written(v[0][11:0], v[1][31:0]);
+    end else if (op == "rreg") begin
+      if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4 || v[0] > 12'hFFC ||
+          v[0][1:0] != 0 || v[1] >> 32 != 0 || v[2] >> 32 != 0) begin
+        fail({"bad operation: ", line});
+      end
+      if (!dry_run) begin
+        reg_read(v[0][11:0], status);
+        if ((status & v[1][31:0]) != v[2][31:0]) begin
+          fail($sformatf("register %h reads %h, expected %h under mask %h", v[0][11:0], status, v[2][31:0], v[1][31:0]));
+        end
+      end
+    end else if (op == "apb_err") begin
+      if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2 || v[0] > 12'hFFC || v[0][1:0] != 0) begin
+        fail({"bad operation: ", line});
+      end
+      if (!dry_run) begin
+        u_apb.write(v[0][11:0], '0, 4'hF, slverr);
+        if (!slverr) fail($sformatf("write of register %h without PSLVERR", v[0][11:0]));
+        u_apb.read(v[0][11:0], status, slverr);
+        if (!slverr || status != '0) fail($sformatf("read of register %h: PSLVERR %0d, data %h", v[0][11:0], slverr, status));
+      end
+    end else if (op == "dram_latency") begin
+      if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2 || v[0] >> 16 != 0) fail({"bad operation: ", line});
+      u_dram.latency = v[0] == 0 ? dram_latency : int'(v[0]);
+    end else begin
+      fail({"unknown operation: ", line});
+    end
+  endtask
+
+  task automatic ops_reset(input string line, input string op);
+    logic [63:0] v[0:8];
+    if (op == "reset") begin
+      if (tokens(line) != 1) fail({"bad operation: ", line});
+      if (!dry_run) block_reset(1'b0);
+    end else if (op == "reset_after_b") begin
+      if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3) fail({"bad operation: ", line});
+      if (cut_armed) fail("a reset is already armed");
+      cut_armed = 1'b1;
+      if (!dry_run) u_dram.arm_trigger(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
+    end else if (op == "wait_reset") begin
+      if (tokens(line) != 1) fail({"bad operation: ", line});
+      if (!cut_armed) fail("wait_reset with no reset armed");
+      if (!dry_run) begin
+        cut_waiting = 1'b1;
+        wait (cut_done);
+        cut_waiting = 1'b0;
+        cut_done = 1'b0;
+      end
+      cut_armed = 1'b0;
+    end else if (op == "cut_range") begin
+      if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3) fail({"bad operation: ", line});
+      if (!dry_run) u_dram.add_cut_range(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
+    end else if (op == "reset_at_write") begin
+      if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
+      if (cut_armed) fail("a reset is already armed");
+      cut_armed = 1'b1;
+      if (!dry_run) u_dram.arm_cut(int'(v[0]));
+    end else begin
+      fail({"unknown operation: ", line});
+    end
+  endtask
+
+  task automatic ops_traffic(input string line, input string op);
+    string file;
+    logic [63:0] v[0:8];
+    if (op == "write") begin
+      if (tokens(line) != 5 || $sscanf(line, "%s %h %h %h %s", op, v[0], v[1], v[2], file) != 5) begin
+        fail({"bad operation: ", line});
+      end
+      if (dry_run) load_hex(file, int'(v[1]) / BEAT_BYTES, 0);
+      else op_write(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]), file);
+    end else if (op == "read") begin
+      if (tokens(line) != 6 || $sscanf(line, "%s %h %h %h %s %h", op, v[0], v[1], v[2], file, v[3]) != 6) begin
+        fail({"bad operation: ", line});
+      end
+      if (dry_run) load_hex(file, int'(v[1]) / BEAT_BYTES, 1);
+      else op_read(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]), file, int'(v[3]));
+    end else begin
+      fail({"unknown operation: ", line});
+    end
+  endtask
+
+  task automatic ops_either(input string line, input string op);
+    string file;
+    string token;
+    logic [63:0] v[0:8];
+    if (op == "read_either" || op == "read_either_err") begin
+      if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %s %s", op, v[0], v[1], v[2], v[3], file, token) != 7 ||
+          v[0][4:0] != 0 || v[1] == 0 || v[1] % v[3] != 0 || v[3] % BEAT_BYTES != 0 || v[2] % BEAT_BYTES != 0) begin
+        fail({"bad operation: ", line});
+      end
+      load_hex(file, int'(v[1]) / BEAT_BYTES, 0);
+      load_hex(token, int'(v[1]) / BEAT_BYTES, 1);
+      if (!dry_run) begin
+        rp_compare = 1'b0;
+        client_read(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]));
+        rp_compare = 1'b1;
+        if (op == "read_either") check_either(int'(v[1]), int'(v[3]));
+        else check_either_err(int'(v[1]), int'(v[3]));
+      end
+    end else if (op == "pt_read_rates") begin
+      if (tokens(line) != 4 || $sscanf(line, "%s %h %h %s", op, v[0], v[1], file) != 4 || v[0][8:0] != 0 ||
+          v[1] == 0 || v[1] % 512 != 0) begin
+        fail({"bad operation: ", line});
+      end
+      load_hex(file, int'(v[1]) / BEAT_BYTES, 1);
+      if (!dry_run) pt_read_rates(v[0][ADDR_W-1:0], int'(v[1]));
+    end else begin
+      fail({"unknown operation: ", line});
+    end
+  endtask
+
+  task automatic ops_burst(input string line, input string op);
+    int buf_index;
+    string file;
+    logic [63:0] v[0:8];
+    if (op == "aw") begin
+      if (tokens(line) != 8 || $sscanf(line, "%s %h %h %h %h %h %s %h", op, v[0], v[1], v[2], v[3], v[4], file,
+                                        v[5]) != 8 || v[0] >> SLV_ID_W != 0 || v[2] > 255 || v[3] > BEAT_SHIFT ||
+          v[4] > 2 || v[5] > v[2] + 1) begin
+        fail({"bad operation: ", line});
+      end
+      if (held_open) fail("aw while the W beats of another burst are held");
+      load_beats(file, int'(v[2]) + 1);
+      if (!dry_run) begin
+        push_write(SLV_ID_W'(v[0]), v[1][ADDR_W-1:0], v[2][7:0], v[3][2:0], v[4][1:0]);
+        held_last = int'(v[2]);
+        for (int b = 0; b < int'(v[5]); b++) u_client.write_beat(held_data[b], held_strb[b], b == held_last);
+        held_next = int'(v[5]);
+        held_open = held_next <= held_last;
+      end
+    end else if (op == "w_rest") begin
+      if (tokens(line) != 1) fail({"bad operation: ", line});
+      if (!dry_run) begin
+        if (!held_open) fail("w_rest with no beats held");
+        for (int b = held_next; b <= held_last; b++) u_client.write_beat(held_data[b], held_strb[b], b == held_last);
+        held_open = 1'b0;
+      end
+    end else if (op == "ar") begin
+      if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %h %s", op, v[0], v[1], v[2], v[3], v[4], file) != 7 ||
+          v[0] >> SLV_ID_W != 0 || v[2] > 255 || v[3] > BEAT_SHIFT || v[4] > 2) begin
+        fail({"bad operation: ", line});
+      end
+      buf_index = (rp_slot % (BufBeats / 256)) * 256;
+      load_hex_at(file, int'(v[2]) + 1, 1, buf_index);
+      if (!dry_run) begin
+        rp_allow_slverr = 1'b0;
+        read_by_beat = 1'b1;
+        push_read(SLV_ID_W'(v[0]), v[1][ADDR_W-1:0], v[2][7:0], v[3][2:0], v[4][1:0], buf_index);
+        read_by_beat = 1'b0;
+      end
+      rp_slot++;
+    end else if (op == "sync") begin
+      if (tokens(line) != 1) fail({"bad operation: ", line});
+      if (held_open) fail("sync while W beats are held");
+      if (!dry_run) begin
+        rp_allow_slverr = 1'b0;
+        drain_reads();
+        drain_writes();
+        if (rp_mismatches != 0) fail($sformatf("%0d read beats differ from their files", rp_mismatches));
+        rp_mismatches = 0;
+      end
+    end else begin
+      fail({"unknown operation: ", line});
+    end
+  endtask
+
+  task automatic ops_memory(input string line, input string op);
+    int fields;
+    int errors;
+    string file;
+    string token;
+    logic [63:0] v[0:8];
+    logic [DATA_W-1:0] data;
+    longint unsigned count;
+    if (op == "check") begin
+      case (tokens(line))
+        2: fields = $sscanf(line, "%s %s", op, file);
+        4: fields = $sscanf(line, "%s %s %h %h", op, file, v[0], v[1]);
+        6: fields = $sscanf(line, "%s %s %h %h %h %h", op, file, v[0], v[1], v[2], v[3]);
+        8: fields = $sscanf(line, "%s %s %h %h %h %h %h %h", op, file, v[0], v[1], v[2], v[3], v[4], v[5]);
+        10: fields = $sscanf(line, "%s %s %h %h %h %h %h %h %h %h", op, file, v[0], v[1], v[2], v[3], v[4], v[5],
+                             v[6], v[7]);
+        default: fields = 0;
+      endcase
+      if (fields != tokens(line)) fail({"bad operation: ", line});
+      u_dram.window_count = (fields - 2) / 2;
+      for (int w = 0; w < u_dram.window_count; w++) begin
+        u_dram.window_lo[w] = v[2*w][ADDR_W-1:0];
+        u_dram.window_hi[w] = v[2*w+1][ADDR_W-1:0];
+      end
+      u_dram.request_path = {case_dir, "/", file};
+      u_dram.request = u_dram.RequestImage;
+      wait (u_dram.request == u_dram.RequestNone);
+      errors = u_dram.request_result;
+      u_dram.window_count = 0;
+      if (errors < 0 || u_dram.image_parse_errors != 0 || (errors != 0 && !dry_run)) fail($sformatf("memory image differs from %s in %0d beats", file, errors));
+    end else if (op == "region") begin
+      if (tokens(line) != 3 || $sscanf(line, "%s %h %h", op, v[0], v[1]) != 3) fail({"bad operation: ", line});
+      u_dram.add_region(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0]);
+    end else if (op == "poke") begin
+      if (tokens(line) != 3 || $sscanf(line, "%s %h %s", op, v[0], token) != 3 || token.len() != 2 * BEAT_BYTES ||
+          $sscanf(token, "%h", data) != 1 || v[0][4:0] != 0) begin
+        fail({"bad operation: ", line});
+      end
+      if (!dry_run) u_dram.poke(v[0][ADDR_W-1:0], data);
+    end else if (op == "count_writes" || op == "count_bursts") begin
+      if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
+      count = u_dram.count_range(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], op == "count_bursts");
+      if (count != v[2] && !dry_run) begin
+        fail($sformatf("%0d write %s in [%h, %h), the model gives %0d", count,
+                       op == "count_bursts" ? "bursts start" : "beats land", v[0], v[1], v[2]));
+      end
+    end else if (op == "count_reset") begin
+      if (tokens(line) != 1 || $sscanf(line, "%s", op) != 1) fail({"bad operation: ", line});
+      u_dram.count_reset();
+      count_mark = u_dram.total_write_beats;
+    end else if (op == "measure_bytes") begin
+      if (tokens(line) != 3 || $sscanf(line, "%s %s %h", op, token, v[0]) != 3) fail({"bad operation: ", line});
+      count = (u_dram.total_write_beats - count_mark) * BEAT_BYTES;
+      $display("MEASURE dram_write_bytes_%s %0d (model %0d)", token, count, v[0]);
+      if (count != v[0] && !dry_run) begin
+        fail($sformatf("%0d bytes written since count_reset, the model wrote %0d", count, v[0]));
+      end
+    end else if (op == "inject_write_error") begin
+      if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) fail({"bad operation: ", line});
+      if (!dry_run) u_dram.inject_write_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
+    end else if (op == "inject_read_error" || op == "inject_write_error_stored") begin
+      if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4) begin
+        fail({"bad operation: ", line});
+      end
+      if (!dry_run && op == "inject_read_error") begin
+        u_dram.inject_read_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
+      end else if (!dry_run) begin
+        u_dram.inject_stored_write_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], int'(v[2]));
+      end
+    end else if (op == "pool_check") begin
+      if (tokens(line) != 2 || $sscanf(line, "%s %s", op, file) != 2) fail({"bad operation: ", line});
+      pool_check(file);
+    end else if (op == "pool_invariant") begin
+      if (tokens(line) % 2 != 1) fail({"bad operation: ", line});
+      if (!dry_run) pool_invariant_check(line.substr(op.len(), line.len() - 1));
+    end else begin
+      fail({"unknown operation: ", line});
+    end
+  endtask
+
+  task automatic ops_counter(input string line, input string op);
+    bit done;
+    counter_qos_op(line, done);
+    if (!done) fail({"unknown operation: ", line});
+  endtask
+
+  initial forever begin
+    wait (op_group == OpControl);
+    ops_control(op_line, op_name);
+    op_group = OpNone;
+  end
+
+  initial forever begin
+    wait (op_group == OpReset);
+    ops_reset(op_line, op_name);
+    op_group = OpNone;
+  end
+
+  initial forever begin
+    wait (op_group == OpTraffic);
+    ops_traffic(op_line, op_name);
+    op_group = OpNone;
+  end
+
+  initial forever begin
+    wait (op_group == OpEither);
+    ops_either(op_line, op_name);
+    op_group = OpNone;
+  end
+
+  initial forever begin
+    wait (op_group == OpBurst);
+    ops_burst(op_line, op_name);
+    op_group = OpNone;
+  end
+
+  initial forever begin
+    wait (op_group == OpMemory);
+    ops_memory(op_line, op_name);
+    op_group = OpNone;
+  end
+
+  initial forever begin
+    wait (op_group == OpCounter);
+    ops_counter(op_line, op_name);
+    op_group = OpNone;
+  end
 
   // MEASUREMENTS
   task automatic target(input string name, input real value, input real limit, input bit at_least);
@@ -1612,6 +1917,7 @@ module tb_top;
       plane_written[s] = 0;
       u_dram.set_surface(s, 1'b0, 3'd0, 1, '0, '0, '0);
     end
+    pool_reset();
     held_open = 1'b0;
     u_client.gate = 1'b1;
     abort_traffic = 1'b0;
@@ -2012,7 +2318,10 @@ module tb_top;
       if (b != omit && (ref_written[b] || data != 0)) $fdisplay(fd, "%010h %064h", ref_base + ADDR_W'(b * BEAT_BYTES), data);
     end
     $fclose(fd);
-    errors = u_loop_dram.check_image(path);
+    u_loop_dram.request_path = path;
+    u_loop_dram.request = u_loop_dram.RequestImage;
+    wait (u_loop_dram.request == u_loop_dram.RequestNone);
+    errors = u_loop_dram.request_result;
   endtask
 
   // One beat of noise at addr with the given strobes
@@ -2145,9 +2454,9 @@ module tb_top;
       for (int l = 0; l < 32; l++) ref_mem['h4000+32*i+l] = 0;
       ref_written['h4000/32+i] = 1'b1;
     end
-    count = u_loop_dram.count_writes(ref_base + 40'h4000, ref_base + 40'h4140);
+    count = u_loop_dram.count_range(ref_base + 40'h4000, ref_base + 40'h4140, 1'b0);
     if (count != 12) fail($sformatf("counted %0d write beats, wrote 12 (two overlap)", count));
-    count = u_loop_dram.count_writes(ref_base, ref_base + 40'h4000);
+    count = u_loop_dram.count_range(ref_base, ref_base + 40'h4000, 1'b0);
     if (count != 0) fail($sformatf("counted %0d write beats where none went", count));
     note_progress();
 
@@ -2286,6 +2595,48 @@ module tb_top;
     note_progress();
   endtask
 
+  // TEST PROCESSES
+  // Each test is a process of its own, so the simulator compiles the tests apart and the build spreads them over
+  // its jobs. The main process resets the block, starts them and checks the result.
+  bit test_go = 1'b0;
+  bit ops_done = 1'b0;
+  bit test_done = 1'b0;
+
+  initial begin : run_case
+    wait (test_go);
+    if (test_name != "apb_regs" && test_name != "bfm_selftest") begin
+      run_ops();
+      if (measure_writes) fail("the case writes nothing to measure");
+      if (measure_scan) fail("the case reads nothing to measure");
+      ops_done = 1'b1;
+      if (test_name != "reset_mid_traffic") test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_reset_mid_traffic
+    wait (ops_done);
+    if (test_name == "reset_mid_traffic") begin
+      test_reset_mid_traffic();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_apb_regs
+    wait (test_go);
+    if (test_name == "apb_regs") begin
+      test_apb_regs();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_bfm_selftest
+    wait (test_go);
+    if (test_name == "bfm_selftest") begin
+      test_bfm_selftest();
+      test_done = 1'b1;
+    end
+  end
+
   // MAIN
   initial begin
     string value;
@@ -2310,6 +2661,9 @@ module tb_top;
       desc_plane[s] = 0;
       plane_written[s] = 0;
     end
+
+    dram_latency = u_dram.latency;
+    for (int c = 0; c < NUM_CLASSES; c++) ring_written[c] = 1'b0;
 
     // default backpressure outside the throughput tests
     if (!$value$plusargs("dram_bp=%d", number)) u_dram.set_backpressure(10);
@@ -2347,12 +2701,8 @@ module tb_top;
                  test_name != "bfm_selftest") begin
       fail({"unknown test ", test_name});
     end
-    if (test_name == "apb_regs") test_apb_regs();
-    else if (test_name == "bfm_selftest") test_bfm_selftest();
-    else run_ops();
-    if (measure_writes) fail("the case writes nothing to measure");
-    if (measure_scan) fail("the case reads nothing to measure");
-    if (test_name == "reset_mid_traffic") test_reset_mid_traffic();
+    test_go = 1'b1;
+    wait (test_done);
 
     if (test_name != "apb_regs" && test_name != "bfm_selftest") begin
       $display("memory checks: %0d headers after their writes, %0d of partial commits, %0d commit beats beside %s",
