@@ -636,11 +636,16 @@ module skf_tb_dram
 
   // With poison allowed, the header AW checks wait for the data: a header that fails its check code only
   // marks the SB faulty, so it may go out before the body.
+  // Bytes under the header check code and the signature bytes of an SB. The loops over them take these variables
+  // as bounds, so the simulator keeps them rolled and each check stays small in the build.
+  int unsigned check_bytes = 30;
+  int unsigned signature_bytes = SIG_BEATS * BEAT_BYTES;
+
   function automatic logic [15:0] hdr_crc(input logic [DATA_W-1:0] data);
     logic [15:0] crc;
     logic [7:0] value;
     crc = '0;
-    for (int i = 0; i < 30; i++) begin
+    for (int i = 0; i < int'(check_bytes); i++) begin
       value = data[8*i+:8];
       crc = crc ^ {value, 8'h00};
       for (int b = 0; b < 8; b++) crc = crc[15] ? (crc << 1) ^ 16'h1021 : crc << 1;
@@ -1083,12 +1088,10 @@ module skf_tb_dram
     logic [CRC_W-1:0] crc;
     logic [DATA_W-1:0] beat;
     crc = '1;
-    for (int b = 0; b < SIG_BEATS; b++) begin
-      beat = peek(surf_sig[s] + ADDR_W'(64 * sb + BEAT_BYTES * b));
-      for (int i = 0; i < BEAT_BYTES; i++) begin
-        crc = crc ^ CRC_W'(beat[8*i+:8]);
-        for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
-      end
+    for (int i = 0; i < int'(signature_bytes); i++) begin
+      if (i % BEAT_BYTES == 0) beat = peek(surf_sig[s] + ADDR_W'(64 * sb + i));
+      crc = crc ^ CRC_W'(beat[8*(i%BEAT_BYTES)+:8]);
+      for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
     end
     return ~crc;
   endfunction
