@@ -36,6 +36,13 @@ TB_CASES += tile_frame0_testsrc2 tile_frame_testsrc2 tile_rescan_testsrc2 tile_o
   tile_runs tile_beat_rule tile_spread_reads tile_run_pressure tile_back_to_back tile_hdr_read_error tile_toggle \
   tile_merges tile_reset_cuts tile_write_error tile_corrupt_header tile_counters tile_nv12 tile_p010
 
+TB_CASES += pool_frame_r8 pool_frame_rg8 pool_frame_rgb565 pool_frame_rgb10a2 pool_frame_rgba16f pool_rgba8_testsrc2 \
+  pool_rgba8_smptebars pool_nv12 pool_p010 pool_second_frame pool_changed_frame pool_solid_free pool_merges \
+  pool_fallback pool_exhaustion pool_ring_full pool_cp1_frees pool_cp2_bad_entries pool_cp3_free_error \
+  pool_cp4_given_up pool_cp5_tile_elim pool_refill_error pool_write_errors pool_old_hdr_fail pool_hdr_faults \
+  pool_compact_toggle pool_ring_grow pool_base_change pool_reset_cuts pool_reset_mid_traffic pool_first_access \
+  pool_registers
+
 test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \
   $(TB_CASES:%=build/tb/cases/%/ops.txt)
 

@@ -32,6 +32,8 @@ SIM_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(if $(filter $(TEST),$(SIM_NO_CASE))
 # memory traffic target of the lavfi frames
 SIM_TARGET_frame_rgba8_testsrc2 := +target_dram_pct=60
 SIM_TARGET_frame_rgba8_smptebars := +target_dram_pct=60
+SIM_TARGET_pool_rgba8_testsrc2 := +target_dram_pct=60
+SIM_TARGET_pool_rgba8_smptebars := +target_dram_pct=60
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --top-module tb_top -j $(SIM_JOBS) \
   --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1
@@ -53,7 +55,7 @@ $(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)
 	@mkdir -p $(@D)
 	iverilog -g2012 -DSKF_NO_ASSERT -s tb_top -o $@ -f $(SIM_RTL_F) -f $(SIM_TB_F)
 
-$(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/ref/partial_cases.py \
+$(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/ref/partial_cases.py dv/ref/pool_cases.py \
   dv/ref/skf_model.py dv/ref/gen_vectors.py
 	rm -rf $(@D)
 	python3 dv/ref/gen_case.py $* $(@D)
