@@ -1441,7 +1441,7 @@ module skf_tb_dram
   function automatic bit in_cut(input logic [ADDR_W-1:0] addr, input logic [7:0] len, input logic [2:0] size,
                                 input logic [1:0] burst);
     logic [ADDR_W-1:0] last;
-    last = beat_addr(addr, len, size, burst, int'(len));
+    last = last_byte(addr, len, size, burst);
     for (int r = 0; r < cut_ranges; r++) begin
       if (addr < cut_hi[r] && last >= cut_lo[r]) return 1'b1;
     end
@@ -1604,7 +1604,7 @@ module skf_tb_dram
         wr_inject[entry] = 1'b0;
         wr_store[entry] = inject_store;
         if (inject_left != 0 && req_i.aw.addr < inject_hi &&
-            beat_addr(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst, int'(req_i.aw.len)) >= inject_lo) begin
+            last_byte(req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst) >= inject_lo) begin
           wr_inject[entry] = 1'b1;
           inject_left--;
         end else if (req_i.aw.id >= rand_wr_id_lo && req_i.aw.id <= rand_wr_id_hi && chance(rand_wr_pct)) begin
@@ -1662,6 +1662,9 @@ module skf_tb_dram
         if (rd_rsp_q.r.last) begin
           kind = classify(rd_addr[entry]);
           if (kind == KindBody) body_last_cycle[cls_surf*MaxSb+cls_sb] = longint'(cycle_i);
+          if (pool_beat(rd_addr[entry]) >= 0 && pool_owner[pool_beat(rd_addr[entry])] != 0) begin
+            body_last_cycle[pool_owner[pool_beat(rd_addr[entry])]-1] = longint'(cycle_i);
+          end
           id = int'(rd_id[entry]);
           pool_read_count(entry, -1);
           rd_fifo_head[id] = (rd_fifo_head[id] + 1) % MaxReads;
@@ -1709,7 +1712,7 @@ module skf_tb_dram
         rd_seq[entry] = seq_next++;
         rd_beat[entry] = 0;
         rd_inject[entry] = 1'b0;
-        addr = beat_addr(req_i.ar.addr, req_i.ar.len, req_i.ar.size, req_i.ar.burst, int'(req_i.ar.len));
+        addr = last_byte(req_i.ar.addr, req_i.ar.len, req_i.ar.size, req_i.ar.burst);
         if (inject_rd_left != 0 && req_i.ar.addr < inject_rd_hi && addr >= inject_rd_lo) begin
           rd_inject[entry] = 1'b1;
           inject_rd_left--;

@@ -66,6 +66,14 @@ package skf_tb_pkg;
     return (addr & ~(bytes - 1)) + ADDR_W'(beat) * bytes;
   endfunction
 
+  // Last byte of the last beat of a burst, for tests of the bytes a burst covers
+  function automatic logic [ADDR_W-1:0] last_byte(input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                                                  input logic [2:0] size, input logic [1:0] burst);
+    logic [ADDR_W-1:0] bytes;
+    bytes = ADDR_W'(1) << size;
+    return (beat_addr(addr, len, size, burst, int'(len)) & ~(bytes - 1)) + bytes - 1;
+  endfunction
+
   // Byte lanes that a beat at this address carries.
   function automatic logic [STRB_W-1:0] lane_mask(input logic [ADDR_W-1:0] addr, input logic [2:0] size);
     logic [STRB_W-1:0] mask;
