@@ -404,8 +404,6 @@ module tb_hazard;
   int mr_fifo_count[0:15];
   bit r_finished[0:MaxOps-1];
 
-  bit pool_lossy = 1'b0;  // an allocation may fail, so every write to a compacted surface may be lost
-
   // statistics
   bit mon_verbose = 1'b0;
   bit fault_verbose = 1'b0;  // +fault_verbose lists every injected fault the master port shows
@@ -877,7 +875,6 @@ module tb_hazard;
             u = mw_unit[slot*MaxBeats+i];
             if (mw_upos[slot*MaxBeats+i] + 1 > unit_floor[u]) unit_floor[u] = mw_upos[slot*MaxBeats+i] + 1;
             unit_lost[u] = 1'b0;
-            if (pool_lossy && !unit_pt(u)) sb_wild(u, unit_tail[u]);
           end
           mw_fifo_head[id] = (mw_fifo_head[id] + 1) % Slots;
           mw_fifo_count[id]--;
@@ -899,24 +896,6 @@ module tb_hazard;
   localparam int KindHeader = 1;
   localparam int KindBody = 2;
   localparam int KindSig = 3;
-  localparam int KindPool = 4;  // commit body in a pool block
-
-  // A commit on a compacted surface writes its body into a pool block, which names no SB, and then its
-  // signatures and header under the same ID. The unit of a failed body write is the one of the next
-  // signature or header write of its ID; a commit lost before one was seen makes every compacted unit unknown.
-  bit pool_test = 1'b0;
-  bit commit_open[0:63];  // body in the pool seen, unit not yet known
-  int commit_unit[0:63];
-  bit commit_lost[0:63];  // body write failed, unit not yet known
-  int stat_pool_bodies = 0;
-  int stat_lost_unknown = 0;
-
-  function automatic void lose_compacted();
-    stat_lost_unknown++;
-    for (int u = 0; u < UnitPt; u++) begin
-      if (set_compact[u < UnitS1 ? u / Surf0Sbs : 2]) sb_wild(u, unit_tail[u]);
-    end
-  endfunction
 
   int hdr_fail[0:NumUnits-1];  // failed attempts of the current old header read
   int hdr_ar_tail[0:NumUnits-1];  // log length at the first attempt
@@ -954,11 +933,6 @@ module tb_hazard;
     end
     mst_w_head = 0;
     mst_w_count = 0;
-    for (int i = 0; i < 64; i++) begin
-      commit_open[i] = 1'b0;
-      commit_unit[i] = -1;
-      commit_lost[i] = 1'b0;
-    end
   endfunction
 
   initial master_monitor_reset();
@@ -967,8 +941,6 @@ module tb_hazard;
   // monitor and the memory model follow, and set_tile_next the one that the next FRAME applies.
   bit set_tile[0:3] = '{1'b0, 1'b0, 1'b0, 1'b0};
   bit set_tile_next[0:3] = '{1'b0, 1'b0, 1'b0, 1'b0};
-  bit set_compact[0:3] = '{1'b0, 1'b0, 1'b0, 1'b0};  // bodies in the pool, no body buffer
-  bit compact_tile_bit = 1'b0;  // SURF_CFG.tile_elim written beside compact, which makes it ineffective
 
   // Unit of a header, body or signature address of the buffer sets 0 to 3, and its kind into buffer_kind.
   int buffer_kind;
@@ -1077,19 +1049,6 @@ module tb_hazard;
         u = buffer_unit(mst_req.aw.addr);
         kind = buffer_kind;
         if (mst_req.aw.id[5:4] != 2'd1) u = -1;
-        if (pool_test && mst_req.aw.id[5:4] == 2'd1 && u_dram.pool_beat(mst_req.aw.addr) >= 0) begin
-          if (commit_lost[id]) lose_compacted();
-          commit_open[id] = 1'b1;
-          commit_unit[id] = -1;
-          commit_lost[id] = 1'b0;
-          kind = KindPool;
-          stat_pool_bodies++;
-        end else if (u >= 0 && commit_open[id]) begin
-          commit_open[id] = 1'b0;
-          commit_unit[id] = u;
-          if (commit_lost[id]) sb_wild(u, unit_tail[u]);
-          commit_lost[id] = 1'b0;
-        end
         if (mst_b_count[id] == MstFifo || mst_w_count == MstFifo) fail("testbench: master monitor is full");
         index = id * MstFifo + (mst_b_head[id] + mst_b_count[id]) % MstFifo;
         mst_b_unit[index] = u;
@@ -1132,11 +1091,6 @@ module tb_hazard;
         if (fault_verbose && u >= 0 && mst_rsp.b.resp != RESP_OKAY) begin
           $display("cycle %0d: commit write of kind %0d of %s: BRESP %0d (log %0d)", cycle, mst_b_kind[index],
                    unit_name(u), mst_rsp.b.resp, unit_tail[u]);
-        end
-        if (mst_b_kind[index] == KindPool && mst_rsp.b.resp != RESP_OKAY) begin
-          stat_wr_errors++;
-          if (commit_unit[id] >= 0) sb_wild(commit_unit[id], unit_tail[commit_unit[id]]);
-          else commit_lost[id] = 1'b1;
         end
         if (u >= 0 && mst_rsp.b.resp != RESP_OKAY) begin
           stat_wr_errors++;
@@ -1394,9 +1348,7 @@ module tb_hazard;
     base = s == 0 ? Surf0Base : s == 1 ? Surf1Base : Surf2Base;
     pages = s == 0 ? Surf0Pages : s == 1 ? Surf1Pages : vid_pages;
     if (s == 2) reg_write(RegSurf + 12'(32 * s) + 12'h1C, 32'(vid_plane[vid_issue_range()]));
-    reg_write(RegSurf + 12'(32 * s) + 12'h00, {25'b0, set_compact[set],
-                                               set_tile_next[set] || (set_compact[set] && compact_tile_bit), 1'b1,
-                                               format, 1'b1});
+    reg_write(RegSurf + 12'(32 * s) + 12'h00, {26'b0, set_tile_next[set], 1'b1, format, 1'b1});
     reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'(base >> PAGE_SHIFT));
     reg_write(RegSurf + 12'(32 * s) + 12'h08, 32'(pages));
     reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'(set_hdr(set) >> PAGE_SHIFT));
@@ -1407,9 +1359,8 @@ module tb_hazard;
   // The memory model tracks header-last per SB of the active buffers.
   function automatic void dram_surfaces();
     u_dram.set_surface(0, 1'b1, 3'(FMT_RGBA8), Surf0Pages, set_hdr(s0_bank), set_body(s0_bank),
-                       set_sig(s0_bank), 0, set_tile[s0_bank], set_compact[s0_bank]);
-    u_dram.set_surface(1, 1'b1, 3'(FMT_R8), Surf1Pages, set_hdr(2), set_body(2), set_sig(2), 0, set_tile[2],
-                       set_compact[2]);
+                       set_sig(s0_bank), 0, set_tile[s0_bank]);
+    u_dram.set_surface(1, 1'b1, 3'(FMT_R8), Surf1Pages, set_hdr(2), set_body(2), set_sig(2), 0, set_tile[2]);
     if (video_on) begin
       u_dram.set_surface(2, 1'b1, 3'(video_fmt), vid_pages, set_hdr(3), set_body(3), set_sig(3),
                          vid_plane[vid_range], set_tile[3]);
@@ -1486,16 +1437,6 @@ module tb_hazard;
       wbuf_strb[b] = '1;
     end
     issue_write(id, unit_addr(u), 8'(unit_beats(u) - 1), 3'd5, BURST_INCR, gap, wnum);
-  endtask
-
-  // Newest image of u in one write of five, else a new one of a random kind, written in full
-  task automatic image_write(input int u, output int wnum);
-    image_write(u, wnum);
-  endtask
-
-  // Full-strobe burst across SBs inside [lo, hi), of noise or of one repeated byte
-  task automatic burst_write(input logic [ADDR_W-1:0] lo, input logic [ADDR_W-1:0] hi, output int wnum);
-    burst_write(lo, hi, wnum);
   endtask
 
   task automatic read_unit(input int u, input logic [SLV_ID_W-1:0] id, output int rnum);
@@ -1989,10 +1930,17 @@ module tb_hazard;
         // one full SB, sometimes with the image it already holds
         u = $urandom_range(UnitPt - 1, 0);
         if (u < UnitS1) u = s0_bank * Surf0Sbs + u % Surf0Sbs;
-        image_write(u, wnum);
+        if ($urandom_range(4, 0) == 0) latest_image(u);
+        else make_image(u, $urandom_range(3, 0));
+        write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
       end else if (choice < 30) begin
         // full-strobe bursts across SBs
-        burst_write(lo, hi, wnum);
+        rb = pick_burst(lo, hi, 0, 128);
+        for (int b = 0; b <= int'(rb.len); b++) begin
+          wbuf_data[b] = $urandom_range(1, 0) == 0 ? noise() : {8{32'($urandom_range(3, 0)) * 32'h0101_0101}};
+          wbuf_strb[b] = '1;
+        end
+        issue_write(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, 0, wnum);
       end else if (choice < 48) begin
         partial_write(SLV_ID_W'($urandom_range(15, 0)), lo, hi, 40, wnum);
       end else if (choice < 54) begin
@@ -2072,10 +2020,17 @@ module tb_hazard;
       else if (area == 1) u = UnitS1 + $urandom_range(Surf1Sbs - 1, 0);
       else if (area < 4) u = vid_first(range) + $urandom_range(vid_y_sbs[range] - 1, 0);
       else u = vid_first(range) + $urandom_range(vid_count[range] - 1, vid_y_sbs[range]);
-      image_write(u, wnum);
+      if ($urandom_range(4, 0) == 0) latest_image(u);
+      else make_image(u, $urandom_range(3, 0));
+      write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
     end else if (choice < 33) begin
       // full-strobe bursts across SBs, inside one plane
-      burst_write(lo, hi, wnum);
+      rb = pick_burst(lo, hi, 0, 128);
+      for (int b = 0; b <= int'(rb.len); b++) begin
+        wbuf_data[b] = $urandom_range(1, 0) == 0 ? noise() : {8{32'($urandom_range(3, 0)) * 32'h0101_0101}};
+        wbuf_strb[b] = '1;
+      end
+      issue_write(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, 0, wnum);
     end else if (choice < 50) begin
       partial_write(SLV_ID_W'($urandom_range(15, 0)), lo, hi, 40, wnum);
     end else if (choice < 56) begin
@@ -2351,10 +2306,6 @@ module tb_hazard;
     u_client.rready_low = rready_base;
     @(negedge clk) rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    if (pool_test) begin
-      pool_leak_seen = 0;
-      pool_rebuild();
-    end
     program_surface(0, s0_bank);
     program_surface(1, 2);
     if (video_on) program_surface(2, 3);
@@ -2490,7 +2441,9 @@ module tb_hazard;
       choice = $urandom_range(199, 0);
       u = fault_unit[$urandom_range(FaultUnits - 1, 0)];
       if (choice < 44) begin
-        image_write(u, wnum);
+        if ($urandom_range(4, 0) == 0) latest_image(u);
+        else make_image(u, $urandom_range(3, 0));
+        write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
       end else if (choice < 80) begin
         unit_partial_write(u, SLV_ID_W'($urandom_range(15, 0)), wnum);
       end else if (choice < 90) begin
@@ -3056,360 +3009,6 @@ module tb_hazard;
     $display("layout changes: %0d", layout_moves);
   endtask
 
-  // BODY POOL
-  // Surfaces 0 and 1 keep their bodies in one pool. Each class has its own pages, carved into blocks at a
-  // random start in the page, and a small ring, so that small classes run dry and allocations fall back to
-  // larger ones. The counts leave a block for every SB of the working set and every commit and free in
-  // flight, except in the rounds whose rings software has emptied.
-  localparam logic [ADDR_W-1:0] PoolBase = 40'h04_0000_0000;
-  localparam logic [ADDR_W-1:0] RingBase = 40'h04_1000_0000;
-  localparam int PoolPages = 20;
-  localparam int MaxCarve = 32;
-  localparam int PageBeats = 1 << PAGE_UNIT_SHIFT;
-  localparam logic [MST_ID_W-1:0] RefillId = 6'h28;
-
-  int carve_count[0:NUM_CLASSES-1] = '{4, 4, 4, 8, 8, 8, 8, 24, 4, 2};
-  int ring_size_log[0:NUM_CLASSES-1] = '{3, 3, 3, 3, 3, 3, 3, 5, 3, 3};
-  int carve_first[0:NUM_CLASSES*MaxCarve-1];  // block offset from POOL_BASE in beats
-  int held_count[0:NUM_CLASSES-1];  // blocks taken from the rings by software
-  int held_block[0:NUM_CLASSES*MaxCarve-1];
-  int stat_pool_empty = 0;
-  int stat_pool_leaks = 0;
-  longint unsigned pool_leak_seen = 0;
-
-  function automatic int block_beats(input int block_class);
-    return block_class < 4 ? 2 * (block_class + 1) : block_class < 6 ? 12 + 4 * (block_class - 4) :
-        block_class < 8 ? 24 + 8 * (block_class - 6) : 48 + 16 * (block_class - 8);
-  endfunction
-
-  function automatic logic [ADDR_W-1:0] ring_addr(input int block_class);
-    return RingBase + ADDR_W'(256 * block_class);
-  endfunction
-
-  // Blocks of class c in its own pages, each page from a random start.
-  function automatic void pool_carve();
-    int page;
-    int per_page;
-    int start;
-    int left;
-    int k;
-    page = 0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      per_page = PageBeats / block_beats(c);
-      k = 0;
-      while (k < carve_count[c]) begin
-        left = carve_count[c] - k < per_page ? carve_count[c] - k : per_page;
-        start = $urandom_range(PageBeats - left * block_beats(c), 0);
-        for (int i = 0; i < left; i++) carve_first[c*MaxCarve+k+i] = page * PageBeats + start + i * block_beats(c);
-        k += left;
-        page++;
-      end
-      held_count[c] = 0;
-    end
-    if (page > PoolPages) fail("testbench: the carve needs more pool pages");
-  endfunction
-
-  // Entries from index 0 of the ring of class c, written behind the block.
-  task automatic ring_fill(input int block_class, input int count, input int first_entry, input bit held);
-    logic [DATA_W-1:0] beat;
-    int entry;
-    int index;
-    beat = '0;
-    for (int i = 0; i < count; i++) begin
-      index = (first_entry + i) % (1 << ring_size_log[block_class]);
-      if (i == 0 || index % RING_BEAT_ENTRIES == 0) begin
-        beat = u_dram.peek(ring_addr(block_class) + ADDR_W'(BEAT_BYTES * (index / RING_BEAT_ENTRIES)));
-      end
-      entry = held ? held_block[block_class*MaxCarve+i] : carve_first[block_class*MaxCarve+i];
-      beat[32*(index%RING_BEAT_ENTRIES)+:32] = 32'(entry);
-      if (i == count - 1 || index % RING_BEAT_ENTRIES == RING_BEAT_ENTRIES - 1) begin
-        u_dram.poke(ring_addr(block_class) + ADDR_W'(BEAT_BYTES * (index / RING_BEAT_ENTRIES)), beat);
-      end
-    end
-  endtask
-
-  task automatic ring_program(input int block_class, input int head, input int tail);
-    reg_write(ring_reg(block_class, 0), 32'(ring_addr(block_class)));
-    reg_write(ring_reg(block_class, 1), 32'(ring_addr(block_class) >> 32));
-    reg_write(ring_reg(block_class, 2), 32'(ring_size_log[block_class]));
-    reg_write(ring_reg(block_class, 3), 32'(head));
-    reg_write(ring_reg(block_class, 4), 32'(tail));
-  endtask
-
-  // Live pointers into the memory model, with the blocks software holds.
-  task automatic pool_pointers();
-    logic [31:0] value;
-    u_dram.pool_hold_clear();
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      reg_read(ring_reg(c, 3), value);
-      u_dram.ring_head[c] = value[RING_PTR_W-1:0];
-      reg_read(ring_reg(c, 4), value);
-      u_dram.ring_tail[c] = value[RING_PTR_W-1:0];
-      for (int i = 0; i < held_count[c]; i++) u_dram.pool_hold(held_block[c*MaxCarve+i], c);
-    end
-  endtask
-
-  // Rings of every block that no good compacted header in memory names, as software rebuilds them after a
-  // reset (and does at the start), then the pool registers. The FRAME that follows applies them.
-  task automatic pool_rebuild();
-    int count;
-    int first;
-    if (u_dram.pool_stale) u_dram.pool_rename();
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      count = 0;
-      for (int i = 0; i < carve_count[c]; i++) begin
-        first = carve_first[c*MaxCarve+i];
-        if (u_dram.pool_owner[first] == 0) begin
-          held_block[c*MaxCarve+count] = first;
-          count++;
-        end
-      end
-      ring_fill(c, count, 0, 1'b1);
-      ring_program(c, 0, count);
-      held_count[c] = 0;
-    end
-    reg_write(RegPoolBase, 32'(PoolBase >> PAGE_SHIFT));
-    reg_write(RegPoolPages, 32'(PoolPages));
-  endtask
-
-  // Block invariant and the pool causes of IRQ_STATUS at a quiet point.
-  task automatic pool_quiet();
-    logic [31:0] status;
-    logic [31:0] leak;
-    logic [31:0] log;
-    reg_read(RegIrqStatus, status);
-    reg_read(RegPoolLeak, leak);
-    reg_read(RegPoolLog, log);
-    $display("cycle %0d: pool: IRQ_STATUS %h, POOL_LEAK %0d, POOL_LOG %h", cycle, status, leak, log);
-    if (status[7] && longint'(leak) == pool_leak_seen) fail("POOL_ERR raised with no block leaked");
-    if (status[6] && !pool_lossy) fail("POOL_EMPTY raised in a round with a block for every commit");
-    if (log[31] && log[29:28] == 2'd0 && !status[6]) fail($sformatf("POOL_LOG %h logs a failed allocation without POOL_EMPTY", log));
-    if (log[31] && log[29:28] == 2'd1 && !status[7]) fail($sformatf("POOL_LOG %h logs a leak without POOL_ERR", log));
-    if (log[31] && (log[29] || log[27:24] > 4'd1 || int'(log[19:0]) >= (log[24] ? Surf1Sbs : Surf0Sbs))) begin
-      fail($sformatf("POOL_LOG %h names no SB of a compacted surface", log));
-    end
-    if (status[6]) stat_pool_empty++;
-    stat_pool_leaks += int'(longint'(leak) - pool_leak_seen);
-    pool_leak_seen = longint'(leak);
-    pool_pointers();
-    u_dram.request_leak = longint'(leak);
-    u_dram.request = u_dram.RequestInvariant;
-    wait (u_dram.request == u_dram.RequestNone);
-    if (u_dram.request_result != 0) fail("block invariant broken");
-    reg_write(RegIrqStatus, IrqPoolEmpty | IrqPoolErr);
-  endtask
-
-  // Software takes every free block out of the rings (tail back to head), so that allocations fail until
-  // frees refill them.
-  task automatic pool_drain_rings();
-    logic [31:0] head;
-    logic [31:0] tail;
-    int size;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      reg_read(ring_reg(c, 3), head);
-      reg_read(ring_reg(c, 4), tail);
-      size = 1 << ring_size_log[c];
-      held_count[c] = int'((tail - head) & 32'(2 * size - 1));
-      for (int i = 0; i < held_count[c]; i++) begin
-        held_block[c*MaxCarve+i] = int'(u_dram.ring_word(c, (int'(head) + i) % size) & 32'h0FFF_FFFF);
-      end
-      reg_write(ring_reg(c, 4), head);
-    end
-    frame_quiet();
-  endtask
-
-  // The held blocks go back behind each tail, as software grows a ring with no compacted write in flight.
-  task automatic pool_return_blocks();
-    logic [31:0] tail;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (held_count[c] == 0) continue;
-      reg_read(ring_reg(c, 4), tail);
-      ring_fill(c, held_count[c], int'(tail), 1'b1);
-      reg_write(ring_reg(c, 4), (tail + 32'(held_count[c])) & 32'((2 << ring_size_log[c]) - 1));
-      held_count[c] = 0;
-    end
-    frame_quiet();
-  endtask
-
-  // TEST: POOL TRAFFIC
-  // Random full and partial writes, reads, FRAME and INVALIDATE on compacted surfaces 0 and 1 beside
-  // pass-through traffic. Rounds come in threes: a clean one, one with master errors on old header reads,
-  // refill reads and commit writes and with resets (after which software rebuilds the rings from the headers),
-  // and one whose rings software has emptied, so that allocations fail and every write there may be lost. The
-  // working SBs are written in full before each clean round, and each round ends at a quiet point with the
-  // IRQ_STATUS checks and the block invariant.
-  localparam int PoolRound = 150;
-  int pool_work[0:15];
-  int pool_work_count = 0;
-  int pool_round_kind = 0;  // 0 clean, 1 faults, 2 rings emptied
-
-  task automatic pool_operation(input bit resets);
-    int choice;
-    int u;
-    int wnum;
-    int rnum;
-    logic [ADDR_W-1:0] lo;
-    logic [ADDR_W-1:0] hi;
-    choice = $urandom_range(199, 0);
-    u = pool_work[$urandom_range(pool_work_count - 1, 0)];
-    if (choice < 50) begin
-      // full writes: solid images free a block and take none
-      image_write(u, wnum);
-    end else if (choice < 85) begin
-      unit_partial_write(u, SLV_ID_W'($urandom_range(15, 0)), wnum);
-    end else if (choice < 110) begin
-      read_unit(u, SLV_ID_W'($urandom_range(15, 0)), rnum);
-    end else if (choice < 125) begin
-      short_read(u, SLV_ID_W'($urandom_range(15, 0)), rnum);
-    end else if (choice < 135) begin
-      // burst over several SBs of one surface
-      if (u < UnitS1) begin
-        lo = unit_addr(0);
-        hi = unit_addr(Surf0Sbs - 1) + 40'd1024;
-      end else begin
-        lo = unit_addr(UnitS1);
-        hi = unit_addr(UnitPt - 1) + 40'd256;
-      end
-      rb = pick_burst(lo, hi, $urandom_range(3, 0), 96);
-      issue_read(SLV_ID_W'($urandom_range(15, 0)), rb.addr, rb.len, rb.size, rb.burst, rnum);
-    end else if (choice < 160) begin
-      // a write and a read of the same SB after its B
-      if (chance(50)) begin
-        make_image(u, $urandom_range(3, 0));
-        write_image(u, SLV_ID_W'($urandom_range(15, 0)), 0, wnum);
-      end else begin
-        unit_partial_write(u, SLV_ID_W'($urandom_range(15, 0)), wnum);
-      end
-      if (chance(50)) read_unit(u, SLV_ID_W'($urandom_range(15, 0)), rnum);
-      read_after_b(wnum, SLV_ID_W'($urandom_range(15, 0)), unit_addr(u), 8'(unit_beats(u) - 1), 3'd5, BURST_INCR);
-    end else if (choice < 175) begin
-      // pass-through beside the pool
-      partial_write(SLV_ID_W'($urandom_range(15, 0)), PtBase, PtBase + ADDR_W'(PtUnits * 32), 8, wnum);
-      if (chance(50)) read_unit(UnitPt + $urandom_range(PtUnits - 1, 0), SLV_ID_W'($urandom_range(15, 0)), rnum);
-    end else if (choice < 185) begin
-      // SBs outside the working set
-      u = chance(50) ? $urandom_range(Surf0Sbs - 1, 0) : UnitS1 + $urandom_range(Surf1Sbs - 1, 0);
-      read_unit(u, SLV_ID_W'($urandom_range(15, 0)), rnum);
-    end else if (choice < 191) begin
-      if (chance(50)) begin
-        reg_write(RegCtrl, 32'h1);
-      end else begin
-        reg_write(RegInvalMask, 32'($urandom_range(3, 1)));
-        reg_write(RegCtrl, 32'h2);
-      end
-    end else if (choice == 191 && resets) begin
-      repeat ($urandom_range(400, 0)) @(posedge clk);
-      block_reset();
-    end
-  endtask
-
-  // The working SBs and the SBs outside it that a fault may have left unknown, written in full and read back
-  // after their B.
-  task automatic pool_rewrite();
-    int wnum;
-    current_op = "rewrite the working SBs";
-    for (int u = 0; u < UnitPt; u++) begin
-      if (u >= Surf0Sbs && u < UnitS1) continue;
-      if (!unit_known(u) || is_work(u)) begin
-        make_image(u, is_work(u) ? $urandom_range(3, 0) : 1);
-        write_image(u, SLV_ID_W'(u % 16), 0, wnum);
-        read_after_b(wnum, SLV_ID_W'((u + 1) % 16), unit_addr(u), 8'(unit_beats(u) - 1), 3'd5, BURST_INCR);
-      end
-    end
-    wait_all();
-  endtask
-
-  function automatic bit is_work(input int u);
-    for (int i = 0; i < pool_work_count; i++) if (pool_work[i] == u) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  // Every byte of the newest image of u is known.
-  function automatic bit unit_known(input int u);
-    sb_image(u, unit_tail[u]);
-    for (int b = 0; b < unit_beats(u); b++) if (img_known[b] != '1) return 1'b0;
-    return 1'b1;
-  endfunction
-
-  task automatic test_pool_traffic();
-    int ops;
-    int round;
-    int wnum;
-    if (!$value$plusargs("ops=%d", ops)) ops = 2400;
-    for (int k = 0; k < 6; k++) pool_work[k] = 2 * k;
-    for (int k = 0; k < 10; k++) pool_work[6+k] = UnitS1 + 3 * k;
-    pool_work_count = 16;
-    u_client.set_backpressure(20, 10);
-    rready_base = 20;
-    u_dram.set_backpressure(10);
-    u_dram.jitter = 40;
-
-    // every SB outside the working set solid, so it holds no block
-    current_op = "prefill";
-    for (int u = 0; u < UnitPt; u++) begin
-      if (u >= Surf0Sbs && u < UnitS1) continue;
-      make_image(u, is_work(u) ? $urandom_range(3, 0) : 1);
-      write_image(u, SLV_ID_W'(u % 16), 0, wnum);
-    end
-    wait_all();
-    stretch_low = 200;
-    stretch_high = 800;
-    for (int i = 0; i <= ops; i++) begin
-      current_op = $sformatf("pool operation %0d", i);
-      if (i % PoolRound == 0 || i == ops) begin
-        stretch_on = 1'b0;
-        u_client.rready_low = rready_base;
-        round = i / PoolRound;
-
-        // the round that ends: faults off, a reset rebuilds the rings, held blocks go back
-        u_dram.set_random_read_errors(OldHdrIdLo, OldHdrIdHi, 0, 0);
-        u_dram.rand_refill_pct = 0;
-        u_dram.set_random_write_errors(6'h10, 6'h17, 0, 0, 50);
-        u_dram.clear_marks();
-        quiet_check();
-        pool_quiet();
-        if (pool_round_kind == 1) block_reset();
-        if (pool_round_kind == 2) begin
-          pool_lossy = 1'b0;
-          pool_return_blocks();
-        end
-        if (pool_round_kind != 0) begin
-          quiet_check();
-          pool_quiet();
-        end
-        if (i == ops) break;
-
-        // the round that starts
-        pool_round_kind = round % 3;
-        if (pool_round_kind == 0) begin
-          pool_rewrite();
-          quiet_check();
-          pool_quiet();
-        end else if (pool_round_kind == 1) begin
-          u_dram.set_random_read_errors(OldHdrIdLo, OldHdrIdHi, 10, 30);
-          u_dram.rand_refill_pct = 5;
-          u_dram.set_random_write_errors(6'h10, 6'h17, 2, 0, 50);
-        end else begin
-          pool_drain_rings();
-          pool_lossy = 1'b1;
-        end
-        stretch_on = 1'b1;
-        current_op = $sformatf("pool operation %0d", i);
-      end
-      pool_operation(pool_round_kind == 1);
-      limit_open(12, 16);
-    end
-    pool_rewrite();
-    quiet_check();
-    pool_quiet();
-    $display("pool: %0d commit bodies in the pool, %0d rounds with POOL_EMPTY, %0d blocks leaked, %0d lost commits of unknown SB",
-             stat_pool_bodies, stat_pool_empty, stat_pool_leaks, stat_lost_unknown);
-    $display("pool: %0d refill read errors, %0d body checks against headers and reads, %0d blocks in the universe",
-             u_dram.rand_refill_errors, u_dram.pool_beats_checked, u_dram.block_count);
-    $display("faults: %0d old header reads failed, %0d of them on the retry too, %0d commit write errors, %0d resets",
-             stat_single_fail, stat_double_fail, stat_wr_errors, stat_resets);
-  endtask
-
   // TEST PROCESSES
   // Each test is a process of its own, so the simulator compiles the tests apart and the build spreads them over
   // its jobs. The main process sets up the surfaces, starts them and checks the result.
@@ -3525,15 +3124,6 @@ module tb_hazard;
     end
   end
 
-  initial begin : run_pool_traffic
-    wait (test_go);
-    if (test_name == "pool_traffic") begin
-      test_started = 1'b1;
-      test_pool_traffic();
-      test_done = 1'b1;
-    end
-  end
-
   // MAIN
   initial begin
     string value;
@@ -3550,7 +3140,6 @@ module tb_hazard;
       fail("no +test=NAME given");
     end
     u_dram.set_backpressure(10);
-    u_dram.rand_refill_id = RefillId;
     u_client.set_backpressure(rready_base, 5);
 
     current_op = "reset";
@@ -3569,29 +3158,12 @@ module tb_hazard;
       for (int set = 0; set < 4; set++) set_tile_next[set] = set_tile[set];
     end
 
-    if (test_name == "pool_traffic") begin
-      pool_test = 1'b1;
-      set_compact[0] = 1'b1;
-      set_compact[2] = 1'b1;
-      compact_tile_bit = $test$plusargs("pool_tile_bit");
-      pool_carve();
-      u_dram.set_pool(PoolBase[ADDR_W-1:PAGE_SHIFT], PoolPages);
-      for (int c = 0; c < NUM_CLASSES; c++) u_dram.set_ring(c, ring_addr(c), ring_size_log[c]);
-      pool_rebuild();
-    end
-
     current_op = "program surfaces";
     program_surface(0, 0);
     program_surface(1, 2);
     if (video_on) program_surface(2, 3);
     frame_quiet();
     dram_surfaces();
-    if (pool_test) begin
-      pool_pointers();
-      u_dram.request = u_dram.RequestGather;
-      wait (u_dram.request == u_dram.RequestNone);
-      if (u_dram.request_result != 0) fail("the rings hold overlapping blocks");
-    end
 
     test_go = 1'b1;
     @(posedge clk);
