@@ -596,15 +596,17 @@ def pool_cp3_free_error(case, rng):
         case.comment(tag)
 
     rewrite("first lap: four blocks handed out")
+    # The injected range is the entry's whole beat, whatever address the free's AW carries, and only one free is
+    # open at a time.
     case.comment("second lap, SLVERR once on the free into entry 0: the retry lands")
-    case.inject_write_error(ring.base, ring.base + 4, 1)
+    case.inject_write_error(ring.base, ring.base + model.BEAT, 1)
     rewrite("second round done")
     assert ring.tail == 12 and ring.head == 8
     case.rreg(model.REG_IRQ_STATUS, model.IRQ_MST_WR_ERR | model.IRQ_POOL_ERR, 0)
     pool_check(case)
 
     case.comment("SLVERR twice on the free into entry 4: tail held, that free and the next three leak")
-    case.inject_write_error(ring.base + 16, ring.base + 20, 2)
+    case.inject_write_error(ring.base, ring.base + model.BEAT, 2)
     rewrite("third round done")
     case.expect_irq(model.IRQ_MST_WR_ERR | model.IRQ_POOL_ERR)
     case.rreg(model.ring_reg(c, model.RING_TAIL), expected=12)
@@ -712,8 +714,13 @@ def pool_refill_error(case, rng):
     carve(case, counts)
     case.comment(f"class {c + 3}: its first refill read fails once and is retried")
     case.inject_read_error(ring_base(c + 3), ring_base(c + 3) + 32, 1)
+    case.frame()
+    case.idle()
+    case.expect_irq(model.IRQ_MST_RD_ERR)
+    case.rreg(model.REG_IRQ_STATUS, model.IRQ_POOL_ERR, 0)
     case.comment(f"class {c}: every refill read fails, so its allocations fall back to class {c + 1}")
     case.inject_read_error(ring_base(c), ring_base(c) + RING_STRIDE, 0x7FFFFFFF)
+    case.wreg(model.ring_reg(c, model.RING_SIZE), case.fbc.pool.rings[c].size_log)
     case.frame()
     case.idle()
     case.expect_irq(model.IRQ_MST_RD_ERR)
@@ -773,10 +780,11 @@ def pool_write_errors(case, rng):
     case.rreg(model.REG_POOL_LEAK, expected=2)
     pool_check(case)
 
-    case.comment("every SB read back, then rewritten")
+    case.comment("every SB read back, then rewritten one at a time so that each free lands before the next SB")
     case.read(d.base, 8 * 1024, 1024)
-    case.write(d.base, b"".join(new), 1024)
-    case.idle()
+    for j in range(8):
+        case.write(d.base + j * 1024, new[j], 1024)
+        case.idle()
     back, _ = case.read(d.base, 8 * 1024, 1024)
     assert back == b"".join(new)
     pool_check(case)
@@ -972,7 +980,7 @@ def pool_reset_cuts(case, rng):
     d = case.surface(0, RGBA8, 2, compact=1)
     sbs = [class_sb(RGBA8, rng, 3) for _ in range(8)]
     counts = [0] * model.NUM_CLASSES
-    counts[3], counts[4] = 12, 4
+    counts[3], counts[4] = 24, 4
     carve(case, counts)
     case.frame()
     write_pool_frame(case, d, b"".join(sbs), 1024, 1024)
