@@ -227,6 +227,10 @@ module tb_pool;
       rd_seen <= rd_seen | rd_err;
       wr_seen <= wr_seen | wr_err;
       leak_total <= leak_total + longint'(pool_event.leak);
+      if (trace && (pool_event.err || pool_event.leak != '0 || rd_err || wr_err)) begin
+        $display("cycle %0d: event err %0b leak %0d rd_err %0b wr_err %0b", cycle, pool_event.err, pool_event.leak,
+                 rd_err, wr_err);
+      end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (cfg.ring[c].size_log >= RING_LOG_MIN && cfg.ring[c].size_log <= RING_LOG_MAX && !load_valid) begin
           span = ((RING_PTR_W + 1)'(tail[c]) - (RING_PTR_W + 1)'(head[c])) &
