@@ -577,6 +577,35 @@ def pool_cp2_bad_entries(case, rng):
     pool_check(case)
 
 
+def pool_bad_front(case, rng):
+    """Bad entries at the front of a ring are discarded at rest, before any allocation asks for them."""
+    d = case.surface(0, RGBA8, 4, compact=1)
+    c = 4
+    counts = [0] * model.NUM_CLASSES
+    counts[c], counts[c + 1] = 2, 2
+    plan = carve(case, counts)
+    past_end = plan.pages * model.PAGE_UNITS
+    case.comment(f"class {c}: two bad entries before its good ones, class {c + 1}: six bad entries only")
+    program_ring(case, c, 3, [past_end, model.PAGE_UNITS - 6] + plan.blocks[c])
+    program_ring(case, c + 1, 3, [past_end + 16 * k for k in range(6)])
+    plan.held = {(c + 1, o) for o in plan.blocks[c + 1]}
+    case.frame()
+    case.idle()
+    case.expect_irq(model.IRQ_POOL_ERR)
+    case.rreg(model.ring_reg(c, model.RING_HEAD), expected=2)
+    case.rreg(model.ring_reg(c + 1, model.RING_HEAD), expected=6)
+    pool_check(case)
+
+    sbs = [class_sb(RGBA8, rng, c) for _ in range(3)]
+    outcomes = case.write(d.base, b"".join(sbs), 1024)
+    assert outcomes == ["written", "written", "pool_empty"]
+    case.idle()
+    case.expect_irq(model.IRQ_POOL_EMPTY)
+    case.rreg(model.REG_IRQ_STATUS, model.IRQ_POOL_ERR, 0)
+    case.read(d.base, 3 * 1024, 1024)
+    pool_check(case)
+
+
 def pool_cp3_free_error(case, rng):
     """A ring of eight entries on its second lap. Frees are written one at a time so that each injected error
     meets the free it is meant for."""
@@ -1144,6 +1173,7 @@ CASES = {
     "pool_ring_full": pool_ring_full,
     "pool_cp1_frees": pool_cp1_frees,
     "pool_cp2_bad_entries": pool_cp2_bad_entries,
+    "pool_bad_front": pool_bad_front,
     "pool_cp3_free_error": pool_cp3_free_error,
     "pool_cp4_given_up": pool_cp4_given_up,
     "pool_cp5_tile_elim": pool_cp5_tile_elim,

@@ -93,6 +93,9 @@ class Vectors:
         pool = self.fbc.pool
         written = set(pool.written)
         moved = bool({model.REG_POOL_BASE, model.REG_POOL_PAGES} & written)
+        # The load carries the values written, before the prefetch at rest moves a head over bad entries.
+        values = [(pool.shadow.get(model.ring_reg(c, model.RING_HEAD), 0),
+                   pool.shadow.get(model.ring_reg(c, model.RING_TAIL), 0)) for c in range(model.NUM_CLASSES)]
         self.fbc.frame()
         self.lines.append(f"cfg {pool.base_page:x} {pool.pages:x}")
         ring_mask = head_mask = tail_mask = 0
@@ -104,7 +107,7 @@ class Vectors:
                 head_mask |= 1 << c
             if model.ring_reg(c, model.RING_TAIL) in written:
                 tail_mask |= 1 << c
-            self.lines.append(f"ptr {c:x} {ring.head:x} {ring.tail:x}")
+            self.lines.append(f"ptr {c:x} {values[c][0]:x} {values[c][1]:x}")
         self.lines.append(f"load {ring_mask:x} {head_mask:x} {tail_mask:x} {int(moved):x}")
 
     def alloc(self, min_class, expected=...):

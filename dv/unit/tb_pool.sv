@@ -5,7 +5,9 @@ module tb_pool;
 
   localparam skf_cfg_t Cfg = SKF_CFG_DEFAULT;
   localparam int Watchdog = 20000;  // cycles without progress
-  localparam int IdleCycles = 4;  // idle_o high and nothing open for this long
+  // idle_o may rise while bad entries already in a queue are still being discarded, one a cycle, so rest is
+  // idle_o high and nothing open for longer than a full queue takes.
+  localparam int IdleCycles = 24;
   localparam logic [MST_ID_W-1:0] RefillId = {ID_WRP, REFILL_READ_INDEX};
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
