@@ -5,7 +5,9 @@ module tb_pool;
 
   localparam skf_cfg_t Cfg = SKF_CFG_DEFAULT;
   localparam int Watchdog = 20000;  // cycles without progress
-  localparam int IdleCycles = 4;  // idle_o high and nothing open for this long
+  // idle_o may rise while bad entries already in a queue are still being discarded, one a cycle, so rest is
+  // idle_o high and nothing open for longer than a full queue takes.
+  localparam int IdleCycles = 24;
   localparam logic [MST_ID_W-1:0] RefillId = {ID_WRP, REFILL_READ_INDEX};
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
@@ -227,6 +229,10 @@ module tb_pool;
       rd_seen <= rd_seen | rd_err;
       wr_seen <= wr_seen | wr_err;
       leak_total <= leak_total + longint'(pool_event.leak);
+      if (trace && (pool_event.err || pool_event.leak != '0 || rd_err || wr_err)) begin
+        $display("cycle %0d: event err %0b leak %0d rd_err %0b wr_err %0b", cycle, pool_event.err, pool_event.leak,
+                 rd_err, wr_err);
+      end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (cfg.ring[c].size_log >= RING_LOG_MIN && cfg.ring[c].size_log <= RING_LOG_MAX && !load_valid) begin
           span = ((RING_PTR_W + 1)'(tail[c]) - (RING_PTR_W + 1)'(head[c])) &
