@@ -30,6 +30,15 @@ PROOFS = [
     ("xform_predict_rgb10a2", "xform_predict.sby", "rgb10a2"),
     ("fifo_depth2", "fifo.sby", "depth2"),
     ("fifo_depth3", "fifo.sby", "depth3"),
+    ("pool_tail_okay", "pool.sby", "tail_okay"),
+    ("pool_handout_d16", "pool.sby", "handout_d16"),
+    ("pool_refill_d14", "pool.sby", "refill_d14"),
+    ("pool_full_d14", "pool.sby", "full_d14"),
+    ("pool_distinct_d14", "pool.sby", "distinct_d14"),
+    ("pool_ports_d14", "pool.sby", "ports_d14"),
+    ("pool_two_d10", "pool.sby", "two_d10"),
+    ("pool_reach_d15", "pool.sby", "reach_d15"),
+    ("pool_reprogram_d18", "pool.sby", "reprogram_d18"),
 ]
 
 
