@@ -1,6 +1,7 @@
 module fv_pool #(
     parameter int unsigned Classes = 2,
-    parameter bit Reprogram = 1'b0
+    parameter bit Reprogram = 1'b0,
+    parameter bit Recover = 1'b1
 ) (
 `ifdef FORMAL
     input logic        clk_i,
@@ -235,10 +236,10 @@ module fv_pool #(
   logic [Slots-1:0] tail_rewrite;
 
   assign first_load = rst_ni && !programmed_q;
-  // A reprogrammed ring either has RING_TAIL written back with its live value, as software recovers
-  // a held tail when it appends no block, or, with Reprogram, has only another ring register
-  // written.
-  assign reprogram = choice.load_ring & slot_on;
+  // A reprogrammed ring has RING_TAIL written back with its live value, as software recovers a held
+  // tail when it appends no block, or, with Reprogram, only another ring register written. Without
+  // either, later loads only drop the queues.
+  assign reprogram = (Reprogram || Recover) ? (choice.load_ring & slot_on) : '0;
   assign tail_rewrite = (later_load && !Reprogram) ? reprogram : '0;
   assign later_load = rst_ni && programmed_q && choice.load && hold && idle && !alloc_valid &&
       !free_valid && (choice.load_pool || (reprogram != '0));

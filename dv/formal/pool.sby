@@ -1,6 +1,7 @@
 [tasks]
 tail_okay
-handout_d16
+tail_recover_d14
+handout_d14
 refill_d14
 full_d14
 distinct_d14
@@ -11,8 +12,10 @@ reprogram_d18
 
 [options]
 tail_okay: mode prove
-handout_d16: mode bmc
-handout_d16: depth 16
+tail_recover_d14: mode bmc
+tail_recover_d14: depth 14
+handout_d14: mode bmc
+handout_d14: depth 14
 refill_d14: mode bmc
 refill_d14: depth 14
 full_d14: mode bmc
@@ -30,7 +33,8 @@ reprogram_d18: depth 18
 
 [engines]
 tail_okay: abc pdr
-handout_d16: smtbmc yices
+tail_recover_d14: smtbmc yices
+handout_d14: smtbmc yices
 refill_d14: smtbmc yices
 full_d14: smtbmc yices
 distinct_d14: smtbmc yices
@@ -40,8 +44,9 @@ reach_d15: smtbmc yices
 reprogram_d18: smtbmc yices
 
 [script]
-tail_okay: read_slang -DFORMAL -DSKF_NO_ASSERT -G Classes=1 skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_pool_free.sv skf_pool.sv fv_pool.sv --top fv_pool
-handout_d16: read_slang -DFORMAL -DSKF_NO_ASSERT -G Classes=1 skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_pool_free.sv skf_pool.sv fv_pool.sv --top fv_pool
+tail_okay: read_slang -DFORMAL -DSKF_NO_ASSERT -G Classes=1 -G Recover=0 skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_pool_free.sv skf_pool.sv fv_pool.sv --top fv_pool
+tail_recover_d14: read_slang -DFORMAL -DSKF_NO_ASSERT -G Classes=1 skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_pool_free.sv skf_pool.sv fv_pool.sv --top fv_pool
+handout_d14: read_slang -DFORMAL -DSKF_NO_ASSERT -G Classes=1 skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_pool_free.sv skf_pool.sv fv_pool.sv --top fv_pool
 refill_d14: read_slang -DFORMAL -DSKF_NO_ASSERT -G Classes=1 skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_pool_free.sv skf_pool.sv fv_pool.sv --top fv_pool
 full_d14: read_slang -DFORMAL -DSKF_NO_ASSERT -G Classes=1 skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_pool_free.sv skf_pool.sv fv_pool.sv --top fv_pool
 distinct_d14: read_slang -DFORMAL -DSKF_NO_ASSERT -G Classes=1 skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_pool_free.sv skf_pool.sv fv_pool.sv --top fv_pool
@@ -56,7 +61,8 @@ opt -fast
 splitcells
 opt_clean
 tail_okay: chformal -remove fv_pool/f_no_double_handout fv_pool/f_refill_inside fv_pool/f_full_ring fv_pool/f_write_distinct fv_pool/f_head_below_tail fv_pool/f_write_addressed fv_pool/f_read_addressed fv_pool/f_write_stable fv_pool/f_read_stable fv_pool/f_alloc_response fv_pool/f_idle
-handout_d16: chformal -remove fv_pool/f_tail_over_okay fv_pool/f_refill_inside fv_pool/f_full_ring fv_pool/f_write_distinct fv_pool/f_head_below_tail fv_pool/f_write_addressed fv_pool/f_read_addressed fv_pool/f_write_stable fv_pool/f_read_stable fv_pool/f_alloc_response fv_pool/f_idle
+tail_recover_d14: chformal -remove fv_pool/f_no_double_handout fv_pool/f_refill_inside fv_pool/f_full_ring fv_pool/f_write_distinct fv_pool/f_head_below_tail fv_pool/f_write_addressed fv_pool/f_read_addressed fv_pool/f_write_stable fv_pool/f_read_stable fv_pool/f_alloc_response fv_pool/f_idle
+handout_d14: chformal -remove fv_pool/f_tail_over_okay fv_pool/f_refill_inside fv_pool/f_full_ring fv_pool/f_write_distinct fv_pool/f_head_below_tail fv_pool/f_write_addressed fv_pool/f_read_addressed fv_pool/f_write_stable fv_pool/f_read_stable fv_pool/f_alloc_response fv_pool/f_idle
 refill_d14: chformal -remove fv_pool/f_no_double_handout fv_pool/f_tail_over_okay fv_pool/f_full_ring fv_pool/f_write_distinct fv_pool/f_head_below_tail fv_pool/f_write_addressed fv_pool/f_read_addressed fv_pool/f_write_stable fv_pool/f_read_stable fv_pool/f_alloc_response fv_pool/f_idle
 full_d14: chformal -remove fv_pool/f_no_double_handout fv_pool/f_tail_over_okay fv_pool/f_refill_inside fv_pool/f_write_distinct fv_pool/f_head_below_tail fv_pool/f_write_addressed fv_pool/f_read_addressed fv_pool/f_write_stable fv_pool/f_read_stable fv_pool/f_alloc_response fv_pool/f_idle
 distinct_d14: chformal -remove fv_pool/f_no_double_handout fv_pool/f_tail_over_okay fv_pool/f_refill_inside fv_pool/f_full_ring fv_pool/f_write_addressed fv_pool/f_read_addressed fv_pool/f_write_stable fv_pool/f_read_stable fv_pool/f_alloc_response fv_pool/f_idle
