@@ -38,6 +38,10 @@ formal-sva:
 	  for depth in 2 3; do \
 	    $(POPPY) sim rtl/skf_fifo.sv dv/formal/fv_fifo.sv --top fv_fifo -G Depth=$$depth --seed $$seed; \
 	  done; \
+	  for classes in 1 2; do \
+	    $(POPPY) sim rtl/skf_pkg.sv rtl/skf_fifo.sv rtl/skf_rr_arb.sv rtl/skf_pool_free.sv rtl/skf_pool.sv \
+	      dv/formal/fv_pool.sv --top fv_pool -G Classes=$$classes --seed $$seed; \
+	  done; \
 	done
 
 # Every tool that the CI steps call, the team's and the open ones.
