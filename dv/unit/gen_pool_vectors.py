@@ -263,6 +263,32 @@ def free_errors(v):
     assert v.fbc.pool.rings[4].count() == len(blocks[4])
 
 
+def held_with_frees_in_flight(v):
+    v.comment("the first of four frees in flight fails twice: the tail stays, all four count a leak")
+    blocks = v.carve([0, 0, 0, 0, 0, 0, 0, 8], logs={7: 3})
+    v.lines.append("latency 8 50")
+    v.apply()
+    v.idle()
+    taken = [v.alloc(7) for _ in range(8)]
+    v.wr_error(ring_addr(7, 0), 2)
+    for block in taken[:4]:
+        v.free(block)
+    v.idle()
+    v.comment("software appends the four leaked blocks and writes RING_TAIL")
+    ring = v.fbc.pool.rings[7]
+    tail = ring.tail
+    for k, block in enumerate(taken[:4]):
+        v.poke(ring.entry_addr(tail + k), block[1])
+    v.write(7, model.RING_TAIL, tail + 4)
+    v.apply()
+    v.idle()
+    for block in taken[4:]:
+        v.free(block)
+    v.idle()
+    v.lines.append("latency 8 8")
+    assert ring.count() == len(blocks[7])
+
+
 def refill_errors(v):
     v.comment("refill SLVERR once (retried) and on every read of a class (allocations fall back)")
     blocks = v.carve([0, 0, 4, 4, 4])
@@ -374,7 +400,7 @@ def random_traffic(v, seed=5):
 
 
 SCENARIOS = (allocation_and_fallback, bad_entries, back_to_back_frees, ring_full_and_leaks, free_errors,
-             refill_errors, hold_and_reprogram, new_pool, slow_refill, reset_clears, random_traffic)
+             held_with_frees_in_flight, refill_errors, hold_and_reprogram, new_pool, slow_refill, reset_clears, random_traffic)
 
 
 def main():
