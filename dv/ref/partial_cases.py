@@ -909,7 +909,7 @@ def tile_corrupt_header(case, rng):
     for (s, j), change in faults.items():
         poke_header(case, (d0, d1)[s], j, **change)
     harmless = {
-        (0, 7): dict(reserved=3),
+        (0, 7): dict(reserved=2),  # bit 239, the one reserved bit left
         (0, 9): dict(sig_valid=0, epoch=0x77),
         (0, 14): dict(layout=0),  # the layout bit of a solid header
         (1, 1): dict(raw=0x8041),  # the raw mask of a two-region header, beside its raw tile
