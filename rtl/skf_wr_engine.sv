@@ -257,16 +257,14 @@ module skf_wr_engine #(
   skf_free_req_t retire_free;
   logic retire_free_valid;
   logic retire_quiet;
-  logic retire_quiet_q;
+  entry_t retire_entry_q;  // entry and kind of the last B, read with the header update
+  logic retire_hdr_q;
   logic retire_log;
-  logic free_stage_valid_q;
-  skf_free_req_t free_stage_q;
   logic free_push_ready;
   logic free_pop;
   logic [FreeCountW-1:0] free_queued;
   logic fail_hold_q;
   skf_key_t fail_key_q;
-  logic retire_log_q;
 
   // ACCEPT
   always_comb begin
@@ -719,6 +717,8 @@ module skf_wr_engine #(
   // takes its enable straight from the port and not from the response decode.
   always_ff @(posedge clk_i) begin
     if (b_valid_i) begin
+      retire_entry_q    <= b_entry;
+      retire_hdr_q      <= b_is_hdr;
       hdr_update_q.key  <= key_q[b_entry];
       hdr_update_q.drop <= !b_is_hdr || b_err;
       hdr_update_q.hdr  <= hdr_q[b_entry];
@@ -747,54 +747,44 @@ module skf_wr_engine #(
   assign wr_err_o = wr_err_q;
 
   // POOL FREES
-  // A header that landed frees the block its old header named, or counts that block as leaked when
-  // the old header was faulty. A body or signature error returns the new block. A header error
-  // frees neither block, because memory may name either of them, and counts one leak when the
-  // commit had a block at all.
+  // The free is decoded in the header update cycle from the registered retirement, so the header
+  // cache holds the new header before the pool can see the old block, and the response decode
+  // drives no pool logic. A header that landed frees the block its old header named, or counts
+  // that block as leaked when the old header was faulty. A body or signature error returns the new
+  // block. A header error frees neither block, because memory may name either of them, and counts
+  // one leak when the commit had a block at all.
   always_comb begin
     retire_free.kind  = FREE_LEAK;
-    retire_free.block = old_block_q[b_entry];
+    retire_free.block = old_block_q[retire_entry_q];
     retire_free_valid = 1'b0;
     retire_log        = 1'b0;
-    if (retire_now && compact_q[b_entry]) begin
-      if (!b_is_hdr) begin
+    if (hdr_update_valid_q && compact_q[retire_entry_q]) begin
+      if (!retire_hdr_q) begin
         retire_free.kind  = FREE_RETURN;
-        retire_free.block = new_block_q[b_entry];
-        retire_free_valid = alloc_q[b_entry];
-      end else if (b_err) begin
-        retire_free_valid = alloc_q[b_entry] || free_old_q[b_entry] || leak_old_q[b_entry];
-      end else if (free_old_q[b_entry]) begin
+        retire_free.block = new_block_q[retire_entry_q];
+        retire_free_valid = alloc_q[retire_entry_q];
+      end else if (hdr_update_q.drop) begin
+        retire_free_valid = alloc_q[retire_entry_q] || free_old_q[retire_entry_q] ||
+            leak_old_q[retire_entry_q];
+      end else if (free_old_q[retire_entry_q]) begin
         retire_free.kind  = FREE_OLD;
         retire_free_valid = 1'b1;
-      end else if (leak_old_q[b_entry]) begin
+      end else if (leak_old_q[retire_entry_q]) begin
         retire_free_valid = 1'b1;
         retire_log        = 1'b1;
       end
     end
   end
 
-  assign retire_quiet = retire_now && compact_q[b_entry] && !retire_free_valid;
+  assign retire_quiet = hdr_update_valid_q && compact_q[retire_entry_q] && !retire_free_valid;
   assign free_pop = free_valid_o && free_ready_i;
 
-  // The request is staged for one cycle, in which the header update goes out, so the header cache
-  // holds the new header before the pool can see the old block. A retirement with no request
-  // gives its place back a cycle later, which keeps the response decode off the counter.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_stage_valid_q <= 1'b0;
-      retire_quiet_q     <= 1'b0;
-      free_owed_q        <= '0;
+      free_owed_q <= '0;
     end else begin
-      free_stage_valid_q <= retire_free_valid;
-      retire_quiet_q <= retire_quiet;
       free_owed_q <= free_owed_q + FreeCountW'(accept_compact) - FreeCountW'(free_pop) -
-          FreeCountW'(retire_quiet_q);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (retire_free_valid) begin
-      free_stage_q <= retire_free;
+          FreeCountW'(retire_quiet);
     end
   end
 
@@ -805,8 +795,8 @@ module skf_wr_engine #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (free_stage_q),
-      .in_valid_i (free_stage_valid_q),
+      .in_data_i  (retire_free),
+      .in_valid_i (retire_free_valid),
       .in_ready_o (free_push_ready),
       .out_data_o (free_o),
       .out_valid_o(free_valid_o),
@@ -820,11 +810,9 @@ module skf_wr_engine #(
   // it is pending, so one register holds it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retire_log_q <= 1'b0;
-      fail_hold_q  <= 1'b0;
+      fail_hold_q <= 1'b0;
     end else begin
-      retire_log_q <= retire_log;
-      fail_hold_q  <= accept_fail || (fail_hold_q && retire_log_q);
+      fail_hold_q <= accept_fail || (fail_hold_q && retire_log);
     end
   end
 
@@ -834,9 +822,9 @@ module skf_wr_engine #(
     end
   end
 
-  assign pool_log_o.key = retire_log_q ? hdr_update_q.key : fail_key_q;
-  assign pool_log_o.cause = retire_log_q ? POOL_CAUSE_OLD : POOL_CAUSE_EMPTY;
-  assign pool_log_valid_o = retire_log_q || fail_hold_q;
+  assign pool_log_o.key = retire_log ? hdr_update_q.key : fail_key_q;
+  assign pool_log_o.cause = retire_log ? POOL_CAUSE_OLD : POOL_CAUSE_EMPTY;
+  assign pool_log_valid_o = retire_log || fail_hold_q;
 
   // RING ENTRY WRITE RESPONSES
   assign free_b_resp_o = b_i.resp;
@@ -844,7 +832,7 @@ module skf_wr_engine #(
 
   // STATUS
   assign idle_o = (valid_q == '0) && !elim_hold_q && !fail_hold_q && (free_owed_q == '0) &&
-      !retire_log_q && wdata_idle;
+      wdata_idle;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -1001,8 +989,8 @@ module skf_wr_engine #(
 
   assign compact_live = valid_q & compact_q;
   assign compact_count = $countones(compact_live);
-  assign free_live = compact_count + (FreeCountW + 1)'(free_stage_valid_q) +
-      (FreeCountW + 1)'(retire_quiet_q) + (FreeCountW + 1)'(free_queued);
+  assign free_live = compact_count + (FreeCountW + 1)'(hdr_update_valid_q &&
+      compact_q[retire_entry_q]) + (FreeCountW + 1)'(free_queued);
 
   a_compact_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1025,10 +1013,11 @@ module skf_wr_engine #(
                    free_owed_q <= FreeCountW'(FreeQueueDepth) &&
                    (FreeCountW + 1)'(free_owed_q) == free_live);
   a_free_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_stage_valid_q |-> free_push_ready);
-  a_free_after_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_free_valid |-> free_push_ready);
+  a_retire_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   free_stage_valid_q |-> hdr_update_valid_q);
+                   hdr_update_valid_q |-> retire_q[retire_entry_q] &&
+                   hdr_update_q.key == key_q[retire_entry_q]);
   a_free_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    free_valid_o && !free_ready_i |=> free_valid_o && $stable(
@@ -1049,10 +1038,7 @@ module skf_wr_engine #(
                    retire_now && compact_q[b_entry] |-> !b_is_poison);
   a_log_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fail_hold_q && !retire_log_q |=> !fail_hold_q);
-  a_log_with_update :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   retire_log_q |-> hdr_update_valid_q && !hdr_update_q.drop);
+                   fail_hold_q && !retire_log |=> !fail_hold_q);
 `endif
 
 endmodule
