@@ -16,9 +16,10 @@ slot and sixteen tile CRC-32 signatures that let an unchanged SB skip its writes
                  |        +-------------> skf_wr_engine (body, signatures, header last) --->|--+
                  |                                                                          |  |
                  |  skf_rd_front --> skf_rd_buf <-- skf_dec <-- skf_hdr_cache (headers, --->|--+--> skf_mst_arb --> AXI4
-                 |   (split,          (8 SB slots,   (32 B a      MSHRs, body fetch)        |       master
-                 |    hazards)         per-ID return) cycle)                                |
-                 |                                                                          |
+                 |   (split,          (8 SB slots,   (32 B a      MSHRs, body fetch)        |  |    master
+                 |    hazards)         per-ID return) cycle)                                |  |
+                 |  skf_pool (free rings of the page pool: blocks to the commit decision, ---->|--+
+                 |            frees from the write engine, ring refills)                    |
   APB4 --------->|  skf_regs (16 descriptors with shadows, FRAME, counters, interrupt) ----> irq_o
                  +--------------------------------------------------------------------------+
 ```
@@ -39,6 +40,10 @@ slot and sixteen tile CRC-32 signatures that let an unchanged SB skip its writes
   so a commit rewrites only the tiles whose signatures changed, each into the region that does not hold it, and
   the header still lands last. Reads fetch a partly rewritten SB in up to four runs (sixteen for any header that
   software writes), and TILE_ELIM counts the tiles left unwritten.
+- Body compaction (`SURF_CFG.compact`): a compacted surface keeps no body buffer. Each SB body lives in a block of
+  a page pool that every compacted surface shares, in ten block classes from 64 B to 2 KB, handed out from free
+  rings in memory that `skf_pool` prefetches, and the old block returns to its ring once the new header has
+  landed. The surface's footprint is its headers, its signatures and its live blocks.
 - Partial writes merged through the decoder, reads ordered against writes in flight, pass-through of addresses
   outside every surface with whole-part write buffering.
 - 16 surface descriptors with shadow copies applied by FRAME, INVALIDATE, per-surface counters and an interrupt.
