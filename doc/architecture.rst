@@ -86,14 +86,15 @@ Units
      - tile length prefix
    * - ``skf_wr_engine``
      - commit table, body read-out, poisoned header, body or tile, signature and header writes, B tracking,
-       retirement
-     - 8 commit entries
+       retirement, free requests, ring entry writes and the pool log
+     - 8 commit entries, 8-entry free queue
    * - ``skf_rd_front``
      - AXI read slave with 16 IDs, surface decode, split into SB pieces, hazard check, pass-through part split and
        AR
      - hazard snapshot, pass-through part queue, free beats of the return queue
    * - ``skf_hdr_cache``
-     - header cache, MSHRs, header checks, body fetch in runs, decoder job issue
+     - header cache, MSHRs, header checks with fault 8, body fetch in runs or from a pool block, decoder job
+       issue
      - tags, header RAM, MSHRs
    * - ``skf_dec``
      - gather of body runs, body unpack, inverse prediction, inverse transforms, format pack, 32 output bytes a
@@ -104,12 +105,12 @@ Units
        order
      - 8 slot RAMs, per-ID queues, 128-beat pass-through return queue
    * - ``skf_mst_arb``
-     - AR and AW/W arbitration, credits, ID map, R and B routing, QoS and write floor
+     - AR and AW/W arbitration, credits, ID map, R and B routing, QoS and write floor, ring refill reads
      - credit counters, write-floor window
    * - ``skf_pool``
-     - page pool of compacted surfaces: per-class prefetch of ring entries, allocation with class fallback, free
-       ring writes with in-order tail advance and one retry, bad entry discard, leak count
-     - 10 prefetch queues of 16 entries, head, tail, issue and refill pointers per class, 8 free trackers
+     - page pool of compacted surfaces: per-class prefetch of ring entries by refill reads, allocation with class
+       fallback, bad entry discard, free ring writes with in-order tail advance and one retry, leak count
+     - 10 prefetch queues of 16 entries, head, tail, issue and refill pointers per class, 8 frees in flight
 
 The larger units are split into sub-modules, each in its own file.
 
@@ -138,8 +139,8 @@ The larger units are split into sub-modules, each in its own file.
        bit and byte packing
    * - ``skf_sig_decide``
      - ``skf_sig_cache``
-     - reservation offsets and tile burst beats, packed offsets, and the compare, tally, decision and header
-       completion stages of the commit decision
+     - reservation offsets and tile burst beats, packed offsets, fault 8 of the old header, and the compare,
+       tally, decision and header completion stages of the commit decision with the block allocation
    * - ``skf_wr_engine_bus``
      - ``skf_wr_engine``
      - commit AW register, W beats in AW order from the buffers and the entries, buffer release
@@ -170,6 +171,10 @@ The larger units are split into sub-modules, each in its own file.
    * - ``skf_rd_buf_pt``
      - ``skf_rd_buf``
      - pass-through return queue and the order of the pass-through bursts
+   * - ``skf_pool_free``
+     - ``skf_pool``
+     - free requests, ring entry writes at the issue pointer with their retry, the FIFO of frees in flight, the
+       in-order tail, held tails and leaks
 
 ``skf_fifo``, ``skf_rr_arb``, ``skf_ram_1r1w`` and ``skf_crc32`` are shared building blocks. Every RAM sits behind
 ``skf_ram_1r1w``. The block has no clock gates and no synchronizers.
@@ -480,68 +485,150 @@ Pool unit. ``skf_pool`` keeps, for each class, a prefetch queue of ``pool_queue`
 * tail, the end of the free entries, which advances only over frees whose B returned OKAY;
 * issue, the entry that the next free writes, at or ahead of tail.
 
-A class with room for eight more entries and unfetched entries below its tail requests a refill read of the beat
-that holds its refill pointer, with ID 0x28. Classes are served round-robin, one refill AR at a time and at most one
-per class in flight. Only the entries from the refill pointer up to the tail are kept. Each entry is checked by
-``block_fault`` against the active POOL_PAGES as it enters the queue, and the result is stored with it. A bad entry
-is dropped when it reaches the front, with one POOL_ERR event, and head advances over it exactly as over a handed
-one (CP2). A refill that gets an error is issued once more. When the retry fails as well, the class is marked
-failed for the allocation that waits, which then moves on to a larger class.
+Head and refill live in ``skf_pool``, and tail and issue in ``skf_pool_free``. An entry is kept in the queue slot
+given by the low bits of its ring pointer, so the queue holds the entries from head to refill in ring order,
+allocation reads the slot of head, and the eight entries of a refill beat land in place in one half of the queue.
+This needs ``pool_queue`` to be a power of two of at least two beats of entries, which an assertion checks. Each slot
+holds the 28-bit offset with a valid and a bad flag. The ring size decode (class on, pointer mask) is registered,
+because the size changes only at a FRAME load, when the pool is idle, and the decode would otherwise sit on the
+allocation and refill paths.
 
-While HOLD is set no refill is requested unless an allocation waits on that class. A FRAME load drops the queues of
-the reprogrammed classes, or of every class when POOL_BASE or POOL_PAGES applies, and sets the pointers that were
-written. Dropping prefetched copies is always safe, because head and tail describe memory.
+Refills. A refill reads one ring beat with ID 0x28 and takes the entries from the refill pointer up to the tail or
+the end of that beat, whichever comes first. Each class registers how many entries its next refill would take and
+whether it reaches the beat end, and that value is used only when neither pointer jumped in the cycle before. A
+class wants a refill when it is on, has none in flight, has entries to take and has room for them in its queue. A
+refill that reaches the end of its beat is prefetched as soon as there is room. One that stops short of it, because
+the tail lies inside the beat, is prefetched only when the queue is down to 4 entries or an allocation waits on the
+class, so a tail that moves one free at a time does not cause one read per free.
 
-Allocation pick. Every class holds two registered flags: it can serve (on, head not equal to tail, not failed for
-the waiting allocation) and it is ready (can serve and has a good entry at its front). The pick masks the can-serve
-flags below the request's min_class and takes the lowest class left. When that class is ready, the response with
-its front entry is valid in the cycle of ``alloc_ready_o``. When it is not, the allocation waits for its refill.
-When no class is left, the response has ``ok`` clear. The pick is a 10-bit priority encoder and a queue read, with
-no adder.
+The refill pick takes a retry first, then the refill that a waiting allocation needs, then the prefetches, which
+take turns over the classes. While HOLD is set only the first two are issued. At most one refill per class is in
+flight. The class pick is registered with its ring base and beat, and the address is added in the AR register a
+cycle later, because the pick over ten classes and the 35-bit add do not fit one cycle together. Refills share one
+ID, so a 10-deep FIFO of classes routes their data back in issue order.
 
-Frees. A free request is FREE_OLD, FREE_RETURN or FREE_LEAK. A leak adds one to the leak count and writes nothing.
-The other two are checked against their class: off, full (issue less head equal to 2^n) or held are dropped and
-counted as a leak, with POOL_ERR for the first two. Otherwise the free takes the issue pointer, advances it in the
-same cycle (CP1) and takes one of ``pool_frees`` (8) trackers, which are kept in issue order. Its ring entry write
-(``skf_free_write_t``, the entry address and the offset) goes to the write engine, whose B responses on ID 0x18
-come back in order and complete the trackers. The oldest tracker retires when its B is OKAY and advances the tail of
-its class by one. An error marks it for one retry, which the engine sends again to the same address, and the
-trackers behind it wait, so the tail never passes an entry that memory may not hold (CP3). A second error raises
-MST_WR_ERR and POOL_ERR and sets the class's held flag. From then on every tracker of that class retires as a leak
-and every new free of the class is dropped as a leak, until a FRAME reprograms the class. The leak increments of a
-cycle are summed into ``event_o.leak``.
+Each entry of a refill beat is checked by ``block_fault`` against the active POOL_PAGES as it lands, and the result
+is stored in its bad flag. A bad entry is discarded as soon as it is at the front of its queue, whether or not an
+allocation waits, with one POOL_ERR event, and head advances over it as over a handed one (CP2). A refill that
+gets an error raises MST_RD_ERR and is issued once more. When the retry fails as well, the refill pointer returns to
+the start of the read, the class is marked failed for the allocation that waits, which moves on to a larger class,
+and the class is not prefetched again until a refill of it passes. An allocation can still ask for it.
 
-Decision. ``skf_sig_decide`` forms min_class, ``beats_class(ceil(sum(L) / 32))``, when the encoder result arrives,
-and classifies the old header when it arrives: good compacted compressed under the active pool (free_old), faulty,
-corrupt or unread (leak_old), or solid. A full compressed commit of a compacted surface presents its allocation in
-the decision stage, which holds until ``alloc_ready_i``. The block from the response goes into bytes 22 to 25 of the
-header in the completion stage, and the body address, ``POOL_BASE + 32*offset``, is one 28-bit add of the page
-and the upper offset bits, formed in the same stage. A failed allocation makes the request ``alloc_fail``.
+A FRAME load drops the queues of the reprogrammed classes, or of every class when POOL_BASE or POOL_PAGES applies,
+and sets the pointers that were written. A refill still in flight for a dropped queue is marked stale and its data
+is ignored, and a retry not yet issued is forgotten. The load also takes back a decision that was not yet handed
+out, and the allocation decides again. Dropping prefetched copies is always safe, because head and tail describe
+memory.
+
+Allocation. The request is registered, the decision is taken from registers in the next cycle and is registered
+too, and ``alloc_ready_o`` rises from it with the response. The ready therefore comes two cycles after the valid at
+the earliest. The decision takes the lowest class at or above min_class that is on, not empty by a registered
+compare of head and tail, and not failed during this allocation. It serves that class when its front entry is good,
+fails when no class is left, and otherwise waits, deciding again every cycle while that class's refill is
+requested. The pick is a 10-bit priority encoder and a slot read, with no adder.
+
+Frees. ``skf_pool_free`` registers a free request and decides it in the next cycle, so its class muxes start from a
+register. A free request is FREE_OLD, FREE_RETURN or FREE_LEAK. A leak adds one to the leak count and writes
+nothing. The other two are checked against their class: a class above 9, off, full (issue less head equal to 2^n)
+or held drops the free and counts a leak, with POOL_ERR for all but the held class, whose error was raised before.
+Otherwise the free takes the issue pointer, advances it in the same cycle (CP1) and enters a FIFO of ``pool_frees``
+(8) frees in flight. Each FIFO entry stores its class, its pointer and the whole ring entry write
+(``skf_free_write_t``, the entry address and the offset), so a retry needs no address add. The write goes to the
+write engine from a register, and a queue of FIFO indices pairs each B of ID 0x18 with its entry, because these B
+responses return in order.
+
+The oldest entry retires when its B is OKAY and advances the tail of its class by one. An error marks the entry
+for one retry, which goes out ahead of new frees to the same address, and the entries behind it wait, so the tail
+never passes an entry that memory may not hold (CP3). A second error raises MST_WR_ERR and POOL_ERR. The entry then
+retires as a leak and sets the class's held flag. From then on every entry of that class retires as a leak and
+every new free of the class is dropped as a leak. A FRAME that reprograms the class releases the hold and brings
+the issue pointer back to the tail, or sets both to a written RING_TAIL, because the entries past a held tail
+belong to frees that were already counted. The leak increments of a cycle are summed into ``event_o.leak``.
+
+The pool is idle when no free is queued or in flight, no refill is picked, issued or waiting for its retry, no
+prefetch is wanted and no bad entry waits at the front of a queue. Head therefore does not move after STATUS.IDLE.
+Prefetches are not wanted while HOLD is set, so a drain still ends.
+
+Decision. ``skf_sig_decide`` forms min_class, ``beats_class(ceil(sum(L) / 32))``, in the tally stage, and fault 8
+of the old header beside its offset plan. The block fields that need no add are checked in the cycle of the old
+header beat, and the class size against the length sum of the plan two cycles later, so no second adder tree is
+needed. The result is kept per buffer and used by the trust check of elimination and by the classification of the
+old header: good compacted compressed under the active pool (free_old), faulty by any rule, corrupt or unread
+(leak_old), or solid (nothing).
+
+A compressed commit of a compacted surface that is not eliminated presents its allocation from the tally stage,
+which holds the request until the pool takes it, also while the decision stage is stalled by the commit handshake.
+The response is registered in the tally stage and the commit moves on a cycle after the ready, so ``alloc_ready_i``
+reaches neither the stall chain nor the issue logic. This costs one cycle per compacted full commit beside the
+pool's two. The block goes into bytes 22 to 25 of the header in the completion stage, and the body address,
+``POOL_BASE + 32*offset``, is formed in the same stage. A failed allocation makes the request ``alloc_fail``.
 Eliminated and solid commits do not allocate, and no commit on a compacted surface carries the poison flag.
 
 Write engine. An ``alloc_fail`` entry writes nothing, frees its assembly buffer, raises POOL_EMPTY and logs the SB
-with cause 0. At retirement the engine sends one free request: FREE_OLD with the old block after the header's OKAY
-when free_old is set, FREE_LEAK with a log of cause 1 when leak_old is set, FREE_RETURN with the new block after a
-body or signature error, and FREE_LEAK after a header write error on a commit that holds a block. Ring entry writes
-share the engine's AW and W path with commit writes, as a one-beat burst with ID 0x18, the offset word in its 4-byte
-lane and only that lane's strobe. A free write takes a write credit like a commit write, and its W beat is counted
-by the write floor.
+with cause 0. A compacted entry is accepted only when the engine's free queue of ``num_commit`` (8) requests has
+room for its free, so the queue can't overflow however long the pool holds it. At retirement the engine sends one
+free request: FREE_OLD with the old block after the header's OKAY when free_old is set, FREE_LEAK with a log of
+cause 1 when leak_old is set, FREE_RETURN with the new block after a body or signature error, and FREE_LEAK after a
+header write error on a commit that holds a block. The request is decoded in the header update cycle from
+registered retirement fields and staged for one more cycle, so the header cache holds the new header before the
+pool can see the old block. The pool sees the request two cycles after the header B. The pool log is a single
+register, because a failed allocation is logged in the cycle after its acceptance unless a leak is logged then,
+and commit requests wait while it is pending.
 
-Read path. ``skf_hdr_cache`` receives the active pool registers. Its header check adds the compacted bit to fault 3
-and the fault 8 checks (``hdr_block_fault``) for compacted compressed headers, in the existing check stages. A good
-compacted compressed header issues one body AR of ``ceil(sum(L) / 32)`` beats at ``POOL_BASE + 32*offset``, as a
-two-region header issues its one run. The decoder, the merges, the hazards and the slots are unchanged.
+Ring entry writes share the commit AW register. Header AWs go first, then ring entry writes, then body, tile and
+signature AWs. A ring entry write is a one-beat burst with ID 0x18, the offset word in its 4-byte lane and only that
+lane's strobe, and its length is cleared after the AW register to keep it off the tile burst length path. It takes
+a write credit like a commit write, its W beat is counted by the write floor, and the engine passes the responses of
+ID 0x18 to the pool in order.
 
-Master arbiter. ``skf_mst_arb`` gains the refill requester on AR, with ``rd_pool_refill`` (1) read credit reserved
-for it. Refill R beats (ID 0x28) go to ``skf_pool`` and are never back-pressured, because a refill is requested only
-with room for its eight entries. B responses of ID 0x18 come back on the commit B path with the other class 1 IDs.
+Read path. ``skf_hdr_cache`` receives the active pool registers and adds the compacted bit to fault 3 and fault 8 to
+its three check stages. The first checks the class, the 4 KB crossing within the page, the body page against the
+POOL_BASE page and the region. The second adds the class beats to the offset for the block end and takes the
+block offset above the pool base page as the body address. The third compares the class size with the length sum
+and the block end with ``128 * POOL_PAGES``. An assertion compares the split checks with the package functions. A
+good compacted compressed header issues one body AR of ``ceil(sum(L) / 32)`` beats at ``POOL_BASE + 32*offset``, as
+a two-region header issues its one run. The package function ``run_spans``, which gives the packed byte range of
+each run, is shared by the header cache's third stage and ``skf_dec_gather``. The decoder, the merges, the hazards
+and the slots are unchanged.
 
-Budgets. Allocation is a queue pop at the decision, so it adds no cycle while the class's queue holds an entry. A
-class asks for a refill when eight entries have left, and the eight still queued last 64 cycles at one commit
-every eight cycles, against a 60-cycle read latency. A compacted commit adds one W beat for its free and, per eight
+Master arbiter. ``skf_mst_arb`` gains the refill requester on AR. A refill always wins AR arbitration, ahead of the
+write floor's preference, because an allocation may wait on it and it is one beat in eight commits. It carries the
+write-side ARQOS. Refills have ``rd_pool_refill`` (1) read credit reserved and may also take shared credits. Refill
+R beats (ID 0x28) go to ``skf_pool`` and are never back-pressured, because a refill is issued only with room for
+the entries it takes. B responses of ID 0x18 come back on the commit B path with the other class 1 IDs.
+
+Budgets. A compacted full commit spends three cycles more in the tally stage than a commit on another surface when
+its class's queue holds a good entry: the pool's request and decision registers and the registered response. An
+SB takes at least eight cycles to fill, so these cycles do not lower the rate. A class prefetches when eight entries have left, and the eight still queued last 64 cycles at one commit every
+eight cycles, against a 60-cycle read latency. A compacted commit adds one W beat for its free and, per eight
 allocations, one R beat of refill. For a half-size RGBA8 SB that is one beat in about 19 W beats (about 5%). For
 incompressible RGBA8 it is 36 W beats per 32 slave beats, which lowers the W channel cap from 91% to 89%. SAVED keeps
-its definition, and pool traffic is reported in the rate measurements.
+its definition.
+
+.. list-table:: Write and scan rates of compacted surfaces
+   :header-rows: 1
+
+   * - case
+     - run
+     - result
+   * - ``pool_rgba8_testsrc2``
+     - write_throughput, ``+target_dram_pct=60``
+     - 99.98% of slave W accepted, DRAM writes 24.04% of the raw bytes
+   * - ``pool_rgba8_smptebars``
+     - write_throughput, ``+target_dram_pct=60``
+     - 99.98%, DRAM writes 17.55%
+   * - ``pool_rgba8_testsrc2``
+     - scan_throughput
+     - 92.41%, first data 12 cycles
+   * - ``pool_rgba8_smptebars``
+     - scan_throughput
+     - 93.79%, first data 12 cycles
+   * - ``pool_frame_r8``
+     - write_throughput, ``+targets_advisory``
+     - 37.22% (37.43% for ``frame_r8`` with compact clear)
+
+The footprint of the compacted RGBA8 frames (headers, signatures, live blocks and the waste of the classes) is
+26.22% of the raw surface for testsrc2 and 18.8% for smptebars.
 
 Pass-through
 ------------
@@ -604,7 +691,9 @@ The master ID is ``{class[1:0], index[3:0]}``.
      - slave ID
 
 Read credits are 32. Header and body reads (for client reads and merges) have 16 reserved, the write-side prefetch 8
-(two reads per assembly buffer), pass-through 4 and ring refills 1, and the other 3 are shared. Write credits are 16
+(two reads per assembly buffer), pass-through 4 and ring refills 1, and the other 3 are shared. A ring refill wins
+AR arbitration over every other source and carries the write-side ARQOS. Ring entry writes leave on the commit AW
+path, carry the commit AWQOS and count toward the write floor. Write credits are 16
 and are shared by commit writes and pass-through parts. The block's own reads and writes carry AxCACHE 0011, AxPROT
 0 and AxLOCK 0. ARQOS of header and body reads and of write-side reads and AWQOS of commit writes come from QOS, and
 pass-through keeps the client's AxQOS. The write floor counts commit write beats in windows of ``WFLOOR.window``
@@ -703,7 +792,9 @@ At 3.0 ns a stage holds about two dependent 32-bit adds at the slow corner. Thes
   along the anti-diagonals of the tile (3 stages of two adds);
 * surface decode: for each of the 16 surfaces, page compares against the base, the end and the plane split,
   then a priority pick, the plane base subtracted and the SB index (2 stages);
-* CRC-32 of 32 bytes (1 stage) and the header check code (1 stage).
+* CRC-32 of 32 bytes (1 stage) and the header check code (1 stage);
+* pool: allocation request and decision (2 stages), refill class pick and address add (2 stages), free request
+  decision (1 stage), with the ring size decode registered and the entry address of a retry kept with its free.
 
 Read latency. From the handshake of the last body beat of an SB on the master to the first R beat of that SB on
 the slave takes at most 14 cycles when the decoder is free as the body lands, in a linear scan as well as for a

@@ -72,7 +72,7 @@ Bus widths are package constants, not parameters.
      - read credits reserved for ring refill reads (at least 1)
    * - ``pool_queue``
      - 16
-     - prefetched ring entries per block class (a multiple of 8)
+     - prefetched ring entries per block class (a power of two, at least 16)
    * - ``pool_frees``
      - 8
      - ring entry writes of frees in flight
@@ -385,9 +385,12 @@ Commit writes are urgent in a cycle when the beats taken in the earlier cycles o
 ``WFLOOR.floor``, so a beat in the last cycle of a window decides nothing, and with a window of one cycle a floor
 above 0 keeps commit writes urgent. Write-side reads then win AR arbitration, commit AWs win over pass-through AWs,
 and commit AWs carry the urgent AWQOS. Otherwise header and body reads win AR arbitration and the two write sources
-alternate. A floor of 0 (the reset value) turns the floor off. A commit AW carries the urgency of the cycle in which
-it was granted. Up to two granted AWs wait in front of the master AW channel, so under AW backpressure that cycle
-can lie before the AW is first offered, but never before the handshake of the AW two places ahead of it.
+alternate. A ring refill read wins AR arbitration over every other read, whether the writes are urgent or not,
+because an allocation may wait for it. Ring entry writes count as commit writes for the floor, so they carry the
+commit AWQOS or the urgent one, and their W beats are counted. A floor of 0 (the reset value) turns the floor off. A
+commit AW carries the urgency of the cycle in which it was granted. Up to two granted AWs wait in front of the
+master AW channel, so under AW backpressure that cycle can lie before the AW is first offered, but never before the
+handshake of the AW two places ahead of it.
 
 Registers
 ---------
@@ -718,7 +721,7 @@ still drains, closes the open buffers and sets FRAME_DONE. The shadow values cop
 completes. A command written while HOLD is set is kept and starts another drain once the current one has completed,
 and FRAME and INVALIDATE pending together run as one drain. The drain cannot complete while a client withholds the W
 beats of an accepted burst or the memory withholds a response. While HOLD is set, no ring refill read is issued
-except one that an allocation waits for.
+except one that an allocation waits for and the retry of one that failed.
 
 Page pool
 ---------
@@ -862,8 +865,8 @@ the AW or AR handshake, and the W order is the order in which the slave took the
        returned OKAY, so the refill never hands out that entry. A later refill reads it.
    * - FRAME or INVALIDATE while frees or refills are in flight
      - The drain waits for every free's B, its retry included. No refill read is issued during HOLD except one that
-       an allocation waits for. Written pool registers apply at the end of the drain, and a reprogrammed class
-       drops its prefetched entries.
+       an allocation waits for and the retry of one that failed. Written pool registers apply at the end of the
+       drain, and a reprogrammed class drops its prefetched entries.
    * - commit of SB X on a compacted surface while a read of X holds the old header
      - The body write waits for the registered reads of X as on other surfaces, so the old block is freed only
        after those reads have fetched it. A read of X that waited for the commit returns the new image.
@@ -1008,9 +1011,11 @@ Idle and reset
 --------------
 
 STATUS.IDLE is set when no transaction is in flight on either port, every assembly buffer and commit entry is free,
-and no free or ring refill read is in flight or queued. A partial write keeps IDLE low for as long as it stays in
-its buffer, that is until FRAME or INVALIDATE, a read of that SB or buffer pressure closes it. IDLE is taken from
-registered flags in the units and follows the ports by a few cycles, so a testbench polls it.
+no free or ring refill read is in flight or queued, no ring refill is wanted outside HOLD and no bad ring entry
+waits at the front of its prefetch queue, so no ring head moves after IDLE is set. A partial write keeps IDLE low
+for as long as it stays in its buffer, that is until FRAME or INVALIDATE, a read of that SB or buffer pressure
+closes it. IDLE is taken from registered flags in the units and follows the ports by a few cycles, so a testbench
+polls it.
 
 While ``rst_ni`` is low, no port accepts a transfer. AWREADY, WREADY, ARREADY and PREADY are low, all VALID
 outputs are low and ``irq_o`` is low. Master RREADY and BREADY stay tied high, and the memory side holds RVALID and
