@@ -8,7 +8,7 @@ reviewed in the same way before its RTL was written (YR1 to YR3), and a review o
 independent implementation added YR4. The plan for tile-level partial elimination was reviewed before its RTL was
 written (PE1 to PE5), and so was the plan for body compaction (CP1 to CP5, in the section that follows the table).
 Every fix below is part of the microarchitecture document. The tests are entries of the regression list that
-``make test`` runs, ``make model`` runs both protocol models, ``make formal`` the proofs and ``make synth`` the
+``make test`` runs, ``make model`` runs the protocol models, ``make formal`` the proofs and ``make synth`` the
 synthesis at the slow corner.
 
 .. list-table::
@@ -322,8 +322,10 @@ section "Body compaction", and of the pool sections of "Interface specification"
      - Each class has an issue pointer that a free takes and advances at once. Frees and returned blocks share one
        write ID, so their B responses return in order, and the tail advances in order over entries whose B
        returned OKAY. The ring-full check uses the issue pointer.
-     - ``top_pool_cp1_frees`` (memory latency above the commit interval, block invariant at quiescence),
-       ``make model`` (two frees of one class in flight)
+     - ``top_pool_cp1_frees`` and ``top_pool_cp1_frees_bp`` (memory latency above the commit interval, block
+       invariant at quiescence), ``unit_pool`` (frees of one class back to back over six laps),
+       ``pool_distinct_d14``, ``pool_full_d14``, ``make model`` (``skf_commit_pool`` and ``skf_wrpipe_pool``, two
+       frees of one class in flight), ``make model-faults`` (a free that takes the tail is reported)
    * - CP2
      - The last entry of a class ring names a block past the pool end. The prefetch discards it, head stops one
        entry short of tail, and the ring never reads as empty. The next SB of the class neither falls back to a
@@ -332,7 +334,10 @@ section "Body compaction", and of the pool sections of "Interface specification"
      - hang
      - A discarded entry is consumed like a handed one. Head advances over it, so a ring of bad entries reads
        empty and the class fallback runs.
-     - ``top_pool_cp2_bad_entries`` (bad entries in the middle and at the end of a ring, cycle watchdog on)
+     - ``top_pool_cp2_bad_entries`` (bad entries in the middle and at the end of a ring, cycle watchdog on),
+       ``top_pool_bad_front`` (bad entries at the front and a ring of bad entries only, discarded at rest),
+       ``unit_pool``, ``make model`` (layouts with a bad entry), ``make model-faults`` (a discard that keeps head is
+       reported as a deadlock)
    * - CP3
      - An 8-entry ring is on its second lap. The free at position 0 gets SLVERR while position 0 still holds a
        block that a live header names. The tail advances on the B, the refill hands that block to another SB, and
@@ -342,7 +347,10 @@ section "Body compaction", and of the pool sections of "Interface specification"
        raises MST_WR_ERR and POOL_ERR and holds the class's tail, and that free and every later free of the class
        count in POOL_LEAK until a FRAME reprograms the ring.
      - ``top_pool_cp3_free_error`` (SLVERR once and twice on a ring in its second lap, then the ring
-       reprogrammed)
+       reprogrammed), ``unit_pool`` and ``unit_pool_bp`` (also with four frees of the class in flight),
+       ``pool_tail_okay`` (unbounded), ``pool_tail_recover_d14``, ``pool_reprogram_d18``, ``make model`` (free
+       write error with its retry and a held tail), ``make model-faults`` (a tail that moves on an error is
+       reported)
    * - CP4
      - Compacted surface A is disabled and software returns its blocks to the rings, and an SB of surface B takes
        block Q. A's header buffer is later used by a compacted surface of the same format without a zero-fill. A
@@ -351,7 +359,8 @@ section "Body compaction", and of the pool sections of "Interface specification"
      - Software rule: before the blocks of a given-up compacted image return to a ring, or before its header
        buffer is used with compact set again, software zero-fills those headers and writes INVALIDATE. The block
        invariant lists blocks in software's hands.
-     - ``top_pool_cp4_given_up``
+     - ``top_pool_cp4_given_up`` (image given up by FRAME, headers zero-filled, INVALIDATE, blocks reused by
+       another surface)
    * - CP5
      - compact, tile_elim and elim_en are all set. The header builder can't write both layout bits, so it writes
        the three-region bit clear, the read check compares it against tile_elim, and every compressed SB reads
@@ -359,7 +368,8 @@ section "Body compaction", and of the pool sections of "Interface specification"
      - requirement missed
      - One effective bit, ``tile_elim && !compact``, held in the active descriptor, is used by the header builder,
        the header checks and elimination.
-     - ``top_pool_cp5_tile_elim``, ``unit_regs`` (active tile_elim with compact set)
+     - ``top_pool_cp5_tile_elim`` (two-region compacted headers, an identical frame writes nothing),
+       ``unit_regs`` (active tile_elim with compact set), ``unit_sig_decide``
 
 Minor findings, each fixed in the plan:
 
@@ -373,15 +383,35 @@ Minor findings, each fixed in the plan:
    * - An old header that is faulty or could not be read names a block that is then outside every place of the
        block invariant.
      - It counts one leak when the new header lands, is logged with cause 1 and raises POOL_ERR.
-     - ``top_pool_old_hdr_fail``, ``top_pool_hdr_faults``
+     - ``top_pool_old_hdr_fail``, ``top_pool_hdr_faults``, ``unit_sig_decide``, ``unit_commit``
    * - A header write error counted two leaks, although the next commit of the SB frees whichever block memory
        names.
-     - It counts one leak.
-     - ``top_pool_write_errors``
+     - It counts one leak, and only when the commit took a new block or its old header named one or was faulty.
+     - ``top_pool_write_errors``, ``unit_commit``
    * - The W channel budget of a compacted commit has to count the beat of its free.
      - It now gives one free beat in about 19 W beats of a half-size RGBA8 commit (about 5%) and an 89% W channel
        cap for incompressible RGBA8.
-     - ``top_pool_rgba8_testsrc2`` and ``top_pool_rgba8_smptebars`` under the write throughput run
+     - ``top_write_throughput_pool`` and ``top_write_throughput_pool_smptebars`` (99.98% of slave W accepted in
+       both), and the same runs with ``+target_dram_pct=60`` (DRAM writes 24.04% and 17.55%)
+
+Found after the RTL landed, each fixed in the RTL and in "Interface specification":
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - finding
+     - fix
+     - test or run
+   * - A FRAME that reprograms a held class through a ring register other than RING_TAIL releases the hold but
+       leaves the issue pointer past the tail. The next free writes the entry after the failed one, and its OKAY
+       moves the tail over the failed entry, whose stale block a refill then hands out.
+     - Reprogramming a class brings its issue pointer back to the tail, or sets both to a written RING_TAIL.
+     - ``pool_reprogram_d18``, ``unit_pool`` (RING_SIZE written alone)
+   * - The pool raised its idle flag while bad entries already in a queue were still being discarded, so POOL_ERR
+       and a head move could follow STATUS.IDLE.
+     - IDLE is held low while a bad entry waits at the front of a queue or a refill is wanted.
+     - ``top_pool_bad_front``, ``unit_pool``
 
 Checked with no fault: the header bit budget (block in bytes 22 to 25, body_page, bit 238), no block reused while a
 registered reader or a cached or fetched old header names it, same-SB ordering with frees, the case for writing no
