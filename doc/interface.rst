@@ -608,9 +608,9 @@ FRAME. A write to them with some strobes low merges into the value last written,
 A class is reprogrammed by a FRAME when any of its five ring registers was written since the last FRAME.
 Reprogramming drops the class's prefetched entries and releases a held tail (see "Page pool errors"). If RING_HEAD
 was written, the head takes its value. If RING_TAIL was written, the tail takes its value. The issue pointer then
-equals the tail, so entries past a held tail, whose frees were counted as leaked, are written again by later
-frees. Head and tail pointers that were not written keep their live values. A class whose RING_SIZE is outside 3 to 20 is off, the
-reset value included. It has an empty ring, is never read, and a free to it is dropped.
+equals the tail, so entries past a held tail, whose frees were counted as leaked, are written again by later frees.
+Head and tail pointers that were not written keep their live values. A class whose RING_SIZE is outside 3 to 20 is
+off, the reset value included. It has an empty ring, is never read, and a free to it is dropped.
 
 A FRAME that applies a written POOL_BASE or POOL_PAGES drops the prefetched entries of every class and is a
 descriptor change of every surface whose active compact bit is set. Their epochs increment and their cached
