@@ -549,12 +549,12 @@ The pool is idle when no free is queued or in flight, no refill is picked, issue
 prefetch is wanted and no bad entry waits at the front of a queue. Head therefore does not move after STATUS.IDLE.
 Prefetches are not wanted while HOLD is set, so a drain still ends.
 
-Decision. ``skf_sig_decide`` forms min_class, ``beats_class(ceil(sum(L) / 32))``, in the tally stage, and fault 8
-of the old header beside its offset plan. The block fields that need no add are checked in the cycle of the old
-header beat, and the class size against the length sum of the plan two cycles later, so no second adder tree is
-needed. The result is kept per buffer and used by the trust check of elimination and by the classification of the
-old header: good compacted compressed under the active pool (free_old), faulty by any rule, corrupt or unread
-(leak_old), or solid (nothing).
+Decision. ``skf_sig_decide`` forms min_class, ``beats_class(ceil(sum(L) / 32))``, in the tally stage, and fault 8 of
+the old header beside its offset plan. The class, the block range against POOL_PAGES, the body page and the region
+are checked in the cycle of the old header beat, and the class size is compared with the length sum of the plan two
+cycles later, so no second adder tree is needed. The result is kept per buffer and used by the trust check of
+elimination and by the classification of the old header: good compacted compressed under the active pool (free_old),
+faulty by any rule, corrupt or unread (leak_old), or solid (nothing).
 
 A compressed commit of a compacted surface that is not eliminated presents its allocation from the tally stage,
 which holds the request until the pool takes it, also while the decision stage is stalled by the commit handshake.
