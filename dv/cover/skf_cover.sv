@@ -317,6 +317,10 @@ module skf_cover_sig_cache
   ) && (start_desc.plane_pages >= start_desc.size_pages));
 
   // header fault 3 from the plane bit alone
+  c_compact_merge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  commit_done && !commit_eliminate && commit_req_o.compact && commit_req_o.merged);
+
   c_plane_fault_old_hdr :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   check_valid && !check_corrupt && (check_hdr.mode == MODE_COMP) &&
@@ -785,7 +789,9 @@ module skf_cover_regs
     input logic                            apply,
     input logic             [NUM_SURF-1:0] drain_mask_q,
     input logic                            count_valid_i,
-    input skf_count_event_t                count_i
+    input skf_count_event_t                count_i,
+    input logic                            pool_log_valid_i,
+    input skf_pool_log_t                   pool_log_i
 );
 
   c_frame_in_flight :
@@ -798,6 +804,14 @@ module skf_cover_regs
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   count_valid_i && (count_i.tiles_kept != '0));
 
+  // pool events
+  c_pool_empty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  pool_log_valid_i && (pool_log_i.cause == POOL_CAUSE_EMPTY));
+  c_leak_old_header :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  pool_log_valid_i && (pool_log_i.cause == POOL_CAUSE_OLD));
+
 endmodule
 
 bind skf_regs skf_cover_regs u_cover (
@@ -809,7 +823,9 @@ bind skf_regs skf_cover_regs u_cover (
     .apply        (apply),
     .drain_mask_q (drain_mask_q),
     .count_valid_i(count_valid_i),
-    .count_i      (count_i)
+    .count_i      (count_i),
+    .pool_log_valid_i(pool_log_valid_i),
+    .pool_log_i      (pool_log_i)
 );
 
 // BODY POOL
