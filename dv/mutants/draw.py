@@ -24,7 +24,7 @@ UNIT_TESTS = {
     "skf_enc_pack_width": "unit_enc",
     "skf_sig": "unit_enc",
     "skf_sig_cache": "unit_commit",
-    "skf_sig_decide": "unit_commit",
+    "skf_sig_decide": "unit_sig_decide",
     "skf_wr_engine": "unit_commit",
     "skf_wr_engine_bus": "unit_commit",
     "skf_rd_front": "unit_rd_front",
@@ -34,6 +34,8 @@ UNIT_TESTS = {
     "skf_mst_arb": "unit_mst_arb",
     "skf_rr_arb": "unit_rr_arb",
     "skf_regs": "unit_regs",
+    "skf_pool": "unit_pool",
+    "skf_pool_free": "unit_pool",
 }
 UNIT_PREFIXES = [("skf_dec", "unit_dec"), ("skf_wr_front", "unit_wr_front"),
                  ("skf_ab_", "unit_wr_front")]
