@@ -8,6 +8,7 @@ module tb_regs;
   localparam logic [11:0] RegCtrl = 12'h004;
   localparam logic [11:0] RegIrqStatus = 12'h010;
   localparam logic [11:0] RegIrqEnable = 12'h014;
+  localparam logic [11:0] RegWfloor = 12'h020;
   localparam logic [11:0] RegSavedLo = 12'h400;
   localparam logic [11:0] RegElim = 12'h408;
   localparam logic [11:0] RegTileElim = 12'h40c;
@@ -167,7 +168,7 @@ module tb_regs;
   // APB MASTER
   task automatic apb_transfer(input logic write, input logic [11:0] address,
                               input logic [31:0] data, output logic [31:0] read_data,
-                              output logic slave_error);
+                              output logic slave_error, input logic [3:0] strobe = 4'hf);
     skf_apb_rsp_t response;
     @(negedge clk);
     apb_req        = '0;
@@ -175,7 +176,7 @@ module tb_regs;
     apb_req.pwrite = write;
     apb_req.paddr  = address;
     apb_req.pwdata = data;
-    apb_req.pstrb  = 4'hf;
+    apb_req.pstrb  = strobe;
     @(negedge clk);
     apb_req.penable = 1'b1;
     #0.5;
@@ -210,6 +211,14 @@ module tb_regs;
   task automatic reg_write(input logic [11:0] address, input logic [31:0] data);
     logic [31:0] ignored;
     apb_access(1'b1, address, data, ignored);
+  endtask
+
+  task automatic reg_write_strobe(input logic [11:0] address, input logic [31:0] data,
+                                  input logic [3:0] strobe);
+    logic [31:0] ignored;
+    logic slave_error;
+    apb_transfer(1'b1, address, data, ignored, slave_error, strobe);
+    if (slave_error) fail($sformatf("PSLVERR at offset %h", address));
   endtask
 
   task automatic expect_status(input logic [31:0] want, input string step);
@@ -798,6 +807,31 @@ module tb_regs;
     expect_status(PoolErr, "leak with POOL_ERR");
     reg_write(RegIrqStatus, PoolErr);
     reg_write(RegIrqEnable, '0);
+
+    // PARTIAL STROBES
+    // A byte with its strobe low keeps the value last written.
+    reg_write(RegWfloor, 32'h1234_5678);
+    reg_write_strobe(RegWfloor, 32'ha5a5_a5a5, 4'b0101);
+    expect_read(RegWfloor, 32'h12a5_56a5, "WFLOOR with bytes 0 and 2 written");
+    reg_write_strobe(RegWfloor, 32'h5a5a_5a5a, 4'b1010);
+    expect_read(RegWfloor, 32'h5aa5_5aa5, "WFLOOR with bytes 1 and 3 written");
+    reg_write(surf_reg(12, SurfBase), 32'h0765_4321);
+    reg_write_strobe(surf_reg(12, SurfBase), 32'h0000_ab00, 4'b0010);
+    expect_read(surf_reg(12, SurfBase), 32'h0765_ab21, "SURF_BASE with byte 1 written");
+    reg_write(RegPoolBase, 32'h0abc_def0);
+    reg_write_strobe(RegPoolBase, 32'h0000_0012, 4'b0001);
+    expect_read(RegPoolBase, 32'h0abc_de12, "POOL_BASE with byte 0 written");
+    // the tail merges into the value last written, not into the live tail of 0x15_a5a5
+    reg_write(ring_reg(4, RingTail), 32'h0003_1234);
+    reg_write_strobe(ring_reg(4, RingTail), 32'h0000_5600, 4'b0010);
+    expect_read(ring_reg(4, RingTail), 32'h0015_a5a5, "RING_TAIL reads live after a partial write");
+    frame(mask);
+    @(negedge clk);
+    if (!last_load.tail[4] || last_load.tail_value[4] !== 21'h03_5634) begin
+      fail($sformatf(
+           "class 4 tail %h after a partial write, expected 035634", last_load.tail_value[4]));
+    end
+    reg_write(RegIrqStatus, FrameDone);
 
     // reset clears the pool registers, the counter and the log
     pool_log_event(1, 1, POOL_CAUSE_EMPTY);
