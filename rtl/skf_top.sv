@@ -115,6 +115,7 @@ module skf_top #(
   skf_pool_cfg_t pool_cfg;
   skf_pool_load_t pool_load;
   logic pool_load_valid;
+  logic pool_hold;
   logic [NUM_CLASSES-1:0][RING_PTR_W-1:0] pool_head;
   logic [NUM_CLASSES-1:0][RING_PTR_W-1:0] pool_tail;
   skf_pool_event_t pool_event;
@@ -201,6 +202,10 @@ module skf_top #(
   assign illegal = wr_front_illegal || rd_front_illegal;
   assign rd_error = sig_cache_rd_err || hdr_cache_rd_err || arb_rd_err || pool_rd_err;
   assign wr_error = engine_wr_err || pool_wr_err;
+
+  // The FRAME load reaches the pool in the cycle after the drain lets go, so the pool is held
+  // through that cycle too and issues no refill into a queue that the load drops.
+  assign pool_hold = hold || pool_load_valid;
 
   // PORT MAPPING
   assign slv_rsp_o.b = slv_b;
@@ -425,7 +430,7 @@ module skf_top #(
       .cfg_i            (pool_cfg),
       .load_i           (pool_load),
       .load_valid_i     (pool_load_valid),
-      .hold_i           (hold),
+      .hold_i           (pool_hold),
       .head_o           (pool_head),
       .tail_o           (pool_tail),
       .event_o          (pool_event),
