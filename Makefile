@@ -44,16 +44,22 @@ test: test-build
 	  --logs $(BUILD)/logs
 
 # PROTOCOL MODELS (outside CI)
-MODELS := skf_commit skf_wrpipe
+# Two verifier threads each, so make -j3 model stays within the machine's share.
+MODELS := skf_commit skf_wrpipe skf_commit_pool skf_wrpipe_pool
 
 model: $(MODELS:%=$(BUILD)/protocol/%.ok)
 
 $(BUILD)/protocol/%.ok: dv/protocol/%.m
 	mkdir -p $(BUILD)/protocol
-	rumur --deadlock-detection stuck $< --output $(BUILD)/protocol/$*.c
+	rumur --threads 2 --deadlock-detection stuck $< --output $(BUILD)/protocol/$*.c
 	cc -O2 -mcx16 -o $(BUILD)/protocol/$* $(BUILD)/protocol/$*.c -lpthread
 	timeout 300 $(BUILD)/protocol/$* > $(BUILD)/protocol/$*.log
 	touch $@
+
+# Copies of the models with one deliberate fault each, every one of which must be reported
+.PHONY: model-faults
+model-faults:
+	python3 dv/protocol/faults.py --out $(BUILD)/protocol/faults --jobs 3
 
 clean:
 	rm -rf $(BUILD)

@@ -30,6 +30,9 @@ const
   START_LAYOUTS: 4;
   RAW_TILE_0: 0;             -- 1 lets client writes store tile 0 raw
 
+  -- Decoder body FIFO in beats, the longest run: a region is two beats.
+  BODY_FIFO: 2;
+
 type
   -- An SB has two tiles. A tile holds 0 (flat), 1 (coded) or 2 (noise,
   -- stored raw). The SB is solid when both tiles are flat. A partial client
@@ -65,6 +68,7 @@ type
     digest: sb_t;            -- content the signatures were computed from
     sig_valid: boolean;
     epoch: 0..1;
+    reused: boolean;         -- model only: its bytes now belong to other images
   end;
 
   memory_t: record
@@ -114,6 +118,8 @@ type
     registered: boolean;
     header: header_t;        -- header the body fetch follows
     run: tile_t;             -- first tile of the run in flight
+    requested: 0..2;         -- runs whose AR has gone out
+    credit: 0..BODY_FIFO;    -- body FIFO beats taken by those ARs
     tiles: seen_sb_t;
   end;
 
@@ -198,6 +204,21 @@ end;
 function single_run(h: header_t): boolean;
 begin
   return TILE_ELIM = 0 | h.delta[0] = h.delta[1];
+end;
+
+function run_count(h: header_t): 1..2;
+begin
+  return single_run(h) ? 1 : 2;
+end;
+
+-- beats of run r, from the beat of its first tile to the beat of its last
+function run_beats(h: header_t; r: tile_t): 1..2;
+var first: unit_t;
+    last: tile_t;
+begin
+  first := offset(h, r);
+  last := (single_run(h) | r = 1) ? 1 : 0;
+  return (offset(h, last) + h.len[last] + 1) / 2 - first / 2;
 end;
 
 function tile_at(i: image_t; h: header_t; t: tile_t): seen_t;
@@ -377,6 +398,8 @@ begin
   reader.registered := false;
   undefine reader.header;
   undefine reader.run;
+  undefine reader.requested;
+  undefine reader.credit;
   undefine reader.tiles;
 end;
 
@@ -454,6 +477,7 @@ begin
   endfor;
   h.sig_valid := false;
   h.epoch := 0;
+  h.reused := false;
   return h;
 end;
 
@@ -477,6 +501,7 @@ begin
   h.digest := v;
   h.sig_valid := true;
   h.epoch := 0;
+  h.reused := false;
   if !h.solid then
     for t: tile_t do
       h.len[t] := (p[t] | v[t] = 2) ? 2 : 1;
@@ -643,7 +668,10 @@ begin
     return false;
   endif;
   h := entry[e].old_header;
-  return !h.corrupt & entry[e].old_sig = h.digest & h.sig_valid & h.epoch = entry[e].epoch;
+  return !h.corrupt
+       & entry[e].old_sig = h.digest
+       & h.sig_valid
+       & h.epoch = entry[e].epoch;
 end;
 
 function changed_tile(e: entry_t; t: tile_t): boolean;
@@ -747,6 +775,7 @@ begin
   n.digest := d;
   n.sig_valid := true;
   n.epoch := entry[e].epoch;
+  n.reused := false;
   if partial_allowed(e) & !go_full then
     entry[e].kind := K_PARTIAL;
     n.solid := false;
@@ -897,7 +926,7 @@ begin
     error "merge body in an unexpected state";
   endif;
   t0 := tile_at(entry[e].image, entry[e].old_header, 0);
-  if t0 = 3 | t0 != entry[e].old_header.digest[0] then
+  if !entry[e].old_header.reused & (t0 = 3 | t0 != entry[e].old_header.digest[0]) then
     error "merge read a tile of another image";
   endif;
   entry[e].data[0] := t0;
@@ -1038,11 +1067,26 @@ begin
   finish_read(false);
 end;
 
+-- One body AR per run of tiles in one region, in tile order, each taking
+-- body FIFO credit for its own beats. An AR goes as soon as the FIFO has
+-- room for its run.
+procedure request_runs();
+begin
+  while reader.requested < run_count(reader.header)
+        & reader.credit + run_beats(reader.header, reader.requested) <= BODY_FIFO do
+    reader.credit := reader.credit + run_beats(reader.header, reader.requested);
+    reader.requested := reader.requested + 1;
+  endwhile;
+end;
+
 procedure start_body_fetch(h: header_t);
 begin
   reader.header := h;
   reader.run := 0;
+  reader.requested := 0;
+  reader.credit := 0;
   reader.phase := R_BODY;
+  request_runs();
 end;
 
 -- A run with a read error has one client read.
@@ -1110,19 +1154,20 @@ begin
   endif;
 end;
 
--- One body AR per run of tiles in one region, in tile order. The reader
--- stays registered until the last run ends.
+-- The decoder takes each run as it arrives and returns its credit. The
+-- reader stays registered until the last run ends.
 rule "memory serves body run"
-  reader.phase = R_BODY
+  reader.phase = R_BODY & reader.run < reader.requested
 ==>
 var h: header_t;
     d: sb_t;
 begin
   h := reader.header;
+  reader.credit := reader.credit - run_beats(h, reader.run);
   for t: tile_t do
     if t = reader.run | (t > reader.run & single_run(h)) then
       reader.tiles[t] := tile_at(reader.image, h, t);
-      if reader.tiles[t] != h.digest[t] then
+      if !h.reused & reader.tiles[t] != h.digest[t] then
         error "reader saw a tile of another image";
       endif;
     endif;
@@ -1132,6 +1177,7 @@ begin
     if UNREGISTER_PER_RUN = 1 then
       reader.registered := false;
     endif;
+    request_runs();
     return;
   endif;
   for t: tile_t do
@@ -1145,9 +1191,11 @@ end;
 
 -- FRAME
 
--- The second set of buffers holds a solid or a compressed image with a
--- delta mask, taken here so that runs without FRAME do not carry it.
-ruleset b: boolean do
+-- The second set of buffers holds a compressed image with a delta mask,
+-- taken here so that runs without FRAME do not carry it, or (b = 2) a header
+-- of an earlier epoch over a body that has since been reused, which only
+-- the epoch compare keeps from being trusted.
+ruleset b: 1..2 do
 rule "FRAME written"
   frames_done = 0 & !hold & read_errors_done = 0 & resets_done = 0
 ==>
@@ -1155,13 +1203,20 @@ var v: sb_t;
     d: array [tile_t] of boolean;
     p: array [tile_t] of boolean;
 begin
-  v[0] := b ? 1 : 0;
-  v[1] := b ? 2 : 0;
+  v[0] := (b = 0) ? 0 : 1;
+  v[1] := (b = 0) ? 0 : 3 - b;
   d[0] := false;
   d[1] := TILE_ELIM = 1;
   p[0] := false;
   p[1] := false;
   init_image(1, v, 1, d, p);
+  if b = 2 then
+    memory[1].header.reused := true;
+    for t: tile_t do
+      write_record(1, tile_region(memory[1].header, t), offset(memory[1].header, t), t, 0);
+      history[1][0][t] := 0;
+    endfor;
+  endif;
   hold := true;
   for e: entry_t do
     if entry[e].phase = P_FILL then

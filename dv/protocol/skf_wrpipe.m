@@ -1,13 +1,14 @@
 -- Cut to finish within five minutes: no run has a FRAME together with a
 -- master error or a reset, or a write error together with a reset, a reset
--- comes only while no read is in flight and changes both format and body page
--- or neither, two read errors only hit one old header read and its retry, a
+-- comes only while no read is in flight and never changes both format and
+-- body page, two read errors only hit one old header read and its retry, a
 -- retry that succeeds is followed by no write error, signature writes never
 -- fail, and only header writes can be stored in spite of an error B.
 -- Signature prefetch, merge body and client reads never fail. A read and
--- FRAME never start in one cycle, FRAME changes the format or the body page
--- but not both, and the client writes and start layouts are the first ones
--- of the lists below.
+-- FRAME never start in one cycle, FRAME changes one of format, body page and
+-- header buffers, a run from the two-region header has neither FRAME nor
+-- reset, and the client writes and start layouts are the first ones of the
+-- lists below.
 
 const
   WRITES: 2;
@@ -16,11 +17,6 @@ const
   RESETS: 1;
   READ_ERRORS: 2;            -- on old header reads, so the retry can fail too
   WRITE_ERRORS: 1;           -- on commit writes
-
-  CHECK_DIGEST: 1;
-  CHECK_PAGE: 1;
-  CHECK_FORMAT: 1;
-  CHECK_EPOCH: 1;
 
   -- 1 registers a reader at acceptance instead of at the end of its hazard
   -- wait, the earlier form, which deadlocks
@@ -37,9 +33,10 @@ const
   -- rule and the run limit. 0 always takes the partial commit.
   EITHER_COMMIT: 0;
 
-  -- Start layouts, first 1 to 3 of: tiles in base and delta region, solid,
-  -- tile 0 in the delta region over a padded tile 1.
-  START_LAYOUTS: 2;
+  -- Start layouts, first 1 to 4 of: tiles in base and delta region, solid,
+  -- a two-region header left from before tile_elim was set, tile 0 in the
+  -- delta region over a padded tile 1.
+  START_LAYOUTS: 3;
 
   -- Client writes, the first 1 to 6 of the full writes (1,2), (0,2), (1,1),
   -- (0,0), (0,1), (1,0) and the first 1 to 3 of the partial writes of tile 1
@@ -88,6 +85,7 @@ type
     corrupt: boolean;        -- bad check code, as the poisoned header has
     solid: boolean;
     format: format_t;
+    layout: boolean;         -- three regions
     sig_valid: boolean;
     region: region_t;
     len: array [tile_t] of length_t;
@@ -96,6 +94,7 @@ type
     epoch: epoch_t;
     page: page_t;
     digest: content_t;       -- content the signatures were computed from
+    reused: boolean;         -- model only: its bytes now belong to other images
   end;
 
   status_t: enum { S_NONE, S_PEND, S_RETRY, S_OKAY, S_ERROR };   -- S_RETRY is the second attempt
@@ -187,6 +186,7 @@ var
   hold: boolean;
   next_format: format_t;
   next_page: page_t;
+  next_move: boolean;        -- FRAME moves the header and signature buffers
 
   -- tables
   buffer: array [buffer_t] of buffer_rec_t;
@@ -202,6 +202,7 @@ var
   resets_done: 0..RESETS;
   read_errors_done: 0..READ_ERRORS;
   write_errors_done: 0..WRITE_ERRORS;
+  start_layout: 1..START_LAYOUTS;
 
 -- CONTENT
 
@@ -257,7 +258,7 @@ end;
 
 function tile_region(h: header_t; t: tile_t): region_t;
 begin
-  if TILE_ELIM = 1 & h.delta[t] then
+  if h.layout & h.delta[t] then
     return (h.region + 1) % 3;
   endif;
   return h.region;
@@ -265,7 +266,7 @@ end;
 
 function stored_raw(h: header_t; t: tile_t): boolean;
 begin
-  if TILE_ELIM = 1 then
+  if h.layout then
     return h.raw[t];
   endif;
   return h.len[t] = 2;
@@ -273,7 +274,7 @@ end;
 
 function single_run(h: header_t): boolean;
 begin
-  return TILE_ELIM = 0 | h.delta[0] = h.delta[1];
+  return !h.layout | h.delta[0] = h.delta[1];
 end;
 
 -- A header makes live the reservation of every tile in the region that
@@ -320,7 +321,7 @@ end;
 
 function faulty(h: header_t): boolean;
 begin
-  return h.corrupt | (!h.solid & h.format != active.format);
+  return h.corrupt | (!h.solid & (h.format != active.format | h.layout != (TILE_ELIM = 1)));
 end;
 
 -- all-zero header with its check code inverted
@@ -330,6 +331,7 @@ begin
   h.corrupt := true;
   h.solid := false;
   h.format := 0;
+  h.layout := false;
   h.sig_valid := false;
   h.region := 0;
   for t: tile_t do
@@ -340,6 +342,7 @@ begin
   h.epoch := 0;
   h.page := 0;
   h.digest := zero();
+  h.reused := false;
   return h;
 end;
 
@@ -610,6 +613,7 @@ end;
 
 -- A compressed old SB differs from every compressed SB a full write makes
 -- only in its layout, so the first commit sees both tiles change or stay.
+-- The two-region header differs from the surface in its layout bit alone.
 ruleset layout: 1..START_LAYOUTS do
 startstate "memory holds the previous frame"
 var c: content_t;
@@ -620,6 +624,7 @@ begin
   hold := false;
   undefine next_format;
   undefine next_page;
+  undefine next_move;
 
   switch layout
   case 1:
@@ -634,18 +639,20 @@ begin
   mem_header.corrupt := false;
   mem_header.solid := is_solid(c);
   mem_header.format := 0;
+  mem_header.layout := TILE_ELIM = 1 & layout != 3;
   mem_header.sig_valid := true;
-  mem_header.region := 0;
+  mem_header.region := (layout = 3) ? 1 : 0;
   mem_header.epoch := 1;
   mem_header.page := 0;
   mem_header.digest := c;
+  mem_header.reused := false;
   undefine mem_body;
   if !is_solid(c) then
     for t: tile_t do
-      mem_header.len[t] := ((layout = 3 & t = 1) | c[t] = 2) ? 2 : 1;
-      mem_header.raw[t] := TILE_ELIM = 1 & c[t] = 2;
+      mem_header.len[t] := ((layout = 4 & t = 1) | c[t] = 2) ? 2 : 1;
+      mem_header.raw[t] := mem_header.layout & c[t] = 2;
     endfor;
-    mem_header.delta[0] := TILE_ELIM = 1 & layout = 3;
+    mem_header.delta[0] := TILE_ELIM = 1 & layout = 4;
     mem_header.delta[1] := TILE_ELIM = 1 & layout = 1;
     for t: tile_t do
       mem_body[tile_region(mem_header, t)][offset(mem_header, t)] := tag(t, c[t]);
@@ -671,6 +678,7 @@ begin
   resets_done := 0;
   read_errors_done := 0;
   write_errors_done := 0;
+  start_layout := layout;
 end;
 endruleset;
 
@@ -796,11 +804,12 @@ begin
   endif;
   h := buffer[b].old_header;
   return known(buffer[b].data) & !h.corrupt
-       & (CHECK_DIGEST = 1 -> buffer[b].old_sig = h.digest)
+       & buffer[b].old_sig = h.digest
        & h.sig_valid
-       & (CHECK_FORMAT = 1 -> h.format = active.format)
-       & (CHECK_EPOCH = 1 -> h.epoch = active.epoch)
-       & (CHECK_PAGE = 1 -> h.page = active.page);
+       & h.format = active.format
+       & h.layout = (TILE_ELIM = 1)
+       & h.epoch = active.epoch
+       & h.page = active.page;
 end;
 
 function eliminate(b: buffer_t): boolean;
@@ -947,10 +956,12 @@ begin
     d := buffer[b].data;
     n.corrupt := false;
     n.format := active.format;
+    n.layout := TILE_ELIM = 1;
     n.sig_valid := true;
     n.epoch := active.epoch;
     n.page := active.page;
     n.digest := d;
+    n.reused := false;
     if partial_allowed(b) & !go_full then
       commit[k].kind := K_PARTIAL;
       n.solid := false;
@@ -1102,7 +1113,7 @@ begin
     h := buffer[b].old_header;
     v := decode(h);
     buffer[b].data[0] := v[0];
-    if h.page = active.page & buffer[b].data[0] != h.digest[0] then
+    if h.page = active.page & !h.reused & buffer[b].data[0] != h.digest[0] then
       error "merge read a tile of another image";
     endif;
     buffer[b].body_fetch := S_OKAY;
@@ -1175,7 +1186,7 @@ begin
     for t: tile_t do
       if t = reader.run | (t > reader.run & single_run(h)) then
         reader.tiles[t] := tile_at(h, t);
-        if h.page = active.page & reader.tiles[t] != h.digest[t] then
+        if h.page = active.page & !h.reused & reader.tiles[t] != h.digest[t] then
           error "reader saw a tile of another image";
         endif;
       endif;
@@ -1404,12 +1415,40 @@ end;
 
 -- FRAME
 
-procedure frame_step(frame: 0..4);
+-- The header and signature buffers that FRAME 5 moves to hold a header of an
+-- earlier descriptor with the same format and body page, whose bytes later
+-- commits have since reused.
+procedure move_header_buffers();
+var h: header_t;
+begin
+  h.corrupt := false;
+  h.solid := false;
+  h.format := active.format;
+  h.layout := TILE_ELIM = 1;
+  h.sig_valid := true;
+  h.region := 1;
+  for t: tile_t do
+    h.len[t] := 1;
+    h.raw[t] := false;
+  endfor;
+  h.delta[0] := false;
+  h.delta[1] := TILE_ELIM = 1;
+  h.epoch := active.epoch;   -- the epoch before this FRAME
+  h.page := active.page;
+  h.digest[0] := 1;
+  h.digest[1] := 1;
+  h.reused := true;
+  mem_header := h;
+  mem_sig := h.digest;
+end;
+
+procedure frame_step(frame: 0..5);
 begin
   if frame != 0 & !hold & frames_done < FRAMES then
     hold := true;
-    next_format := (frame - 1) / 2;
-    next_page := (frame - 1) % 2;
+    next_move := frame = 5;
+    next_format := (frame = 5) ? active.format : (frame - 1) / 2;
+    next_page := (frame = 5) ? active.page : (frame - 1) % 2;
     for b: buffer_t do
       if buffer[b].state = A_FILL then
         buffer[b].closed := true;
@@ -1419,9 +1458,13 @@ begin
   endif;
   if hold & !write_in_flight() & reader.state = R_IDLE then
     set_descriptor(next_format, next_page);
+    if next_move then
+      move_header_buffers();
+    endif;
     active.epoch := 1 - active.epoch;
     undefine next_format;
     undefine next_page;
+    undefine next_move;
     drop_cache();
     hold := false;
     frames_done := frames_done + 1;
@@ -1464,15 +1507,18 @@ begin
 end;
 endruleset;
 
--- Event 1 starts a read and 2 to 5 write FRAME with the new format and
--- page (frame 1 to 4), so a read and FRAME never start in one cycle.
-ruleset input: input_t; event: 0..5; go_full: boolean do
+-- Event 1 starts a read and 3 to 5 write FRAME with the new format and
+-- page (frame 2 to 4), so a read and FRAME never start in one cycle. Event 6
+-- writes FRAME with new header and signature buffers (frame 5). Event 2
+-- would write FRAME with no descriptor change, which changes no epoch.
+ruleset input: input_t; event: 0..6; go_full: boolean do
 rule "cycle"
   input_enabled(input) & can_accept(input)
   & (event = 1 -> reader.state = R_IDLE & reads_done < READS & !hold)
+  & event != 2
   & (event = 5 -> FRAME_BOTH = 1)
   & (event >= 2 -> !hold & frames_done < FRAMES & read_errors_done = 0 & write_errors_done = 0
-                   & resets_done = 0)
+                   & resets_done = 0 & start_layout != 3)
   & (go_full -> EITHER_COMMIT = 1
                 & exists b: buffer_t do buffer[b].state = A_DECIDE & partial_allowed(b) endexists)
 ==>
@@ -1492,11 +1538,12 @@ endruleset;
 -- RESET
 
 -- Memory keeps the writes it has completed. Software then programs the
--- surface again, with the same descriptor or with another format and body
+-- surface again, with the same descriptor or with another format or body
 -- page, and the epoch restarts at 1, as the first FRAME would set it.
-ruleset f: format_t do
+ruleset f: format_t; p: page_t do
 rule "reset"
   resets_done < RESETS & frames_done = 0 & !hold & write_errors_done = 0 & reader.state = R_IDLE
+  & (f = 0 | p = 0) & start_layout != 3
 ==>
 begin
   for b: buffer_t do
@@ -1510,7 +1557,8 @@ begin
   hold := false;
   undefine next_format;
   undefine next_page;
-  set_descriptor(f, f);
+  undefine next_move;
+  set_descriptor(f, p);
   active.epoch := 1;
   resets_done := resets_done + 1;
   rebase_history();
