@@ -1,14 +1,14 @@
 -- Cut to finish within five minutes: no run has a FRAME together with a
 -- master error or a reset, or a write error together with a reset, a reset
--- comes only while no read is in flight and never changes both format and
--- body page, two read errors only hit one old header read and its retry, a
--- retry that succeeds is followed by no write error, signature writes never
--- fail, and only header writes can be stored in spite of an error B.
--- Signature prefetch, merge body and client reads never fail. A read and
--- FRAME never start in one cycle, FRAME changes one of format, body page and
--- header buffers, a run from the two-region header has neither FRAME nor
--- reset, and the client writes and start layouts are the first ones of the
--- lists below.
+-- comes only while no read is in flight, never changes both format and body
+-- page and changes either only from the first start layout, two read errors
+-- only hit one old header read and its retry, a retry that succeeds is
+-- followed by no write error, signature writes never fail, and only header
+-- writes can be stored in spite of an error B. Signature prefetch, merge
+-- body and client reads never fail. A read and FRAME never start in one
+-- cycle, FRAME changes one of format, body page and header buffers, a run
+-- from the two-region header has neither FRAME nor reset, and the client
+-- writes and start layouts are the first ones of the lists below.
 
 const
   WRITES: 2;
@@ -1543,7 +1543,7 @@ endruleset;
 ruleset f: format_t; p: page_t do
 rule "reset"
   resets_done < RESETS & frames_done = 0 & !hold & write_errors_done = 0 & reader.state = R_IDLE
-  & (f = 0 | p = 0) & start_layout != 3
+  & (f = 0 | p = 0) & start_layout != 3 & ((f = 1 | p = 1) -> start_layout = 1)
 ==>
 begin
   for b: buffer_t do
