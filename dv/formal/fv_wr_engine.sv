@@ -1,7 +1,7 @@
 module fv_wr_engine (
 `ifdef FORMAL
     input logic        clk_i,
-    input logic [20:0] choice_bits
+    input logic [26:0] choice_bits
 `endif
 );
 
@@ -35,6 +35,11 @@ module fv_wr_engine (
   localparam logic [1:0] KindSig = 2'd1;
   localparam logic [1:0] KindHdr = 2'd2;
   localparam logic [1:0] KindPoison = 2'd3;  // written to the header address, told apart by order
+  localparam logic [1:0] KindFree = 2'd3;  // address tag of ring entry writes
+  localparam int unsigned FreeDepth = 4;  // free requests owed by retired entries
+  localparam int unsigned SeqW = 3;  // commit number in a block offset
+  localparam logic [MST_ID_W-1:0] FreeId = mst_id(ID_BODY, FREE_WRITE_INDEX);
+  localparam logic [BLOCK_OFS_W-1:0] FreeOffset = BLOCK_OFS_W'(28'h00A_5C3);
   localparam logic [NUM_TILES-1:0] NewDelta = 16'h0FF0;  // delta mask of every new header
 `ifdef FV_EARLY_B
   // Any B may return once its AW has gone out. Real responses are a subset of these, so proofs of
@@ -53,6 +58,16 @@ module fv_wr_engine (
 `endif
 `else
   localparam logic PartialOn = 1'b1;
+`endif
+`ifdef FORMAL
+`ifdef FV_COMPACT
+  localparam logic CompactOn = 1'b1;
+`else
+  // Compacted requests and ring entry writes stay off in the proofs of release 1.2.
+  localparam logic CompactOn = 1'b0;
+`endif
+`else
+  localparam logic CompactOn = 1'b1;
 `endif
 
   typedef logic [NUM_TILES-1:0] tile_mask_t;
@@ -73,9 +88,15 @@ module fv_wr_engine (
     logic b_entry;
     logic [1:0] b_resp;
     logic war_busy;
+    logic req_compact;
+    logic [1:0] req_old;  // compacted old header: 1 good, 2 faulty or unread
+    logic free_ready;
+    logic free_wr_valid;
+    logic b_free;
   } choice_t;
 
   typedef struct packed {
+    logic free;  // ring entry write
     logic entry;
     logic [1:0] kind;
     logic [TagW-1:0] tag;
@@ -107,6 +128,14 @@ module fv_wr_engine (
 
   function automatic logic [ADDR_W-1:0] tag_addr(logic [1:0] kind, logic ab);
     return ADDR_W'(tag(kind, ab)) << TagShift;
+  endfunction
+
+  // Blocks carry the commit number and whether they are the new or the old block.
+  function automatic skf_block_t block_tag(logic [SeqW-1:0] seq, logic new_block);
+    skf_block_t block;
+    block = '0;
+    block.offset = BLOCK_OFS_W'({seq, new_block});
+    return block;
   endfunction
 
   // TILE GEOMETRY
@@ -240,6 +269,15 @@ module fv_wr_engine (
   logic count_valid;
   logic wr_err;
   logic idle;
+  skf_free_req_t free_req;
+  logic free_valid;
+  skf_free_write_t free_wr;
+  logic free_wr_valid;
+  logic free_wr_ready;
+  logic [1:0] free_b_resp;
+  logic free_b_valid;
+  skf_pool_log_t pool_log;
+  logic pool_log_valid;
 
   skf_wr_engine #(
       .Cfg(Cfg)
@@ -275,22 +313,37 @@ module fv_wr_engine (
       .count_o           (count),
       .count_valid_o     (count_valid),
       .wr_err_o          (wr_err),
+      .free_o            (free_req),
+      .free_valid_o      (free_valid),
+      .free_ready_i      (choice.free_ready),
+      .free_wr_i         (free_wr),
+      .free_wr_valid_i   (free_wr_valid),
+      .free_wr_ready_o   (free_wr_ready),
+      .free_b_resp_o     (free_b_resp),
+      .free_b_valid_o    (free_b_valid),
+      .pool_log_o        (pool_log),
+      .pool_log_valid_o  (pool_log_valid),
       .idle_o            (idle)
   );
 
   // COMMIT REQUESTS
   // A request is held until it is taken, and names only a buffer the engine does not own. A
-  // partial request changes at least one tile, has a body and is never poisoned.
+  // partial request changes at least one tile, has a body and is never poisoned. A compacted
+  // request is full, never poisoned, and takes a block when it has a body.
   logic hold_q;
   choice_t held_q;
   logic [NumAb-1:0] owned_q;
+  logic [SeqW-1:0] seq_q;
   choice_t req;
   logic req_partial;
+  logic req_compact;
   tile_mask_t req_changed;
   logic accept;
 
   assign req = hold_q ? held_q : choice;
-  assign req_partial = PartialOn && req.req_partial && !req.req_elim && !req.req_poison;
+  assign req_compact = CompactOn && req.req_compact && !req.req_elim && !req.req_poison;
+  assign req_partial = PartialOn && req.req_partial && !req.req_elim && !req.req_poison &&
+      !req_compact;
   assign req_changed = req_partial ? changed_pattern(req.req_pattern) : '1;
   assign commit_req_valid = hold_q || (choice.req_valid && !owned_q[choice.req_ab]);
   assign accept = commit_req_valid && commit_req_ready;
@@ -317,6 +370,12 @@ module fv_wr_engine (
       commit_req.packed_offset[tile] = record_offset(tile);
     end
     commit_req.sig = {SIG_BEATS{DATA_W'(tag(KindSig, req.req_ab))}};
+    commit_req.compact = req_compact;
+    commit_req.alloc = req_compact && req.req_beats != '0;
+    commit_req.new_block = block_tag(seq_q, 1'b1);
+    commit_req.free_old = req_compact && req.req_old == 2'd1;
+    commit_req.leak_old = req_compact && req.req_old == 2'd2;
+    commit_req.old_block = block_tag(seq_q, 1'b0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -324,9 +383,11 @@ module fv_wr_engine (
       hold_q  <= 1'b0;
       held_q  <= '0;
       owned_q <= '0;
+      seq_q   <= '0;
     end else begin
       hold_q <= commit_req_valid && !commit_req_ready;
       held_q <= req;
+      if (accept) seq_q <= seq_q + 1'b1;
       for (int ab = 0; ab < NumAb; ab++) begin
         if (accept && req.req_ab == ab[0]) owned_q[ab] <= 1'b1;
         else if (ab_release_valid && ab_release == AB_IDX_W'(ab)) owned_q[ab] <= 1'b0;
@@ -369,6 +430,13 @@ module fv_wr_engine (
   logic [NumCommit-1:0][BurstsW-1:0] body_returned_q;
   logic [NumCommit-1:0] body_err_q;
   logic [NumCommit-1:0] body_sent;  // every body burst of the entry issued
+  logic alloc_compact_q;
+  logic [SeqW-1:0] alloc_seq_q;
+  logic [NumCommit-1:0] compact_q;
+  logic [NumCommit-1:0] block_q;  // a new block was taken
+  logic [NumCommit-1:0] free_old_q;
+  logic [NumCommit-1:0] leak_old_q;
+  logic [NumCommit-1:0][SeqW-1:0] seq_entry_q;
 
   assign alloc_entry = ce_alloc.entry[0];
 
@@ -390,7 +458,10 @@ module fv_wr_engine (
   logic sig_skip;
   logic [2:0] sig_beats;
 
+  logic aw_is_free;
+
   assign aw_take = aw_valid && choice.aw_ready;
+  assign aw_is_free = aw.id == FreeId;
   assign aw_entry = aw.id[0];
   assign aw_kind = (aw.addr[TagShift+2+:2] == KindHdr && poison_q[aw_entry] &&
                     !issued_q[aw_entry][KindPoison]) ? KindPoison : aw.addr[TagShift+2+:2];
@@ -438,6 +509,7 @@ module fv_wr_engine (
 
   always_ff @(posedge clk_i) begin
     if (aw_take) begin
+      burst_q[burst_tail_q].free    <= aw_is_free;
       burst_q[burst_tail_q].entry   <= aw_entry;
       burst_q[burst_tail_q].kind    <= aw_kind;
       burst_q[burst_tail_q].tag     <= aw.addr[TagShift+:TagW];
@@ -454,6 +526,12 @@ module fv_wr_engine (
   logic [NumCommit-1:0] b_allowed;
   logic b_entry;
   logic b_okay;
+  logic b_is_free;
+  logic free_b_allowed;
+  logic [2:0] free_accepted_q;  // ring entry writes taken, their AWs, last W beats and Bs
+  logic [2:0] free_aw_q;
+  logic [2:0] free_w_q;
+  logic [2:0] free_b_q;
 
   always_comb begin
     for (int entry = 0; entry < NumCommit; entry++) begin
@@ -476,8 +554,10 @@ module fv_wr_engine (
   end
 
   assign b_entry = choice.b_entry;
-  assign b_valid = choice.b_valid && b_allowed[b_entry];
-  assign b.id = mst_id(ID_BODY, ID_INDEX_W'(b_entry));
+  assign free_b_allowed = EarlyB ? (free_aw_q != free_b_q) : (free_w_q != free_b_q);
+  assign b_is_free = CompactOn && choice.b_free && free_b_allowed;
+  assign b_valid = choice.b_valid && (b_is_free || b_allowed[b_entry]);
+  assign b.id = b_is_free ? FreeId : mst_id(ID_BODY, ID_INDEX_W'(b_entry));
   assign b.resp = choice.b_resp[1] ? choice.b_resp : RESP_OKAY;  // no EXOKAY without exclusives
   assign b_okay = (b.resp == RESP_OKAY);
 
@@ -504,7 +584,16 @@ module fv_wr_engine (
       body_w_done_q   <= '0;
       body_returned_q <= '0;
       body_err_q      <= '0;
+      alloc_compact_q <= 1'b0;
+      alloc_seq_q     <= '0;
+      compact_q       <= '0;
+      block_q         <= '0;
+      free_old_q      <= '0;
+      leak_old_q      <= '0;
+      seq_entry_q     <= '0;
     end else begin
+      alloc_compact_q <= req_compact;
+      alloc_seq_q     <= seq_q;
       alloc_pend_q    <= accept && !req.req_elim;
       alloc_req_q     <= req;
       alloc_partial_q <= req_partial;
@@ -528,20 +617,25 @@ module fv_wr_engine (
           body_w_done_q[entry]   <= '0;
           body_returned_q[entry] <= '0;
           body_err_q[entry]      <= 1'b0;
+          compact_q[entry]       <= alloc_compact_q;
+          block_q[entry]         <= alloc_compact_q && alloc_req_q.req_beats != '0;
+          free_old_q[entry]      <= alloc_compact_q && alloc_req_q.req_old == 2'd1;
+          leak_old_q[entry]      <= alloc_compact_q && alloc_req_q.req_old == 2'd2;
+          seq_entry_q[entry]     <= alloc_seq_q;
         end else begin
           if (ce_retire[entry]) live_q[entry] <= 1'b0;
-          if (aw_take && aw_entry == entry[0]) begin
+          if (aw_take && !aw_is_free && aw_entry == entry[0]) begin
             issued_q[entry][aw_kind] <= 1'b1;
             if (aw_kind == KindBody) begin
               body_issued_q[entry] <= body_issued_q[entry] + 1'b1;
               unsent_q[entry] <= unsent_q[entry] & ~aw_tile_mask;
             end
           end
-          if (w_burst_end && burst_head.entry == entry[0]) begin
+          if (w_burst_end && !burst_head.free && burst_head.entry == entry[0]) begin
             w_done_q[entry][burst_head.kind] <= 1'b1;
             if (burst_head.kind == KindBody) body_w_done_q[entry] <= body_w_done_q[entry] + 1'b1;
           end
-          if (b_valid && b_entry == entry[0]) begin
+          if (b_valid && !b_is_free && b_entry == entry[0]) begin
             if (b_kind[entry] == KindBody) begin
               body_returned_q[entry] <= body_returned_q[entry] + 1'b1;
               body_err_q[entry] <= body_err_q[entry] || !b_okay;
@@ -555,7 +649,94 @@ module fv_wr_engine (
     end
   end
 
+  // RING ENTRY WRITES
+  // The pool's write is held until taken. It always names lane 3 of a beat at the free tag.
+  logic free_wr_hold_q;
+
+  assign free_wr_valid = CompactOn && (free_wr_hold_q || choice.free_wr_valid);
+  assign free_wr.addr = tag_addr(KindFree, 1'b0) | ADDR_W'(12);
+  assign free_wr.offset = FreeOffset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_wr_hold_q  <= 1'b0;
+      free_accepted_q <= '0;
+      free_aw_q       <= '0;
+      free_w_q        <= '0;
+      free_b_q        <= '0;
+    end else begin
+      free_wr_hold_q <= free_wr_valid && !free_wr_ready;
+      if (free_wr_valid && free_wr_ready) free_accepted_q <= free_accepted_q + 1'b1;
+      if (aw_take && aw_is_free) free_aw_q <= free_aw_q + 1'b1;
+      if (w_burst_end && burst_head.free) free_w_q <= free_w_q + 1'b1;
+      if (b_valid && b_is_free) free_b_q <= free_b_q + 1'b1;
+    end
+  end
+
+  // FREE REQUESTS OWED
+  // A retired compacted entry owes at most one request, in retirement order: the old block after
+  // a header OKAY, a leak for an old header that was faulty or unread or after a header error, or
+  // the new block back after a body or signature error.
+  skf_free_req_t owed_q[FreeDepth];
+  logic [1:0] owed_head_q;
+  logic [1:0] owed_tail_q;
+  logic [2:0] owed_count_q;
+  skf_free_req_t owed_new;
+  logic owed_push;
+  logic owed_pop;
+  skf_free_req_t owed_front;
+  logic hdr_back;
+  logic hdr_okay;
+  logic retire_entry;
+
+  assign hdr_back = returned_q[retire_entry][KindHdr];
+  assign hdr_okay = hdr_back && okay_q[retire_entry][KindHdr];
+
+  always_comb begin
+    owed_new = '0;
+    owed_push = 1'b0;
+    if (ce_retire != '0 && compact_q[retire_entry]) begin
+      if (!hdr_back) begin
+        owed_new.kind = FREE_RETURN;
+        owed_new.block = block_tag(seq_entry_q[retire_entry], 1'b1);
+        owed_push = block_q[retire_entry];
+      end else if (!hdr_okay) begin
+        owed_new.kind = FREE_LEAK;
+        owed_push = 1'b1;
+      end else if (free_old_q[retire_entry]) begin
+        owed_new.kind = FREE_OLD;
+        owed_new.block = block_tag(seq_entry_q[retire_entry], 1'b0);
+        owed_push = 1'b1;
+      end else begin
+        owed_new.kind = FREE_LEAK;
+        owed_push = leak_old_q[retire_entry];
+      end
+    end
+  end
+
+  assign owed_pop = free_valid && choice.free_ready;
+  assign owed_front = (owed_count_q != '0) ? owed_q[owed_head_q] : owed_new;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_head_q  <= '0;
+      owed_tail_q  <= '0;
+      owed_count_q <= '0;
+    end else begin
+      if (owed_push) owed_tail_q <= owed_tail_q + 1'b1;
+      if (owed_pop) owed_head_q <= owed_head_q + 1'b1;
+      owed_count_q <= owed_count_q + 3'(owed_push) - 3'(owed_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (owed_push) owed_q[owed_tail_q] <= owed_new;
+  end
+
   // PROPERTY TERMS
+  logic free_matches;
+  logic free_aw_ok;
+  logic free_b_ok;
   logic hdr_issue;
   logic hdr_ready_to_go;
   logic aw_fresh;
@@ -564,7 +745,6 @@ module fv_wr_engine (
   logic [OfsW-1:0] aw_expect_offset;
   logic [2:0] aw_expect_beats;
   logic data_allowed;
-  logic retire_entry;
   logic retire_failed;
   logic retire_clean;
   logic w_in_order;
@@ -576,7 +756,17 @@ module fv_wr_engine (
   logic [STRB_W-1:0] w_expect_strb;
   logic w_tile_data_ok;
 
-  assign hdr_issue = aw_valid && aw_kind == KindHdr;
+  assign hdr_issue = aw_valid && !aw_is_free && aw_kind == KindHdr;
+
+  // The pool sees a request only when one is owed, and the block of a free or return is the one
+  // owed. A leak names no block the pool uses.
+  assign free_matches = (owed_count_q != '0 || owed_push) && free_req.kind == owed_front.kind &&
+      (free_req.kind == FREE_LEAK || free_req.block == owed_front.block);
+  // The burst is one beat at the beat's address, with the entry's lane in its strobe.
+  assign free_aw_ok = free_accepted_q != free_aw_q && aw.len == '0 &&
+      aw.addr == tag_addr(KindFree, 1'b0);
+  assign free_b_ok = free_b_valid == (b_valid && b_is_free) &&
+      (!free_b_valid || free_b_resp == b.resp);
   // every earlier burst of the entry, all tile bursts included, answered OKAY
   assign hdr_ready_to_go = okay_q[aw_entry][KindSig] && body_sent[aw_entry] &&
       body_returned_q[aw_entry] == body_issued_q[aw_entry] && !body_err_q[aw_entry] &&
@@ -584,9 +774,9 @@ module fv_wr_engine (
 
   // Body and signatures of a poisoned entry go out only after its poisoned header's OKAY.
   assign data_allowed = !poison_q[aw_entry] || okay_q[aw_entry][KindPoison];
-  assign aw_fresh = live_q[aw_entry] &&
+  assign aw_fresh = aw_is_free ? free_aw_ok : live_q[aw_entry] &&
       ((aw_kind == KindBody) ? !body_sent[aw_entry] : !issued_q[aw_entry][aw_kind]);
-  assign aw_in_order = (aw_kind == KindPoison) ? (issued_q[aw_entry] == '0) :
+  assign aw_in_order = aw_is_free ? 1'b1 : (aw_kind == KindPoison) ? (issued_q[aw_entry] == '0) :
       (aw_kind == KindBody) ? (has_body_q[aw_entry] && data_allowed) :
       (aw_kind == KindSig) ? (body_sent[aw_entry] && data_allowed) : 1'b1;
 
@@ -606,7 +796,7 @@ module fv_wr_engine (
     end
   end
 
-  assign aw_matches_entry = aw.id == mst_id(
+  assign aw_matches_entry = aw_is_free || aw.id == mst_id(
       ID_BODY, ID_INDEX_W'(aw_entry)
   ) && aw_ab == entry_ab_q[aw_entry] && aw.addr[TagShift+1] == 1'b0 &&
       aw.addr[ADDR_W-1:TagShift+TagW] == '0 && aw_offset == aw_expect_offset &&
@@ -636,7 +826,9 @@ module fv_wr_engine (
     w_tile_region = tile_region(entry_region_q[burst_head.entry], burst_head.tile);
     for (int lane = 0; lane < STRB_W; lane++) begin
       w_lane_offset = {w_offset[OfsW-1:BEAT_SHIFT], BEAT_SHIFT'(lane)};
-      if (w_tile_beat) begin
+      if (burst_head.free) begin
+        w_expect_strb[lane] = lane / 4 == 3;
+      end else if (w_tile_beat) begin
         w_expect_strb[lane] = w_lane_offset[OfsW-1:8] == OfsW'(w_tile_region) &&
             SB_OFS_W'(w_lane_offset[7:0]) >= w_tile_first && SB_OFS_W'(w_lane_offset[7:0]) < w_tile_end;
       end else if (burst_head.kind == KindSig && burst_head.partial) begin
@@ -653,7 +845,8 @@ module fv_wr_engine (
   assign w_tile_data_ok = (w.data[7:0] == '0) || (w.strb[0] && w.data[7:0] == 8'(burst_head.tag));
 
   assign w_in_order = burst_count_q != '0 &&
-      ((burst_head.kind == KindPoison) ? (w.data[7:0] == '0 && w.data[DATA_W-1-:8] == 8'hFF) :
+      (burst_head.free ? (w.data[3*32+:BLOCK_OFS_W] == FreeOffset) :
+       (burst_head.kind == KindPoison) ? (w.data[7:0] == '0 && w.data[DATA_W-1-:8] == 8'hFF) :
        w_tile_beat ? w_tile_data_ok : (w.data[TagW-1:0] == (w.strb[0] ? burst_head.tag : '0))) &&
       w.last == (beat_q == burst_head.beats - 3'd1);
 
@@ -690,6 +883,12 @@ module fv_wr_engine (
   f_release_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !ab_release_valid || (ab_release[AB_IDX_W-1:1] == '0 && owned_q[ab_release[0]]));
+  // A freed old block follows its header's OKAY, a returned block a data error, in retirement
+  // order, and nothing else reaches the pool.
+  f_free_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !free_valid || free_matches);
+  f_free_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_b_ok);
 
 `ifdef FV_PARTIAL
 `ifdef FV_EARLY_B
@@ -706,6 +905,12 @@ module fv_wr_engine (
                   w_take && w_tile_beat && burst_head.tile == 4'd4 &&
                   body_w_done_q[burst_head.entry] != '0);
 `endif
+`endif
+`ifdef FV_COMPACT
+  // The bounded proof of compacted commits reaches the free of an old block.
+  f_free_old_reach :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  free_valid && choice.free_ready && free_req.kind == FREE_OLD);
 `endif
 
 `ifndef SKF_NO_ASSERT
@@ -740,6 +945,13 @@ module fv_wr_engine (
   a_release_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ab_release_valid |-> owned_q[ab_release[0]]);
+  a_free_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid |-> free_matches);
+  a_free_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid && b_is_free |-> free_b_valid &&
+                   free_b_resp == b.resp);
+  a_free_b_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_b_valid |-> b_valid && b_is_free);
 
   // stimulus reaches the interesting cases
   c_hdr_issued :
@@ -752,6 +964,9 @@ module fv_wr_engine (
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   hdr_issue && choice.aw_ready && partial_q[aw_entry] &&
                   body_issued_q[aw_entry] > BurstsW'(1));
+  c_free_old :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  free_valid && choice.free_ready && free_req.kind == FREE_OLD);
 `endif
 
 `ifndef FORMAL
