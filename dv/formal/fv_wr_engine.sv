@@ -130,10 +130,12 @@ module fv_wr_engine (
     return ADDR_W'(tag(kind, ab)) << TagShift;
   endfunction
 
-  // Blocks carry the commit number and whether they are the new or the old block.
+  // Blocks carry the commit number and whether they are the new or the old block. Class 1 holds
+  // the longest body of these requests (three beats).
   function automatic skf_block_t block_tag(logic [SeqW-1:0] seq, logic new_block);
     skf_block_t block;
     block = '0;
+    block.block_class = CLASS_W'(1);
     block.offset = BLOCK_OFS_W'({seq, new_block});
     return block;
   endfunction
@@ -528,10 +530,10 @@ module fv_wr_engine (
   logic b_okay;
   logic b_is_free;
   logic free_b_allowed;
-  logic [2:0] free_accepted_q;  // ring entry writes taken, their AWs, last W beats and Bs
-  logic [2:0] free_aw_q;
-  logic [2:0] free_w_q;
-  logic [2:0] free_b_q;
+  logic [3:0] free_accepted_q;  // ring entry writes taken, their AWs, last W beats and Bs
+  logic [3:0] free_aw_q;
+  logic [3:0] free_w_q;
+  logic [3:0] free_b_q;
 
   always_comb begin
     for (int entry = 0; entry < NumCommit; entry++) begin
@@ -650,10 +652,13 @@ module fv_wr_engine (
   end
 
   // RING ENTRY WRITES
-  // The pool's write is held until taken. It always names lane 3 of a beat at the free tag.
+  // The pool's write is held until taken, and the pool has at most two frees in flight. It always
+  // names lane 3 of a beat at the free tag.
+  localparam int unsigned PoolFrees = 2;
   logic free_wr_hold_q;
 
-  assign free_wr_valid = CompactOn && (free_wr_hold_q || choice.free_wr_valid);
+  assign free_wr_valid = CompactOn &&
+      (free_wr_hold_q || (choice.free_wr_valid && free_accepted_q - free_b_q < 4'(PoolFrees)));
   assign free_wr.addr = tag_addr(KindFree, 1'b0) | ADDR_W'(12);
   assign free_wr.offset = FreeOffset;
 
