@@ -837,10 +837,15 @@ reached the client earlier, and the wait costs no throughput.
 Protocol models
 ---------------
 
-Two Murphi models check the ordering between the write commit and reads on a surface with tile_elim set, so
-with three body regions, the delta mask and partial commits. ``make model`` builds them with rumur and runs them,
-outside CI. Each checks safety invariants and deadlock, in the sense that from every state a state with nothing in
-flight can be reached, and both pass.
+Four Murphi models check the protocols of the write commit, the reads and the page pool. Two of them
+(``skf_commit`` and ``skf_wrpipe``) take a surface with tile_elim set, so three body regions, the delta mask and
+partial commits. Two more (``skf_commit_pool`` and ``skf_wrpipe_pool``) take a compacted surface and the pool.
+In each pair one is a message model, where memory serves every request in any order, and one models the
+pipeline a clock cycle at a time, with memory completing requests between cycles in any order. ``make model``
+builds them with rumur, compiles the verifier with ``-O2 -mcx16`` and runs each with two threads under a
+five-minute limit, outside CI. Each checks safety invariants and deadlock, in the sense that from every state a
+state with nothing in flight can be reached. No model finds an error, and every one but ``skf_wrpipe`` finished
+both checks at the last run.
 
 .. list-table::
    :header-rows: 1
@@ -849,14 +854,27 @@ flight can be reached, and both pass.
      - states
      - run time
    * - ``skf_commit``
-     - 1,477,393
-     - 94 s
+     - 1,501,271
+     - 297 s
    * - ``skf_wrpipe``
-     - 546,612
-     - 102 s
+     - about 655,000
+     - over 300 s
+   * - ``skf_commit_pool``
+     - 288,550
+     - 94 s
+   * - ``skf_wrpipe_pool``
+     - 336,070
+     - 152 s
 
-The figures come from ``make model`` with the verifier on two threads, and building each model takes about 30 s
-more.
+These run times were measured while the machine's load average stood between 20 and 28 on eight cores, and the
+liveness pass after the search slows most under load. At that load ``skf_commit`` is close to its limit, and
+``skf_wrpipe`` searched its states in 140 s but had not finished its liveness pass after 300 s, so ``make model``
+fails on it there. An earlier and larger form of ``skf_wrpipe`` (1,183,983 states) passed in 187 s at a load
+average near 8. Building each model takes about 30 s more. Fields that no later step reads are undefined in every
+state, or the state space grows past the limit.
+
+Three-region surfaces
+~~~~~~~~~~~~~~~~~~~~~
 
 Both models shrink the SB to two tiles, which is enough for every delta mask, two body runs and the rotation of
 the base region:
@@ -902,9 +920,6 @@ Both models follow the write-after-read rule of the RTL:
   while any reader of X is registered;
 * a slot allocated while a write of X is in flight starts stale.
 
-Setting ``REGISTER_AT_ACCEPT`` to 1 brings back the earlier rule, which registered a reader at acceptance, and both
-models then report its deadlock.
-
 Both models check that:
 
 * no write touches a byte that the header in memory makes live, that is the reservation of a tile in the region
@@ -918,6 +933,19 @@ Both models check that:
 * no elimination drops a needed write, and the header of every commit lands over bytes that decode to its image,
   so no partial commit drops a changed tile.
 
+Each trust compare of elimination is seen on its own. A descriptor change in these runs alters exactly one of
+the compared fields in at least one run:
+
+* format alone: a reset after which software programs another format with the same body page;
+* body page alone: a reset to another body page with the same format;
+* layout alone: a start layout whose header is a good two-region header, left from before tile_elim was set and
+  a reset, with the same format, epoch and body page;
+* epoch alone: a FRAME that moves the header and signature buffers to ones that hold a header of an earlier
+  epoch, with the same format and body page, over body bytes that later commits have reused.
+
+A header of the last kind carries a flag of the models alone, so that a read of it, which returns whatever the
+reused bytes decode to, is not reported as a mixed image.
+
 ``dv/protocol/skf_commit.m`` is the message model. It has one SB, two client writes (full or partial), two reads
 one after the other, one slot, one header cache entry, one FRAME, which moves the surface to a second set of
 buffers, and one reset. Memory serves requests in any order, and the reset can come at any point, so it falls
@@ -925,59 +953,195 @@ between any two memory writes and in the middle of a read. Up to two errors hit 
 either succeeds or the commit ends in the poisoned header and a body in region 0. Region 0 is the base of all
 four start layouts: one tile in the base and one in the delta region, the same swapped over a padded tile, both
 tiles in the base, and a solid SB. The poisoned commit's body therefore lands on live tiles of the base, of the
-delta region, or on none. The model also checks that the header cache and a slot that is not stale match memory
-when idle.
+delta region, or on none. The second set of buffers holds a compressed image with a delta mask, or the header of
+an earlier epoch over reused bytes. The model also checks that the header cache and a slot that
+is not stale match memory when idle.
 
-It leaves out write errors, slot pressure, several IDs, pass-through, body FIFO credits, counters and corrupt
-headers other than the poisoned one. A run with a read error has no FRAME and only one read, and a run with a
-reset has no FRAME. A header fault on a read fills no slot. A reader registers in the same step that ends its
-wait, where the RTL takes up to two cycles. Steps that nothing else of X can overtake are taken together: the
-signature and header prefetch, a read's header or body run and the use of its data, the header write and its B,
-and the runs of a merge's body fetch.
+The read path of ``skf_commit`` takes the body FIFO credits of PE1. Each run AR takes credit for that run's beats
+and goes out once the FIFO has room for them, and the decoder returns a run's credit as the run arrives. The FIFO
+holds two beats, the longest run of the model (a whole region), so a header with two runs of one and two beats
+sends its second AR only after the first run has arrived, and no read ever stalls for good.
 
-``dv/protocol/skf_wrpipe.m`` models the write pipeline, one rule per clock cycle, with memory completing requests
-between cycles in any order. It starts from a solid SB or from one tile in the base and one in the delta region,
-and has two writes, one read, one FRAME, one reset, two old header read errors and one write error. It also
-checks that the header cache matches memory when idle. It is cut as follows:
+It leaves out write errors, slot pressure, several IDs, pass-through, counters and corrupt headers other than the
+poisoned one. A run with a read error has no FRAME and only one read, and a run with a reset has no FRAME. A
+header fault on a read fills no slot. A reader registers in the same step that ends its wait, where the RTL takes
+up to two cycles. Steps that nothing else of X can overtake are taken together: the signature and header
+prefetch, a read's body run, the use of its data and the AR of the next run, the header write and its B, and the
+runs of a merge's body fetch.
+
+``dv/protocol/skf_wrpipe.m`` models the write pipeline, one rule per clock cycle. It starts from a solid SB, from
+one tile in the base and one in the delta region, or from the two-region header above, and has two writes, one
+read, one FRAME, one reset, two old header read errors and one write error. FRAME changes the format or the body
+page, or moves the header and signature buffers, and a reset reprograms the surface with the same descriptor or
+with another format or body page. It also checks that the header cache matches memory when idle. It is cut as
+follows:
 
 * no run has a FRAME together with a master error or a reset, or a write error together with a reset;
-* a reset comes only while no read is in flight, and it changes both the format and the body page or neither;
-* FRAME changes the format or the body page but not both, and a read and FRAME never start in the same cycle;
+* a reset comes only while no read is in flight, it never changes both the format and the body page, and it
+  changes either only in runs that start from one tile in the base and one in the delta region;
+* FRAME changes one of format, body page and header buffers, and a read and FRAME never start in the same cycle;
+* a run that starts from the two-region header has neither FRAME nor reset;
 * signature writes, signature prefetches, merge body reads and client reads never fail, and only header writes
   can be stored in spite of an error B;
 * the client writes are the full writes (1,2), (0,2), (1,1) and (0,0) and the partial writes of tile 1 with 2
   and 1, in tile values as above;
-* the tile bursts of a commit are issued in one cycle, and the signature and header prefetch complete together.
+* the tile bursts of a commit are issued in one cycle, and the signature and header prefetch complete together;
+* the read path has no body FIFO credits, which ``skf_commit`` covers.
 
-The switches below plant known faults, and each is reported:
+Page pool
+~~~~~~~~~
+
+A compacted surface has no body regions, partial commits or merges, and the pool needs a second SB, so the pool
+has a message model and a pipeline model of its own beside the two above. The pool models take one class of three blocks, a ring of four entries and two SBs of a compacted surface, with
+three client writes, one read of SB 0 and one reset. A write covers its SB. Writes of SB 0 are solid or
+compressed and writes of SB 1 are solid, which is enough for two frees in flight: a compressed write of SB 0 frees
+its old block and a solid write of SB 1 frees block 1. SB 0 starts in block 0 and SB 1 in block 1, and the ring
+holds block 2, followed in the second start layout by a block outside the pool. The ring entries past the tail
+hold blocks of an earlier lap, so a free that lands in the wrong entry or a tail that moves too far hands out a
+block that a header still names. With one class there is no fallback, and an allocation from an empty ring
+fails, which a second compressed write of SB 0 reaches while the free of its old block is in flight.
+
+The commit, the write engine and the pool follow the specification:
+
+* every commit that is not eliminated is full; a compressed SB takes a block at its decision, and a solid SB takes
+  none;
+* the first data write waits while a reader of X is registered, and the header goes once the body and signature
+  Bs have returned;
+* after an OKAY header B the old block is freed when the old header named one, and one leak is counted when both
+  old header reads failed; a header write error frees neither block and counts one leak, and a body write error
+  returns the new block;
+* a free takes the issue pointer and advances it at once, and is dropped and counted as a leak when the issue
+  pointer is a ring ahead of head; two frees can be in flight;
+* the tail advances in order over entries whose B returned OKAY; an error B writes the same entry again, and a
+  second error holds the tail and counts that free and every later free of the class as leaks;
+* a refill reads entries below the tail into a queue of two; head advances when the front entry is handed out or,
+  for a block outside the pool, discarded;
+* a reset cuts every commit, free and refill, and software rebuilds the ring from the headers before it writes
+  again: every block that no header names is free.
+
+They check that:
+
+* no block is written while a header in memory or a registered reader names it;
+* no block is named by two headers;
+* no block is both free (between head and tail) and named by a header, and no block is free twice;
+* no block is handed out while a header or a commit in flight holds it;
+* a refill reads only entries below the tail, and a free never writes an entry between head and tail;
+* every read returns a posted image and finds in its block the body its header names, and memory holds the last B
+  when idle;
+* when idle, every block is free, named by a header or counted as leaked.
+
+The last check is an inequality. An old header that could not be read counts one leak even when it was solid and
+named no block, so POOL_LEAK can exceed the blocks lost by one for each such commit.
+
+The models decide what the plan leaves open as follows:
+
+* the ring has four entries (n = 2), below the smallest ring software can program, because the laps matter and
+  not the size;
+* memory serves the free writes in any order, which covers the in-order B of their one ID, and the pool takes
+  the free requests of the engine in any order;
+* a write of X stops holding back later writes and reads of X at its header B, while its free may still be
+  pending;
+* the frees in flight after the failing one are counted as leaks when the tail is held, and their Bs are not
+  awaited;
+* in ``skf_wrpipe_pool`` the pool sees a B or a refill beat in the cycle after memory returned it, takes one B,
+  one allocation and one free a cycle, and answers an allocation in the cycle it can serve it; a refill issued in
+  a cycle reads up to the tail of that cycle, after the B of that cycle has moved it.
+
+Both pool models leave out FRAME (and so reprogramming and the release of a held tail), refill read errors,
+signature write errors, a second class, elimination trust beyond the digest, partial client writes and merges,
+the header cache and slots, and the POOL_LOG register. A run has either a reset or master errors, a second
+error hits only the retry of a failed header read or free write, and a reset comes only while no read is in
+flight. The message model serves the body and signature writes of a commit in one step, and both issue a refill
+only for an allocation that waits, so the queue never holds more than one refill.
+
+Faults in copies
+~~~~~~~~~~~~~~~~
+
+``make model-faults`` applies each deliberate fault of the table below to a copy of its model, outside the source
+tree, and runs the copy. It passes only when every copy reports the check given. The models themselves carry
+none of these faults, and ``dv/protocol/fault_copies.rst`` lists the same rows.
 
 .. list-table::
    :header-rows: 1
 
-   * - setting
-     - model
+   * - copy
+     - deliberate fault
      - reported
-   * - ``REGISTER_AT_ACCEPT`` = 1
-     - both
+   * - ``skf_wrpipe.no_format_compare``
+     - format compare removed from the trust of elimination
+     - elimination dropped a needed write
+   * - ``skf_wrpipe.no_layout_compare``
+     - layout compare removed
+     - elimination dropped a needed write
+   * - ``skf_wrpipe.no_epoch_compare``
+     - epoch compare removed
+     - elimination dropped a needed write
+   * - ``skf_wrpipe.no_page_compare``
+     - body page compare removed
+     - elimination dropped a needed write
+   * - ``skf_wrpipe.no_digest_compare``
+     - digest compare removed
+     - elimination dropped a needed write
+   * - ``skf_commit.no_epoch_compare``
+     - epoch compare removed
+     - elimination dropped a needed write
+   * - ``skf_commit.body_fifo_below_run``
+     - body FIFO of one beat, below the longest run
      - nothing can drain (deadlock)
-   * - ``GLOBAL_DRAIN`` = 0
-     - ``skf_commit``
-     - cache differs from memory when idle
-   * - ``WHOLE_BEAT_STROBE`` = 1
-     - ``skf_commit``
-     - live byte written by a tile burst
-   * - ``UNREGISTER_PER_RUN`` = 1
-     - ``skf_commit``
-     - read sees a tile of another image
-   * - ``PLACE_BY_FORMAT`` = 1
-     - ``skf_wrpipe``
-     - live byte written by a full body
-   * - ``CHECK_DIGEST`` = 0
-     - ``skf_wrpipe``
-     - elimination drops a needed write
+   * - ``skf_commit.credit_for_all_runs``
+     - the first run AR takes credit for every run of the body
+     - nothing can drain (deadlock)
+   * - ``skf_commit.register_at_accept``
+     - reader registered at acceptance (the earlier rule)
+     - nothing can drain (deadlock)
+   * - ``skf_commit.surface_drain``
+     - FRAME waits for the writes of the surface only
+     - quiescent cache matches memory
+   * - ``skf_commit.whole_beat_strobe``
+     - WSTRB on whole beats of a tile burst
+     - write touches a byte that the header in memory makes live
+   * - ``skf_commit.unregister_per_run``
+     - reader registration ends with its first body run
+     - reader saw a tile of another image
+   * - ``skf_wrpipe.register_at_accept``
+     - reader registered at acceptance
+     - nothing can drain (deadlock)
+   * - ``skf_wrpipe.place_by_format``
+     - body placed in region 0 under a header of another format
+     - write touches a byte that the header in memory makes live
+   * - ``skf_commit_pool.free_at_tail``
+     - a free takes the tail instead of the issue pointer
+     - free write to an entry between head and tail
+   * - ``skf_commit_pool.tail_on_error``
+     - tail advances over a free whose B is an error
+     - no block is free twice
+   * - ``skf_commit_pool.discard_keeps_head``
+     - a discarded bad entry leaves head in place
+     - nothing can drain (deadlock)
+   * - ``skf_commit_pool.refill_to_issue``
+     - refill reads up to the issue pointer instead of the tail
+     - refill read an entry at or above the tail
+   * - ``skf_commit_pool.no_reader_wait``
+     - first data write ignores a registered reader
+     - block written while a header in memory or a registered reader names it
+   * - ``skf_commit_pool.free_on_header_error``
+     - a header write error frees the old block
+     - no block is both free and named
+   * - ``skf_wrpipe_pool.free_at_tail``
+     - a free takes the tail instead of the issue pointer
+     - free write to an entry between head and tail
+   * - ``skf_wrpipe_pool.tail_on_error``
+     - tail advances over a free whose B is an error
+     - no block is free twice
+   * - ``skf_wrpipe_pool.discard_keeps_head``
+     - a discarded bad entry leaves head in place
+     - nothing can drain (deadlock)
+   * - ``skf_wrpipe_pool.no_reader_wait``
+     - first data write ignores a registered reader
+     - block written while a header in memory or a registered reader names it
 
-Turning off one of the format, epoch and body page compares is not seen, because every descriptor change in these
-runs also fails one of the other two. The wider settings below were run by hand and pass:
+The wider settings below were run by hand with the release 1.2 models and pass. They were not run again with the
+changes above:
 
 .. list-table::
    :header-rows: 1
