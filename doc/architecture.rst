@@ -1059,7 +1059,10 @@ Faults in copies
 
 ``make model-faults`` applies each deliberate fault of the table below to a copy of its model, outside the source
 tree, and runs the copy. It passes only when every copy reports the check given. The models themselves carry
-none of these faults, and ``dv/protocol/fault_copies.rst`` lists the same rows.
+none of these faults, and ``dv/protocol/fault_copies.rst`` lists the same rows. The results below come from one
+run of every copy against the models above, taken in four batches at the load given for the run times. A
+discarded entry that leaves head in place shows up as a free block that a header names, because head then lags
+the queue and takes a handed-out entry back between head and tail.
 
 .. list-table::
    :header-rows: 1
@@ -1067,78 +1070,103 @@ none of these faults, and ``dv/protocol/fault_copies.rst`` lists the same rows.
    * - copy
      - deliberate fault
      - reported
+     - result
    * - ``skf_wrpipe.no_format_compare``
      - format compare removed from the trust of elimination
      - elimination dropped a needed write
+     - reported after 60,073 states (10 s)
    * - ``skf_wrpipe.no_layout_compare``
      - layout compare removed
      - elimination dropped a needed write
+     - reported after 36,898 states (3 s)
    * - ``skf_wrpipe.no_epoch_compare``
      - epoch compare removed
      - elimination dropped a needed write
+     - reported after 44,570 states (8 s)
    * - ``skf_wrpipe.no_page_compare``
      - body page compare removed
      - elimination dropped a needed write
+     - reported after 56,293 states (8 s)
    * - ``skf_wrpipe.no_digest_compare``
      - digest compare removed
      - elimination dropped a needed write
+     - reported after 176,247 states (35 s)
    * - ``skf_commit.no_epoch_compare``
      - epoch compare removed
      - elimination dropped a needed write
+     - reported after 37,414 states (2 s)
    * - ``skf_commit.body_fifo_below_run``
      - body FIFO of one beat, below the longest run
-     - nothing can drain (deadlock)
+     - nothing can drain (deadlock or liveness)
+     - reported after 37,256 states (2 s)
    * - ``skf_commit.credit_for_all_runs``
      - the first run AR takes credit for every run of the body
-     - nothing can drain (deadlock)
+     - nothing can drain (deadlock or liveness)
+     - reported after 16,773 states (0 s)
    * - ``skf_commit.register_at_accept``
      - reader registered at acceptance (the earlier rule)
-     - nothing can drain (deadlock)
+     - nothing can drain (deadlock or liveness)
+     - reported after 58,950 states (2 s)
    * - ``skf_commit.surface_drain``
      - FRAME waits for the writes of the surface only
      - quiescent cache matches memory
+     - reported after 26,709 states (1 s)
    * - ``skf_commit.whole_beat_strobe``
      - WSTRB on whole beats of a tile burst
      - write touches a byte that the header in memory makes live
+     - reported after 30,807 states (1 s)
    * - ``skf_commit.unregister_per_run``
      - reader registration ends with its first body run
      - reader saw a tile of another image
+     - reported after 447,738 states (41 s)
    * - ``skf_wrpipe.register_at_accept``
      - reader registered at acceptance
-     - nothing can drain (deadlock)
+     - nothing can drain (deadlock or liveness)
+     - reported after 597,724 states (205 s)
    * - ``skf_wrpipe.place_by_format``
      - body placed in region 0 under a header of another format
      - write touches a byte that the header in memory makes live
+     - reported after 117,443 states (15 s)
    * - ``skf_commit_pool.free_at_tail``
      - a free takes the tail instead of the issue pointer
      - free write to an entry between head and tail
+     - reported after 133,326 states (17 s)
    * - ``skf_commit_pool.tail_on_error``
      - tail advances over a free whose B is an error
-     - no block is free twice
+     - no block is both free and named
+     - reported after 9,449 states (1 s)
    * - ``skf_commit_pool.discard_keeps_head``
      - a discarded bad entry leaves head in place
-     - nothing can drain (deadlock)
+     - no block is both free and named
+     - reported after 268,705 states (36 s)
    * - ``skf_commit_pool.refill_to_issue``
      - refill reads up to the issue pointer instead of the tail
      - refill read an entry at or above the tail
+     - reported after 42,186 states (13 s)
    * - ``skf_commit_pool.no_reader_wait``
      - first data write ignores a registered reader
      - block written while a header in memory or a registered reader names it
+     - reported after 387,584 states (117 s)
    * - ``skf_commit_pool.free_on_header_error``
      - a header write error frees the old block
      - no block is both free and named
+     - reported after 9,325 states (1 s)
    * - ``skf_wrpipe_pool.free_at_tail``
      - a free takes the tail instead of the issue pointer
      - free write to an entry between head and tail
+     - reported after 159,920 states (28 s)
    * - ``skf_wrpipe_pool.tail_on_error``
      - tail advances over a free whose B is an error
-     - no block is free twice
+     - no block is both free and named
+     - reported after 25,017 states (3 s)
    * - ``skf_wrpipe_pool.discard_keeps_head``
      - a discarded bad entry leaves head in place
-     - nothing can drain (deadlock)
+     - no block is both free and named
+     - reported after 326,793 states (82 s)
    * - ``skf_wrpipe_pool.no_reader_wait``
      - first data write ignores a registered reader
      - block written while a header in memory or a registered reader names it
+     - reported after 498,957 states (117 s)
 
 The wider settings below were run by hand with the release 1.2 models and pass. They were not run again with the
 changes above:

@@ -65,11 +65,11 @@ FAULTS = [
      "  if fail then\n    errors_done := errors_done + 1;\n    if frees[f].state = F_PEND then\n",
      "  if fail then\n    errors_done := errors_done + 1;\n    frees[f].state := F_OKAY;\n"
      "    advance_tail();\n    return;\n    if frees[f].state = F_PEND then\n",
-     "no block is free twice"),
+     "no block is both free and named"),
     ("discard_keeps_head", "skf_commit_pool",
      "==>\nbegin\n  pop_queue();\nend;\n",
      "==>\nbegin\n  pop_queue();\n  head := (head + 2 * RING - 1) % (2 * RING);\nend;\n",
-     "deadlock|everything can drain"),
+     "no block is both free and named"),
     ("refill_to_issue", "skf_commit_pool",
      "  n := distance(refill, tail);\n", "  n := distance(refill, issue);\n",
      "refill read an entry at or above the tail"),
@@ -87,12 +87,12 @@ FAULTS = [
      "free write to an entry between head and tail"),
     ("tail_on_error", "skf_wrpipe_pool",
      "        frees[f].state := F_RETRY;\n", "        frees[f].state := F_OKAY;\n        advance_tail();\n",
-     "no block is free twice"),
+     "no block is both free and named"),
     ("discard_keeps_head", "skf_wrpipe_pool",
      "  if queue_count > 0 & !good(queue[0]) then\n    pop_queue();\n",
      "  if queue_count > 0 & !good(queue[0]) then\n    pop_queue();\n"
      "    head := (head + 2 * RING - 1) % (2 * RING);\n",
-     "deadlock|everything can drain"),
+     "no block is both free and named"),
     ("no_reader_wait", "skf_wrpipe_pool",
      "    if reader.registered & reader.sb = entry[e].sb then\n",
      "    if false then\n",
@@ -123,7 +123,8 @@ def run(fault, out_dir, limit):
         return tag, "FAIL", f"no error within {limit} s", time.monotonic() - start
     seconds = time.monotonic() - start
     (out_dir / f"{tag}.log").write_text(result.stdout + result.stderr)
-    match = re.search(r"error trace for the error:\s*\n\s*\n\s*(.+)", result.stdout)
+    match = (re.search(r"error trace for the error:\s*\n\s*\n\s*(.+)", result.stdout) or
+             re.search(r"(liveness property .+ violated)", result.stdout))
     reported = match.group(1).strip() if match else "no error"
     if result.returncode != 0 and re.search(expected, reported):
         return tag, "PASS", reported, seconds
