@@ -1009,7 +1009,9 @@ The commit, the write engine and the pool follow the specification:
   Bs have returned;
 * after an OKAY header B the old block is freed when the old header named one, and one leak is counted when both
   old header reads failed; a header write error frees neither block and counts one leak, and a body write error
-  returns the new block;
+  returns the new block (the specification counts the header error's leak only when the commit took a block or
+  its old header named one or was faulty, and the models count it on every header error, which the check of the
+  leak count below allows);
 * a free takes the issue pointer and advances it at once, and is dropped and counted as a leak when the issue
   pointer is a ring ahead of head; two frees can be in flight;
 * the tail advances in order over entries whose B returned OKAY; an error B writes the same entry again, and a

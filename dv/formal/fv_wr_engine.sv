@@ -680,8 +680,9 @@ module fv_wr_engine (
 
   // FREE REQUESTS OWED
   // A retired compacted entry owes at most one request, in retirement order: the old block after
-  // a header OKAY, a leak for an old header that was faulty or unread or after a header error, or
-  // the new block back after a body or signature error.
+  // a header OKAY, a leak for an old header that was faulty or unread, the new block back after a
+  // body or signature error, or a leak after a header error when the commit took a block or its
+  // old header named one or was faulty.
   skf_free_req_t owed_q[FreeDepth];
   logic [1:0] owed_head_q;
   logic [1:0] owed_tail_q;
@@ -707,7 +708,7 @@ module fv_wr_engine (
         owed_push = block_q[retire_entry];
       end else if (!hdr_okay) begin
         owed_new.kind = FREE_LEAK;
-        owed_push = 1'b1;
+        owed_push = block_q[retire_entry] || free_old_q[retire_entry] || leak_old_q[retire_entry];
       end else if (free_old_q[retire_entry]) begin
         owed_new.kind = FREE_OLD;
         owed_new.block = block_tag(seq_entry_q[retire_entry], 1'b0);
