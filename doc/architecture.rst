@@ -844,8 +844,7 @@ In each pair one is a message model, where memory serves every request in any or
 pipeline a clock cycle at a time, with memory completing requests between cycles in any order. ``make model``
 builds them with rumur, compiles the verifier with ``-O2 -mcx16`` and runs each with two threads under a
 five-minute limit, outside CI. Each checks safety invariants and deadlock, in the sense that from every state a
-state with nothing in flight can be reached. No model finds an error, and every one but ``skf_wrpipe`` finished
-both checks at the last run.
+state with nothing in flight can be reached. No model finds an error.
 
 .. list-table::
    :header-rows: 1
@@ -857,8 +856,8 @@ both checks at the last run.
      - 1,501,271
      - 297 s
    * - ``skf_wrpipe``
-     - about 655,000
-     - over 300 s
+     - 658,037
+     - 131 s
    * - ``skf_commit_pool``
      - 288,550
      - 94 s
@@ -868,9 +867,8 @@ both checks at the last run.
 
 These run times were measured while the machine's load average stood between 20 and 28 on eight cores, and the
 liveness pass after the search slows most under load. At that load ``skf_commit`` is close to its limit, and
-``skf_wrpipe`` searched its states in 140 s but had not finished its liveness pass after 300 s, so ``make model``
-fails on it there. An earlier and larger form of ``skf_wrpipe`` (1,183,983 states) passed in 187 s at a load
-average near 8. Building each model takes about 30 s more. Fields that no later step reads are undefined in every
+in one run of ``make model`` the liveness pass of ``skf_wrpipe`` did not finish within 300 s, while a later run
+of the same verifier took the 131 s above. Building each model takes about 30 s more. Fields that no later step reads are undefined in every
 state, or the state space grows past the limit.
 
 Three-region surfaces
