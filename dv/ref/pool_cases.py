@@ -1154,6 +1154,27 @@ def pool_registers(case, rng):
     pool_check(case)
 
 
+def pool_reprogram_refill(case, rng):
+    """A class is carved and at once reprogrammed by a second FRAME while its first refill is still in flight
+    under the drain, so the refill is wanted again in the cycle of the second load."""
+    c = 5
+    counts = [0] * model.NUM_CLASSES
+    counts[c] = 40
+    case.dram_latency(0xA0)
+    plan = carve(case, counts, logs={c: 6})
+    case.frame()
+    program_ring(case, c, 6, sorted(plan.blocks[c])[::-1], head=24)
+    d = case.surface(0, RGBA8, 2, compact=1)
+    case.frame()
+    sbs = [class_sb(RGBA8, rng, c) for _ in range(4)]
+    case.count_reset()
+    case.write(d.base, b"".join(sbs), 1024)
+    case.idle()
+    case.check()
+    case.read(d.base, 4 * 1024, 1024)
+    pool_check(case)
+
+
 CASES = {
     "pool_frame_r8": pool_frame(R8, burst=256),
     "pool_frame_rg8": pool_frame("RG8", burst=512),
@@ -1188,4 +1209,5 @@ CASES = {
     "pool_reset_mid_traffic": pool_reset_mid_traffic,
     "pool_first_access": pool_first_access,
     "pool_registers": pool_registers,
+    "pool_reprogram_refill": pool_reprogram_refill,
 }
