@@ -60,8 +60,6 @@ module skf_wr_engine #(
   localparam int unsigned EntryW = (NumCommit > 1) ? $clog2(NumCommit) : 1;
   localparam int unsigned CountW = $clog2(NumCommit + 1);
   localparam int unsigned WarSettle = 2;  // busy low for WarSettle + 1 cycles with one key
-  localparam int unsigned FreeQueueDepth = NumCommit;
-  localparam int unsigned FreeCountW = $clog2(FreeQueueDepth + 1);
 
   localparam int unsigned BurstCountW = $clog2(NUM_TILES + 1);
   localparam int unsigned RegionOffsetW = SB_OFS_W + 2;  // up to two SBs and an SB offset
@@ -253,18 +251,10 @@ module skf_wr_engine #(
 
   // POOL
   logic free_room;
-  logic [FreeCountW-1:0] free_owed_q;  // compacted entries live and free requests not yet taken
-  skf_free_req_t retire_free;
-  logic retire_free_valid;
-  logic retire_quiet;
+  logic fail_hold;
   entry_t retire_entry_q;  // entry and kind of the last B, read with the header update
   logic retire_hdr_q;
-  logic retire_log;
-  logic free_push_ready;
-  logic free_pop;
-  logic [FreeCountW-1:0] free_queued;
-  logic fail_hold_q;
-  skf_key_t fail_key_q;
+  logic pool_idle;
 
   // ACCEPT
   always_comb begin
@@ -279,8 +269,7 @@ module skf_wr_engine #(
   // A compacted entry also needs room for its free request, so the free queue can't overflow
   // however long the pool holds it. An eliminated SB, and one that got no block, take no entry.
   assign free_any = (valid_q != '1);
-  assign free_room = (free_owed_q < FreeCountW'(FreeQueueDepth));
-  assign commit_req_ready_o = !elim_hold_q && !fail_hold_q && (commit_req_i.eliminate ||
+  assign commit_req_ready_o = !elim_hold_q && !fail_hold && (commit_req_i.eliminate ||
       commit_req_i.alloc_fail || (free_any && (!commit_req_i.compact || free_room)));
   assign accept = commit_req_valid_i && commit_req_ready_o;
   assign accept_eliminate = accept && commit_req_i.eliminate;
@@ -615,7 +604,6 @@ module skf_wr_engine #(
   // Per entry the B responses return in AW order: poisoned header, body bursts, signatures, then
   // the header. An entry whose body or signature write failed retires at its last data response,
   // with no header, and one whose poisoned header failed retires at that response.
-  assign b_free = (b_i.id[ID_INDEX_W-1:0] == FREE_WRITE_INDEX);
   assign b_commit = b_valid_i && !b_free;
   assign b_entry = b_i.id[EntryW-1:0];
   assign b_err = b_i.resp[1];
@@ -746,93 +734,43 @@ module skf_wr_engine #(
   assign count_valid_o = count_valid_q;
   assign wr_err_o = wr_err_q;
 
-  // POOL FREES
-  // The free is decoded in the header update cycle from the registered retirement, so the header
-  // cache holds the new header before the pool can see the old block, and the response decode
-  // drives no pool logic. A header that landed frees the block its old header named, or counts
-  // that block as leaked when the old header was faulty. A body or signature error returns the new
-  // block. A header error frees neither block, because memory may name either of them, and counts
-  // one leak when the commit had a block at all.
-  always_comb begin
-    retire_free.kind  = FREE_LEAK;
-    retire_free.block = old_block_q[retire_entry_q];
-    retire_free_valid = 1'b0;
-    retire_log        = 1'b0;
-    if (hdr_update_valid_q && compact_q[retire_entry_q]) begin
-      if (!retire_hdr_q) begin
-        retire_free.kind  = FREE_RETURN;
-        retire_free.block = new_block_q[retire_entry_q];
-        retire_free_valid = alloc_q[retire_entry_q];
-      end else if (hdr_update_q.drop) begin
-        retire_free_valid = alloc_q[retire_entry_q] || free_old_q[retire_entry_q] ||
-            leak_old_q[retire_entry_q];
-      end else if (free_old_q[retire_entry_q]) begin
-        retire_free.kind  = FREE_OLD;
-        retire_free_valid = 1'b1;
-      end else if (leak_old_q[retire_entry_q]) begin
-        retire_free_valid = 1'b1;
-        retire_log        = 1'b1;
-      end
-    end
-  end
-
-  assign retire_quiet = hdr_update_valid_q && compact_q[retire_entry_q] && !retire_free_valid;
-  assign free_pop = free_valid_o && free_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_owed_q <= '0;
-    end else begin
-      free_owed_q <= free_owed_q + FreeCountW'(accept_compact) - FreeCountW'(free_pop) -
-          FreeCountW'(retire_quiet);
-    end
-  end
-
-  skf_fifo #(
-      .data_t(skf_free_req_t),
-      .Depth (FreeQueueDepth)
-  ) u_free_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (retire_free),
-      .in_valid_i (retire_free_valid),
-      .in_ready_o (free_push_ready),
-      .out_data_o (free_o),
-      .out_valid_o(free_valid_o),
-      .out_ready_i(free_ready_i),
-      .count_o    (free_queued)
+  // POOL FREES AND LOG
+  skf_wr_engine_pool #(
+      .NumCommit(NumCommit)
+  ) u_pool (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .accept_compact_i  (accept_compact),
+      .accept_fail_i     (accept_fail),
+      .accept_key_i      (commit_req_i.key),
+      .free_room_o       (free_room),
+      .fail_hold_o       (fail_hold),
+      .retire_valid_i    (hdr_update_valid_q),
+      .retire_hdr_i      (retire_hdr_q),
+      .retire_drop_i     (hdr_update_q.drop),
+      .retire_key_i      (hdr_update_q.key),
+      .retire_compact_i  (compact_q[retire_entry_q]),
+      .retire_alloc_i    (alloc_q[retire_entry_q]),
+      .retire_free_old_i (free_old_q[retire_entry_q]),
+      .retire_leak_old_i (leak_old_q[retire_entry_q]),
+      .retire_new_block_i(new_block_q[retire_entry_q]),
+      .retire_old_block_i(old_block_q[retire_entry_q]),
+      .compact_live_i    (valid_q & compact_q),
+      .free_o            (free_o),
+      .free_valid_o      (free_valid_o),
+      .free_ready_i      (free_ready_i),
+      .pool_log_o        (pool_log_o),
+      .pool_log_valid_o  (pool_log_valid_o),
+      .b_i               (b_i),
+      .b_valid_i         (b_valid_i),
+      .b_free_o          (b_free),
+      .free_b_resp_o     (free_b_resp_o),
+      .free_b_valid_o    (free_b_valid_o),
+      .idle_o            (pool_idle)
   );
 
-  // POOL LOG
-  // A leak is logged with the header update, from its key register. A failed allocation is logged
-  // in the cycle after its acceptance unless a leak is logged then, and commit requests wait while
-  // it is pending, so one register holds it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fail_hold_q <= 1'b0;
-    end else begin
-      fail_hold_q <= accept_fail || (fail_hold_q && retire_log);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept_fail) begin
-      fail_key_q <= commit_req_i.key;
-    end
-  end
-
-  assign pool_log_o.key = retire_log ? hdr_update_q.key : fail_key_q;
-  assign pool_log_o.cause = retire_log ? POOL_CAUSE_OLD : POOL_CAUSE_EMPTY;
-  assign pool_log_valid_o = retire_log || fail_hold_q;
-
-  // RING ENTRY WRITE RESPONSES
-  assign free_b_resp_o = b_i.resp;
-  assign free_b_valid_o = b_valid_i && b_free;
-
   // STATUS
-  assign idle_o = (valid_q == '0) && !elim_hold_q && !fail_hold_q && (free_owed_q == '0) &&
-      wdata_idle;
+  assign idle_o = (valid_q == '0) && !elim_hold_q && pool_idle && wdata_idle;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -975,9 +913,6 @@ module skf_wr_engine #(
 
   // Pool
   logic [7:0] free_open_q;  // ring entry writes issued and not yet answered
-  logic [NumCommit-1:0] compact_live;
-  logic [FreeCountW:0] compact_count;
-  logic [FreeCountW:0] free_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -986,11 +921,6 @@ module skf_wr_engine #(
       free_open_q <= free_open_q + 8'(free_load) - 8'(free_b_valid_o);
     end
   end
-
-  assign compact_live = valid_q & compact_q;
-  assign compact_count = $countones(compact_live);
-  assign free_live = compact_count + (FreeCountW + 1)'(hdr_update_valid_q &&
-      compact_q[retire_entry_q]) + (FreeCountW + 1)'(free_queued);
 
   a_compact_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1008,24 +938,10 @@ module skf_wr_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept && (commit_req_i.eliminate || commit_req_i.alloc_fail) |->
                    !commit_req_i.alloc && !(commit_req_i.eliminate && commit_req_i.alloc_fail));
-  a_free_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   free_owed_q <= FreeCountW'(FreeQueueDepth) &&
-                   (FreeCountW + 1)'(free_owed_q) == free_live);
-  a_free_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_free_valid |-> free_push_ready);
   a_retire_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    hdr_update_valid_q |-> retire_q[retire_entry_q] &&
                    hdr_update_q.key == key_q[retire_entry_q]);
-  a_free_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   free_valid_o && !free_ready_i |=> free_valid_o && $stable(
-      free_o
-  ));
-  a_free_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   free_valid_o |-> free_o.kind != skf_free_kind_e'(2'd3));
   a_free_wr_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    free_wr_valid_i && !free_wr_ready_o |=> free_wr_valid_i && $stable(
@@ -1036,9 +952,6 @@ module skf_wr_engine #(
   a_no_poison_compact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    retire_now && compact_q[b_entry] |-> !b_is_poison);
-  a_log_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fail_hold_q && !retire_log |=> !fail_hold_q);
 `endif
 
 endmodule
