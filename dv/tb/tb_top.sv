@@ -413,6 +413,40 @@ module tb_top;
     $fclose(list_fd);
   endtask
 
+  // After a reset: the pool registers written again, and every block of the memory model's universe that no good
+  // compacted header names put back in its ring from entry 0, as software rebuilds the rings.
+  task automatic pool_rebuild();
+    logic [DATA_W-1:0] beat;
+    logic [ADDR_W-1:0] base;
+    int count;
+    if (!u_dram.pool_on) return;
+    if (u_dram.pool_stale) u_dram.pool_rename();
+    reg_write(RegPoolBase, pool_base_shadow);
+    reg_write(RegPoolPages, pool_pages_shadow);
+    pool_written = 1'b1;
+    for (int c = 0; c < int'(u_dram.ring_classes); c++) begin
+      if (u_dram.ring_log[c] == 0) continue;
+      base = u_dram.ring_base[c];
+      count = 0;
+      beat = '0;
+      for (int k = 0; k < u_dram.block_count; k++) begin
+        if (u_dram.block_class_of[k] != c || u_dram.pool_owner[u_dram.block_first[k]] != 0) continue;
+        if (count == 1 << u_dram.ring_log[c]) fail($sformatf("ring %0d can't take back its blocks", c));
+        beat[32*(count%RING_BEAT_ENTRIES)+:32] = 32'(u_dram.block_first[k]);
+        count++;
+        if (count % RING_BEAT_ENTRIES == 0) begin
+          u_dram.poke(base + ADDR_W'(BEAT_BYTES * (count / RING_BEAT_ENTRIES - 1)), beat);
+          beat = '0;
+        end
+      end
+      if (count % RING_BEAT_ENTRIES != 0) u_dram.poke(base + ADDR_W'(BEAT_BYTES * (count / RING_BEAT_ENTRIES)), beat);
+      ring_shadow[5*c+3] = '0;
+      ring_shadow[5*c+4] = 32'(count);
+      for (int r = 0; r < 5; r++) reg_write(ring_reg(c, r), ring_shadow[5*c+r]);
+      ring_written[c] = 1'b1;
+    end
+  endtask
+
   // Block invariant at a quiet point, with the listed blocks in software's hands
   task automatic pool_invariant_check(input string held);
     logic [31:0] leak;
@@ -2136,6 +2170,7 @@ module tb_top;
 
       // read back
       current_op = "read back after reset";
+      pool_rebuild();
       for (int d = 0; d < NUM_SURF; d++) if (desc_valid[d]) program_desc(d);
       frame();
       read_ids = 4;
@@ -2163,7 +2198,7 @@ module tb_top;
   endtask
 
   function automatic logic [31:0] cfg_value(input int s);
-    return {26'b0, 1'(s % 3 == 0), 1'(s / 2), 3'(s % 8), 1'(s)};
+    return {25'b0, 1'(s % 4 == 1), 1'(s % 3 == 0), 1'(s / 2), 3'(s % 8), 1'(s)};
   endfunction
 
   task automatic test_apb_regs();
@@ -2184,6 +2219,10 @@ module tb_top;
       for (int r = 0; r < 8; r++) expect_reg(RegSurf + 12'(32 * s + 4 * r), 32'h0);
       for (int r = 0; r < 4; r++) expect_reg(RegCount + 12'(16 * s + 4 * r), 32'h0);
     end
+    for (int r = 0; r < 4; r++) expect_reg(RegPoolBase + 12'(4 * r), 32'h0);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int r = 0; r < 5; r++) expect_reg(ring_reg(c, r), 32'h0);
+    end
     note_progress();
 
     // read-write fields and byte strobes
@@ -2191,7 +2230,7 @@ module tb_top;
     reg_write(RegInvalMask, 32'hFFFF_FFFF);
     expect_reg(RegInvalMask, 32'h0000_FFFF);
     reg_write(RegIrqEnable, 32'hFFFF_FFFF);
-    expect_reg(RegIrqEnable, 32'h0000_003F);
+    expect_reg(RegIrqEnable, 32'h0000_00FF);
     reg_write(RegQos, 32'hFFFF_FFFF);
     expect_reg(RegQos, 32'h0000_FFFF);
     reg_write(RegWfloor, 32'h1234_5678);
@@ -2211,7 +2250,7 @@ module tb_top;
     // shadow descriptors: read back, and only FRAME moves the epoch of a changed surface
     current_op = "shadow descriptors";
     for (int s = 0; s < NUM_SURF; s++) begin
-      reg_write(RegSurf + 12'(32 * s) + 12'h00, 32'hFFFF_FFC0 | cfg_value(s));
+      reg_write(RegSurf + 12'(32 * s) + 12'h00, 32'hFFFF_FF80 | cfg_value(s));
       reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'hF000_0000 | 32'(s + 1));
       reg_write(RegSurf + 12'(32 * s) + 12'h08, 32'hFFFF_0000 | 32'(s + 2));
       reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'hF000_0000 | 32'(s + 3));
@@ -2261,8 +2300,11 @@ module tb_top;
 
     // unmapped addresses
     current_op = "unmapped registers";
-    expect_unmapped(12'h028);
+    expect_unmapped(12'h038);
     expect_unmapped(12'h0FC);
+    expect_unmapped(ring_reg(0, 5));
+    expect_unmapped(ring_reg(9, 7));
+    expect_unmapped(RegRingEnd);
     expect_unmapped(12'h300);
     reg_write(RegCount + 12'h0C, 32'hFFFF_FFFF);
     expect_reg(RegCount + 12'h0C, 32'h0);
