@@ -1399,21 +1399,58 @@ module tb_top;
   string op_line;
   string op_name;
 
+  // String compares rather than a case on the name, which Icarus Verilog does not match.
   function automatic int group_of(input string op);
-    case (op)
-      "desc", "frame", "frame_start", "frame_wait", "hold_r", "measure_write", "measure_scan", "inval", "idle",
-      "expect_irq", "first_access", "expect_status", "wait", "backpressure", "wreg", "rreg", "apb_err", "dram_latency":
-      return OpControl;
-      "reset", "reset_after_b", "wait_reset", "cut_range", "reset_at_write": return OpReset;
-      "write", "read": return OpTraffic;
-      "read_either", "read_either_err", "pt_read_rates": return OpEither;
-      "aw", "w_rest", "ar", "sync": return OpBurst;
-      "check", "region", "poke", "count_writes", "count_bursts", "count_reset", "measure_bytes",
-      "inject_write_error", "inject_read_error", "inject_write_error_stored", "pool_check", "pool_invariant":
-      return OpMemory;
-      "counters", "watch", "unwatch", "floor", "scan_write": return OpCounter;
-      default: return OpNone;
-    endcase
+    if (op == "desc") return OpControl;
+    if (op == "frame") return OpControl;
+    if (op == "frame_start") return OpControl;
+    if (op == "frame_wait") return OpControl;
+    if (op == "hold_r") return OpControl;
+    if (op == "measure_write") return OpControl;
+    if (op == "measure_scan") return OpControl;
+    if (op == "inval") return OpControl;
+    if (op == "idle") return OpControl;
+    if (op == "expect_irq") return OpControl;
+    if (op == "first_access") return OpControl;
+    if (op == "expect_status") return OpControl;
+    if (op == "wait") return OpControl;
+    if (op == "backpressure") return OpControl;
+    if (op == "wreg") return OpControl;
+    if (op == "rreg") return OpControl;
+    if (op == "apb_err") return OpControl;
+    if (op == "dram_latency") return OpControl;
+    if (op == "reset") return OpReset;
+    if (op == "reset_after_b") return OpReset;
+    if (op == "wait_reset") return OpReset;
+    if (op == "cut_range") return OpReset;
+    if (op == "reset_at_write") return OpReset;
+    if (op == "write") return OpTraffic;
+    if (op == "read") return OpTraffic;
+    if (op == "read_either") return OpEither;
+    if (op == "read_either_err") return OpEither;
+    if (op == "pt_read_rates") return OpEither;
+    if (op == "aw") return OpBurst;
+    if (op == "w_rest") return OpBurst;
+    if (op == "ar") return OpBurst;
+    if (op == "sync") return OpBurst;
+    if (op == "check") return OpMemory;
+    if (op == "region") return OpMemory;
+    if (op == "poke") return OpMemory;
+    if (op == "count_writes") return OpMemory;
+    if (op == "count_bursts") return OpMemory;
+    if (op == "count_reset") return OpMemory;
+    if (op == "measure_bytes") return OpMemory;
+    if (op == "inject_write_error") return OpMemory;
+    if (op == "inject_read_error") return OpMemory;
+    if (op == "inject_write_error_stored") return OpMemory;
+    if (op == "pool_check") return OpMemory;
+    if (op == "pool_invariant") return OpMemory;
+    if (op == "counters") return OpCounter;
+    if (op == "watch") return OpCounter;
+    if (op == "unwatch") return OpCounter;
+    if (op == "floor") return OpCounter;
+    if (op == "scan_write") return OpCounter;
+    return OpNone;
   endfunction
 
   task automatic run_ops();
