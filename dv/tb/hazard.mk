@@ -2,11 +2,12 @@
 #   make hazard-verilator TEST=slot_pressure
 #   make hazard-icarus TEST=read_during_write
 # TEST is one of read_during_write, partial_merge_busy, slot_pressure, mixed_id_bursts, frame_mid_traffic,
-# random_traffic, mshr_waiter, fault_traffic, video_traffic, video_plane_move, tile_traffic, tile_video and
-# tile_toggle. SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for the random tests, +video10 to make
-# the video surface of the video tests and tile_video YUV420_10 instead of YUV420_8, +tile_r8 to give surface 1 of
-# tile_traffic tile_elim as well, +fault_verbose to list the faults that fault_traffic and the tile tests see on the
-# master port).
+# random_traffic, mshr_waiter, fault_traffic, video_traffic, video_plane_move, tile_traffic, tile_video,
+# tile_toggle, pool_traffic and pool_video. SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for the
+# random tests, +video10 to make the video surface of the video tests, tile_video and pool_video YUV420_10 instead
+# of YUV420_8, +tile_r8 to give surface 1 of tile_traffic tile_elim as well, +small_pool to give the pool tests
+# rings of 8 and 16 entries and fewer blocks than SBs, +fault_verbose to list the faults that fault_traffic, the
+# tile tests and the pool tests see on the master port).
 # HAZARD_JOBS sets the parallel jobs of the Verilator build. The build carries line coverage and the cover points,
 # so that make coverage runs the same binary (see coverage.mk).
 # A run passes when its log ends in "PASS <test>" and holds no FAIL line.

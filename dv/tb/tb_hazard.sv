@@ -404,6 +404,18 @@ module tb_hazard;
   int mr_fifo_count[0:15];
   bit r_finished[0:MaxOps-1];
 
+  // PAGE POOL STATE
+  // A compacted surface keeps its bodies in blocks of the page pool. While POOL_EMPTY is raised and not yet cleared,
+  // a commit of any compacted SB may have failed unseen, so every compacted write logged in that time may be lost.
+  localparam logic [MST_ID_W-1:0] FreeId = 6'h18;
+  localparam logic [MST_ID_W-1:0] RefillId = 6'h28;
+  localparam logic [MST_ID_W-1:0] BodyReadId = 6'h10;
+  bit pool_on = 1'b0;
+  bit pool_hidden = 1'b0;
+  bit unit_dirty[0:NumUnits-1];  // written since the block was last seen idle
+
+  initial for (int u = 0; u < NumUnits; u++) unit_dirty[u] = 1'b0;
+
   // statistics
   bit mon_verbose = 1'b0;
   bit fault_verbose = 1'b0;  // +fault_verbose lists every injected fault the master port shows
@@ -512,6 +524,8 @@ module tb_hazard;
     end else if (bytes != '0) begin
       u = key / UnitBeatsMax;
       pos = sb_append(u, key % UnitBeatsMax, data, bytes);
+      unit_dirty[u] = 1'b1;
+      if (pool_hidden && unit_compact(u)) sb_wild(u, unit_tail[u]);
       found = -1;
       for (int i = 0; i < mw_ucount[slot]; i++) if (mw_unit[slot*MaxBeats+i] == u) found = i;
       if (found < 0) begin
@@ -913,6 +927,7 @@ module tb_hazard;
   int mst_w_count = 0;
   bit mst_rd_err_seen = 1'b0;
   bit mst_wr_err_seen = 1'b0;
+  bit mst_wr_err_maybe = 1'b0;  // a failed ring entry write of a held class may raise MST_WR_ERR
   int directed_unit = -1;  // unit whose zero fill the test has put in the log
   bit directed_pending = 1'b0;
   int stat_double_fail = 0;
@@ -933,6 +948,7 @@ module tb_hazard;
     end
     mst_w_head = 0;
     mst_w_count = 0;
+    pool_monitor_reset();
   endfunction
 
   initial master_monitor_reset();
@@ -941,6 +957,7 @@ module tb_hazard;
   // monitor and the memory model follow, and set_tile_next the one that the next FRAME applies.
   bit set_tile[0:3] = '{1'b0, 1'b0, 1'b0, 1'b0};
   bit set_tile_next[0:3] = '{1'b0, 1'b0, 1'b0, 1'b0};
+  bit set_compact[0:3] = '{1'b0, 1'b0, 1'b0, 1'b0};  // bodies in the page pool
 
   // Unit of a header, body or signature address of the buffer sets 0 to 3, and its kind into buffer_kind.
   int buffer_kind;
@@ -1037,6 +1054,7 @@ module tb_hazard;
           end else if (u >= 0) begin
             hdr_fail[u] = 0;
             stat_double_fail++;
+            if (pool_on && unit_compact(u)) pool_old_lost();
             if (directed_pending && u == directed_unit) directed_pending = 1'b0;
             else sb_wild(u, hdr_ar_tail[u]);
           end
@@ -1054,6 +1072,7 @@ module tb_hazard;
         mst_b_unit[index] = u;
         mst_b_kind[index] = kind;
         mst_b_good[index] = 1'b0;
+        if (pool_on) pool_aw(id, index);
         mst_b_count[id]++;
         mst_w_slot[(mst_w_head+mst_w_count)%MstFifo] = index;
         mst_w_left[(mst_w_head+mst_w_count)%MstFifo] = int'(mst_req.aw.len) + 1;
@@ -1074,6 +1093,7 @@ module tb_hazard;
             stat_poisoned++;
           end
         end
+        if (pool_on) pool_w(index);
         mst_w_left[mst_w_head]--;
         if (mst_w_left[mst_w_head] == 0) begin
           mst_w_head = (mst_w_head + 1) % MstFifo;
@@ -1087,7 +1107,8 @@ module tb_hazard;
         mst_b_head[id] = (mst_b_head[id] + 1) % MstFifo;
         mst_b_count[id]--;
         u = mst_b_unit[index];
-        if (mst_rsp.b.resp != RESP_OKAY) mst_wr_err_seen = 1'b1;
+        // a ring entry write raises MST_WR_ERR only when its retry fails too
+        if (mst_rsp.b.resp != RESP_OKAY && mst_rsp.b.id != FreeId) mst_wr_err_seen = 1'b1;
         if (fault_verbose && u >= 0 && mst_rsp.b.resp != RESP_OKAY) begin
           $display("cycle %0d: commit write of kind %0d of %s: BRESP %0d (log %0d)", cycle, mst_b_kind[index],
                    unit_name(u), mst_rsp.b.resp, unit_tail[u]);
@@ -1100,6 +1121,7 @@ module tb_hazard;
           unit_poison[u] = 1'b0;
           unit_bad[u] = 1'b0;
         end
+        if (pool_on) pool_b(id, index, mst_rsp.b.resp);
       end
     end
   end
@@ -1348,7 +1370,7 @@ module tb_hazard;
     base = s == 0 ? Surf0Base : s == 1 ? Surf1Base : Surf2Base;
     pages = s == 0 ? Surf0Pages : s == 1 ? Surf1Pages : vid_pages;
     if (s == 2) reg_write(RegSurf + 12'(32 * s) + 12'h1C, 32'(vid_plane[vid_issue_range()]));
-    reg_write(RegSurf + 12'(32 * s) + 12'h00, {26'b0, set_tile_next[set], 1'b1, format, 1'b1});
+    reg_write(RegSurf + 12'(32 * s) + 12'h00, {25'b0, set_compact[set], set_tile_next[set], 1'b1, format, 1'b1});
     reg_write(RegSurf + 12'(32 * s) + 12'h04, 32'(base >> PAGE_SHIFT));
     reg_write(RegSurf + 12'(32 * s) + 12'h08, 32'(pages));
     reg_write(RegSurf + 12'(32 * s) + 12'h0C, 32'(set_hdr(set) >> PAGE_SHIFT));
@@ -1358,11 +1380,11 @@ module tb_hazard;
 
   // The memory model tracks header-last per SB of the active buffers.
   function automatic void dram_surfaces();
-    u_dram.set_surface(0, 1'b1, 3'(FMT_RGBA8), Surf0Pages, set_hdr(s0_bank), set_body(s0_bank),
+    u_dram.set_surface(0, !set_compact[s0_bank], 3'(FMT_RGBA8), Surf0Pages, set_hdr(s0_bank), set_body(s0_bank),
                        set_sig(s0_bank), 0, set_tile[s0_bank]);
-    u_dram.set_surface(1, 1'b1, 3'(FMT_R8), Surf1Pages, set_hdr(2), set_body(2), set_sig(2), 0, set_tile[2]);
+    u_dram.set_surface(1, !set_compact[2], 3'(FMT_R8), Surf1Pages, set_hdr(2), set_body(2), set_sig(2), 0, set_tile[2]);
     if (video_on) begin
-      u_dram.set_surface(2, 1'b1, 3'(video_fmt), vid_pages, set_hdr(3), set_body(3), set_sig(3),
+      u_dram.set_surface(2, !set_compact[3], 3'(video_fmt), vid_pages, set_hdr(3), set_body(3), set_sig(3),
                          vid_plane[vid_range], set_tile[3]);
     end
   endfunction
@@ -2291,6 +2313,7 @@ module tb_hazard;
 
   task automatic block_reset();
     tile_count_save();
+    if (pool_on) pool_count_save();
     stat_resets++;
     current_op = $sformatf("reset %0d", stat_resets);
     while (rd_lock) @(posedge clk);
@@ -2306,6 +2329,7 @@ module tb_hazard;
     u_client.rready_low = rready_base;
     @(negedge clk) rst_n = 1'b1;
     repeat (2) @(posedge clk);
+    if (pool_on) pool_rebuild();
     program_surface(0, s0_bank);
     program_surface(1, 2);
     if (video_on) program_surface(2, 3);
@@ -2327,10 +2351,11 @@ module tb_hazard;
     wait_idle();
     reg_read(RegIrqStatus, status);
     $display("cycle %0d: %s: IRQ_STATUS %h", cycle, current_op, status);
+    if (pool_on) pool_quiet(status);
     if (status[4]) fail("ILLEGAL raised");
     if (status[3] != mst_rd_err_seen) fail($sformatf("MST_RD_ERR is %0d after master read errors %0d", status[3],
                                                    mst_rd_err_seen));
-    if (status[2] != mst_wr_err_seen) fail($sformatf("MST_WR_ERR is %0d after master write errors %0d", status[2],
+    if (status[2] != mst_wr_err_seen && !(status[2] && mst_wr_err_maybe)) fail($sformatf("MST_WR_ERR is %0d after master write errors %0d", status[2],
                                                    mst_wr_err_seen));
     if (status[0] != err_read_seen && !(hdr_err_on_fetch && !status[0])) fail($sformatf("RD_HDR_ERR is %0d after client reads with SLVERR %0d",
                                                    status[0], err_read_seen));
@@ -2349,6 +2374,7 @@ module tb_hazard;
     reg_write(RegIrqStatus, IrqErrors);
     mst_rd_err_seen = 1'b0;
     mst_wr_err_seen = 1'b0;
+    mst_wr_err_maybe = 1'b0;
     err_read_seen = 1'b0;
 
     // a poisoned header still in memory may meet a merge before a good header replaces it
@@ -3009,6 +3035,948 @@ module tb_hazard;
     $display("layout changes: %0d", layout_moves);
   endtask
 
+  // PAGE POOL
+  // The pool tests carve one pool for every compacted surface, write the rings into memory directly while their
+  // classes are off or idle, and program the pool registers over APB. Blocks are listed in carving order, and
+  // block_at maps a block offset back to its index.
+  localparam logic [ADDR_W-1:0] PoolBase = 40'h02_0080_0000;
+  localparam logic [ADDR_W-1:0] RingBase = 40'h02_00C0_0000;  // ring of class c at RingBase + 4 KB * c
+  localparam int Classes = 10;
+  localparam int PoolPagesMax = 64;
+  localparam int PoolUnits = PoolPagesMax * 128;
+  localparam int MaxBlocks = 1024;
+  localparam int MaxBad = 4;
+  localparam int PoolRound = 150;
+  localparam int MaxFails = 16;
+  localparam int MaxBodyReads = 64;
+  localparam logic [11:0] PoolBaseReg = 12'h028;
+  localparam logic [11:0] PoolPagesReg = 12'h02C;
+  localparam logic [11:0] PoolLeakReg = 12'h030;
+  localparam logic [11:0] PoolLogReg = 12'h034;
+  localparam logic [11:0] RingRegs = 12'h600;
+  localparam logic [31:0] PoolEmptyIrq = 32'h40;
+  localparam logic [31:0] PoolErrIrq = 32'h80;
+  localparam int KindPool = 4;
+  localparam int KindFree = 5;
+
+  bit pool_small = 1'b0;  // rings of 8 and 16 entries, so that classes run empty
+  int pool_pages = 0;
+  int ring_log[0:Classes-1];
+  int block_total = 0;
+  int block_offset[0:MaxBlocks-1];
+  int block_class[0:MaxBlocks-1];
+  bit block_hands[0:MaxBlocks-1];  // given up with its image, in the testbench's hands
+  int block_owners[0:MaxBlocks-1];
+  int block_at[0:PoolUnits-1];
+  logic [RING_PTR_W-1:0] ring_head[0:Classes-1];
+  logic [RING_PTR_W-1:0] ring_tail[0:Classes-1];
+  bit ring_held[0:Classes-1];
+
+  // bad ring entries that the head has not yet passed
+  int bad_count = 0;
+  bit bad_live[0:MaxBad-1];
+  int bad_class[0:MaxBad-1];
+  int bad_ptr[0:MaxBad-1];
+  logic [31:0] bad_word[0:MaxBad-1];
+
+  // leak accounting since the last reset
+  int leak_base = 0;  // leaks already returned to the rings
+  int pool_slack = 0;  // leaks that may stand for a block still named in memory
+  longint unsigned leak_total = 0;
+
+  // expectations since IRQ_STATUS was last cleared
+  bit pool_err_need = 1'b0;
+  bit pool_err_maybe = 1'b0;
+  bit pool_faults_on = 1'b0;
+  bit pool_faults_seen = 1'b0;
+  int empty_since_check = 0;
+
+  // master port state of the pool
+  logic [ADDR_W-1:0] mst_b_addr[0:64*MstFifo-1];
+  bit body_open[0:7];  // body in a pool block seen, SB not yet known
+  bit body_lost[0:7];  // that body write failed
+  int body_slot[0:7];
+  bit body_seen[0:7];  // body written since the last header of the commit entry
+  bit body_ok[0:7];
+  logic [ADDR_W-1:0] body_addr[0:7];
+  int body_beats[0:7];
+  logic [ADDR_W-1:0] free_fail_addr[0:MaxFails-1];
+  bit free_fail_on[0:MaxFails-1];
+  logic [ADDR_W-1:0] refill_q[0:MstFifo-1];
+  int refill_head = 0;
+  int refill_count = 0;
+  bit refill_failed[0:Classes-1];
+  logic [ADDR_W-1:0] refill_fail_addr[0:Classes-1];
+  logic [ADDR_W-1:0] read_lo[0:MaxBodyReads-1];  // body reads in flight, in order
+  logic [ADDR_W-1:0] read_hi[0:MaxBodyReads-1];
+  int read_head = 0;
+  int read_count = 0;
+
+  // statistics
+  int stat_allocs = 0;
+  int stat_fallback = 0;
+  int stat_empty = 0;
+  int stat_log_empty = 0;
+  int stat_log_leak = 0;
+  int stat_discards = 0;
+  int stat_frees = 0;
+  int stat_free_retry = 0;
+  int stat_free_double = 0;
+  int stat_refills = 0;
+  int stat_refill_retry = 0;
+  int stat_refill_double = 0;
+  int stat_old_lost = 0;
+  int stat_returned = 0;
+  int stat_rebuilds = 0;
+  int stat_give_ups = 0;
+
+  function automatic int class_beats_of(input int c);
+    case (c)
+      0: return 2;
+      1: return 4;
+      2: return 6;
+      3: return 8;
+      4: return 12;
+      5: return 16;
+      6: return 24;
+      7: return 32;
+      8: return 48;
+      9: return 64;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Smallest class of at least `beats` beats.
+  function automatic int class_for(input int beats);
+    for (int c = 0; c < Classes; c++) if (class_beats_of(c) >= beats) return c;
+    return Classes;
+  endfunction
+
+  function automatic bit unit_compact(input int u);
+    if (u < UnitS1) return set_compact[u/Surf0Sbs];
+    if (u < UnitPt) return set_compact[2];
+    if (u < UnitVid) return 1'b0;
+    return set_compact[3];
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] ring_base(input int c);
+    return RingBase + ADDR_W'(c) * 40'h1000;
+  endfunction
+
+  function automatic logic [11:0] ring_reg(input int c, input int index);
+    return RingRegs + 12'(32 * c + 4 * index);
+  endfunction
+
+  function automatic int ring_size(input int c);
+    return 1 << ring_log[c];
+  endfunction
+
+  function automatic int ring_of(input logic [ADDR_W-1:0] addr);
+    for (int c = 0; c < Classes; c++) begin
+      if (addr >= ring_base(c) && addr < ring_base(c) + ADDR_W'(4 * ring_size(c))) return c;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] entry_addr(input int c, input int ptr);
+    return ring_base(c) + ADDR_W'(4 * (ptr & (ring_size(c) - 1)));
+  endfunction
+
+  function automatic logic [31:0] ring_word(input int c, input int ptr);
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] beat;
+    addr = entry_addr(c, ptr);
+    beat = u_dram.peek({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)});
+    return beat[8*int'(addr[BEAT_SHIFT-1:0])+:32];
+  endfunction
+
+  function automatic void ring_set(input int c, input int ptr, input logic [31:0] word);
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] beat;
+    addr = entry_addr(c, ptr);
+    beat = u_dram.peek({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)});
+    beat[8*int'(addr[BEAT_SHIFT-1:0])+:32] = word;
+    u_dram.poke({addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)}, beat);
+  endfunction
+
+  function automatic int block_lookup(input logic [31:0] offset);
+    if (offset >= 32'(PoolUnits)) return -1;
+    return block_at[offset];
+  endfunction
+
+  // CARVING
+  // Pages go to the classes in order. The large pool holds every live SB of each class with room for the commits
+  // and frees in flight, and the small one has rings of 8 and 16 entries and far fewer blocks than SBs.
+  function automatic void pool_carve();
+    int pages[0:Classes-1];
+    int limit[0:Classes-1];
+    int page;
+    int count;
+    for (int u = 0; u < PoolUnits; u++) block_at[u] = -1;
+    for (int c = 0; c < Classes; c++) begin
+      if (pool_small) begin
+        pages[c] = c == 6 || c == 7 ? 2 : 1;
+        limit[c] = c == 1 ? 12 : c < 4 ? 16 : c == 4 ? 10 : c < 8 ? 8 : 2;
+      end else begin
+        pages[c] = c == 7 ? 10 : c == 3 ? 4 : c == 5 || c == 6 ? 4 : c == 2 || c == 4 ? 3 : 1;
+        limit[c] = 64;
+      end
+    end
+    page = 0;
+    block_total = 0;
+    for (int c = 0; c < Classes; c++) begin
+      count = 0;
+      for (int p = 0; p < pages[c]; p++) begin
+        for (int k = 0; k < 128 / class_beats_of(c) && count < limit[c]; k++) begin
+          block_offset[block_total] = (page + p) * 128 + k * class_beats_of(c);
+          block_class[block_total] = c;
+          block_hands[block_total] = 1'b0;
+          block_at[block_offset[block_total]] = block_total;
+          block_total++;
+          count++;
+        end
+      end
+      page += pages[c];
+      ring_log[c] = 3;
+      while ((1 << ring_log[c]) < count + (pool_small && (c == 1 || c == 9) ? 1 : 0)) ring_log[c]++;
+      ring_held[c] = 1'b0;
+    end
+    pool_pages = page;
+    $display("pool: %0d pages, %0d blocks, rings of %0d to %0d entries", pool_pages, block_total,
+             1 << ring_log[Classes-1], 1 << ring_log[0]);
+  endfunction
+
+  // HEADERS
+  // A header of compacted SB u names a block (1), names none (0) or is faulty (-1, reason in hdr_reason). Written
+  // headers are also held to the fields that the block writes into a compacted solid header.
+  string hdr_reason;
+
+  function automatic int hdr_names(input int u, input logic [DATA_W-1:0] data, input bit written, output int offset,
+                                   output int block_class_out);
+    int tile;
+    int total;
+    int beats;
+    int b;
+    bit uv;
+    logic [2:0] format;
+    logic [31:0] word;
+    offset = -1;
+    block_class_out = -1;
+    uv = u >= UnitVid && u - vid_first(vid_range_of(u)) >= vid_y_sbs[vid_range_of(u)];
+    format = u < UnitS1 ? 3'(FMT_RGBA8) : u < UnitPt ? 3'(FMT_R8) : 3'(video_fmt);
+    tile = unit_beats(u) * BEAT_BYTES / NUM_TILES;
+    hdr_reason = "";
+    if (!u_dram.hdr_check_ok(data)) hdr_reason = "check code";
+    else if (data[1:0] == MODE_SOLID && written && (!data[238] || data[6] || data[236] || data[237]))
+      hdr_reason = "solid header without the compacted fields";
+    else if (data[1:0] == MODE_SOLID) return 0;
+    else if (data[1:0] != MODE_COMP) hdr_reason = "mode";
+    else if (!data[238]) hdr_reason = "compacted bit clear";
+    else if (data[237]) hdr_reason = "layout bit set";
+    else if (data[4:2] != format || data[7] != uv) hdr_reason = "format or plane";
+    else if (data[6] || data[236]) hdr_reason = "region not 0";
+    else if (data[235:208] != 28'(PoolBase >> PAGE_SHIFT)) hdr_reason = "body_page not the pool page";
+    if (hdr_reason != "") return -1;
+    total = 0;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      if (data[16+8*t+:8] == 8'd0 || int'(data[16+8*t+:8]) > tile) hdr_reason = "tile length";
+      total += int'(data[16+8*t+:8]);
+    end
+    beats = (total + BEAT_BYTES - 1) / BEAT_BYTES;
+    word = data[176+:32];
+    offset = int'(word[27:0]);
+    block_class_out = int'(word[31:28]);
+    b = block_lookup({4'b0, word[27:0]});
+    if (hdr_reason != "") return -1;
+    if (block_class_out >= Classes) hdr_reason = "class above 9";
+    else if (offset % 128 + class_beats_of(block_class_out) > 128) hdr_reason = "block across 4 KB";
+    else if (offset + class_beats_of(block_class_out) > 128 * pool_pages) hdr_reason = "block past the pool";
+    else if (class_beats_of(block_class_out) < beats) hdr_reason = "class smaller than the body";
+    else if (b < 0 || block_class[b] != block_class_out) hdr_reason = "no block carved at that offset and class";
+    if (hdr_reason != "") return -1;
+    return 1;
+  endfunction
+
+  // Compacted SBs of the active descriptors.
+  int pool_unit[0:NumUnits-1];
+  int pool_units = 0;
+
+  function automatic void pool_unit_list();
+    pool_units = 0;
+    for (int u = 0; u < UnitVid + video_units(); u++) begin
+      if (unit_pt(u) || !unit_compact(u) || (u < UnitS1 && u / Surf0Sbs != s0_bank)) continue;
+      if (u >= UnitVid && vid_range_of(u) != vid_range) continue;
+      pool_unit[pool_units] = u;
+      pool_units++;
+    end
+  endfunction
+
+  // SB whose header in memory names the block at `offset`, or -1.
+  function automatic int named_by(input int offset);
+    int named;
+    int cls;
+    pool_unit_list();
+    for (int i = 0; i < pool_units; i++) begin
+      if (hdr_names(pool_unit[i], u_dram.peek(header_addr(pool_unit[i])), 1'b0, named, cls) == 1 && named == offset) begin
+        return pool_unit[i];
+      end
+    end
+    return -1;
+  endfunction
+
+  // MASTER PORT CHECKS
+  // Commit writes of one entry share its ID: a body into a pool block, then the signatures and the header. The
+  // header names the block of the body that went before it, after that body's B returned OKAY. A failed body write
+  // loses the write of the SB that the signature write of the same ID names.
+  function automatic void pool_monitor_reset();
+    for (int i = 0; i < 8; i++) begin
+      body_open[i] = 1'b0;
+      body_lost[i] = 1'b0;
+      body_seen[i] = 1'b0;
+      body_ok[i] = 1'b0;
+    end
+    for (int i = 0; i < MaxFails; i++) free_fail_on[i] = 1'b0;
+    for (int c = 0; c < Classes; c++) refill_failed[c] = 1'b0;
+    refill_count = 0;
+    read_count = 0;
+  endfunction
+
+  function automatic void pool_old_lost();
+    stat_old_lost++;
+    pool_slack++;
+    pool_err_maybe = 1'b1;
+  endfunction
+
+  function automatic void pool_aw(input int id, input int index);
+    int entry;
+    int u;
+    int b;
+    int owner;
+    logic [ADDR_W-1:0] addr;
+    logic [ADDR_W-1:0] last;
+    addr = mst_req.aw.addr;
+    mst_b_addr[index] = addr;
+    if (id == int'(FreeId)) begin
+      mst_b_kind[index] = KindFree;
+      if (mst_req.aw.len != 0) fail($sformatf("ring entry write at %h with %0d beats", addr, mst_req.aw.len + 1));
+      if (ring_of(addr) < 0) fail($sformatf("ring entry write at %h, outside every ring", addr));
+      return;
+    end
+    if (id < 'h10 || id > 'h17) return;
+    entry = id - 'h10;
+    u = mst_b_unit[index];
+    last = addr + ADDR_W'(BEAT_BYTES * (int'(mst_req.aw.len) + 1));
+    if (addr >= PoolBase && addr < PoolBase + ADDR_W'(pool_pages * 4096)) begin
+      mst_b_kind[index] = KindPool;
+      b = block_lookup(32'((addr - PoolBase) >> BEAT_SHIFT));
+      if (addr[BEAT_SHIFT-1:0] != 0 || b < 0) fail($sformatf("body write at %h, not at the start of a block", addr));
+      else if (int'(mst_req.aw.len) + 1 > class_beats_of(block_class[b])) begin
+        fail($sformatf("body write of %0d beats into block %h of class %0d", mst_req.aw.len + 1, addr, block_class[b]));
+      end
+      owner = named_by(int'((addr - PoolBase) >> BEAT_SHIFT));
+      if (owner >= 0) fail($sformatf("body write into block %h, which the header of %s names", addr, unit_name(owner)));
+      for (int k = 0; k < read_count; k++) begin
+        if (read_lo[(read_head+k)%MaxBodyReads] < last && read_hi[(read_head+k)%MaxBodyReads] > addr) begin
+          fail($sformatf("body write into block %h while a body read of it is in flight", addr));
+        end
+      end
+      body_open[entry] = 1'b1;
+      body_lost[entry] = 1'b0;
+      body_slot[entry] = index;
+      body_seen[entry] = 1'b1;
+      body_ok[entry] = 1'b0;
+      body_addr[entry] = addr;
+      body_beats[entry] = int'(mst_req.aw.len) + 1;
+      return;
+    end
+    if (u < 0 || !unit_compact(u)) return;
+    if (body_open[entry]) begin
+      body_open[entry] = 1'b0;
+      mst_b_unit[body_slot[entry]] = u;
+      if (body_lost[entry]) begin
+        stat_wr_errors++;
+        sb_wild(u, unit_tail[u]);
+      end
+    end
+    if (mst_b_kind[index] == KindHeader && mst_b_count[id] != 0) begin
+      fail($sformatf("header AW of %s with %0d earlier writes of ID %h unanswered", unit_name(u), mst_b_count[id], id));
+    end
+  endfunction
+
+  function automatic void pool_header(input int u, input int entry, input logic [DATA_W-1:0] data);
+    int state;
+    int offset;
+    int cls;
+    int total;
+    int beats;
+    if (!u_dram.hdr_check_ok(data)) fail($sformatf("poisoned header written for compacted %s", unit_name(u)));
+    state = hdr_names(u, data, 1'b1, offset, cls);
+    if (state < 0) fail($sformatf("header of %s written faulty (%s): %h", unit_name(u), hdr_reason, data));
+    if (state == 0 && body_seen[entry]) fail($sformatf("solid header of %s after a body write", unit_name(u)));
+    if (state == 1) begin
+      total = 0;
+      for (int t = 0; t < NUM_TILES; t++) total += int'(data[16+8*t+:8]);
+      beats = (total + BEAT_BYTES - 1) / BEAT_BYTES;
+      stat_allocs++;
+      if (cls > class_for(beats)) stat_fallback++;
+      if (!body_seen[entry] || body_addr[entry] != PoolBase + ADDR_W'(32 * offset) || body_beats[entry] != beats) begin
+        fail($sformatf("header of %s names block %h class %0d of %0d body beats, but the body went to %h with %0d beats",
+                       unit_name(u), offset, cls, beats, body_addr[entry], body_beats[entry]));
+      end else if (!body_ok[entry]) begin
+        fail($sformatf("header of %s written before its body B returned OKAY", unit_name(u)));
+      end
+    end
+    body_seen[entry] = 1'b0;
+  endfunction
+
+  // A ring entry write is one beat with the strobe on its own four bytes. The block it frees is carved in the class
+  // of the ring and named by no header in memory.
+  function automatic void pool_free_write(input int index);
+    int lane;
+    int c;
+    int b;
+    int owner;
+    logic [ADDR_W-1:0] addr;
+    logic [31:0] word;
+    lane = -1;
+    for (int l = 0; l < STRB_W; l += 4) if (mst_req.w.strb[l]) lane = l;
+    if (lane < 0 || mst_req.w.strb != STRB_W'(4'hF) << lane) begin
+      fail($sformatf("ring entry write at %h with strobe %h", mst_b_addr[index], mst_req.w.strb));
+      return;
+    end
+    addr = {mst_b_addr[index][ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(lane)};
+    mst_b_addr[index] = addr;
+    c = ring_of(addr);
+    word = mst_req.w.data[8*lane+:32];
+    b = block_lookup({4'b0, word[27:0]});
+    stat_frees++;
+    if (c < 0 || word[31:28] != 0 || b < 0 || block_class[b] != c) begin
+      fail($sformatf("ring entry write at %h (class %0d) holds %h, no block of that class", addr, c, word));
+      return;
+    end
+    owner = named_by(block_offset[b]);
+    if (owner >= 0) fail($sformatf("block %h freed while the header of %s names it", word, unit_name(owner)));
+  endfunction
+
+  function automatic void pool_w(input int index);
+    int u;
+    u = mst_b_unit[index];
+    if (mst_b_kind[index] == KindFree) pool_free_write(index);
+    else if (mst_b_kind[index] == KindHeader && u >= 0 && unit_compact(u)) begin
+      pool_header(u, index / MstFifo - 'h10, mst_req.w.data);
+    end
+  endfunction
+
+  // A failed ring entry write is written again once at the same entry, and a second failure holds the tail.
+  function automatic void pool_b(input int id, input int index, input logic [1:0] resp);
+    int c;
+    int found;
+    int u;
+    u = mst_b_unit[index];
+    if (mst_b_kind[index] == KindPool) begin
+      body_ok[id-'h10] = resp == RESP_OKAY;
+      if (resp != RESP_OKAY && body_open[id-'h10]) body_lost[id-'h10] = 1'b1;
+    end
+    if (mst_b_kind[index] == KindHeader && u >= 0 && unit_compact(u) && resp != RESP_OKAY) pool_slack++;
+
+    // a body or signature write error skips the header
+    if (id >= 'h10 && id <= 'h17 && mst_b_kind[index] != KindHeader && resp != RESP_OKAY) body_seen[id-'h10] = 1'b0;
+    if (mst_b_kind[index] != KindFree) return;
+    c = ring_of(mst_b_addr[index]);
+    found = -1;
+    for (int i = 0; i < MaxFails; i++) if (free_fail_on[i] && free_fail_addr[i] == mst_b_addr[index]) found = i;
+    if (c >= 0 && ring_held[c]) begin
+      if (resp != RESP_OKAY) begin
+        mst_wr_err_maybe = 1'b1;
+        pool_err_maybe = 1'b1;
+      end
+    end else if (resp != RESP_OKAY && found >= 0) begin
+      free_fail_on[found] = 1'b0;
+      stat_free_double++;
+      if (c >= 0) ring_held[c] = 1'b1;
+      mst_wr_err_seen = 1'b1;
+      pool_err_need = 1'b1;
+      if (fault_verbose) $display("cycle %0d: ring entry write at %h failed on its retry", cycle, mst_b_addr[index]);
+    end else if (resp != RESP_OKAY) begin
+      stat_free_retry++;
+      for (int i = 0; i < MaxFails; i++) begin
+        if (!free_fail_on[i]) begin
+          free_fail_on[i] = 1'b1;
+          free_fail_addr[i] = mst_b_addr[index];
+          break;
+        end
+      end
+    end else if (found >= 0) begin
+      free_fail_on[found] = 1'b0;
+    end
+  endfunction
+
+  // Refill reads and body reads in flight.
+  always @(posedge clk) begin
+    int c;
+    logic [ADDR_W-1:0] addr;
+    if (rst_n && pool_on) begin
+      if (mst_req.ar_valid && mst_rsp.ar_ready && mst_req.ar.id == RefillId) begin
+        c = ring_of(mst_req.ar.addr);
+        if (c < 0 || mst_req.ar.len != 0 || mst_req.ar.addr[BEAT_SHIFT-1:0] != 0) begin
+          fail($sformatf("refill read at %h with %0d beats", mst_req.ar.addr, mst_req.ar.len + 1));
+        end
+        if (refill_count == MstFifo) fail("testbench: too many refill reads");
+        refill_q[(refill_head+refill_count)%MstFifo] = mst_req.ar.addr;
+        refill_count++;
+        stat_refills++;
+      end
+      if (mst_req.ar_valid && mst_rsp.ar_ready && mst_req.ar.id == BodyReadId) begin
+        if (read_count == MaxBodyReads) fail("testbench: too many body reads");
+        read_lo[(read_head+read_count)%MaxBodyReads] = mst_req.ar.addr;
+        read_hi[(read_head+read_count)%MaxBodyReads] = mst_req.ar.addr +
+            ADDR_W'(BEAT_BYTES * (int'(mst_req.ar.len) + 1));
+        read_count++;
+      end
+      if (mst_rsp.r_valid && mst_req.r_ready && mst_rsp.r.last && mst_rsp.r.id == RefillId && refill_count > 0) begin
+        addr = refill_q[refill_head];
+        refill_head = (refill_head + 1) % MstFifo;
+        refill_count--;
+        c = ring_of(addr);
+        if (c >= 0 && mst_rsp.r.resp != RESP_OKAY && refill_failed[c] && refill_fail_addr[c] == addr) begin
+          refill_failed[c] = 1'b0;
+          stat_refill_double++;
+        end else if (c >= 0 && mst_rsp.r.resp != RESP_OKAY) begin
+          refill_failed[c] = 1'b1;
+          refill_fail_addr[c] = addr;
+          stat_refill_retry++;
+        end else if (c >= 0) begin
+          refill_failed[c] = 1'b0;
+        end
+      end
+      if (mst_rsp.r_valid && mst_req.r_ready && mst_rsp.r.last && mst_rsp.r.id == BodyReadId && read_count > 0) begin
+        read_head = (read_head + 1) % MaxBodyReads;
+        read_count--;
+      end
+    end
+  end
+
+  // POOL_EMPTY is the only interrupt enabled in the pool tests. When it rises, every compacted SB written since the
+  // block was last idle may have lost its write, and so may every compacted write until the bit is cleared.
+  always @(posedge clk) begin
+    if (!rst_n || !irq) begin
+      pool_hidden = 1'b0;
+    end else if (pool_on && !pool_hidden) begin
+      pool_hidden = 1'b1;
+      stat_empty++;
+      empty_since_check++;
+      for (int u = 0; u < NumUnits; u++) if (unit_dirty[u] && unit_compact(u)) sb_wild(u, unit_tail[u]);
+      if (fault_verbose) $display("cycle %0d: POOL_EMPTY raised", cycle);
+    end
+  end
+
+  // POOL_LOG names a compacted SB, then POOL_EMPTY is cleared, which clears the log as well.
+  task automatic pool_service();
+    logic [31:0] log;
+    int s;
+    int count;
+    reg_read(PoolLogReg, log);
+    if (log[31]) begin
+      s = int'(log[27:24]);
+      count = s == 0 ? Surf0Sbs : s == 1 ? Surf1Sbs : s == 2 ? video_units() : 0;
+      if (count != 0 && !set_compact[s == 0 ? s0_bank : s + 1]) count = 0;
+      if (log[29:28] > 2'd1 || int'(log[19:0]) >= count) begin
+        fail($sformatf("POOL_LOG %h names no compacted SB", log));
+      end
+      if (log[29:28] == 2'd0) stat_log_empty++;
+      else stat_log_leak++;
+    end
+    reg_write(RegIrqStatus, PoolEmptyIrq);
+  endtask
+
+  task automatic pool_count_save();
+    logic [31:0] leak;
+    reg_read(PoolLeakReg, leak);
+    leak_total += leak;
+  endtask
+
+  // INVARIANT
+  // With the block idle, every block is in exactly one place: a ring between head and tail, a good compacted header
+  // in memory, the testbench's hands, or counted in POOL_LEAK. Blocks in none of them are `missing`.
+  task automatic pool_scan(output int missing);
+    logic [31:0] value;
+    logic [31:0] word;
+    int count;
+    int ptr;
+    int b;
+    int offset;
+    int cls;
+    bit skip;
+    for (b = 0; b < block_total; b++) block_owners[b] = 0;
+    for (int c = 0; c < Classes; c++) begin
+      reg_read(ring_reg(c, 3), value);
+      ring_head[c] = value[RING_PTR_W-1:0];
+      reg_read(ring_reg(c, 4), value);
+      ring_tail[c] = value[RING_PTR_W-1:0];
+      count = int'(ring_tail[c] - ring_head[c]) & (2 * ring_size(c) - 1);
+      if (count > ring_size(c)) fail($sformatf("ring %0d: head %h, tail %h, more entries than the ring holds", c,
+                                               ring_head[c], ring_tail[c]));
+
+      // bad entries the head has passed
+      for (int k = 0; k < bad_count; k++) begin
+        if (!bad_live[k] || bad_class[k] != c) continue;
+        ptr = int'(bad_ptr[k] - ring_head[c]) & (2 * ring_size(c) - 1);
+        if (ptr >= count || ring_word(c, bad_ptr[k]) != bad_word[k]) begin
+          bad_live[k] = 1'b0;
+          stat_discards++;
+          pool_err_need = 1'b1;
+        end
+      end
+
+      for (int i = 0; i < count; i++) begin
+        ptr = int'(ring_head[c] + RING_PTR_W'(i)) & (2 * ring_size(c) - 1);
+        skip = 1'b0;
+        for (int k = 0; k < bad_count; k++) if (bad_live[k] && bad_class[k] == c && bad_ptr[k] == ptr) skip = 1'b1;
+        if (skip) continue;
+        word = ring_word(c, ptr);
+        b = block_lookup({4'b0, word[27:0]});
+        if (word[31:28] != 0 || b < 0 || block_class[b] != c) begin
+          fail($sformatf("ring %0d entry %0d between head %h and tail %h holds %h, no block of the class", c, ptr,
+                         ring_head[c], ring_tail[c], word));
+        end else begin
+          block_owners[b]++;
+        end
+      end
+    end
+    pool_headers_count();
+    missing = 0;
+    for (b = 0; b < block_total; b++) begin
+      if (block_owners[b] > 1 || (block_owners[b] == 1 && block_hands[b])) begin
+        pool_where(b);
+        fail($sformatf("block %h of class %0d is in %0d places", block_offset[b], block_class[b],
+                       block_owners[b] + int'(block_hands[b])));
+      end
+      if (block_owners[b] == 0 && !block_hands[b]) missing++;
+    end
+  endtask
+
+  function automatic void pool_headers_count();
+    int offset;
+    int cls;
+    int state;
+    pool_unit_list();
+    for (int i = 0; i < pool_units; i++) begin
+      state = hdr_names(pool_unit[i], u_dram.peek(header_addr(pool_unit[i])), 1'b0, offset, cls);
+      if (state < 0) fail($sformatf("header of %s in memory is faulty (%s)", unit_name(pool_unit[i]), hdr_reason));
+      if (state == 1) block_owners[block_at[offset]]++;
+    end
+  endfunction
+
+  function automatic void pool_where(input int b);
+    int offset;
+    int cls;
+    int count;
+    $display("block %h of class %0d:", block_offset[b], block_class[b]);
+    if (block_hands[b]) $display("  in the testbench's hands");
+    for (int i = 0; i < pool_units; i++) begin
+      if (hdr_names(pool_unit[i], u_dram.peek(header_addr(pool_unit[i])), 1'b0, offset, cls) == 1 &&
+          offset == block_offset[b]) begin
+        $display("  named by the header of %s", unit_name(pool_unit[i]));
+      end
+    end
+    for (int c = 0; c < Classes; c++) begin
+      count = int'(ring_tail[c] - ring_head[c]) & (2 * ring_size(c) - 1);
+      for (int i = 0; i < count; i++) begin
+        if (ring_word(c, int'(ring_head[c] + RING_PTR_W'(i))) == 32'(block_offset[b])) begin
+          $display("  in ring %0d at %h", c, ring_head[c] + RING_PTR_W'(i));
+        end
+      end
+    end
+  endfunction
+
+  // The blocks that are in no place, and with `hands` those the testbench holds, go back to the tails of their rings,
+  // and so do the classes whose tail is held. Entries are written from the tail on, outside head to tail.
+  task automatic pool_return(input bit hands);
+    int k;
+    int ptr;
+    bit changed;
+    changed = 1'b0;
+    for (int c = 0; c < Classes; c++) begin
+      k = 0;
+      ptr = int'(ring_tail[c]);
+      for (int b = 0; b < block_total; b++) begin
+        if (block_class[b] != c || block_owners[b] != 0 || (block_hands[b] && !hands)) continue;
+        ring_set(c, ptr + k, 32'(block_offset[b]));
+        block_hands[b] = 1'b0;
+        block_owners[b] = 1;
+        k++;
+      end
+      if ((int'(ring_tail[c] - ring_head[c]) & (2 * ring_size(c) - 1)) + k > ring_size(c)) begin
+        fail($sformatf("testbench: ring %0d can't take %0d more blocks", c, k));
+      end
+      if (k == 0 && !ring_held[c]) continue;
+      ring_tail[c] = ring_tail[c] + RING_PTR_W'(k);
+      ring_tail[c] &= RING_PTR_W'(2 * ring_size(c) - 1);
+      reg_write(ring_reg(c, 4), 32'(ring_tail[c]));
+      ring_held[c] = 1'b0;
+      for (int i = 0; i < MaxFails; i++) if (free_fail_on[i] && ring_of(free_fail_addr[i]) == c) free_fail_on[i] = 1'b0;
+      stat_returned += k;
+      changed = 1'b1;
+    end
+    if (changed) begin
+      frame_quiet();
+      wait_idle();
+    end
+  endtask
+
+  // Quiet point: the block invariant against POOL_LEAK, the pool interrupts against what the master port showed,
+  // then the blocks in no place go back to the rings.
+  task automatic pool_quiet(input logic [31:0] status);
+    int missing;
+    int delta;
+    logic [31:0] leak;
+    pool_scan(missing);
+
+    // a bad entry can be discarded after the status was read, so it is read again
+    reg_read(RegIrqStatus, status);
+    reg_read(PoolLeakReg, leak);
+    delta = int'(leak) - leak_base;
+    $display("cycle %0d: pool: POOL_LEAK %0d, %0d counted since the last return, %0d blocks in no place, %0d POOL_EMPTY",
+             cycle, leak, delta, missing, empty_since_check);
+    if (missing > delta || delta > missing + pool_slack) begin
+      fail($sformatf("%0d blocks are in no place, but POOL_LEAK counts %0d since they were last returned (%0d may stand for named blocks)",
+                     missing, delta, pool_slack));
+    end
+    if (status[7] && !pool_err_need && !pool_err_maybe) fail("POOL_ERR raised with no pool error seen");
+    if (!status[7] && pool_err_need) fail("POOL_ERR clear after a ring entry write failed twice or a bad entry");
+    if (!pool_small && !pool_faults_seen && (status[6] || empty_since_check != 0)) begin
+      fail("POOL_EMPTY raised with a full pool and no fault");
+    end
+    leak_base += missing;
+    pool_return(1'b0);
+
+    // Bad entries that the refills after the return have brought to the front are discarded before the clear.
+    pool_scan(missing);
+    reg_write(RegIrqStatus, PoolEmptyIrq | PoolErrIrq);
+    pool_err_need = 1'b0;
+    pool_err_maybe = 1'b0;
+    empty_since_check = 0;
+    pool_faults_seen = pool_faults_on;
+    for (int u = 0; u < NumUnits; u++) unit_dirty[u] = 1'b0;
+  endtask
+
+  // REBUILD
+  // After a reset, and to start, every block that no good compacted header names goes into its ring in random order.
+  // The small pool also gets a bad entry in the middle of ring 1 (a block across 4 KB) and at the end of ring 9 (past
+  // the pool), which the block must discard.
+  task automatic pool_rebuild();
+    int order[0:MaxBlocks-1];
+    int count;
+    int pick;
+    int swap;
+    int first;  // first block of class 1, whose page gets the bad entry
+    logic [31:0] value;
+    current_op = "rebuild the rings";
+    stat_rebuilds++;
+    for (int b = 0; b < block_total; b++) block_owners[b] = 0;
+    pool_headers_count();
+    for (int b = 0; b < block_total; b++) begin
+      if (block_owners[b] > 1) fail($sformatf("block %h is named by %0d headers", block_offset[b], block_owners[b]));
+    end
+    bad_count = 0;
+    first = -1;
+    for (int b = block_total - 1; b >= 0; b--) if (block_class[b] == 1) first = b;
+    for (int c = 0; c < Classes; c++) begin
+      count = 0;
+      for (int b = 0; b < block_total; b++) begin
+        if (block_class[b] != c || block_owners[b] != 0 || block_hands[b]) continue;
+        order[count] = b;
+        count++;
+      end
+      for (int i = count - 1; i > 0; i--) begin
+        pick = $urandom_range(i, 0);
+        swap = order[i];
+        order[i] = order[pick];
+        order[pick] = swap;
+      end
+      for (int i = 0; i < count; i++) ring_set(c, i, 32'(block_offset[order[i]]));
+      if (pool_small && (c == 1 || c == 9)) begin
+        bad_live[bad_count] = 1'b1;
+        bad_class[bad_count] = c;
+        bad_ptr[bad_count] = c == 1 ? count / 2 : count;
+        bad_word[bad_count] = c == 1 ? {4'd1, 28'(block_offset[first] / 128 * 128 + 126)} :
+            {4'd9, 28'(pool_pages * 128 - 32)};
+        if (c == 1) ring_set(c, count, ring_word(c, count / 2));
+        ring_set(c, bad_ptr[bad_count], bad_word[bad_count]);
+        bad_count++;
+        count++;
+      end
+      ring_head[c] = '0;
+      ring_tail[c] = RING_PTR_W'(count);
+      ring_held[c] = 1'b0;
+      reg_write(ring_reg(c, 0), 32'(ring_base(c)));
+      reg_write(ring_reg(c, 1), 32'(ring_base(c) >> 32));
+      reg_write(ring_reg(c, 2), 32'(ring_log[c]));
+      reg_write(ring_reg(c, 3), 32'h0);
+      reg_write(ring_reg(c, 4), 32'(count));
+    end
+    reg_write(PoolBaseReg, 32'(PoolBase >> PAGE_SHIFT));
+    reg_write(PoolPagesReg, 32'(pool_pages));
+    frame_quiet();
+    reg_read(PoolBaseReg, value);
+    if (value != 32'(PoolBase >> PAGE_SHIFT)) fail($sformatf("POOL_BASE reads %h", value));
+    for (int c = 0; c < Classes; c++) begin
+      reg_read(ring_reg(c, 4), value);
+      if (value != 32'(ring_tail[c])) fail($sformatf("RING_TAIL(%0d) reads %h after FRAME, %h written", c, value,
+                                                     ring_tail[c]));
+    end
+    reg_write(RegIrqEnable, PoolEmptyIrq);
+    leak_base = 0;
+    pool_slack = 0;
+    for (int i = 0; i < MaxFails; i++) free_fail_on[i] = 1'b0;
+    pool_err_need = 1'b0;
+    pool_err_maybe = 1'b0;
+  endtask
+
+  // GIVING UP AN IMAGE
+  // Surface 1 is cleared as the software rules ask: the blocks its headers name go to the testbench, its header
+  // buffer is zero-filled through pass-through and INVALIDATE drops it, and only then do the blocks return to the
+  // rings.
+  task automatic pool_give_up();
+    int offset;
+    int cls;
+    int held;
+    int missing;
+    current_op = "give up the image of surface 1";
+    stat_give_ups++;
+    held = 0;
+    for (int k = 0; k < Surf1Sbs; k++) begin
+      if (hdr_names(UnitS1 + k, u_dram.peek(header_addr(UnitS1 + k)), 1'b0, offset, cls) == 1) begin
+        block_hands[block_at[offset]] = 1'b1;
+        held++;
+      end
+    end
+    zero_headers(2, Surf1Sbs);
+    wait_write_done(layout_fill);
+    for (int k = 0; k < Surf1Sbs; k++) sb_clear(UnitS1 + k);
+    reg_write(RegInvalMask, 32'h2);
+    reg_write(RegCtrl, 32'h2);
+    wait_frame_done();
+    wait_idle();
+    pool_scan(missing);
+    if (missing != 0) fail($sformatf("%0d blocks in no place after the quiet point returned them", missing));
+    $display("cycle %0d: pool: %0d blocks of surface 1 in the testbench's hands", cycle, held);
+    pool_return(1'b1);
+  endtask
+
+  // FAULTS
+  // Master errors on old header and refill reads, commit and ring entry writes. The first free of a class whose
+  // block a working SB names also fails at its entry, and so does the next write of that entry's row, which is
+  // mostly its retry.
+  task automatic pool_faults(input bit faults);
+    int u;
+    int offset;
+    int cls;
+    logic [ADDR_W-1:0] row;
+    u_dram.set_random_read_errors(OldHdrIdLo, RefillId, faults ? 20 : 0, faults ? 40 : 0);
+    u_dram.set_random_write_errors(6'h10, FreeId, faults ? 3 : 0, faults ? 30 : 0, 50);
+    u_dram.inject_write_error('0, '0, 0);
+    pool_faults_on = faults;
+    if (!faults) return;
+    pool_faults_seen = 1'b1;
+    u = work_unit($urandom_range(tile_work - 1, 0));
+    if (hdr_names(u, u_dram.peek(header_addr(u)), 1'b0, offset, cls) != 1) return;
+    row = entry_addr(cls, int'(ring_tail[cls]));
+    row[BEAT_SHIFT-1:0] = '0;
+    u_dram.inject_write_error(row, row + ADDR_W'(BEAT_BYTES), 2);
+  endtask
+
+  // TEST: POOL TRAFFIC
+  // Random traffic as in tile_traffic on compacted surfaces 0 and 1 (and the video surface in pool_video), which share
+  // one pool. Rounds with master errors, resets and a double old header read failure alternate with clean ones, and
+  // every quiet point checks the block invariant. Every fourth clean round gives up the image of surface 1.
+  task automatic test_pool_traffic();
+    int ops;
+    bit faults;
+    logic [31:0] count;
+    if (!$value$plusargs("ops=%d", ops)) ops = 2400;
+    for (int k = 0; k < 12; k++) add_work(0, k);
+    for (int k = 0; k < 8; k++) add_work(1, k);
+    if (video_on) begin
+      for (int k = 0; k < 3; k++) add_work(2, k);
+      for (int k = 0; k < 3; k++) add_work(2, vid_y_sbs[vid_range] + k);
+    end
+    for (int k = 0; k < 6; k++) fault_unit[k] = k;
+    for (int k = 6; k < FaultUnits; k++) fault_unit[k] = UnitS1 + k - 6;
+    u_client.set_backpressure(20, 10);
+    rready_base = 20;
+    u_dram.set_backpressure(10);
+    u_dram.jitter = 40;
+    stretch_low = 200;
+    stretch_high = 800;
+    prefill();
+    faults = 1'b0;
+    for (int i = 0; i <= ops; i++) begin
+      current_op = $sformatf("pool operation %0d", i);
+      if (i % PoolRound == 0 || i == ops) begin
+        stretch_on = 1'b0;
+        u_client.rready_low = rready_base;
+        if (i == ops) u_dram.clear_marks();
+        quiet_check();
+
+        // master errors in every other round, none at the end
+        faults = i < ops && (i / PoolRound) % 2 == 1;
+        pool_faults(faults);
+        tile_resets = faults;
+        if (!faults) tile_rewrite();
+        if (i != 0 && i != ops) tile_busy_merge(i / PoolRound);
+        if (faults) zero_fill_round(i / PoolRound);
+        if (!faults && i != 0 && i != ops && (i / PoolRound) % 4 == 2) begin
+          quiet_check();
+          pool_give_up();
+        end
+        if (i == ops) quiet_check();
+        if (i == ops) break;
+        stretch_on = 1'b1;
+        current_op = $sformatf("pool operation %0d", i);
+      end
+      if (irq) pool_service();
+      tile_operation();
+      limit_open(12, 16);
+    end
+
+    for (int i = 0; i < tile_work; i++) begin
+      if (unit_bad[work_unit(i)]) fail($sformatf("%s marked poisoned on a compacted surface", unit_name(work_unit(i))));
+    end
+    pool_count_save();
+    tile_count_save();
+    if (set_tile[0] && tile_elim_total[0] != 0) fail("TILE_ELIM(0) counts on a compacted surface");
+    for (int s = 0; s < 3; s++) begin
+      if (s == 2 && !video_on) continue;
+      reg_read(RegCount + 12'(16 * s + 8), count);
+      $display("ELIM(%0d) %0d since the last reset", s, count);
+    end
+    $display("pool: %0d blocks named by new headers, %0d of a larger class than the body needs, %0d POOL_EMPTY events",
+             stat_allocs, stat_fallback, stat_empty);
+    $display("pool: POOL_LOG named %0d failed allocations and %0d old blocks not freed, %0d bad entries discarded",
+             stat_log_empty, stat_log_leak, stat_discards);
+    $display("pool: %0d ring entry writes, %0d failed once, %0d failed on the retry too", stat_frees, stat_free_retry,
+             stat_free_double);
+    $display("pool: %0d refill reads, %0d failed once, %0d failed on the retry too", stat_refills, stat_refill_retry,
+             stat_refill_double);
+    $display("pool: POOL_LEAK %0d over %0d resets, %0d old headers unread, %0d blocks returned by the testbench",
+             leak_total, stat_resets, stat_old_lost, stat_returned);
+    $display("pool: %0d ring rebuilds, %0d images given up", stat_rebuilds, stat_give_ups);
+    $display("faults: %0d old header reads failed, %0d of them on the retry too, %0d commit write errors, %0d resets",
+             stat_single_fail, stat_double_fail, stat_wr_errors, stat_resets);
+
+    // a run that reaches none of these has not tested the pool
+    if (ops >= 4 * PoolRound) begin
+      if (stat_allocs == 0) fail("no compacted header named a block");
+      if (stat_free_retry == 0) fail("no ring entry write failed");
+      if (stat_refill_retry == 0) fail("no refill read failed");
+      if (stat_resets == 0) fail("no reset");
+      if (pool_small && stat_fallback == 0) fail("no allocation fell back to a larger class");
+      if (pool_small && stat_empty == 0) fail("the pool never ran empty");
+      if (pool_small && stat_discards == 0) fail("no bad ring entry was discarded");
+    end
+  endtask
+
   // TEST PROCESSES
   // Each test is a process of its own, so the simulator compiles the tests apart and the build spreads them over
   // its jobs. The main process sets up the surfaces, starts them and checks the result.
@@ -3124,6 +4092,15 @@ module tb_hazard;
     end
   end
 
+  initial begin : run_pool_traffic
+    wait (test_go);
+    if (test_name == "pool_traffic" || test_name == "pool_video") begin
+      test_started = 1'b1;
+      test_pool_traffic();
+      test_done = 1'b1;
+    end
+  end
+
   // MAIN
   initial begin
     string value;
@@ -3151,6 +4128,7 @@ module tb_hazard;
     if ($test$plusargs("video10")) video_format = FMT_YUV420_10;
     if (test_name == "video_traffic" || test_name == "tile_video") video_setup(video_format, 2);
     if (test_name == "video_plane_move") video_setup(video_format, 3);
+    if (test_name == "pool_video") video_setup(video_format, 2);
     if (test_name == "tile_traffic" || test_name == "tile_video" || test_name == "tile_toggle") begin
       set_tile[0] = 1'b1;
       set_tile[2] = $test$plusargs("tile_r8");
@@ -3158,7 +4136,20 @@ module tb_hazard;
       for (int set = 0; set < 4; set++) set_tile_next[set] = set_tile[set];
     end
 
+    // Surface 0 of pool_video also has tile_elim written, which compact makes ineffective.
+    if (test_name == "pool_traffic" || test_name == "pool_video") begin
+      pool_on = 1'b1;
+      pool_small = $test$plusargs("small_pool");
+      set_compact[0] = 1'b1;
+      set_compact[2] = 1'b1;
+      set_compact[3] = video_on;
+      set_tile[0] = test_name == "pool_video";
+      set_tile_next[0] = set_tile[0];
+      pool_carve();
+    end
+
     current_op = "program surfaces";
+    if (pool_on) pool_rebuild();
     program_surface(0, 0);
     program_surface(1, 2);
     if (video_on) program_surface(2, 3);
