@@ -3247,12 +3247,16 @@ module tb_hazard;
   endfunction
 
   // HEADERS
-  // A header of compacted SB u names a block (1), names none (0) or is faulty (-1, reason in hdr_reason). Written
-  // headers are also held to the fields that the block writes into a compacted solid header.
+  // A header of compacted SB u names a block (1, into hdr_offset and hdr_class), names none (0) or is faulty (-1,
+  // reason in hdr_reason). Written headers are also held to the fields that the block writes into a compacted solid
+  // header.
   string hdr_reason;
+  int hdr_offset;
+  int hdr_class;
 
-  function automatic int hdr_names(input int u, input logic [DATA_W-1:0] data, input bit written, output int offset,
-                                   output int block_class_out);
+  function automatic int hdr_names(input int u, input logic [DATA_W-1:0] data, input bit written);
+    int offset;
+    int block_class_out;
     int tile;
     int total;
     int beats;
@@ -3287,6 +3291,8 @@ module tb_hazard;
     offset = int'(word[27:0]);
     block_class_out = int'(word[31:28]);
     b = block_lookup({4'b0, word[27:0]});
+    hdr_offset = offset;
+    hdr_class = block_class_out;
     if (hdr_reason != "") return -1;
     if (block_class_out >= Classes) hdr_reason = "class above 9";
     else if (offset % 128 + class_beats_of(block_class_out) > 128) hdr_reason = "block across 4 KB";
@@ -3313,11 +3319,9 @@ module tb_hazard;
 
   // SB whose header in memory names the block at `offset`, or -1.
   function automatic int named_by(input int offset);
-    int named;
-    int cls;
     pool_unit_list();
     for (int i = 0; i < pool_units; i++) begin
-      if (hdr_names(pool_unit[i], u_dram.peek(header_addr(pool_unit[i])), 1'b0, named, cls) == 1 && named == offset) begin
+      if (hdr_names(pool_unit[i], u_dram.peek(header_addr(pool_unit[i])), 1'b0) == 1 && hdr_offset == offset) begin
         return pool_unit[i];
       end
     end
@@ -3410,7 +3414,9 @@ module tb_hazard;
     int total;
     int beats;
     if (!u_dram.hdr_check_ok(data)) fail($sformatf("poisoned header written for compacted %s", unit_name(u)));
-    state = hdr_names(u, data, 1'b1, offset, cls);
+    state = hdr_names(u, data, 1'b1);
+    offset = hdr_offset;
+    cls = hdr_class;
     if (state < 0) fail($sformatf("header of %s written faulty (%s): %h", unit_name(u), hdr_reason, data));
     if (state == 0 && body_seen[entry]) fail($sformatf("solid header of %s after a body write", unit_name(u)));
     if (state == 1) begin
@@ -3438,16 +3444,20 @@ module tb_hazard;
     int owner;
     logic [ADDR_W-1:0] addr;
     logic [31:0] word;
+    logic [STRB_W-1:0] strb;
+    logic [DATA_W-1:0] data;
+    strb = mst_req.w.strb;
+    data = mst_req.w.data;
     lane = -1;
-    for (int l = 0; l < STRB_W; l += 4) if (mst_req.w.strb[l]) lane = l;
-    if (lane < 0 || mst_req.w.strb != STRB_W'(4'hF) << lane) begin
-      fail($sformatf("ring entry write at %h with strobe %h", mst_b_addr[index], mst_req.w.strb));
+    for (int l = 0; l < STRB_W; l += 4) if (strb[l]) lane = l;
+    if (lane < 0 || strb != STRB_W'(4'hF) << lane) begin
+      fail($sformatf("ring entry write at %h with strobe %h", mst_b_addr[index], strb));
       return;
     end
     addr = {mst_b_addr[index][ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(lane)};
     mst_b_addr[index] = addr;
     c = ring_of(addr);
-    word = mst_req.w.data[8*lane+:32];
+    word = data[8*lane+:32];
     b = block_lookup({4'b0, word[27:0]});
     stat_frees++;
     if (c < 0 || word[31:28] != 0 || b < 0 || block_class[b] != c) begin
@@ -3604,8 +3614,6 @@ module tb_hazard;
     int count;
     int ptr;
     int b;
-    int offset;
-    int cls;
     bit skip;
     for (b = 0; b < block_total; b++) block_owners[b] = 0;
     for (int c = 0; c < Classes; c++) begin
@@ -3656,26 +3664,22 @@ module tb_hazard;
   endtask
 
   function automatic void pool_headers_count();
-    int offset;
-    int cls;
     int state;
     pool_unit_list();
     for (int i = 0; i < pool_units; i++) begin
-      state = hdr_names(pool_unit[i], u_dram.peek(header_addr(pool_unit[i])), 1'b0, offset, cls);
+      state = hdr_names(pool_unit[i], u_dram.peek(header_addr(pool_unit[i])), 1'b0);
       if (state < 0) fail($sformatf("header of %s in memory is faulty (%s)", unit_name(pool_unit[i]), hdr_reason));
-      if (state == 1) block_owners[block_at[offset]]++;
+      if (state == 1) block_owners[block_at[hdr_offset]]++;
     end
   endfunction
 
   function automatic void pool_where(input int b);
-    int offset;
-    int cls;
     int count;
     $display("block %h of class %0d:", block_offset[b], block_class[b]);
     if (block_hands[b]) $display("  in the testbench's hands");
     for (int i = 0; i < pool_units; i++) begin
-      if (hdr_names(pool_unit[i], u_dram.peek(header_addr(pool_unit[i])), 1'b0, offset, cls) == 1 &&
-          offset == block_offset[b]) begin
+      if (hdr_names(pool_unit[i], u_dram.peek(header_addr(pool_unit[i])), 1'b0) == 1 &&
+          hdr_offset == block_offset[b]) begin
         $display("  named by the header of %s", unit_name(pool_unit[i]));
       end
     end
@@ -3838,16 +3842,14 @@ module tb_hazard;
   // buffer is zero-filled through pass-through and INVALIDATE drops it, and only then do the blocks return to the
   // rings.
   task automatic pool_give_up();
-    int offset;
-    int cls;
     int held;
     int missing;
     current_op = "give up the image of surface 1";
     stat_give_ups++;
     held = 0;
     for (int k = 0; k < Surf1Sbs; k++) begin
-      if (hdr_names(UnitS1 + k, u_dram.peek(header_addr(UnitS1 + k)), 1'b0, offset, cls) == 1) begin
-        block_hands[block_at[offset]] = 1'b1;
+      if (hdr_names(UnitS1 + k, u_dram.peek(header_addr(UnitS1 + k)), 1'b0) == 1) begin
+        block_hands[block_at[hdr_offset]] = 1'b1;
         held++;
       end
     end
@@ -3870,8 +3872,6 @@ module tb_hazard;
   // mostly its retry.
   task automatic pool_faults(input bit faults);
     int u;
-    int offset;
-    int cls;
     logic [ADDR_W-1:0] row;
     u_dram.set_random_read_errors(OldHdrIdLo, RefillId, faults ? 20 : 0, faults ? 40 : 0);
     u_dram.set_random_write_errors(6'h10, FreeId, faults ? 3 : 0, faults ? 30 : 0, 50);
@@ -3881,8 +3881,8 @@ module tb_hazard;
     if (!faults) u_dram.clear_marks();
     if (!faults) return;
     u = work_unit($urandom_range(tile_work - 1, 0));
-    if (hdr_names(u, u_dram.peek(header_addr(u)), 1'b0, offset, cls) != 1) return;
-    row = entry_addr(cls, int'(ring_tail[cls]));
+    if (hdr_names(u, u_dram.peek(header_addr(u)), 1'b0) != 1) return;
+    row = entry_addr(hdr_class, int'(ring_tail[hdr_class]));
     row[BEAT_SHIFT-1:0] = '0;
     u_dram.inject_write_error(row, row + ADDR_W'(BEAT_BYTES), 2);
   endtask
