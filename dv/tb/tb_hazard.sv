@@ -3582,6 +3582,11 @@ module tb_hazard;
 
   // POOL_LOG names a compacted SB, then POOL_EMPTY is cleared, which clears the log as well.
   task automatic pool_service();
+    pool_log_check();
+    reg_write(RegIrqStatus, PoolEmptyIrq);
+  endtask
+
+  task automatic pool_log_check();
     logic [31:0] log;
     int s;
     int count;
@@ -3596,7 +3601,6 @@ module tb_hazard;
       if (log[29:28] == 2'd0) stat_log_empty++;
       else stat_log_leak++;
     end
-    reg_write(RegIrqStatus, PoolEmptyIrq);
   endtask
 
   task automatic pool_count_save();
@@ -3756,6 +3760,7 @@ module tb_hazard;
 
     // Bad entries that the refills after the return have brought to the front are discarded before the clear.
     pool_scan(missing);
+    pool_log_check();
     reg_write(RegIrqStatus, PoolEmptyIrq | PoolErrIrq);
     pool_err_need = 1'b0;
     pool_err_maybe = 1'b0;
