@@ -61,8 +61,8 @@ module skf_pool #(
   // CLASS STATE
   // The queue of a class holds ring entries head to refill - 1, each in the slot given by the low
   // bits of its pointer, so a refill beat lands in place and allocation pops the head slot.
-  logic [NUM_CLASSES-1:0] ring_on;
-  ptr_t [NUM_CLASSES-1:0] ptr_mask;
+  logic [NUM_CLASSES-1:0] ring_on_q;
+  ptr_t [NUM_CLASSES-1:0] ptr_mask_q;
   logic [NUM_CLASSES-1:0][ADDR_W-1:BEAT_SHIFT] ring_base;
   ptr_t [NUM_CLASSES-1:0] head_q;
   ptr_t [NUM_CLASSES-1:0] refill_q;
@@ -201,13 +201,17 @@ module skf_pool #(
   logic select_retry;
   logic ar_free;
   logic ar_load;
+  logic pick_valid_q;
+  logic pick_move;
   logic [NUM_CLASSES-1:0] issue_new;
 
-  assign want_retry = retry_q & ~drop;
+  // A FRAME load comes only while the pool is idle and held, when no refill is wanted, so the load
+  // stays off the AR select path (a_load_no_refill).
+  assign want_retry = retry_q;
   assign select_retry = (want_retry != '0);
   assign select_first = select_retry ? want_retry : want_demand;
   assign select = (select_first != '0) ? (select_first & (~select_first + 1'b1)) : prefetch_grant;
-  assign ar_free = !refill_ar_valid_o || refill_ar_ready_i;
+  assign ar_free = !pick_valid_q || pick_move;
   assign prefetch_go = ar_free && (select_first == '0);
 
   skf_rr_arb #(
@@ -224,10 +228,15 @@ module skf_pool #(
   assign ar_load   = ar_free && (select != '0);
   assign issue_new = (ar_load && !select_retry) ? select : '0;
 
-  // AR REGISTER
+  // AR REGISTERS
+  // The class pick is registered with its ring base and beat, and the address is added in the next
+  // cycle, because the pick over ten classes and the 35-bit add do not fit one cycle together.
   skf_axi_mst_ax_t ar_q;
   logic ar_valid_q;
   skf_class_t ar_class_q;
+  skf_class_t pick_class_q;
+  logic [ADDR_W-1:BEAT_SHIFT] pick_base_q;
+  logic [RING_LOG_MAX-1:BeatW] pick_beat_q;
   skf_class_t select_index;
   ptr_t select_ptr;
   ptr_t select_mask;
@@ -243,7 +252,7 @@ module skf_pool #(
       if (select[block_class]) begin
         select_index = CLASS_W'(block_class);
         select_ptr   = select_retry ? start_q[block_class] : refill_q[block_class];
-        select_mask  = ptr_mask[block_class];
+        select_mask  = ptr_mask_q[block_class];
         select_base  = ring_base[block_class];
       end
     end
@@ -251,16 +260,34 @@ module skf_pool #(
 
   assign select_beat = (RING_LOG_MAX - BeatW)'((select_ptr & (select_mask >> 1)) >> BeatW);
 
+  assign pick_move = !ar_valid_q || refill_ar_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_class_q <= '0;
+      pick_base_q  <= '0;
+      pick_beat_q  <= '0;
+    end else begin
+      pick_valid_q <= ar_load || (pick_valid_q && !pick_move);
+      if (ar_load) begin
+        pick_class_q <= select_index;
+        pick_base_q  <= select_base;
+        pick_beat_q  <= select_beat;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
       ar_q       <= '0;
       ar_class_q <= '0;
-    end else if (ar_load) begin
+    end else if (pick_valid_q && pick_move) begin
       ar_valid_q <= 1'b1;
-      ar_class_q <= select_index;
+      ar_class_q <= pick_class_q;
       ar_q.id <= mst_id(ID_WRP, REFILL_READ_INDEX);
-      ar_q.addr <= {select_base + (ADDR_W - BEAT_SHIFT)'(select_beat), BEAT_SHIFT'(0)};
+      ar_q.addr <= {pick_base_q + (ADDR_W - BEAT_SHIFT)'(pick_beat_q), BEAT_SHIFT'(0)};
       ar_q.len <= '0;
       ar_q.size <= 3'(BEAT_SHIFT);
       ar_q.burst <= BURST_INCR;
@@ -361,10 +388,20 @@ module skf_pool #(
     // geometry
     logic [RING_LOG_W-1:0] size_log;
 
+    // The ring size changes only at a FRAME load, when the pool is idle, so its decode is
+    // registered to keep it off the allocation and refill paths.
     assign size_log = pool_cfg.ring[block_class].size_log;
-    assign ring_on[block_class] = (size_log >= RING_LOG_W'(RING_LOG_MIN)) &&
-        (size_log <= RING_LOG_W'(RING_LOG_MAX));
-    assign ptr_mask[block_class] = size_mask(size_log);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ring_on_q[block_class]  <= 1'b0;
+        ptr_mask_q[block_class] <= '0;
+      end else begin
+        ring_on_q[block_class] <= (size_log >= RING_LOG_W'(RING_LOG_MIN)) &&
+            (size_log <= RING_LOG_W'(RING_LOG_MAX));
+        ptr_mask_q[block_class] <= size_mask(size_log);
+      end
+    end
     assign ring_base[block_class] = pool_cfg.ring[block_class].base;
 
     // queue front
@@ -377,8 +414,8 @@ module skf_pool #(
     // refill wanted
     assign room = ({1'b0, count_q[block_class]} + (CountW + 1)'(take_q[block_class])) <=
         (CountW + 1)'(QueueDepth);
-    assign eligible = ring_on[block_class] && !pending_q[block_class] && fresh_q[block_class] &&
-        !drop[block_class] && (take_q[block_class] != '0) && room;
+    assign eligible = ring_on_q[block_class] && !pending_q[block_class] && fresh_q[block_class] &&
+        (take_q[block_class] != '0) && room;
     assign want_demand[block_class] = eligible && wait_q[block_class] &&
         (count_q[block_class] == '0);
     assign want_new[block_class] = eligible && !hold_i && !broken_q[block_class] &&
@@ -403,7 +440,7 @@ module skf_pool #(
       head_next  = head_q[block_class];
       count_next = count_q[block_class];
       if (pop[block_class] || discard[block_class]) begin
-        head_next  = (head_q[block_class] + 1'b1) & ptr_mask[block_class];
+        head_next  = (head_q[block_class] + 1'b1) & ptr_mask_q[block_class];
         count_next = count_next - 1'b1;
       end
       if (load_valid_i && load_i.head[block_class]) head_next = load_i.head_value[block_class];
@@ -449,7 +486,7 @@ module skf_pool #(
           start_q[block_class] <= refill_q[block_class];
           size_q[block_class] <= take_q[block_class];
           refill_q[block_class] <= (refill_q[block_class] + RING_PTR_W'(take_q[block_class])) &
-              ptr_mask[block_class];
+              ptr_mask_q[block_class];
         end
         if (ar_load && select_retry && select[block_class]) begin
           retry_q[block_class]  <= 1'b0;
@@ -503,7 +540,7 @@ module skf_pool #(
     ptr_t  available;
     take_t to_beat_end;
 
-    assign available   = (tail[block_class] - refill_q[block_class]) & ptr_mask[block_class];
+    assign available   = (tail[block_class] - refill_q[block_class]) & ptr_mask_q[block_class];
     assign to_beat_end = TakeW'(RING_BEAT_ENTRIES) - TakeW'(refill_q[block_class][BeatW-1:0]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -521,8 +558,8 @@ module skf_pool #(
           reach_end_q[block_class] <= 1'b0;
         end
         fresh_q[block_class] <= !jump[block_class];
-        nonempty_q[block_class] <= ring_on[block_class] &&
-            (((head_q[block_class] ^ tail[block_class]) & ptr_mask[block_class]) != '0);
+        nonempty_q[block_class] <= ring_on_q[block_class] &&
+            (((head_q[block_class] ^ tail[block_class]) & ptr_mask_q[block_class]) != '0);
       end
     end
   end
@@ -576,7 +613,10 @@ module skf_pool #(
 
   assign event_o.err = discard_err_q || free_err;
   assign event_o.leak = free_leak;
-  assign idle_o = free_idle && !ar_valid_q && (pending_q == '0);
+  // A wanted refill and a bad entry still to discard keep the pool busy, so that the head does not
+  // move after IDLE.
+  assign idle_o = free_idle && !pick_valid_q && !ar_valid_q && (pending_q == '0) &&
+      (want_new == '0) && (discard == '0);
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
@@ -593,6 +633,9 @@ module skf_pool #(
                    refill_ar_valid_o && !refill_ar_ready_i |=> refill_ar_valid_o && $stable(
       refill_ar_o
   ));
+  a_load_no_refill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load_valid_i |-> !ar_load && (retry_q == '0));
   a_alloc_good_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_fire && alloc_rsp_o.ok |-> !block_fault(
@@ -614,28 +657,28 @@ module skf_pool #(
     ptr_t free_count;
     ptr_t issued;
 
-    assign filled = (refill_q[block_class] - head_q[block_class]) & ptr_mask[block_class];
-    assign free_count = (tail[block_class] - head_q[block_class]) & ptr_mask[block_class];
-    assign issued = (issue[block_class] - head_q[block_class]) & ptr_mask[block_class];
+    assign filled = (refill_q[block_class] - head_q[block_class]) & ptr_mask_q[block_class];
+    assign free_count = (tail[block_class] - head_q[block_class]) & ptr_mask_q[block_class];
+    assign issued = (issue[block_class] - head_q[block_class]) & ptr_mask_q[block_class];
 
     a_queue_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      count_q[block_class] <= CountW'(QueueDepth));
     a_queue_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     ring_on[block_class] |-> filled == RING_PTR_W'(count_q[block_class]));
+                     ring_on_q[block_class] |-> filled == RING_PTR_W'(count_q[block_class]));
     // head <= refill <= tail <= issue <= head + 2^n in ring arithmetic
     a_pointer_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     ring_on[block_class] |-> (filled <= free_count) && (free_count <= issued) &&
-                     (issued <= (ptr_mask[block_class] >> 1) + 1'b1));
+                     ring_on_q[block_class] |-> (filled <= free_count) && (free_count <= issued) &&
+                     (issued <= (ptr_mask_q[block_class] >> 1) + 1'b1));
     a_settled_queue :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !pending_q[block_class] && (count_q[block_class] != '0) |->
                      front_valid[block_class]);
     a_off_class_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !ring_on[block_class] |-> !issue_new[block_class]);
+                     !ring_on_q[block_class] |-> !issue_new[block_class]);
     a_single_pop :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !(pop[block_class] && discard[block_class]));
