@@ -2355,8 +2355,9 @@ module tb_hazard;
     if (status[4]) fail("ILLEGAL raised");
     if (status[3] != mst_rd_err_seen) fail($sformatf("MST_RD_ERR is %0d after master read errors %0d", status[3],
                                                    mst_rd_err_seen));
-    if (status[2] != mst_wr_err_seen && !(status[2] && mst_wr_err_maybe)) fail($sformatf("MST_WR_ERR is %0d after master write errors %0d", status[2],
-                                                   mst_wr_err_seen));
+    if (status[2] != mst_wr_err_seen && !(status[2] && mst_wr_err_maybe)) begin
+      fail($sformatf("MST_WR_ERR is %0d after master write errors %0d", status[2], mst_wr_err_seen));
+    end
     if (status[0] != err_read_seen && !(hdr_err_on_fetch && !status[0])) fail($sformatf("RD_HDR_ERR is %0d after client reads with SLVERR %0d",
                                                    status[0], err_read_seen));
     for (u = 0; u < NumUnits; u++) if (unit_bad[u]) bad_since_clear = 1'b1;
@@ -3426,7 +3427,7 @@ module tb_hazard;
       stat_allocs++;
       if (cls > class_for(beats)) stat_fallback++;
       if (!body_seen[entry] || body_addr[entry] != PoolBase + ADDR_W'(32 * offset) || body_beats[entry] != beats) begin
-        fail($sformatf("header of %s names block %h class %0d of %0d body beats, but the body went to %h with %0d beats",
+        fail($sformatf("header of %s names block %h class %0d of %0d body beats, the body went to %h with %0d beats",
                        unit_name(u), offset, cls, beats, body_addr[entry], body_beats[entry]));
       end else if (!body_ok[entry]) begin
         fail($sformatf("header of %s written before its body B returned OKAY", unit_name(u)));
@@ -3744,10 +3745,10 @@ module tb_hazard;
     reg_read(RegIrqStatus, status);
     reg_read(PoolLeakReg, leak);
     delta = int'(leak) - leak_base;
-    $display("cycle %0d: pool: POOL_LEAK %0d, %0d counted since the last return, %0d blocks in no place, %0d POOL_EMPTY",
+    $display("cycle %0d: pool: POOL_LEAK %0d, %0d since the last return, %0d blocks in no place, %0d POOL_EMPTY",
              cycle, leak, delta, missing, empty_since_check);
     if (missing > delta || delta > missing + pool_slack) begin
-      fail($sformatf("%0d blocks are in no place, but POOL_LEAK counts %0d since they were last returned (%0d may stand for named blocks)",
+      fail($sformatf("%0d blocks in no place, POOL_LEAK counts %0d since the last return (%0d may be named blocks)",
                      missing, delta, pool_slack));
     end
     if (status[7] && !pool_err_need && !pool_err_maybe) fail("POOL_ERR raised with no pool error seen");
