@@ -2557,7 +2557,7 @@ module tb_hazard;
   // that are merged later, so that commits go partial. A raw tile fits any change, so SBs of noise commit in
   // part, and ramps meet the fit rules. The working SBs are kept as an area (0 surface 0, 1 surface 1, 2 video)
   // and an index, because the unit of surface 0 depends on the bank that a request is accepted under.
-  localparam int TileWorkMax = 16;
+  localparam int TileWorkMax = 24;
   int tile_work = 0;
   int tile_area[0:TileWorkMax-1];
   int tile_index[0:TileWorkMax-1];
@@ -2578,6 +2578,7 @@ module tb_hazard;
   endfunction
 
   function automatic void add_work(input int area, input int index);
+    if (tile_work == TileWorkMax) fail("testbench: too many working SBs");
     tile_area[tile_work]  = area;
     tile_index[tile_work] = index;
     tile_work++;
