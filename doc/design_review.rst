@@ -412,6 +412,11 @@ Found after the RTL landed, each fixed in the RTL and in "Interface specificatio
        and a head move could follow STATUS.IDLE.
      - IDLE is held low while a bad entry waits at the front of a queue or a refill is wanted.
      - ``top_pool_bad_front``, ``unit_pool``
+   * - The drain lets go of HOLD in the cycle in which the FRAME load reaches the pool, so a refill held back by
+       HOLD is issued in the load cycle at the old refill pointer, lands in the queue that the load drops, and hands
+       out entries outside head and tail (two SBs then share a block).
+     - The pool is held through the cycle of the load.
+     - ``top_pool_reprogram_refill``, assertion ``a_load_no_refill``
 
 Checked with no fault: the header bit budget (block in bytes 22 to 25, body_page, bit 238), no block reused while a
 registered reader or a cached or fetched old header names it, same-SB ordering with frees, the case for writing no
