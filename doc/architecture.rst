@@ -518,7 +518,9 @@ A FRAME load drops the queues of the reprogrammed classes, or of every class whe
 and sets the pointers that were written. A refill still in flight for a dropped queue is marked stale and its data
 is ignored, and a retry not yet issued is forgotten. The load also takes back a decision that was not yet handed
 out, and the allocation decides again. Dropping prefetched copies is always safe, because head and tail describe
-memory.
+memory. The load reaches the pool in the cycle after the drain releases HOLD, so the top holds the pool through that
+cycle as well. Otherwise a refill held back by HOLD would go out in the load cycle at the old refill pointer and
+fill the queue that the load drops.
 
 Allocation. The request is registered, the decision is taken from registers in the next cycle and is registered
 too, and ``alloc_ready_o`` rises from it with the response. The ready therefore comes two cycles after the valid at
