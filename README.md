@@ -70,12 +70,13 @@ It runs, in order:
 | `make test` | the list `dv/tests.txt`: the reference model's self-checks, the unit testbenches, the top-level and hazard testbenches in Verilator, and a part of them in Icarus Verilog and in the team's simulator; it ends with `N passed, N failed` |
 | `make elab` | the synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net, in both builds |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, three of them redrawn when their lines were rewritten, six more from the lines of video surfaces and six from those of partial elimination), each in a copy of the tree against its test |
+| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, four of them redrawn when their lines were rewritten, six more from the lines of video surfaces, six from those of partial elimination and eight from those of body compaction), each in a copy of the tree against its test |
 | `make coverage` | line and branch coverage of the RTL over the Verilator runs, and the cover points of `doc/test_plan.rst`; exclusions with their reasons are in `dv/coverage_exclusions.txt` |
 
 `.ci/run` installs what CI needs (ffmpeg and pytest), makes the simulation builds side by side and runs `make ci`.
 The hazard testbench is built once, with line coverage and the cover points, for both `make test` and `make
-coverage`. Outside CI, `make model` runs the two Murphi protocol models (Debian package rumur), and `make
+coverage`. Outside CI, `make model` runs the four Murphi protocol models (Debian package rumur), `make
+model-faults` runs them on copies with one deliberate fault each (`dv/protocol/fault_copies.rst`), and `make
 formal-sva` runs the formal properties as assertions in the team's simulator. The sign-off targets also run outside
 CI:
 
@@ -89,14 +90,16 @@ CI:
 Everything that names the team's own synthesis, layout, simulation and equivalence tools is in `tools/`, with its
 own README.
 
-## Release 1.2
+## Release 1.3
 
-This is release 1.2, release 1.1 with tile-level partial elimination. The feature is specified, its commit
-protocol is model-checked, it is built in every unit it touches and tested at the top level, and the whole block is
-laid out again at 333 MHz. Every net is routed with no router DRC violation and no negative setup or hold slack at either corner, the routed netlist is proved equivalent to the RTL and passes the four-state netlist run. The known issues below hold no data corruption and no hang. The
-requirements' targets are those of RGBA8, and the figures of the other formats, of video surfaces and of
-partially rewritten surfaces are reported beside them. With `tile_elim` clear a surface behaves exactly as in
-release 1.1, and every release 1.1 case passes unchanged.
+This is release 1.3, release 1.2 with body compaction into a page pool. The feature is specified, its commit and
+free protocol is model-checked, it is built in every unit it touches with the new unit `skf_pool`, tested at the
+unit and top level and in the hazard testbench, and the whole block is laid out again at 333 MHz (see
+"Sign-off"). The requirements' targets are those of RGBA8, and they are measured on compacted surfaces as well.
+The figures of the other formats, of video surfaces, of partially rewritten surfaces and the footprint of
+compacted surfaces are reported beside them. With `compact` clear a surface behaves exactly as in release 1.2,
+and every release 1.2 case passes unchanged, apart from one crafted header of the partial elimination faults that
+set bit 238, which is now the compacted bit (it sets the one reserved bit left, 239, instead).
 
 ## Measured results
 
@@ -108,16 +111,16 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | target | requirement | measured | make target |
 |---|---|---|---|
 | write path accepts full-SB RGBA8 writes, testsrc2, no master backpressure | at least 95% of cycles | 99.98% | `make sim-verilator TEST=write_throughput CASE=frame_rgba8_testsrc2` |
-| the same on incompressible noise (reported, no target) | | 92.42% | `make sim-verilator TEST=write_throughput CASE=noise_rgba8 SIM_ARGS=+targets_advisory` |
+| the same on incompressible noise (reported, no target) | | 92.25% | `make sim-verilator TEST=write_throughput CASE=noise_rgba8 SIM_ARGS=+targets_advisory` |
 | linear display scan of compressed RGBA8 | at least 90% of 32 B a cycle | 92.41% | `make sim-verilator TEST=scan_throughput CASE=frame_rgba8_testsrc2` |
 | first data after the SB's last body beat | at most 14 cycles | 12 cycles | same as above |
 | the same scan on noise (reported, no target) | | 89.86% | `make sim-verilator TEST=scan_throughput CASE=noise_rgba8 SIM_ARGS=+targets_advisory` |
-| write path accepts full-SB R8 writes, no master backpressure (reported, no target) | | 39.42% | `make sim-verilator TEST=write_throughput CASE=frame_r8 SIM_ARGS=+targets_advisory` |
-| linear display scan of compressed R8, and first data after the SB's last body beat (reported, no target) | | 42.60% of 32 B a cycle, 14 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_r8 SIM_ARGS=+targets_advisory` |
-| write path accepts full-SB RG8 writes, no master backpressure (reported, no target) | | 76.86% | `make sim-verilator TEST=write_throughput CASE=frame_rg8 SIM_ARGS=+targets_advisory` |
-| linear display scan of compressed RG8, and first data after the SB's last body beat (reported, no target) | | 79.49% of 32 B a cycle, 26 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_rg8 SIM_ARGS=+targets_advisory` |
-| write path accepts full-SB RGB565 writes, no master backpressure (reported, no target) | | 76.20% | `make sim-verilator TEST=write_throughput CASE=frame_rgb565 SIM_ARGS=+targets_advisory` |
-| linear display scan of compressed RGB565, and first data after the SB's last body beat (reported, no target) | | 79.47% of 32 B a cycle, 26 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_rgb565 SIM_ARGS=+targets_advisory` |
+| write path accepts full-SB R8 writes, no master backpressure (reported, no target) | | 37.43% | `make sim-verilator TEST=write_throughput CASE=frame_r8 SIM_ARGS=+targets_advisory` |
+| linear display scan of compressed R8, and first data after the SB's last body beat (reported, no target) | | 42.33% of 32 B a cycle, 14 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_r8 SIM_ARGS=+targets_advisory` |
+| write path accepts full-SB RG8 writes, no master backpressure (reported, no target) | | 73.20% | `make sim-verilator TEST=write_throughput CASE=frame_rg8 SIM_ARGS=+targets_advisory` |
+| linear display scan of compressed RG8, and first data after the SB's last body beat (reported, no target) | | 79.00% of 32 B a cycle, 26 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_rg8 SIM_ARGS=+targets_advisory` |
+| write path accepts full-SB RGB565 writes, no master backpressure (reported, no target) | | 72.96% | `make sim-verilator TEST=write_throughput CASE=frame_rgb565 SIM_ARGS=+targets_advisory` |
+| linear display scan of compressed RGB565, and first data after the SB's last body beat (reported, no target) | | 78.86% of 32 B a cycle, 26 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_rgb565 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB RGB10A2 writes, no master backpressure (reported, no target) | | 99.98% | `make sim-verilator TEST=write_throughput CASE=frame_rgb10a2 SIM_ARGS=+targets_advisory` |
 | linear display scan of compressed RGB10A2, and first data after the SB's last body beat (reported, no target) | | 92.40% of 32 B a cycle, 12 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_rgb10a2 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB RGBA16F writes, no master backpressure (reported, no target) | | 99.99% | `make sim-verilator TEST=write_throughput CASE=frame_rgba16f SIM_ARGS=+targets_advisory` |
@@ -127,18 +130,24 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | identical second frame | no header or body bytes | 0 header, 0 body, 0 signature beats | `make sim-verilator CASE=elim_second_frame` |
 | pass-through reads, 16-beat bursts, one slave ID (reported, no target) | | 100% of 32 B a cycle | `make sim-verilator CASE=pt_read_rates` |
 | the same with four slave IDs alternating every burst | within 3 points of one ID | 100% | same as above |
-| display scan beside full-SB writes, memory taking one AR in 20 cycles and one AW in 8 (reported, no target) | | scan 39.52% of 32 B a cycle, 63.51 commit W beats per 512-cycle window against a floor of 40 | `make sim-verilator CASE=qos_floor` |
+| display scan beside full-SB writes, memory taking one AR in 20 cycles and one AW in 8 (reported, no target) | | scan 39.41% of 32 B a cycle, 63.32 commit W beats per 512-cycle window against a floor of 40 | `make sim-verilator CASE=qos_floor` |
 | DRAM bytes written, NV12 testsrc2 256x256, then the same frame again (reported, no target) | | 52,480 bytes for a 98,304-byte frame (53.4%), 0 header, body and signature beats for the second | `make sim-verilator CASE=frame_nv12_testsrc2` |
 | DRAM bytes written, P010 testsrc2 256x256 with bits 5:0 clear, then the same frame again (reported, no target) | | 58,144 bytes for a 196,608-byte frame (29.6%), 0 header, body and signature beats for the second | `make sim-verilator CASE=frame_p010_testsrc2` |
 | the same P010 frame as ffmpeg converts it, bits 5:0 copied from the top bits (reported, no target) | | 126,816 bytes for a 196,608-byte frame (64.5%) | `make sim-verilator CASE=frame_p010_direct` |
-| write path accepts full-SB NV12 writes, Y and UV plane (reported, no target) | | Y 39.41%, UV 72.11% of cycles | `make sim-verilator TEST=write_throughput CASE=frame_nv12_testsrc2 SIM_ARGS=+targets_advisory` |
-| display scan of NV12, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 42.60% of 32 B a cycle and 14 cycles, UV 80.50% and 30 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_nv12_testsrc2 SIM_ARGS=+targets_advisory` |
-| write path accepts full-SB P010 writes, Y and UV plane (reported, no target) | | Y 77.61%, UV 99.90% of cycles | `make sim-verilator TEST=write_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
-| display scan of P010, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 79.67% of 32 B a cycle and 29 cycles, UV 92.38% and 32 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
+| write path accepts full-SB NV12 writes, Y and UV plane (reported, no target) | | Y 37.43%, UV 68.91% of cycles | `make sim-verilator TEST=write_throughput CASE=frame_nv12_testsrc2 SIM_ARGS=+targets_advisory` |
+| display scan of NV12, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 42.33% of 32 B a cycle and 14 cycles, UV 80.00% and 30 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_nv12_testsrc2 SIM_ARGS=+targets_advisory` |
+| write path accepts full-SB P010 writes, Y and UV plane (reported, no target) | | Y 73.86%, UV 99.90% of cycles | `make sim-verilator TEST=write_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
+| display scan of P010, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 79.18% of 32 B a cycle and 29 cycles, UV 92.38% and 32 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
 | DRAM bytes written, testsrc2 256x256 RGBA8, lavfi frame 1 after frame 0, tile_elim set and clear (reported, no target) | | 39,808 bytes with tile_elim, 40,064 without (63,008 for frame 0 in both) | `make sim-verilator CASE=tile_frame_testsrc2` |
 | write path accepts full-SB RGBA8 writes on a tile_elim surface, testsrc2 | at least 95% of cycles | 99.98% | `make sim-verilator TEST=write_throughput CASE=tile_frame_testsrc2` |
 | linear display scan of a compressed RGBA8 tile_elim surface | at least 90% of 32 B a cycle, first data at most 14 cycles | 92.41%, 12 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_frame_testsrc2` |
 | display scan of a partially rewritten RGBA8 surface, 121 SBs in four runs (reported, no target) | | 91.74% of 32 B a cycle, first data 9 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_rescan_testsrc2 SIM_ARGS=+targets_advisory` |
+| write path accepts full-SB RGBA8 writes on a compacted surface, testsrc2 and smptebars | at least 95% of cycles | 99.98% and 99.98% | `make sim-verilator TEST=write_throughput CASE=pool_rgba8_testsrc2` (and `CASE=pool_rgba8_smptebars`) |
+| linear display scan of a compacted RGBA8 surface, testsrc2 and smptebars | at least 90% of 32 B a cycle, first data at most 14 cycles | 92.41% and 93.79%, 12 cycles in both | `make sim-verilator TEST=scan_throughput CASE=pool_rgba8_testsrc2` (and `CASE=pool_rgba8_smptebars`) |
+| DRAM bytes written to a compacted surface, pool traffic included, testsrc2 and smptebars 256x256 RGBA8 | at most 60% | 24.04% (63,008 bytes) and 17.55% (46,016 bytes) | `make sim-verilator CASE=pool_rgba8_testsrc2` (and `CASE=pool_rgba8_smptebars`) |
+| footprint of a compacted surface against the raw 262,144 bytes: headers, signatures and live blocks (reported, no target) | | testsrc2 26.22% (8,192 + 16,384 + 44,160 bytes in 118 blocks, 5,728 of them class waste), smptebars 18.85% (8,192 + 16,384 + 24,832 bytes in 100 blocks, 3,392 of them class waste) | same as above |
+| identical second frame on a compacted surface | no header or body bytes | 0 header, body, signature and free beats | `make sim-verilator CASE=pool_second_frame` |
+| write path accepts full-SB R8 writes on a compacted surface, refills included (reported, no target) | | 36.89% (37.43% with compact clear) | `make sim-verilator TEST=write_throughput CASE=pool_frame_r8 SIM_ARGS=+targets_advisory` |
 | line and branch coverage of the RTL | at least 90% | 97.9% lines (3,326 of 3,396), 96.6% branches (1,369 of 1,417), 67 of 67 cover points hit, over 129 Verilator tests | `make coverage` |
 
 Sign-off of release 1.2, on the RTL of commit d5e6359 (later commits change tests and documents only) with the
@@ -172,26 +181,76 @@ was added.
 
 ## Known issues
 
-Tests that fail today are listed in `dv/known_issues.txt`, each with its reason (the list is empty at present).
-A WRAP burst that starts inside an SB and wraps back to it makes two pieces of that SB, and the two may see
-different write prefixes, as the interface specification states.
+Tests that fail today are listed in `dv/known_issues.txt`, each with its reason: `hazard_pool_video_small`, whose
+small pool never runs empty on its seed, so it fails its own check that POOL_EMPTY was reached (it reaches 173
+class fallbacks and 3 discards). A WRAP burst that starts inside an SB and wraps back to it makes two pieces of that
+SB, and the two may see different write prefixes, as the interface specification states.
 Open points and limits:
 
-- One mutant (m22) is waived with its reason in the table. Rows m11, m25 and m35 left the table because their
-  lines are gone (the write engine's B tracking, the decoder's own width table and the W skid room were rewritten),
-  and three rows drawn across the units took their place (m43 to m45). The bounded formal proof of W order in the
-  write engine reaches depth 18, and the proofs with partial commits reach depth 17 (W order, strobes inside the
-  reservations) and 16 (header after every B), not an unbounded result. An unbounded run of the header-last proof
-  with partial commits did not finish in 20 minutes and is not part of `make formal`.
-- The Murphi protocol models (`make model`, outside CI, 1,477,393 states in 94 s and 546,612 states in 102 s)
-  model three-region slots at two tiles per SB. Both are cut to stay under five minutes, and "Microarchitecture",
-  section "Protocol models", lists what each leaves out. Neither covers the body FIFO credits of PE1, the counters,
-  tile_elim toggles or the beat-level gather, and turning off the format, epoch or body page compare alone goes
-  unseen in them, because every descriptor change in their runs also fails another compare.
-- The hazard testbench runs in Verilator only in CI, because Icarus Verilog takes 9 to 16 minutes a test. The
-  top-level testbench runs in all three simulators, but most cases run in Verilator only. Icarus Verilog also runs
-  `solid_sbs`, `pt_mixed_reads`, `hdr_read_error_reset`, `yuv_solid_raw` and `yuv_empty_planes`, and the team's
-  simulator `frame_rgba8_testsrc2`, `corrupt_header`, `frame_nv12_testsrc2` and `yuv_corrupt_header`.
+- One mutant (m22) is waived with its reason in the table. Rows m11, m25, m35, m24 and m51 left the table because
+  their lines are gone (the write engine's B tracking, the decoder's own width table, the W skid room, the
+  arbiter's preference and the pool log cause were rewritten or moved), and rows drawn across the units (m43 to
+  m45, m54) or from the lines of body compaction (m55) took their place. Row m46 mutates an assignment inside a
+  reset branch, which the draw script does not leave out, and m47, m50 and m53 are caught by RTL assertions in the
+  unit builds, not by a testbench compare.
+- Formal proofs: W order in the write engine reaches depth 18 and the proofs with partial commits depth 17 (W
+  order, strobes inside the reservations) and 16 (header after every B). One further attempt at an unbounded
+  header-last proof with partial commits (abc pdr) reached frame 10 in 540 s with no result, so that proof stays
+  bounded. The compacted commit proofs of the write engine reach depth 18 (frees only after the header's B, in
+  retirement order) and 14 (W beats). On `skf_pool`, with one 8-entry ring, the tail passing only OKAY entries is
+  proved unbounded without pointer reloads, to depth 14 with RING_TAIL written back and to depth 18 with a
+  reprogramming that leaves RING_TAIL alone. Single hand-out, refills below the tail, no write into a full ring,
+  distinct free entries and port stability are proved to depth 14, and all of them to depth 10 with two classes.
+  The single hand-out proof does not reach the second-lap case of CP3 (about 17 steps); the unbounded tail proof
+  covers it. `make formal` takes about 15 minutes of proof time with the pool proofs.
+- The Murphi protocol models (`make model`, outside CI) are four: `skf_commit` 1,501,271 states in 297 s,
+  `skf_wrpipe` 658,037 in 131 s, `skf_commit_pool` 288,550 in 94 s and `skf_wrpipe_pool` 336,070 in 152 s, measured
+  on a machine under heavy load, so `skf_commit` runs close to the five-minute limit there. Each model now changes
+  exactly one of the format, epoch, body page and layout compares in some runs, and `skf_commit` takes the body FIFO
+  credits of PE1. The pool models take one class, three blocks and two SBs, with no regions, partial commits or
+  merges, and count a leak on every header write error where the specification counts one only when the commit
+  held a block, so their accounting check is a lower bound. "Microarchitecture", section "Protocol models", lists
+  what each model leaves out, and `make model-faults` shows all 24 deliberate fault copies reported.
+- The hazard testbench runs in Verilator only in CI, because Icarus Verilog takes 9 to 16 minutes a test. Its pool
+  tests reach class fallback, exhaustion and discards only in their small-pool variants. When POOL_EMPTY rises, the
+  checker accepts any bytes for the compacted SBs written since the block was last idle, because the block does not
+  say which SB lost its write. The top-level testbench runs in all three simulators, but most cases run in
+  Verilator only. Icarus Verilog also runs `solid_sbs`, `pt_mixed_reads`, `hdr_read_error_reset`, `yuv_solid_raw`,
+  `yuv_empty_planes`, three tile cases and `pool_exhaustion`, `pool_cp2_bad_entries` and `pool_write_errors`, and
+  the team's simulator `frame_rgba8_testsrc2`, `corrupt_header`, `frame_nv12_testsrc2` and `yuv_corrupt_header`
+  (no compacted case).
+- POOL_LEAK counts one block for a header write error of a commit that held a block. When the commit held one block
+  only and the header did land, that block is also freed by the next commit of the SB, so the count is one too
+  high, as the interface specification states. A failed allocation loses its write although the client got OKAY,
+  also as specified, and the SB keeps its old image.
+- An allocation adds three cycles in the tally stage of the commit decision. Compacted R8 writes are accepted on
+  36.89% of cycles against 37.43% with compact clear. Ring refills win AR arbitration even over urgent write-side
+  reads. They are bounded by one refill in flight per class and their credits (1 reserved, 3 shared). A refill that
+  stops short of its ring beat is prefetched only when the queue is down to 4 entries or an allocation waits, so a
+  nearly empty ring can read one beat more than once.
+- The reference model runs commits one at a time and frees at once, so the top-level pool cases never reuse a
+  freed block within one write, and ring memory is checked as a set of entries between head and tail
+  (`pool_check`), not as an image. `pool_reset_mid_traffic` zero-fills the headers and carves the pool again after
+  its reset; rebuilding the rings from the headers is tested by `pool_reset_cuts` and the hazard pool tests. The
+  testbench's block invariant counts only blocks it has seen in a ring or a header, and its pool checks track at
+  most 512 pages. The memory model's read and write sides are separate processes, so a read and a write of one
+  pool beat in the same cycle are unordered in it.
+- A review of the pool RTL found that a refill could be issued in the cycle of a FRAME load and land in the queue
+  that the load dropped (two SBs then share a block). The pool is now held through that cycle, and
+  `top_pool_reprogram_refill` runs the case. No assertion ties a valid queue slot to the window from the head to
+  the refill pointer, and the pool unit testbench keeps HOLD high two cycles past a load, which the top never does.
+- `skf_wr_engine.sv` holds about 657 lines of logic after its pool part moved into `skf_wr_engine_pool.sv`, above
+  the house limit of about 600. The split was proved with the equivalence target on the new tree and with Yosys's
+  equivalence checks of the old RTL against the new. The equivalence tool's own comparison of the old netlist with
+  the new RTL gave no answer, because it matched no partners for 757 registers.
+- The synthesis tool's lint (`make elab`) gives 12 warnings of an index that can pass the end of an array (SV-276),
+  4 of them from release 1.2. The new ones are in the ring register decode of `skf_regs`, whose index stays below 10,
+  and in the 10-entry refill-order FIFO of `skf_pool`, whose pointers wrap at the depth. Both were read and judged
+  harmless, which nothing proves.
+- In `qos_floor` the testbench counts 226,784 DRAM bytes written where the case generator gives 224,736. The case
+  passes its checks and the figure is no README target, but the difference is not explained.
+- The R8, RG8, RGB565, NV12, P010 Y and noise rate figures of the last two READMEs were those of release 1.1. They
+  were measured again on the release 1.3 RTL and on release 1.2's tree, which give the same figures.
 - The per-surface counter test cannot reach a carry into SAVED's high word (2^32 saved bytes), so a torn 48-bit
   read across that carry is not exercised at the top level.
 - Pass-through reads of all slave IDs share one master ID, so one slow target delays the pass-through reads of
@@ -205,9 +264,10 @@ Open points and limits:
   tile of it is stored raw by the low-bit rule. The P010 figures above come from a frame converted through
   yuv420p10le, whose bits 5:0 are clear, and `frame_p010_direct` keeps the direct frame.
 - First data after the last body beat is 29 cycles in the P010 Y plane and 32 in its UV plane, against 12 in
-  RGBA8, whose SBs have the size of the UV10 ones. The RG8 case was traced to the in-order decoder working on the
-  SBs ahead ("Microarchitecture", section "Rates per format"), but the P010 figures were not traced. They are
-  reported figures, and the 14-cycle target is set on RGBA8.
+  RGBA8. Both worst figures come from the first SBs of the scan, whose body reads all go out together within the
+  fetch lead and whose decode waits in order behind the SBs ahead, with one R beat a cycle from the first beat on
+  ("Microarchitecture", section "Rates per format"). They are reported figures, and the 14-cycle target is set on
+  RGBA8.
 - Verilator counts no `case` arm whose statement is a `return`, so the package and unit functions written that way
   show as missed lines and branches in `make coverage` although the unit tests reach them.
 - RD_HDR_ERR is raised by the header check of a read. A later read that attaches to a decompressed SB buffer still
@@ -215,15 +275,15 @@ Open points and limits:
 - A partial write whose old header is corrupt, or cannot be read on either attempt, fills its holes with zeros and
   raises MERGE_HDR_ERR or MST_RD_ERR. Reads then return OKAY with zeros in those bytes, as the interface
   specification states, because the old bytes are unknown.
-- After FRAME changes the format of a surface on the same body buffer, its old-format image is given up, as the
-  software rules of the interface specification state. Software that must keep it moves the surface to new
-  buffers.
+- After FRAME changes the format, tile_elim or compact of a surface on the same buffers, or moves POOL_BASE, the
+  old image is given up, as the software rules of the interface specification state. Software that must keep it
+  moves the surface to new buffers, and before blocks of a given-up compacted image return to a ring it zero-fills
+  the image's headers and writes INVALIDATE.
 - On testsrc2 frame 1 after frame 0, only one of the 98 SBs that change is committed in part. Of the others, 35
   were solid before, 27 have a tile that outgrows its reservation, 19 are solid now, 10 exceed the run limit and 6
   fail the beat rule (the reference model's count), so tile_elim saves 256 bytes on that frame.
 - The reset-in-mid-traffic test runs on a tile_elim surface with full commits only (`top_reset_mid_traffic_tile`),
   because its check takes the first frame written as the old image. Resets between the writes of a partial commit
   are covered by `top_tile_reset_cuts`, and resets under random partial traffic by the hazard testbench.
-- The header cache's run planner and the decoder's run plan compute the start offsets of the runs with the same
-  logic, each in its own pipeline stage. It was left in both places after the layout had been run.
-
+- The header cache and the decoder's gather now share one package function for the run start offsets
+  (`run_spans`). The duplicates tool still pairs the four-group length prefix sums of `skf_dec` and `skf_hdr_cache`.
