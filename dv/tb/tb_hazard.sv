@@ -2557,7 +2557,7 @@ module tb_hazard;
   // that are merged later, so that commits go partial. A raw tile fits any change, so SBs of noise commit in
   // part, and ramps meet the fit rules. The working SBs are kept as an area (0 surface 0, 1 surface 1, 2 video)
   // and an index, because the unit of surface 0 depends on the bank that a request is accepted under.
-  localparam int TileWorkMax = 24;
+  localparam int TileWorkMax = 32;
   int tile_work = 0;
   int tile_area[0:TileWorkMax-1];
   int tile_index[0:TileWorkMax-1];
