@@ -150,34 +150,33 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | write path accepts full-SB R8 writes on a compacted surface, refills included (reported, no target) | | 36.89% (37.43% with compact clear) | `make sim-verilator TEST=write_throughput CASE=pool_frame_r8 SIM_ARGS=+targets_advisory` |
 | line and branch coverage of the RTL | at least 90% | 97.9% lines (3,326 of 3,396), 96.6% branches (1,369 of 1,417), 67 of 67 cover points hit, over 129 Verilator tests | `make coverage` |
 
-Sign-off of release 1.2, on the RTL of commit d5e6359 (later commits change tests and documents only) with the
+Sign-off of release 1.3, on the RTL of commit 4f4bd24 (later commits change tests and documents only) with the
 constraints of `syn/skf_top.sdc`:
 
 | check | requirement | measured | make target |
 |---|---|---|---|
-| synthesis at 3.0 ns, slow corner, ideal clocks | worst slack at least 0 | +314.5 ps, TNS 0, 453,016 cells, 94,659 flops, 68 register-file macros | `make synth` |
-| layout of `skf_top` whole, 410 x 410 um die | every net routed, no router DRC violation | 521,920 of 521,920 nets routed, 0 DRC, 530,535 cells (11,550 of them hold buffers), 68 macros placed, 47.9% utilization | `make pnr` |
-| setup at the WC corner after routing | WNS at least 0 | +597.0 ps, TNS 0 | `make pnr` |
-| hold at the BC corner after routing | WNS at least 0 | +12.9 ps | `make pnr` |
-| equivalence of the routed netlist to the RTL | proved | equivalent, 745 outputs and 9,792 macro pins compared, 10 min | `make eq NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
-| synthesized netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs` | `make gate-sim` |
-| routed netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs` | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
+| synthesis at 3.0 ns, slow corner, ideal clocks | worst slack at least 0 | +211.7 ps, TNS 0, 495,261 cells, 105,130 flops, 68 register-file macros | `make synth` |
+| layout of `skf_top` whole, 410 x 410 um die | every net routed, no router DRC violation | 572,042 of 572,042 nets routed, 0 DRC, 0 slew or capacitance violations, 581,681 cells (14,943 of them hold buffers), 68 macros placed, 48.0% utilization | `make pnr` |
+| setup at the WC corner after routing | WNS at least 0 | +661.5 ps, TNS 0 | `make pnr` |
+| hold at the BC corner after routing | WNS at least 0 | +13.5 ps | `make pnr` |
+| equivalence of the routed netlist to the RTL | proved | EQ_PLACEHOLDER | `make eq NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
+| synthesized netlist, four-state, from X | case passes, every control output known out of reset | GS1_PLACEHOLDER | `make gate-sim` |
+| routed netlist, four-state, from X | case passes, every control output known out of reset | GS2_PLACEHOLDER | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
 
-`make pnr` lays out `skf_top` whole, not unit by unit. On this machine (8 cores, 24 GiB, shared with other work)
-it took 34 minutes with synthesis, at a peak of 7.1 GB. Setup at BC and hold at WC are also printed by the summary
-(+1129.2 ps and +52.5 ps), as is the clock tree's latency at the registers (397 to 466 ps at WC, 232 to 277 ps at
-BC).
+`make pnr` lays out `skf_top` whole, not unit by unit. On this machine (8 cores, 24 GiB, lightly loaded at the
+time) it took 16.5 minutes with synthesis, at a peak of 7.3 GB. Setup at BC and hold at WC are also printed by the
+summary (+1138.8 ps and +49.3 ps), as is the clock tree's latency at the registers (456 to 521 ps at WC, 264 to
+316 ps at BC).
 
-The constraints of this release give the outputs' hold as a -min delay of -20 ps and take the SoC clock latency
-from the early end of the release 1.1 tree (see the known issues). On the release 1.1 RTL they gave, in `make
-pnr`, +655.5 ps WC setup, +14.2 ps BC hold and 11,172 hold buffers, against +708.2 ps, +12.5 ps and 11,863 with the
-earlier constraints.
+The constraints are those of release 1.2: the outputs' hold is a -min delay of -20 ps, and the SoC clock latency is
+the early end of the release 1.1 tree (see the known issues).
 
-Timing work in RTL for this release: the signature cache registers the old header beat before its checks and forms
-the body addresses of the three-region slot a cycle after the other slot fields, the header cache checks a header
-in three stages instead of two, and the write engine forms the region addresses of a partial commit when the entry
-is allocated, so its AW path has no adder. No path failed in synthesis or after routing, and no timing exception
-was added.
+Timing work in RTL for this release: the first synthesis of the pool missed 3.0 ns by up to 239 ps, on the path
+from a queue count or the FRAME load through the refill class pick and the 35-bit ring address add. The class pick
+is now registered a cycle ahead of the add, the FRAME load stays off the pick, and the ring size decode is
+registered, since it changes only at a FRAME load while the pool is idle. The write engine decodes its frees from
+the registered retirement, off the response decode, and the signature cache registers the allocation response. No
+path failed after that, and no timing exception was added.
 
 ## Known issues
 
