@@ -180,9 +180,8 @@ path failed after that, and no timing exception was added.
 
 ## Known issues
 
-Tests that fail today are listed in `dv/known_issues.txt`, each with its reason: `hazard_pool_video_small`, whose
-small pool never runs empty on its seed, so it fails its own check that POOL_EMPTY was reached (it reaches 173
-class fallbacks and 3 discards). A WRAP burst that starts inside an SB and wraps back to it makes two pieces of that
+Tests that fail today are listed in `dv/known_issues.txt`, each with its reason (the list is empty at present).
+A WRAP burst that starts inside an SB and wraps back to it makes two pieces of that
 SB, and the two may see different write prefixes, as the interface specification states.
 Open points and limits:
 
@@ -211,7 +210,8 @@ Open points and limits:
   held a block, so their accounting check is a lower bound. "Microarchitecture", section "Protocol models", lists
   what each model leaves out, and `make model-faults` shows all 24 deliberate fault copies reported.
 - The hazard testbench runs in Verilator only in CI, because Icarus Verilog takes 9 to 16 minutes a test. Its pool
-  tests reach class fallback, exhaustion and discards only in their small-pool variants. When POOL_EMPTY rises, the
+  tests reach class fallback, exhaustion and discards mostly in their small-pool variants (`hazard_pool_video_small`
+  saw 152 POOL_EMPTY events and 299 blocks of a larger class than the body needed). When POOL_EMPTY rises, the
   checker accepts any bytes for the compacted SBs written since the block was last idle, because the block does not
   say which SB lost its write. The top-level testbench runs in all three simulators, but most cases run in
   Verilator only. Icarus Verilog also runs `solid_sbs`, `pt_mixed_reads`, `hdr_read_error_reset`, `yuv_solid_raw`,
