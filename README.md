@@ -200,7 +200,7 @@ Open points and limits:
   reprogramming that leaves RING_TAIL alone. Single hand-out, refills below the tail, no write into a full ring,
   distinct free entries and port stability are proved to depth 14, and all of them to depth 10 with two classes.
   The single hand-out proof does not reach the second-lap case of CP3 (about 17 steps); the unbounded tail proof
-  covers it. `make formal` takes about 15 minutes of proof time with the pool proofs.
+  covers it. The 28 proofs of `make formal` take 1,452 s of proof time in all, the longest (`pool_tail_okay`) 282 s.
 - The Murphi protocol models (`make model`, outside CI) are four: `skf_commit` 1,501,271 states in 297 s,
   `skf_wrpipe` 658,037 in 131 s, `skf_commit_pool` 288,550 in 94 s and `skf_wrpipe_pool` 336,070 in 152 s, measured
   on a machine under heavy load, so `skf_commit` runs close to the five-minute limit there. Each model now changes
