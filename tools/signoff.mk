@@ -58,6 +58,7 @@ eq: $(EQ_NETLIST) $(EQ_SYNTH_DIR)/$(EQ_TOP).v
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "reset: {rst_ni: 0}"; \
+	  echo "reset_cycles: 2"; \
 	  echo "hints: ['in/stages']"; \
 	  physical=$$(for cell in $(EQ_PHYSICAL_CELLS); do \
 	    grep -qE "^ *$$cell " in/netlist.v && echo "'$$cell'"; done | paste -sd, | sed 's/,/, /g'); \
