@@ -148,7 +148,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | footprint of a compacted surface against the raw 262,144 bytes: headers, signatures and live blocks (reported, no target) | | testsrc2 26.22% (8,192 + 16,384 + 44,160 bytes in 118 blocks, 5,728 of them class waste), smptebars 18.85% (8,192 + 16,384 + 24,832 bytes in 100 blocks, 3,392 of them class waste) | same as above |
 | identical second frame on a compacted surface | no header or body bytes | 0 header, body, signature and free beats | `make sim-verilator CASE=pool_second_frame` |
 | write path accepts full-SB R8 writes on a compacted surface, refills included (reported, no target) | | 36.89% (37.43% with compact clear) | `make sim-verilator TEST=write_throughput CASE=pool_frame_r8 SIM_ARGS=+targets_advisory` |
-| line and branch coverage of the RTL | at least 90% | 97.9% lines (3,326 of 3,396), 96.6% branches (1,369 of 1,417), 67 of 67 cover points hit, over 129 Verilator tests | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 97.4% lines (3,915 of 4,020), 95.9% branches (1,587 of 1,654), 82 of 82 cover points hit, over 178 Verilator tests | `make coverage` |
 
 Sign-off of release 1.3, on the RTL of commit 4f4bd24 (later commits change tests and documents only) with the
 constraints of `syn/skf_top.sdc`:
@@ -250,6 +250,12 @@ Open points and limits:
   passes its checks and the figure is no README target, but the difference is not explained.
 - The R8, RG8, RGB565, NV12, P010 Y and noise rate figures of the last two READMEs were those of release 1.1. They
   were measured again on the release 1.3 RTL and on release 1.2's tree, which give the same figures.
+- CI (`bash .ci/run` on a clean clone with an empty HOME) took 60 minutes for this release, against 40 minutes
+  for release 1.2 and the requirements' aim of half an hour, with an equivalence run sharing the machine. The
+  top-level testbench now compiles its tests, operation groups and memory model sides as separate processes (its
+  build took 100 s instead of 182 s on an idle machine, 97 s instead of 201 s for the random-start build), but
+  the pool cases, the hazard pool tests (the hazard build grew with them), the pool proofs and the mutants that
+  rebuild the hazard testbench add more than that saves. No test, mutant or proof left CI for time.
 - The per-surface counter test cannot reach a carry into SAVED's high word (2^32 saved bytes), so a torn 48-bit
   read across that carry is not exercised at the top level.
 - Pass-through reads of all slave IDs share one master ID, so one slow target delays the pass-through reads of
