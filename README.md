@@ -208,7 +208,9 @@ Open points and limits:
   credits of PE1. The pool models take one class, three blocks and two SBs, with no regions, partial commits or
   merges, and count a leak on every header write error where the specification counts one only when the commit
   held a block, so their accounting check is a lower bound. "Microarchitecture", section "Protocol models", lists
-  what each model leaves out, and `make model-faults` shows all 24 deliberate fault copies reported.
+  what each model leaves out, and `make model-faults` shows all 24 deliberate fault copies reported. The two pool
+  models repeat about 190 lines of declarations and message rules (the duplicates tool's largest pair), because
+  each model is one file for rumur.
 - The hazard testbench runs in Verilator only in CI, because Icarus Verilog takes 9 to 16 minutes a test. Its pool
   tests reach class fallback, exhaustion and discards mostly in their small-pool variants (`hazard_pool_video_small`
   saw 152 POOL_EMPTY events and 299 blocks of a larger class than the body needed). When POOL_EMPTY rises, the
