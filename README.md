@@ -159,9 +159,9 @@ constraints of `syn/skf_top.sdc`:
 | layout of `skf_top` whole, 410 x 410 um die | every net routed, no router DRC violation | 572,042 of 572,042 nets routed, 0 DRC, 0 slew or capacitance violations, 581,681 cells (14,943 of them hold buffers), 68 macros placed, 48.0% utilization | `make pnr` |
 | setup at the WC corner after routing | WNS at least 0 | +661.5 ps, TNS 0 | `make pnr` |
 | hold at the BC corner after routing | WNS at least 0 | +13.5 ps | `make pnr` |
-| equivalence of the routed netlist to the RTL | proved | EQ_PLACEHOLDER | `make eq NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
-| synthesized netlist, four-state, from X | case passes, every control output known out of reset | GS1_PLACEHOLDER | `make gate-sim` |
-| routed netlist, four-state, from X | case passes, every control output known out of reset | GS2_PLACEHOLDER | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
+| equivalence of the routed netlist to the RTL | proved | not proved: no verdict. A first run gave INCONCLUSIVE after 2,760 s (no relation found between the registers); a second run with the reset named was still searching after 2,820 s of its 3,600 s budget when the work had to stop | `make eq NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
+| synthesized netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs` | `make gate-sim` |
+| routed netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs` | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
 
 `make pnr` lays out `skf_top` whole, not unit by unit. On this machine (8 cores, 24 GiB, lightly loaded at the
 time) it took 16.5 minutes with synthesis, at a peak of 7.3 GB. Setup at BC and hold at WC are also printed by the
@@ -252,6 +252,11 @@ Open points and limits:
   passes its checks and the figure is no README target, but the difference is not explained.
 - The R8, RG8, RGB565, NV12, P010 Y and noise rate figures of the last two READMEs were those of release 1.1. They
   were measured again on the release 1.3 RTL and on release 1.2's tree, which give the same figures.
+- The routed netlist of this release is not proved equivalent to the RTL (`make eq NETLIST=...6_final.v`): the
+  first run ended INCONCLUSIVE after 2,760 s because the tool found no relation between the registers, and a second
+  run with the reset named (`tools/signoff.mk`) had no verdict after 2,820 s of its 3,600 s budget when the work
+  stopped. Release 1.2's routed netlist proved in 587 s. The netlist passes the four-state run from X, and the split
+  of the write engine was proved on its own.
 - CI (`bash .ci/run` on a clean clone with an empty HOME) took 60 minutes for this release, against 40 minutes
   for release 1.2 and the requirements' aim of half an hour, with an equivalence run sharing the machine. The
   top-level testbench now compiles its tests, operation groups and memory model sides as separate processes (its
