@@ -231,6 +231,7 @@ class Case:
         return data, resp
 
     def idle(self):
+        self.fbc.pool_quiet()
         self.ops.append("idle")
 
     def check(self, only=None):

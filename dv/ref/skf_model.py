@@ -844,6 +844,8 @@ class Ring:
     queue: list = field(default_factory=list)  # prefetched entry words, the one at head first
     held: bool = False  # a free failed twice, the tail stays until the ring is reprogrammed
     starved: bool = False  # the last refill failed twice, no prefetch until an allocation asks
+    loose: dict = field(default_factory=dict)  # pointer: interval of the free that wrote the entry
+    dropped: bool = False  # a free found the ring full since the last quiet point
 
     @property
     def on(self):
@@ -872,6 +874,20 @@ class Ring:
 
 
 @dataclass
+class Free:
+    """Ring entry write of a free, issued and waiting for its B."""
+
+    c: int
+    pointer: int
+    ok: bool  # the write or its retry returned OKAY
+    interval: int
+
+
+class Timing(AssertionError):
+    """An outcome that depends on when a free's B returns, which the model does not know."""
+
+
+@dataclass
 class Pool:
     """Pool registers as software wrote them, the active pool and rings, POOL_LEAK and POOL_LOG."""
 
@@ -883,6 +899,8 @@ class Pool:
     leak: int = 0
     log: int = 0  # POOL_LOG, bit 31 valid
     bad: list = field(default_factory=list)  # (class, pointer, word) of every discarded entry
+    flight: list = field(default_factory=list)  # frees whose B has not returned, in issue order
+    interval: int = 1  # quiet points passed, plus one
 
     @property
     def view(self):
@@ -902,6 +920,12 @@ def ring_blocks(read, ring):
         out.append((pointer, int.from_bytes(row[addr % BEAT:addr % BEAT + RING_ENTRY_BYTES], "little")))
         pointer = ring.step(pointer)
     return out
+
+
+def ring_image(read, ring):
+    """(pointer, word, group) of every entry between head and tail. Entries of one nonzero group sit side by
+    side and were written by frees issued between two quiet points, whose order among themselves is free."""
+    return [(pointer, word, ring.loose.get(pointer, 0)) for pointer, word in ring_blocks(read, ring)]
 
 
 def named_block(raw, d, j, pool_view):
@@ -1096,6 +1120,8 @@ class Fbc:
         self.shadow[surface] = descriptor
 
     def frame(self):
+        # The drain waits for the B of every free.
+        self.pool_quiet()
         moved = self.pool_apply()
         for s in range(16):
             changed = key_of(self.shadow[s]) != key_of(self.active[s])
@@ -1171,6 +1197,8 @@ class Fbc:
                 # as a leak while the tail was held.
                 ring.issue = ring.tail
                 ring.held = False
+                if {ring_reg(c, RING_HEAD), ring_reg(c, RING_SIZE)} & written:
+                    ring.loose = {}
             if offsets & written or moved:
                 ring.queue = []
                 ring.refill = ring.head
@@ -1199,6 +1227,7 @@ class Fbc:
         ring = self.pool.rings[c]
         word = ring.queue.pop(0)
         self.pool.bad.append((c, ring.head, word))
+        ring.loose.pop(ring.head, None)
         ring.head = ring.step(ring.head)
         self.irq |= IRQ_POOL_ERR
 
@@ -1233,16 +1262,25 @@ class Fbc:
                 if block_fault(offset, c, self.pool.pages):
                     self.pool_discard(c)
                     continue
+                if ring.dropped:
+                    raise Timing(f"class {c} hands out a block after a free found its ring full, which the design "
+                                 "may have seen with this head already moved")
                 ring.queue.pop(0)
+                ring.loose.pop(ring.head, None)
                 ring.head = ring.step(ring.head)
                 self.pool_settle([c])
                 return c, offset
+            if ring.on and not ring.count() and self.pool_landing(c):
+                raise Timing(f"class {c} is empty for an allocation while a free of it waits for its B, so the "
+                             "design may or may not take that block")
         return None
 
     def compacted(self):
         return {s: d for s, d in enumerate(self.active) if d is not None and d.enable and d.compact}
 
     def block_invariant(self, carved, held=(), lost=None):
+        if self.pool.flight:
+            return [f"{len(self.pool.flight)} frees still wait for their B"], []
         return block_invariant(carved, self.dram.read, self.pool, self.compacted(), held, lost)
 
     def pool_leak(self):
@@ -1255,12 +1293,14 @@ class Fbc:
 
     def pool_free(self, commit, block):
         """Free a block into its class ring: one entry write at the issue pointer, retried once at the same entry.
-        A ring that is off or full drops it, and a held tail counts it, as one leak."""
+        The free then waits for its B, and pool_retire() moves the tail over it. A ring that is off or full
+        drops it, and a held tail counts it, as one leak."""
         c, offset = block
         ring = self.pool.rings[c]
         if not ring.on or ring.full():
             self.irq |= IRQ_POOL_ERR
             self.pool_leak()
+            ring.dropped = ring.on
             return
         if ring.held:
             self.pool_leak()
@@ -1278,12 +1318,39 @@ class Fbc:
             ok = self.try_write(addr - lane, bytes(data), strobe)
             commit.bursts.append(Burst("free", addr - lane, bytes(data), strobe, ok))
             if ok:
-                ring.tail = ring.issue
-                self.pool_settle([c])
-                return
-        self.irq |= IRQ_MST_WR_ERR | IRQ_POOL_ERR
-        ring.held = True
-        self.pool_leak()
+                break
+        self.pool.flight.append(Free(c, pointer, ok, self.pool.interval))
+
+    def pool_landing(self, c):
+        """A free of class c waits for its B and will move the tail."""
+        return not self.pool.rings[c].held and any(f.c == c and f.ok for f in self.pool.flight)
+
+    def pool_retire(self):
+        """The B of every free in flight returns, in issue order. The tail moves over each entry written, up to
+        the first whose retry failed too, where it is held. That free and every later one of its class leak."""
+        classes = set()
+        for free in self.pool.flight:
+            ring = self.pool.rings[free.c]
+            classes.add(free.c)
+            if ring.held:
+                self.pool_leak()
+            elif free.ok:
+                assert free.pointer == ring.tail
+                ring.loose[free.pointer] = free.interval
+                ring.tail = ring.step(ring.tail)
+            else:
+                self.irq |= IRQ_MST_WR_ERR | IRQ_POOL_ERR
+                ring.held = True
+                self.pool_leak()
+        self.pool.flight = []
+        self.pool_settle(sorted(classes))
+
+    def pool_quiet(self):
+        """A quiet point (IDLE or a drain): every free has landed and the prefetch is at rest."""
+        self.pool_retire()
+        for ring in self.pool.rings:
+            ring.dropped = False
+        self.pool.interval += 1
 
     def counters(self, s):
         """SAVED and ELIM of a surface as the registers hold them, wrapped to 48 and 32 bits."""

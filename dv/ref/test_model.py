@@ -1738,12 +1738,49 @@ def test_frees_take_distinct_entries():
         bursts = free_block(fbc, block)
         assert len(bursts) == 1 and bursts[0].strobe.sum() == 4 and bursts[0].kind == "free"
     ring = fbc.pool.rings[3]
+    assert (ring.head, ring.tail, ring.issue) == (8, 8, 13)  # every B still outstanding
+    fbc.pool_quiet()
     assert (ring.head, ring.tail, ring.issue) == (8, 13, 13)
     assert ring_words(fbc, 3, 5, 8) == [o for _, o in blocks[:5]]
     assert ring_words(fbc, 3, 3, 5) == [o for _, o in blocks[5:]]  # the lap before is untouched
     assert fbc.allocate(3) == blocks[0]
     problems, missing = fbc.block_invariant(carved, held=blocks[5:])
     assert problems == [] and missing == [blocks[0]]
+
+
+def test_freed_entry_waits_for_its_b():
+    """A freed block is handed out only after its B has returned and the tail has passed its entry. An
+    allocation that would depend on when that happens is refused."""
+    fbc, carved = pool_fbc([0, 0, 0, 2], logs={3: 3})
+    first = fbc.allocate(3)
+    second = fbc.allocate(3)
+    free_block(fbc, first)
+    ring = fbc.pool.rings[3]
+    assert (ring.head, ring.tail, ring.issue) == (2, 2, 3)
+    with pytest.raises(model.Timing):
+        fbc.allocate(3)
+    fbc.pool_retire()
+    assert ring.tail == 3 and fbc.allocate(3) == first
+    free_block(fbc, second)
+    fbc.pool_quiet()
+    assert fbc.allocate(3) == second and fbc.allocate(3) is None
+
+
+def test_frees_in_flight_form_one_group():
+    """Entries written by frees between two quiet points share a group, whose order the design may choose."""
+    fbc, carved = pool_fbc([0, 0, 0, 8], logs={3: 3})
+    blocks = [fbc.allocate(3) for _ in range(8)]
+    for block in blocks[:3]:
+        free_block(fbc, block)
+    fbc.pool_quiet()
+    free_block(fbc, blocks[3])
+    fbc.pool_quiet()
+    image = model.ring_image(fbc.dram.read, fbc.pool.rings[3])
+    assert [word for _, word, _ in image] == [o for _, o in blocks[:4]]
+    groups = [group for _, _, group in image]
+    assert groups[0] == groups[1] == groups[2] != groups[3] != 0
+    assert fbc.allocate(3) == blocks[0]
+    assert [group for _, _, group in model.ring_image(fbc.dram.read, fbc.pool.rings[3])] == groups[1:]
 
 
 def test_ring_full_and_class_off():
@@ -1766,15 +1803,20 @@ def test_free_write_errors():
     fbc.write_errors.append([RING + 0x30000, RING + 0x30004, 1])
     bursts = free_block(fbc, blocks[0])
     assert [b.ok for b in bursts] == [False, True] and bursts[0].addr == bursts[1].addr
+    fbc.pool_quiet()
     assert ring.tail == 9 and fbc.irq == 0
     fbc.write_errors.append([RING + 0x30000, RING + 0x30020, 2])
     assert [b.ok for b in free_block(fbc, blocks[1])] == [False, False]
+    assert not ring.held and fbc.irq == 0
+    fbc.pool_quiet()
     assert fbc.irq == model.IRQ_MST_WR_ERR | model.IRQ_POOL_ERR and ring.held and ring.tail == 9
     assert free_block(fbc, blocks[2]) == [] and fbc.pool.leak == 2
     fbc.write_reg(model.ring_reg(3, model.RING_SIZE), 3)
     fbc.frame()
     assert not ring.held and ring.issue == ring.tail == 9
-    assert len(free_block(fbc, blocks[3])) == 1 and ring.tail == 10
+    assert len(free_block(fbc, blocks[3])) == 1
+    fbc.pool_quiet()
+    assert ring.tail == 10
     problems, missing = fbc.block_invariant(carved, held=blocks[4:])
     assert problems == [] and missing == sorted(blocks[1:3])
 
@@ -1880,6 +1922,7 @@ def test_compacted_commits():
     assert fbc.last_commit.old_block == block and fbc.last_commit.block is None
     header = model.parse_header(fbc.dram.read(d.hdr_addr(1), 32))
     assert header.mode == 0 and header.compact == 1 and header.body_page == POOL_PAGE and header.region == 0
+    fbc.pool_quiet()
     problems, missing = fbc.block_invariant(carved)
     assert problems == [] and missing == []
 
@@ -1897,6 +1940,7 @@ def test_compacted_failures():
     assert fbc.write(d.base, data[1]) == ["error"]
     assert [b.kind for b in fbc.last_commit.bursts] == ["body", "sig", "free"]
     assert fbc.pool.leak == 0 and fbc.load_sb(0, 0) == data[0]
+    fbc.pool_quiet()
     assert fbc.block_invariant(carved) == ([], [])
 
     # header error: one leak, no free

@@ -126,6 +126,7 @@ class Vectors:
         self.lines.append(f"free {FREE_KINDS[kind]:x} {block[0]:x} {block[1]:x}")
 
     def idle(self, words=True):
+        self.fbc.pool_quiet()
         self.lines.append("idle")
         pool = self.fbc.pool
         for c, ring in enumerate(pool.rings):
