@@ -141,8 +141,9 @@ def class_counts(*images, spare=2):
     return [n + spare if n else 0 for n in counts]
 
 
-def pool_check(case, footprint=None):
-    """Block invariant, live pointers and POOL_LEAK of the design against the model at rest."""
+def pool_check(case, footprint=None, names=()):
+    """Block invariant, ring images, live pointers and POOL_LEAK of the design against the model at rest. names
+    lists (surface, SB, block) that memory must show, so a case can confirm where a block went."""
     fbc = case.fbc
     plan = case.plan
     problems, missing = fbc.block_invariant(plan.carved, plan.held)
@@ -167,6 +168,13 @@ def pool_check(case, footprint=None):
     lines += [f"block {c:x} {o:x}" for c, o in sorted(plan.carved)]
     lines += [f"held {c:x} {o:x}" for c, o in sorted(plan.held)]
     lines += [f"lost {c:x} {o:x}" for c, o in missing]
+    for c, ring in enumerate(pool.rings):
+        if ring.on:
+            image = model.ring_image(fbc.dram.read, ring)
+            lines += [f"entry {c:x} {pointer:x} {word:x} {group:x}" for pointer, word, group in image]
+    for s, j, (c, offset) in names:
+        assert model.named_block(fbc.dram.read(surfaces[s].hdr_addr(j), 32), surfaces[s], j, pool.view) == (c, offset)
+        lines.append(f"names {s:x} {j:x} {c:x} {offset:x}")
     lines += [f"expect {offset:03x} {fbc.read_reg(offset):x}" for offset in registers]
     if footprint:
         sizes = model.footprint(fbc.dram.read, pool, surfaces)

@@ -7,7 +7,8 @@ import skf_model as model  # noqa: E402
 
 
 def parse_spec(path):
-    spec = {"rings": {}, "surfaces": {}, "blocks": [], "held": [], "lost": [], "expect": {}, "footprint": None}
+    spec = {"rings": {}, "surfaces": {}, "blocks": [], "held": [], "lost": [], "expect": {}, "footprint": None,
+            "entries": {}, "names": []}
     for line in Path(path).read_text().splitlines():
         fields = line.split()
         if not fields or fields[0] in ("script", "reg", "mem"):
@@ -24,6 +25,11 @@ def parse_spec(path):
                                                    compact=1)
         elif kind in ("block", "held", "lost"):
             spec[kind if kind != "block" else "blocks"].append(tuple(int(v, 16) for v in values))
+        elif kind == "entry":
+            c, pointer, word, group = (int(v, 16) for v in values)
+            spec["entries"].setdefault(c, []).append((pointer, word, group))
+        elif kind == "names":
+            spec["names"].append(tuple(int(v, 16) for v in values))
         elif kind == "expect":
             spec["expect"][int(values[0], 16)] = int(values[1], 16)
         elif kind == "footprint":
@@ -47,6 +53,28 @@ def parse_dump(path):
         else:
             raise ValueError(f"unparsed line in {path}: {line}")
     return registers, memory
+
+
+def ring_problems(c, ring, expected, word_at):
+    """Ring c entry by entry against the model's image, from its head on. A run of entries of one nonzero group
+    may hold its words in any order, because the frees that wrote them were in flight together."""
+    problems = []
+    k = 0
+    while k < len(expected):
+        group = expected[k][2]
+        end = k + 1
+        while group and end < len(expected) and expected[end][2] == group:
+            end += 1
+        run = expected[k:end]
+        seen = [word_at(ring.entry_addr(pointer)) for pointer, _, _ in run]
+        want = [word for _, word, _ in run]
+        if group and sorted(seen) != sorted(want):
+            problems.append(f"ring {c} entries {run[0][0]:#x} to {run[-1][0]:#x} hold "
+                            f"{[hex(w) for w in seen]}, the model holds {[hex(w) for w in want]} in some order")
+        elif not group and seen != want:
+            problems.append(f"ring {c} entry {run[0][0]:#x} holds {seen[0]:#x}, the model holds {want[0]:#x}")
+        k = end
+    return problems
 
 
 def main():
@@ -84,6 +112,19 @@ def main():
         ring.head = registers.get(model.ring_reg(c, model.RING_HEAD), 0) % ring.modulus
         ring.tail = registers.get(model.ring_reg(c, model.RING_TAIL), 0) % ring.modulus
 
+    def word_at(addr):
+        row = read(addr - addr % model.BEAT, model.BEAT)
+        return int.from_bytes(row[addr % model.BEAT:addr % model.BEAT + model.RING_ENTRY_BYTES], "little")
+
+    for c, (base, size_log) in spec["rings"].items():
+        problems += ring_problems(c, pool.rings[c], spec["entries"].get(c, []), word_at)
+
+    for s, j, c, offset in spec["names"]:
+        d = spec["surfaces"][s]
+        block = model.named_block(read(d.hdr_addr(j), model.HEADER_BYTES), d, j, pool.view)
+        if block != (c, offset):
+            problems.append(f"surface {s} SB {j} names block {block}, the case expects ({c}, {offset:#x})")
+
     found, missing = model.block_invariant(spec["blocks"], read, pool, spec["surfaces"], spec["held"], spec["lost"])
     problems += found
     if spec["footprint"]:
@@ -96,8 +137,9 @@ def main():
 
     for problem in problems:
         print(f"pool_check: {problem}")
+    entries = sum(len(e) for e in spec["entries"].values())
     print(f"pool_check: {len(spec['blocks'])} blocks, {len(missing)} leaked, {len(spec['held'])} held by software, "
-          f"{len(problems)} problems")
+          f"{entries} ring entries, {len(spec['names'])} named blocks, {len(problems)} problems")
     sys.exit(1 if problems else 0)
 
 
