@@ -41,7 +41,7 @@ TB_CASES += pool_frame_r8 pool_frame_rg8 pool_frame_rgb565 pool_frame_rgb10a2 po
   pool_fallback pool_exhaustion pool_ring_full pool_cp1_frees pool_cp2_bad_entries pool_cp3_free_error \
   pool_cp4_given_up pool_cp5_tile_elim pool_refill_error pool_write_errors pool_old_hdr_fail pool_hdr_faults \
   pool_compact_toggle pool_ring_grow pool_base_change pool_reset_cuts pool_reset_mid_traffic pool_first_access \
-  pool_registers pool_bad_front pool_reprogram_refill
+  pool_registers pool_bad_front pool_reprogram_refill pool_reuse
 
 test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \
   $(TB_CASES:%=build/tb/cases/%/ops.txt)

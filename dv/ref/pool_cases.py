@@ -420,6 +420,55 @@ def pool_merges(case, rng):
     pool_check(case)
 
 
+def pool_reuse(case, rng):
+    """Three blocks of one class on an eight-entry ring, and no other class on, so a later SB of the frame gets a
+    block only when a free has landed first. The checks confirm the freed block by name."""
+    d = case.surface(0, RGBA8, 4, compact=1)
+    c = 4
+    counts = [0] * model.NUM_CLASSES
+    counts[c] = 3
+    plan = carve(case, counts, logs={c: 3})
+    case.frame()
+    first, second, third = plan.blocks[c]
+    sbs = [class_sb(RGBA8, rng, c) for _ in range(5)]
+    data = bytearray(sbs[0] + sbs[1] + b"".join(solid_sb(RGBA8, 0x40 + j) for j in range(2, 16)))
+    write_pool_frame(case, d, bytes(data), 1024, 1024)
+    pool_check(case, names=[(0, 0, (c, first)), (0, 1, (c, second))])
+
+    case.comment("SB 0 takes the last ring entry and frees its block, which SB 2 takes once that free has landed")
+    assert case.write(d.base, sbs[2], 1024) == ["written"]
+    case.idle()
+    assert case.write(d.base + 2 * 1024, sbs[3], 1024) == ["written"]
+    case.idle()
+    data[0:1024] = sbs[2]
+    data[2 * 1024:3 * 1024] = sbs[3]
+    case.check()
+    back, _ = case.read(d.base, len(data), 1024)
+    assert back == bytes(data)
+    pool_check(case, names=[(0, 0, (c, third)), (0, 2, (c, first))])
+
+    case.comment("one write of the surface: SB 0 turns solid and frees its block, SBs 1 to 14 are eliminated, "
+                 "and SB 15 takes the freed block")
+    data[0:1024] = solid_sb(RGBA8, 0x3C)
+    data[15 * 1024:] = sbs[4]
+    case.count_reset()
+    # The free's B returns while the fourteen eliminated SBs stream in, long before SB 15 allocates. Should it
+    # not, SB 15 finds the ring empty and the memory check fails.
+    outcomes = case.write(d.base, bytes(data[:1024]), 1024, emit=False)
+    case.fbc.pool_retire()
+    outcomes += case.write(d.base + 1024, bytes(data[1024:]), 1024, emit=False)
+    case.ops.append(f"write {d.base:x} {len(data):x} 400 {case.file('hex', beat_lines(bytes(data)))}")
+    assert outcomes == ["written"] + ["eliminated"] * 14 + ["written"]
+    case.idle()
+    case.count_writes(RING_BASE, RING_BASE + model.NUM_CLASSES * RING_STRIDE, 1)
+    case.check()
+    back, _ = case.read(d.base, len(data), 1024)
+    assert back == bytes(data)
+    pool_check(case, names=[(0, 15, (c, third)), (0, 1, (c, second)), (0, 2, (c, first))])
+    case.rreg(model.REG_POOL_LEAK, expected=0)
+    case.rreg(model.REG_IRQ_STATUS, IRQ_POOL, 0)
+
+
 # POOL LIMITS
 
 
@@ -1197,6 +1246,7 @@ CASES = {
     "pool_changed_frame": pool_changed_frame,
     "pool_solid_free": pool_solid_free,
     "pool_merges": pool_merges,
+    "pool_reuse": pool_reuse,
     "pool_fallback": pool_fallback,
     "pool_exhaustion": pool_exhaustion,
     "pool_ring_full": pool_ring_full,
