@@ -92,6 +92,7 @@ SIG_STRIDE = 0x10_0000
 
 PT_BASE = 0x30_0000_0000
 PT_SPAN = 0x10000
+PT_QOS = 0x30_0002_0000  # pass-through bursts that scan_write adds, 16 of 4 beats, 128 bytes apart
 
 RGBA8 = model.BY_NAME["RGBA8"]
 NV12 = model.FMT_YUV420_8
@@ -448,6 +449,8 @@ class Case:
         shown, resp = self.fbc.read(read_addr, size)
         assert resp == 0
         outcomes = self.write(write_addr, data, write_burst, emit=False)
+        # Memory stores the testbench's pass-through writes as well, so they count among the beats written.
+        self.fbc.dram.log += [PT_QOS + 128 * burst + model.BEAT * beat for burst in range(16) for beat in range(4)]
         read_file = self.file("hex", beat_lines(shown))
         write_file = self.file("hex", beat_lines(data))
         self.ops.append(f"scan_write {read_addr:x} {size:x} {read_burst:x} {read_file} "
