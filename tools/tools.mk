@@ -12,14 +12,25 @@ elab:
 	$(GATESYN) lint $(ELAB_FLAGS) --ours syn/fakeregfile_64x64.sv -D SKF_RAM_MACRO -f $(RTL_F)
 
 # One top-level case in the simulator, four-state, assertions on: make sim-four-state CASE=name [TEST=name] [SEED=n]
+# It runs in its own folder, where the testbench leaves the dumps of pool_check operations, and their checkers
+# run after it as in sim.mk.
 POPPY_SEED ?= 1
+POPPY_SIM_FLAGS ?=
+POPPY_RUN = $(BUILD)/poppy/$(CASE)
+POPPY_FILES = $(addprefix $(CURDIR)/,$(shell cat $(RTL_F) dv/tb/tb.f))
 sim-four-state: build/tb/cases/$(CASE)/ops.txt
-	rm -rf $(BUILD)/poppy/$(CASE) && mkdir -p $(BUILD)/poppy/$(CASE)
-	$(POPPY) sim -f $(RTL_F) -f dv/tb/tb.f \
+	rm -rf $(POPPY_RUN) && mkdir -p $(POPPY_RUN)
+	cd $(POPPY_RUN) && $(POPPY) sim $(POPPY_SIM_FLAGS) -I $(CURDIR) $(POPPY_FILES) \
 	  --top tb_top --seed $(POPPY_SEED) +case=$(CURDIR)/build/tb/cases/$(CASE) \
-	  +test=$(or $(TEST),ops) +seed=$(POPPY_SEED) > $(BUILD)/poppy/$(CASE)/sim.log 2>&1; \
-	status=$$?; tail -n 20 $(BUILD)/poppy/$(CASE)/sim.log; \
-	test $$status -eq 0 && grep -q "^PASS " $(BUILD)/poppy/$(CASE)/sim.log && ! grep -q "^FAIL" $(BUILD)/poppy/$(CASE)/sim.log
+	  +test=$(or $(TEST),ops) +seed=$(POPPY_SEED) > sim.log 2>&1; \
+	status=$$?; \
+	if [ -f pool_checks.txt ]; then \
+	  while read -r script check dump; do \
+	    python3 "$$script" "$$check" "$$dump" >> sim.log 2>&1 || echo "FAIL pool check of $$dump" >> sim.log; \
+	  done < pool_checks.txt; \
+	fi; \
+	tail -n 20 sim.log; \
+	test $$status -eq 0 && grep -q "^PASS " sim.log && ! grep -q "^FAIL" sim.log
 
 # The formal properties as concurrent assertions in the simulator, on random stimulus.
 FORMAL_SVA_SEEDS ?= 1 2
