@@ -17,6 +17,7 @@ rtl/skf_enc_pack_width.sv
 rtl/skf_enc_pack.sv
 rtl/skf_wr_engine_bus.sv
 rtl/skf_wr_engine_pool.sv
+rtl/skf_wr_engine_issue.sv
 rtl/skf_wr_engine.sv
 rtl/skf_rd_front.sv
 rtl/skf_hdr_cache_tags.sv

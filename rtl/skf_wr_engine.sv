@@ -59,7 +59,6 @@ module skf_wr_engine #(
   localparam int unsigned NumAb = cfg_field(Cfg, CfgNumAb);
   localparam int unsigned EntryW = (NumCommit > 1) ? $clog2(NumCommit) : 1;
   localparam int unsigned CountW = $clog2(NumCommit + 1);
-  localparam int unsigned WarSettle = 2;  // busy low for WarSettle + 1 cycles with one key
 
   localparam int unsigned BurstCountW = $clog2(NUM_TILES + 1);
   localparam int unsigned RegionOffsetW = SB_OFS_W + 2;  // up to two SBs and an SB offset
@@ -69,10 +68,6 @@ module skf_wr_engine #(
   typedef logic [NUM_TILES-1:0] tile_mask_t;
   typedef logic [BurstCountW-1:0] burst_count_t;
   typedef logic [RegionOffsetW-1:0] region_offset_t;
-
-  function automatic entry_t next_entry(entry_t ptr);
-    return (ptr == entry_t'(NumCommit - 1)) ? '0 : ptr + 1'b1;
-  endfunction
 
   function automatic logic [NumCommit-1:0] entry_onehot(entry_t entry);
     return NumCommit'(1) << entry;
@@ -155,29 +150,11 @@ module skf_wr_engine #(
   logic [4:0] accept_changed_count;
   skf_region_t accept_region;
 
-  // ENTRY ORDER
-  entry_t order_q[NumCommit];
-  entry_t head_q;
-  entry_t war_q;
-  entry_t tail_q;
-  logic [CountW-1:0] queued_q;
-  logic [CountW-1:0] war_pending_q;
-  entry_t head_entry;
-  entry_t war_entry;
-  logic order_pop;
-
-  // WRITE AFTER READ
-  logic [1:0] war_low_q;
-  logic war_pass;
-  logic [NumCommit-1:0] war_pass_hit;
-
   // AW ISSUE
-  logic data_req;
-  logic poison_wait;
-  skf_wr_kind_e data_kind;
+  entry_t head_entry;
+  logic [CountW-1:0] queued;
+  logic [NumCommit-1:0] war_pass_hit;
   logic [NumCommit-1:0] hdr_req;
-  logic hdr_grant_valid;
-  entry_t hdr_entry;
   logic aw_ready;
   logic aw_load_hdr;
   logic aw_load_data;
@@ -342,81 +319,7 @@ module skf_wr_engine #(
   assign ce_valid_o = valid_q;
   assign ce_key_o = key_q;
 
-  // ENTRY ORDER
-  // Entries are queued in allocation order. The write-after-read pointer runs ahead of the head.
-  assign head_entry = order_q[head_q];
-  assign war_entry = order_q[war_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q        <= '0;
-      war_q         <= '0;
-      tail_q        <= '0;
-      queued_q      <= '0;
-      war_pending_q <= '0;
-    end else begin
-      if (accept_entry) begin
-        tail_q <= next_entry(tail_q);
-      end
-      if (order_pop) begin
-        head_q <= next_entry(head_q);
-      end
-      if (war_pass) begin
-        war_q <= next_entry(war_q);
-      end
-      if (accept_entry && !order_pop) begin
-        queued_q <= queued_q + 1'b1;
-      end else if (order_pop && !accept_entry) begin
-        queued_q <= queued_q - 1'b1;
-      end
-      if (accept_entry && !war_pass) begin
-        war_pending_q <= war_pending_q + 1'b1;
-      end else if (war_pass && !accept_entry) begin
-        war_pending_q <= war_pending_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept_entry) begin
-      order_q[tail_q] <= free_entry;
-    end
-  end
-
-  // WRITE AFTER READ
-  // Busy may answer for a key up to two cycles late, so the first write of an entry waits until
-  // busy has been low for three cycles with that key presented.
-  assign war_key_valid_o = (war_pending_q != '0);
-  assign war_key_o = key_q[war_entry];
-  assign war_pass = war_key_valid_o && !war_busy_i && (war_low_q == 2'(WarSettle));
-  assign war_pass_hit = war_pass ? entry_onehot(war_entry) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      war_low_q <= '0;
-    end else if (!war_key_valid_o || war_pass || war_busy_i) begin
-      war_low_q <= '0;
-    end else if (war_low_q != 2'(WarSettle)) begin
-      war_low_q <= war_low_q + 1'b1;
-    end
-  end
-
   // AW ISSUE
-  // Headers go first because each one retires an entry. Data writes follow in entry order, and a
-  // poisoned entry holds the head from its poisoned header AW until that B returns.
-  assign poison_wait = poison_aw_q[head_entry] && !poison_b_q[head_entry];
-  assign data_req = (queued_q != '0) && war_ok_q[head_entry] && !poison_wait;
-
-  always_comb begin
-    data_kind = WR_SIG;
-    if (has_body_q[head_entry] && !body_aw_q[head_entry]) begin
-      data_kind = WR_BODY;
-    end
-    if (poison_q[head_entry] && !poison_aw_q[head_entry]) begin
-      data_kind = WR_POISON;
-    end
-  end
-
   // Body B responses of an entry are all back once its last body AW has gone out and no body
   // burst is open.
   for (genvar entry = 0; entry < NumCommit; entry++) begin : g_body_done
@@ -426,37 +329,38 @@ module skf_wr_engine #(
 
   assign hdr_req = valid_q & sig_b_q & body_done & ~err_q & ~hdr_aw_q;
 
-  skf_rr_arb #(
-      .NumReq(NumCommit)
-  ) u_hdr_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (hdr_req),
-      .accept_i     (aw_load_hdr),
-      .grant_o      (),
-      .grant_index_o(hdr_entry),
-      .valid_o      (hdr_grant_valid)
+  skf_wr_engine_issue #(
+      .NumCommit(NumCommit)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .accept_i       (accept_entry),
+      .accept_entry_i (free_entry),
+      .key_i          (key_q),
+      .war_key_o      (war_key_o),
+      .war_key_valid_o(war_key_valid_o),
+      .war_busy_i     (war_busy_i),
+      .war_pass_hit_o (war_pass_hit),
+      .war_ok_i       (war_ok_q),
+      .has_body_i     (has_body_q),
+      .body_aw_i      (body_aw_q),
+      .poison_i       (poison_q),
+      .poison_aw_i    (poison_aw_q),
+      .poison_b_i     (poison_b_q),
+      .hdr_req_i      (hdr_req),
+      .poison_fail_i  (poison_fail),
+      .head_entry_o   (head_entry),
+      .queued_o       (queued),
+      .aw_entry_o     (aw_entry),
+      .aw_kind_o      (aw_kind),
+      .aw_ready_i     (aw_ready),
+      .aw_load_o      (aw_load),
+      .aw_load_hdr_o  (aw_load_hdr),
+      .aw_load_data_o (aw_load_data),
+      .free_wr_valid_i(free_wr_valid_i),
+      .free_wr_ready_o(free_wr_ready_o),
+      .free_load_o    (free_load)
   );
-
-  // Ring entry writes go after headers and ahead of data writes. They are single beats, about one
-  // per commit, so data writes lose little.
-  assign aw_load_hdr = aw_ready && hdr_grant_valid;
-  assign free_load = aw_ready && !hdr_grant_valid && free_wr_valid_i;
-  assign aw_load_data = aw_ready && !hdr_grant_valid && !free_wr_valid_i && data_req;
-  assign aw_load = aw_load_hdr || aw_load_data;
-  assign free_wr_ready_o = aw_ready && !hdr_grant_valid;
-  assign aw_entry = aw_load_hdr ? hdr_entry : head_entry;
-
-  always_comb begin
-    if (aw_load_hdr) begin
-      aw_kind = WR_HDR;
-    end else begin
-      aw_kind = data_kind;
-    end
-  end
-
-  // A failed poisoned header retires the head entry, which leaves the queue with it.
-  assign order_pop = (aw_load_data && (data_kind == WR_SIG)) || poison_fail;
 
   // TILE BURSTS
   // A partial entry sends its changed tiles lowest first, each to the region that does not hold
@@ -804,17 +708,17 @@ module skf_wr_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_hit & valid_q) == '0);
   a_hdr_after_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_load_hdr |-> sig_b_q[hdr_entry] && !err_q[hdr_entry] && body_done[hdr_entry]);
+                   aw_load_hdr |-> sig_b_q[aw_entry] && !err_q[aw_entry] && body_done[aw_entry]);
   a_first_write_after_war :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    aw_load_data |-> war_ok_q[head_entry] && valid_q[head_entry]);
   a_data_after_poison :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_load_data && data_kind != WR_POISON && poison_q[head_entry] |->
+                   aw_load_data && aw_kind != WR_POISON && poison_q[head_entry] |->
                    poison_b_q[head_entry] && !err_q[head_entry]);
   a_poison_fail_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   poison_fail |-> queued_q != '0 && b_entry == head_entry &&
+                   poison_fail |-> queued != '0 && b_entry == head_entry &&
                    !body_aw_q[b_entry] && !sig_aw_q[b_entry] && body_open_q[b_entry] == '0);
   a_b_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -825,14 +729,6 @@ module skf_wr_engine #(
                    (b_is_poison ? poison_aw_q[b_entry] :
                     b_is_body ? has_body_q[b_entry] :
                     b_is_sig ? sig_aw_q[b_entry] : hdr_aw_q[b_entry]));
-  a_queue_bounds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   queued_q <= CountW'(NumCommit) && war_pending_q <= queued_q);
-  a_war_key_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   war_key_valid_o && !war_pass |=> war_key_valid_o && $stable(
-      war_key_o
-  ));
 
   // Partial commits
   logic [5:0] data_open_q[NumCommit];  // poisoned header, body and signature bursts not answered
@@ -893,8 +789,8 @@ module skf_wr_engine #(
   )) == '0);
   a_hdr_after_every_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_load_hdr |-> data_open_q[hdr_entry] == '0 && sig_aw_q[hdr_entry] &&
-                   unsent_q[hdr_entry] == '0);
+                   aw_load_hdr |-> data_open_q[aw_entry] == '0 && sig_aw_q[aw_entry] &&
+                   unsent_q[aw_entry] == '0);
   a_tile_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load_data && aw_partial |-> $onehot(
       head_tile
@@ -906,7 +802,7 @@ module skf_wr_engine #(
                    int'(aw_beats) == tile_expect_beats);
   a_sig_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_load_data && data_kind == WR_SIG && partial_q[head_entry] |->
+                   aw_load_data && aw_kind == WR_SIG && partial_q[head_entry] |->
                    aw_addr[BEAT_SHIFT] == (changed_q[head_entry][NUM_TILES/2-1:0] == '0) &&
                    aw_beats == BEATS_W'(changed_q[head_entry][NUM_TILES/2-1:0] != '0) +
                    BEATS_W'(changed_q[head_entry][NUM_TILES-1:NUM_TILES/2] != '0));
