@@ -430,14 +430,15 @@ module skf_cover_wr_engine #(
     input logic [NumCommit-1:0] valid_q,
     input logic [NumCommit-1:0] has_body_q,
     input logic [NumCommit-1:0] war_ok_q,
+    input logic [NumCommit-1:0] poison_aw_q,
+    input logic [NumCommit-1:0] poison_b_q,
     input logic [NumCommit-1:0] poison_aw_hit,
-    input logic                 poison_wait,
     input logic                 poison_fail,
     input logic [   EntryW-1:0] head_entry,
     input logic                 war_key_valid_o,
     input logic                 war_busy_i,
     input logic                 aw_load_hdr,
-    input logic [   EntryW-1:0] hdr_entry,
+    input logic [   EntryW-1:0] aw_entry,
     input logic                 b_valid_i,
     input logic                 b_err
 );
@@ -450,7 +451,7 @@ module skf_cover_wr_engine #(
 
   // The header request of an entry with a body needs both the body and the signature B.
   c_hdr_after_both_b :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) aw_load_hdr && has_body_q[hdr_entry]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) aw_load_hdr && has_body_q[aw_entry]);
 
   c_write_error :
   cover property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i && b_err);
@@ -465,7 +466,7 @@ module skf_cover_wr_engine #(
   c_body_held_by_poison :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   valid_q[head_entry] && war_ok_q[head_entry] && has_body_q[head_entry] &&
-                  poison_wait);
+                  poison_aw_q[head_entry] && !poison_b_q[head_entry]);
 
 endmodule
 
@@ -477,14 +478,15 @@ bind skf_wr_engine skf_cover_wr_engine #(
     .valid_q        (valid_q),
     .has_body_q     (has_body_q),
     .war_ok_q       (war_ok_q),
+    .poison_aw_q    (poison_aw_q),
+    .poison_b_q     (poison_b_q),
     .poison_aw_hit  (poison_aw_hit),
-    .poison_wait    (poison_wait),
     .poison_fail    (poison_fail),
     .head_entry     (head_entry),
     .war_key_valid_o(war_key_valid_o),
     .war_busy_i     (war_busy_i),
     .aw_load_hdr    (aw_load_hdr),
-    .hdr_entry      (hdr_entry),
+    .aw_entry       (aw_entry),
     .b_valid_i      (b_valid_i),
     .b_err          (b_err)
 );

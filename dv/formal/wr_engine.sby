@@ -40,15 +40,15 @@ compact_w: abc bmc3
 compact_reach: smtbmc boolector
 
 [script]
-order: read_slang -DFORMAL -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
-stream: read_slang -DFORMAL -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
-partial: read_slang -DFORMAL -DFV_PARTIAL -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
-partial_hdr: read_slang -DFORMAL -DFV_PARTIAL -DFV_EARLY_B -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
-partial_hdr_reach: read_slang -DFORMAL -DFV_PARTIAL -DFV_EARLY_B -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
-partial_reach: read_slang -DFORMAL -DFV_PARTIAL -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
-compact_w: read_slang -DFORMAL -DFV_COMPACT -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
-compact: read_slang -DFORMAL -DFV_COMPACT -DFV_EARLY_B -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
-compact_reach: read_slang -DFORMAL -DFV_COMPACT -DFV_EARLY_B -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
+order: read_slang -DFORMAL -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine_issue.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
+stream: read_slang -DFORMAL -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine_issue.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
+partial: read_slang -DFORMAL -DFV_PARTIAL -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine_issue.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
+partial_hdr: read_slang -DFORMAL -DFV_PARTIAL -DFV_EARLY_B -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine_issue.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
+partial_hdr_reach: read_slang -DFORMAL -DFV_PARTIAL -DFV_EARLY_B -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine_issue.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
+partial_reach: read_slang -DFORMAL -DFV_PARTIAL -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine_issue.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
+compact_w: read_slang -DFORMAL -DFV_COMPACT -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine_issue.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
+compact: read_slang -DFORMAL -DFV_COMPACT -DFV_EARLY_B -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine_issue.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
+compact_reach: read_slang -DFORMAL -DFV_COMPACT -DFV_EARLY_B -DSKF_NO_ASSERT skf_pkg.sv skf_fifo.sv skf_rr_arb.sv skf_wr_engine_bus.sv skf_wr_engine_pool.sv skf_wr_engine_issue.sv skf_wr_engine.sv fv_wr_engine.sv --top fv_wr_engine
 prep -top fv_wr_engine
 flatten
 memory_map
@@ -66,5 +66,6 @@ stream: chformal -remove fv_wr_engine/f_hdr_after_okay fv_wr_engine/f_aw_once fv
 ../../rtl/skf_rr_arb.sv
 ../../rtl/skf_wr_engine_bus.sv
 ../../rtl/skf_wr_engine_pool.sv
+../../rtl/skf_wr_engine_issue.sv
 ../../rtl/skf_wr_engine.sv
 fv_wr_engine.sv

@@ -28,6 +28,7 @@ UNIT_TESTS = {
     "skf_wr_engine": "unit_commit",
     "skf_wr_engine_bus": "unit_commit",
     "skf_wr_engine_pool": "unit_commit",
+    "skf_wr_engine_issue": "unit_commit",
     "skf_rd_front": "unit_rd_front",
     "skf_rd_buf": "unit_rd_buf",
     "skf_rd_buf_slot": "unit_rd_buf",
