@@ -26,8 +26,8 @@ FORMAL_SVA_SEEDS ?= 1 2
 .PHONY: formal-sva
 formal-sva:
 	set -e; for seed in $(FORMAL_SVA_SEEDS); do \
-	  $(POPPY) sim rtl/skf_pkg.sv rtl/skf_fifo.sv rtl/skf_rr_arb.sv rtl/skf_wr_engine_bus.sv rtl/skf_wr_engine_pool.sv rtl/skf_wr_engine.sv \
-	    dv/formal/fv_wr_engine.sv --top fv_wr_engine --seed $$seed; \
+	  $(POPPY) sim rtl/skf_pkg.sv rtl/skf_fifo.sv rtl/skf_rr_arb.sv rtl/skf_wr_engine_bus.sv rtl/skf_wr_engine_pool.sv \
+	    rtl/skf_wr_engine_issue.sv rtl/skf_wr_engine.sv dv/formal/fv_wr_engine.sv --top fv_wr_engine --seed $$seed; \
 	  for width in 4 5 8; do \
 	    $(POPPY) sim dv/formal/fv_tile_round_trip.sv --top fv_tile_round_trip -G Width=$$width --seed $$seed; \
 	  done; \
