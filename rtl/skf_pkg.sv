@@ -507,6 +507,15 @@ package skf_pkg;
     logic [NUM_CLASSES-1:0][RING_PTR_W-1:0] tail_value;
   } skf_pool_load_t;
 
+  // Pointer mask of a ring: size_log index bits and the lap bit
+  function automatic logic [RING_PTR_W-1:0] ring_ptr_mask(logic [RING_LOG_W-1:0] size_log);
+    logic [RING_PTR_W-1:0] mask;
+    for (int position = 0; position < RING_PTR_W; position++) begin
+      mask[position] = (RING_LOG_W'(position) <= size_log);
+    end
+    return mask;
+  endfunction
+
   function automatic logic [CRC_W-1:0] hdr_digest(skf_hdr_t hdr);
     if (hdr.mode == MODE_SOLID) return hdr.len[3:0];
     return hdr.colour[CRC_W-1:0];

@@ -50,14 +50,6 @@ module skf_pool #(
   typedef logic [CountW-1:0] count_t;
   typedef logic [TakeW-1:0] take_t;
 
-  function automatic ptr_t size_mask(logic [RING_LOG_W-1:0] size_log);
-    ptr_t mask;
-    for (int position = 0; position < RING_PTR_W; position++) begin
-      mask[position] = (RING_LOG_W'(position) <= size_log);
-    end
-    return mask;
-  endfunction
-
   // CLASS STATE
   // The queue of a class holds ring entries head to refill - 1, each in the slot given by the low
   // bits of its pointer, so a refill beat lands in place and allocation pops the head slot.
@@ -399,7 +391,7 @@ module skf_pool #(
       end else begin
         ring_on_q[block_class] <= (size_log >= RING_LOG_W'(RING_LOG_MIN)) &&
             (size_log <= RING_LOG_W'(RING_LOG_MAX));
-        ptr_mask_q[block_class] <= size_mask(size_log);
+        ptr_mask_q[block_class] <= ring_ptr_mask(size_log);
       end
     end
     assign ring_base[block_class] = pool_cfg.ring[block_class].base;
@@ -578,6 +570,7 @@ module skf_pool #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .ring_i         (pool_cfg.ring),
+      .ptr_mask_i     (ptr_mask_q),
       .load_ring_i    (load_valid_i ? load_i.ring : '0),
       .load_tail_i    (load_valid_i ? load_i.tail : '0),
       .load_value_i   (load_i.tail_value),

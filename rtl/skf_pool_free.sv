@@ -5,6 +5,7 @@ module skf_pool_free #(
     input logic clk_i,
     input logic rst_ni,
     input skf_pkg::skf_ring_cfg_t [skf_pkg::NUM_CLASSES-1:0] ring_i,
+    input logic [skf_pkg::NUM_CLASSES-1:0][skf_pkg::RING_PTR_W-1:0] ptr_mask_i,
     input logic [skf_pkg::NUM_CLASSES-1:0] load_ring_i,  // ring reprogrammed by a FRAME
     input logic [skf_pkg::NUM_CLASSES-1:0] load_tail_i,  // RING_TAIL written
     input logic [skf_pkg::NUM_CLASSES-1:0][skf_pkg::RING_PTR_W-1:0] load_value_i,
@@ -48,19 +49,11 @@ module skf_pool_free #(
   ptr_t [NUM_CLASSES-1:0] ptr_mask;
   ptr_t [NUM_CLASSES-1:0] ring_top;
 
-  function automatic ptr_t size_mask(logic [RING_LOG_W-1:0] size_log);
-    ptr_t mask;
-    for (int position = 0; position < RING_PTR_W; position++) begin
-      mask[position] = (RING_LOG_W'(position) <= size_log);
-    end
-    return mask;
-  endfunction
-
   always_comb begin
     for (int block_class = 0; block_class < NUM_CLASSES; block_class++) begin
       ring_on[block_class] = (ring_i[block_class].size_log >= RING_LOG_W'(RING_LOG_MIN)) &&
           (ring_i[block_class].size_log <= RING_LOG_W'(RING_LOG_MAX));
-      ptr_mask[block_class] = size_mask(ring_i[block_class].size_log);
+      ptr_mask[block_class] = ptr_mask_i[block_class];
       ring_top[block_class] = ptr_mask[block_class] & ~(ptr_mask[block_class] >> 1);
     end
   end
