@@ -649,10 +649,19 @@ module skf_pool #(
     ptr_t filled;
     ptr_t free_count;
     ptr_t issued;
+    logic [QueueDepth-1:0] window;  // slots from the head up to the refill pointer
 
     assign filled = (refill_q[block_class] - head_q[block_class]) & ptr_mask_q[block_class];
     assign free_count = (tail[block_class] - head_q[block_class]) & ptr_mask_q[block_class];
     assign issued = (issue[block_class] - head_q[block_class]) & ptr_mask_q[block_class];
+
+    always_comb begin
+      logic [SlotW-1:0] ahead;
+      for (int slot = 0; slot < QueueDepth; slot++) begin
+        ahead = SlotW'(slot) - head_q[block_class][SlotW-1:0];
+        window[slot] = RING_PTR_W'(ahead) < filled;
+      end
+    end
 
     a_queue_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -675,6 +684,9 @@ module skf_pool #(
     a_single_pop :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !(pop[block_class] && discard[block_class]));
+    a_slot_window :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (g_class[block_class].slot_valid_q & ~window) == '0);
   end
 `endif
 
