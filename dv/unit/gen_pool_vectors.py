@@ -6,7 +6,7 @@
 #   ring C BASE SIZE_LOG       ring fields of cfg_i for class C, BASE a byte address
 #   ptr C HEAD TAIL            pointer values of load_i for class C
 #   load RING HEAD TAIL POOL   one load_valid_i pulse with these class masks and the pool bit, hold_i high
-#                              around it
+#                              from two cycles before it through its cycle
 #   mem ADDR WORD              ring memory word behind the pool
 #   alloc MIN OK CLASS OFFSET  one allocation from class MIN, the response in the ready cycle must match
 #   free KIND CLASS OFFSET     one free request, kind 0 old, 1 return, 2 leak
@@ -19,6 +19,7 @@
 #   wr_error ADDR N            SLVERR on the next N free writes of the entry at ADDR
 #   latency R B                refill R and free B latency in cycles
 #   hold V                     hold_i
+#   hold_after V               hold_i from the cycle after the next load, hold_i unchanged until then
 #   no_refill CYCLES           no refill AR handshake for CYCLES cycles
 #   reset                      reset of the unit, ring memory stays
 import argparse
@@ -332,6 +333,25 @@ def hold_and_reprogram(v):
     v.idle()
 
 
+def refill_after_load(v):
+    v.comment("a refill held back through a load of another class is wanted in the cycle after the load")
+    blocks = v.carve([40, 4])
+    v.apply()
+    v.idle()
+    v.lines.append("hold 1")
+    for k in range(12):
+        v.alloc(0, (0, blocks[0][k]))
+    v.lines.append("hold_after 0")
+    v.write(1, model.RING_TAIL, 3)
+    v.apply()
+    v.idle()
+    for k in range(12, 40):
+        v.alloc(0, (0, blocks[0][k]))
+    v.alloc(1, (1, blocks[1][0]))
+    v.alloc(0, (1, blocks[1][1]))
+    v.idle()
+
+
 def new_pool(v):
     v.comment("POOL_PAGES shrinks: entries past the new end are discarded")
     blocks = v.carve([0, 6], pages=8)
@@ -400,7 +420,7 @@ def random_traffic(v, seed=5):
 
 
 SCENARIOS = (allocation_and_fallback, bad_entries, back_to_back_frees, ring_full_and_leaks, free_errors,
-             held_with_frees_in_flight, refill_errors, hold_and_reprogram, new_pool, slow_refill, reset_clears, random_traffic)
+             held_with_frees_in_flight, refill_errors, hold_and_reprogram, refill_after_load, new_pool, slow_refill, reset_clears, random_traffic)
 
 
 def main():

@@ -289,8 +289,8 @@ module tb_pool;
     load.pool = pool;
     load_valid = 1'b1;
     @(negedge clk);
+    // The top holds the pool through the load cycle only, so HOLD drops in the next one.
     load_valid = 1'b0;
-    repeat (2) @(negedge clk);
     hold = hold_level;
     last_progress = cycle;
   endtask
@@ -432,6 +432,7 @@ module tb_pool;
           hold_level = v[0][0];
           hold = v[0][0];
         end
+        "hold_after": hold_level = v[0][0];
         "no_refill": begin
           refill_forbidden = 1'b1;
           repeat (int'(v[0])) @(negedge clk);
