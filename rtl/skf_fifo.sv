@@ -66,6 +66,9 @@ module skf_fifo #(
                    in_valid_i && !in_ready_o |=> in_valid_i);
   a_out_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !$isunknown(out_data_o));
+  a_pointer_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(read_ptr_q) < Depth && 32'(write_ptr_q) < Depth);
 `endif
 
 endmodule

@@ -746,6 +746,9 @@ module skf_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_plain == '1);
   a_active_effective :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_effective == '1);
+  a_ring_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   apb_req_i.psel && ring_hit |-> ring_sel < CLASS_W'(NUM_CLASSES));
 `endif
 
 endmodule

@@ -800,6 +800,10 @@ module skf_sig_decide #(
                    alloc_valid_o && alloc_ready_i && alloc_rsp_i.ok |->
                    (alloc_rsp_i.block.block_class >= alloc_o.min_class) &&
                    (alloc_rsp_i.block.block_class < CLASS_W'(NUM_CLASSES)));
+  a_region_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decision_valid_q && !decision_partial_q |->
+                   decision_region_q < REGION_W'(NumRegions));
 `endif
 
 endmodule
