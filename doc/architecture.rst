@@ -144,6 +144,9 @@ The larger units are split into sub-modules, each in its own file.
    * - ``skf_wr_engine_bus``
      - ``skf_wr_engine``
      - commit AW register, W beats in AW order from the buffers and the entries, buffer release
+   * - ``skf_wr_engine_issue``
+     - ``skf_wr_engine``
+     - entry queue in allocation order, write-after-read wait, header arbitration and the choice of the next AW
    * - ``skf_hdr_cache_tags``
      - ``skf_hdr_cache``
      - tags, header lines and MSHRs, which hand hits and filled misses to the header checks, and the update port
