@@ -352,6 +352,24 @@ def refill_after_load(v):
     v.idle()
 
 
+def refill_at_own_load(v):
+    v.comment("a refill held back through a load of its own class waits for the queue the load restarts")
+    blocks = v.carve([40])
+    v.apply()
+    v.idle()
+    v.lines.append("hold 1")
+    for k in range(12):
+        v.alloc(0, (0, blocks[0][k]))
+    v.lines.append("hold_after 0")
+    v.write(0, model.RING_TAIL, 40)
+    v.apply()
+    v.idle()
+    for k in range(12, 40):
+        v.alloc(0, (0, blocks[0][k]))
+    v.alloc(0, None)
+    v.idle()
+
+
 def new_pool(v):
     v.comment("POOL_PAGES shrinks: entries past the new end are discarded")
     blocks = v.carve([0, 6], pages=8)
@@ -420,7 +438,8 @@ def random_traffic(v, seed=5):
 
 
 SCENARIOS = (allocation_and_fallback, bad_entries, back_to_back_frees, ring_full_and_leaks, free_errors,
-             held_with_frees_in_flight, refill_errors, hold_and_reprogram, refill_after_load, new_pool, slow_refill, reset_clears, random_traffic)
+             held_with_frees_in_flight, refill_errors, hold_and_reprogram, refill_after_load,
+             refill_at_own_load, new_pool, slow_refill, reset_clears, random_traffic)
 
 
 def main():
