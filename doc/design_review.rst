@@ -416,7 +416,8 @@ Found after the RTL landed, each fixed in the RTL and in "Interface specificatio
        HOLD is issued in the load cycle at the old refill pointer, lands in the queue that the load drops, and hands
        out entries outside head and tail (two SBs then share a block).
      - The pool is held through the cycle of the load.
-     - ``top_pool_reprogram_refill``, assertion ``a_load_no_refill``
+     - ``top_pool_reprogram_refill``, ``unit_pool`` (refills waiting through a load), assertions
+       ``a_load_no_refill`` and ``a_slot_window``
 
 Checked with no fault: the header bit budget (block in bytes 22 to 25, body_page, bit 238), no block reused while a
 registered reader or a cached or fetched old header names it, same-SB ordering with frees, the case for writing no
