@@ -238,16 +238,22 @@ Open points and limits:
   pool beat in the same cycle are unordered in it.
 - A review of the pool RTL found that a refill could be issued in the cycle of a FRAME load and land in the queue
   that the load dropped (two SBs then share a block). The pool is now held through that cycle, and
-  `top_pool_reprogram_refill` runs the case. No assertion ties a valid queue slot to the window from the head to
-  the refill pointer, and the pool unit testbench keeps HOLD high two cycles past a load, which the top never does.
-- `skf_wr_engine.sv` holds about 657 lines of logic after its pool part moved into `skf_wr_engine_pool.sv`, above
-  the house limit of about 600. The split was proved with the equivalence target on the new tree and with Yosys's
-  equivalence checks of the old RTL against the new. The equivalence tool's own comparison of the old netlist with
-  the new RTL gave no answer, because it matched no partners for 757 registers.
+  `top_pool_reprogram_refill` runs the case. The assertion `a_slot_window` of `skf_pool` requires every valid
+  queue slot of a class to lie between its head and its refill pointer. The pool unit testbench drops HOLD in the
+  cycle after a load, as the top does, and two of its cases keep a refill waiting through a load, one for another
+  class and one for the class reloaded. A copy of the unit test with HOLD low in the load cycle and without
+  `a_load_no_refill` stops at `a_slot_window`.
+- `skf_wr_engine.sv` holds about 586 lines of logic, after its pool part moved into `skf_wr_engine_pool.sv` and its
+  entry order, write-after-read wait and AW choice into `skf_wr_engine_issue.sv`. Both splits were proved with the
+  equivalence target on the new tree and with Yosys's equivalence checks of the old RTL against the new. For the
+  first split, the equivalence tool's own comparison of the old netlist with the new RTL gave no answer, because it
+  matched no partners for 757 registers.
 - The synthesis tool's lint (`make elab`) gives 12 warnings of an index that can pass the end of an array (SV-276),
-  4 of them from release 1.2. The new ones are in the ring register decode of `skf_regs`, whose index stays below 10,
-  and in the 10-entry refill-order FIFO of `skf_pool`, whose pointers wrap at the depth. Both were read and judged
-  harmless, which nothing proves.
+  4 of them from release 1.2. They are the ring register decode of `skf_regs`, whose index stays below 10 when the
+  address hits a ring register, the pointers of the 3-entry output skid FIFO of `skf_ab_enc` and of the 10-entry
+  refill-order FIFO of `skf_pool`, which wrap at the depth, and the region index of `skf_sig_decide`, which stays
+  below 3 for every decision that is not partial. None of them can pass the end. The assertions `a_ring_index`,
+  `a_pointer_range` and `a_region_index` check this in every run with assertions.
 - In `qos_floor` the testbench counts 226,784 DRAM bytes written where the case generator gives 224,736. The case
   passes its checks and the figure is no README target, but the difference is not explained.
 - The R8, RG8, RGB565, NV12, P010 Y and noise rate figures of the last two READMEs were those of release 1.1. They
