@@ -1477,7 +1477,7 @@ module tb_hazard;
   endtask
 
   // Every surface SB written once with a random kind of image.
-  task automatic prefill();
+  task automatic prefill_steps();
     int wnum;
     current_op = "prefill";
     for (int u = 0; u < UnitVid + video_units(); u++) begin
@@ -1789,7 +1789,7 @@ module tb_hazard;
   endtask
 
   // TEST: FRAME AND INVALIDATE IN MID-TRAFFIC
-  task automatic queue_reads(input int count, output int last);
+  task automatic queue_reads_steps(input int count, output int last);
     int u;
     for (int i = 0; i < count; i++) begin
       u = s0_bank * Surf0Sbs + $urandom_range(Surf0Sbs - 1, 0);
@@ -1798,7 +1798,7 @@ module tb_hazard;
     end
   endtask
 
-  task automatic surface1_traffic(input int count);
+  task automatic surface1_traffic_steps(input int count);
     int wnum;
     int rnum;
     int u;
@@ -2311,7 +2311,7 @@ module tb_hazard;
     end
   endtask
 
-  task automatic block_reset();
+  task automatic block_reset_steps();
     tile_count_save();
     if (pool_on) pool_count_save();
     stat_resets++;
@@ -2338,7 +2338,7 @@ module tb_hazard;
   endtask
 
   // All traffic done, then IRQ_STATUS against what the ports showed since the last clear.
-  task automatic quiet_check();
+  task automatic quiet_check_steps();
     logic [31:0] status;
     logic [31:0] log;
     int u;
@@ -2401,7 +2401,7 @@ module tb_hazard;
 
   // Old header read of X failing on both attempts, so the merge fills the holes with zeros. The zero fill
   // goes into the log ahead of the write, and the reads after each B must be exact.
-  task automatic zero_fill_round(input int round);
+  task automatic zero_fill_round_steps(input int round);
     int x;
     int wnum;
     int rnum;
@@ -2705,7 +2705,7 @@ module tb_hazard;
   endtask
 
   // Each helper is called from one place only, because the simulator copies a task into every call site.
-  task automatic tile_operation();
+  task automatic tile_operation_steps();
     int choice;
     int i;
     int u;
@@ -2807,7 +2807,7 @@ module tb_hazard;
   // of it waits and every assembly buffer is taken.
   localparam int TileRound = 150;
 
-  task automatic tile_busy_merge(input int round);
+  task automatic tile_busy_merge_steps(input int round);
     int x;
     int wnum;
     int rnum;
@@ -3614,7 +3614,7 @@ module tb_hazard;
   // INVARIANT
   // With the block idle, every block is in exactly one place: a ring between head and tail, a good compacted header
   // in memory, the testbench's hands, or counted in POOL_LEAK. Blocks in none of them are `missing`.
-  task automatic pool_scan(output int missing);
+  task automatic pool_scan_steps(output int missing);
     logic [31:0] value;
     logic [31:0] word;
     int count;
@@ -3736,7 +3736,7 @@ module tb_hazard;
 
   // Quiet point: the block invariant against POOL_LEAK, the pool interrupts against what the master port showed,
   // then the blocks in no place go back to the rings.
-  task automatic pool_quiet(input logic [31:0] status);
+  task automatic pool_quiet_steps(input logic [31:0] status);
     int missing;
     int delta;
     logic [31:0] leak;
@@ -3775,7 +3775,7 @@ module tb_hazard;
   // After a reset, and to start, every block that no good compacted header names goes into its ring in random order.
   // The small pool also gets a bad entry in the middle of ring 1 (a block across 4 KB) and at the end of ring 9 (past
   // the pool), which the block must discard.
-  task automatic pool_rebuild();
+  task automatic pool_rebuild_steps();
     int order[0:MaxBlocks-1];
     int count;
     int pick;
@@ -3848,7 +3848,7 @@ module tb_hazard;
   // Surface 1 is cleared as the software rules ask: the blocks its headers name go to the testbench, its header
   // buffer is zero-filled through pass-through and INVALIDATE drops it, and only then do the blocks return to the
   // rings.
-  task automatic pool_give_up();
+  task automatic pool_give_up_steps();
     int held;
     int missing;
     current_op = "give up the image of surface 1";
@@ -3984,6 +3984,167 @@ module tb_hazard;
       if (pool_small && stat_discards == 0) fail("no bad ring entry was discarded");
     end
   endtask
+
+  // OPERATION PROCESSES
+  // The simulator copies a task into every call site, and a test with all its operations inlined compiles for
+  // minutes. So the long operations that the tests share run in processes of their own, each compiled once. The
+  // task of the old name hands the operation to its process and waits until it has finished. The operations run
+  // in zero time between the hand-over and the process, so the tests see the same cycles as before.
+  localparam int OpQuietCheck = 0;
+  localparam int OpZeroFill = 1;
+  localparam int OpBlockReset = 2;
+  localparam int OpTileOperation = 3;
+  localparam int OpBusyMerge = 4;
+  localparam int OpPoolQuiet = 5;
+  localparam int OpPoolScan = 6;
+  localparam int OpPoolRebuild = 7;
+  localparam int OpGiveUp = 8;
+  localparam int OpPrefill = 9;
+  localparam int OpQueueReads = 10;
+  localparam int OpSurface1 = 11;
+  localparam int Ops = 12;
+
+  bit [Ops-1:0] op_busy = '0;
+  int fill_round;
+  int merge_round;
+  logic [31:0] quiet_status;
+  int scan_missing;
+  int queue_count;
+  int queue_last;
+  int surface1_count;
+
+  task automatic hand_over(input int op);
+    if (op_busy[op]) fail($sformatf("testbench: operation %0d handed over while it runs", op));
+    op_busy[op] = 1'b1;
+    wait (!op_busy[op]);
+  endtask
+
+  task automatic quiet_check();
+    hand_over(OpQuietCheck);
+  endtask
+
+  task automatic zero_fill_round(input int round);
+    fill_round = round;
+    hand_over(OpZeroFill);
+  endtask
+
+  task automatic block_reset();
+    hand_over(OpBlockReset);
+  endtask
+
+  task automatic tile_operation();
+    hand_over(OpTileOperation);
+  endtask
+
+  task automatic tile_busy_merge(input int round);
+    merge_round = round;
+    hand_over(OpBusyMerge);
+  endtask
+
+  task automatic pool_quiet(input logic [31:0] status);
+    quiet_status = status;
+    hand_over(OpPoolQuiet);
+  endtask
+
+  task automatic pool_scan(output int missing);
+    hand_over(OpPoolScan);
+    missing = scan_missing;
+  endtask
+
+  task automatic pool_rebuild();
+    hand_over(OpPoolRebuild);
+  endtask
+
+  task automatic pool_give_up();
+    hand_over(OpGiveUp);
+  endtask
+
+  task automatic prefill();
+    hand_over(OpPrefill);
+  endtask
+
+  task automatic queue_reads(input int count, output int last);
+    queue_count = count;
+    hand_over(OpQueueReads);
+    last = queue_last;
+  endtask
+
+  task automatic surface1_traffic(input int count);
+    surface1_count = count;
+    hand_over(OpSurface1);
+  endtask
+
+  initial forever begin : quiet_check_process
+    wait (op_busy[OpQuietCheck]);
+    quiet_check_steps();
+    op_busy[OpQuietCheck] = 1'b0;
+  end
+
+  initial forever begin : zero_fill_process
+    wait (op_busy[OpZeroFill]);
+    zero_fill_round_steps(fill_round);
+    op_busy[OpZeroFill] = 1'b0;
+  end
+
+  initial forever begin : block_reset_process
+    wait (op_busy[OpBlockReset]);
+    block_reset_steps();
+    op_busy[OpBlockReset] = 1'b0;
+  end
+
+  initial forever begin : tile_operation_process
+    wait (op_busy[OpTileOperation]);
+    tile_operation_steps();
+    op_busy[OpTileOperation] = 1'b0;
+  end
+
+  initial forever begin : busy_merge_process
+    wait (op_busy[OpBusyMerge]);
+    tile_busy_merge_steps(merge_round);
+    op_busy[OpBusyMerge] = 1'b0;
+  end
+
+  initial forever begin : pool_quiet_process
+    wait (op_busy[OpPoolQuiet]);
+    pool_quiet_steps(quiet_status);
+    op_busy[OpPoolQuiet] = 1'b0;
+  end
+
+  initial forever begin : pool_scan_process
+    wait (op_busy[OpPoolScan]);
+    pool_scan_steps(scan_missing);
+    op_busy[OpPoolScan] = 1'b0;
+  end
+
+  initial forever begin : pool_rebuild_process
+    wait (op_busy[OpPoolRebuild]);
+    pool_rebuild_steps();
+    op_busy[OpPoolRebuild] = 1'b0;
+  end
+
+  initial forever begin : give_up_process
+    wait (op_busy[OpGiveUp]);
+    pool_give_up_steps();
+    op_busy[OpGiveUp] = 1'b0;
+  end
+
+  initial forever begin : prefill_process
+    wait (op_busy[OpPrefill]);
+    prefill_steps();
+    op_busy[OpPrefill] = 1'b0;
+  end
+
+  initial forever begin : queue_reads_process
+    wait (op_busy[OpQueueReads]);
+    queue_reads_steps(queue_count, queue_last);
+    op_busy[OpQueueReads] = 1'b0;
+  end
+
+  initial forever begin : surface1_process
+    wait (op_busy[OpSurface1]);
+    surface1_traffic_steps(surface1_count);
+    op_busy[OpSurface1] = 1'b0;
+  end
 
   // TEST PROCESSES
   // Each test is a process of its own, so the simulator compiles the tests apart and the build spreads them over
