@@ -3,6 +3,8 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
+# Under make -jN every build takes its jobs from make's jobserver, so that the CI stages can run side by side.
+JOBSERVER := $(filter-out -j,$(filter -j% --jobserver%,$(MAKEFLAGS)))
 RTL_F := rtl/skf.f
 MACRO_F := rtl/skf_macro.f
 TOP := skf_top
@@ -11,6 +13,7 @@ TOP := skf_top
 
 all: ci
 
+# The stages are independent, so make -jN ci runs them side by side within N jobs (see .ci/run).
 ci: lint test elab formal mutants coverage
 
 # LINT

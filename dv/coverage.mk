@@ -23,15 +23,19 @@ endif
 
 # The list is read when the target runs, so tests added to it are measured too. Each test runs in its
 # own folder under run/, which holds exactly one coverage.dat when the test ends. The unit tests build
-# their own models, so they run while the shared top-level builds are made.
-coverage:
+# their own models, so they run while the shared top-level builds are made. The hazard build is a
+# prerequisite, so that under make -j ci the tests and coverage wait for the same build instead of
+# making it twice. Under make -j the builds take their jobs from make's jobserver.
+COV_BUILD_JOBS = $(if $(JOBSERVER),,-j $(JOBS))
+
+coverage: $(HAZARD_VERILATOR)
 	rm -rf $(COV_DIR)/run $(COV_DIR)/logs $(COV_DIR)/annotate
 	mkdir -p $(COV_DIR)
 	python3 dv/coverage.py list --tests dv/tests.txt --units $(COV_DIR)/units.txt --top $(COV_DIR)/top.txt \
 	  --builds $(COV_DIR)/builds.txt --makefile $(COV_MAKEFILE) \
 	  --run-dir $(COV_ABS)/run --obj-dir $(COV_ABS)/obj --tb-dir $(COV_ABS)/tb
 	$(COV_RUN) --list $(COV_DIR)/units.txt --jobs $(JOBS) > $(COV_DIR)/units.log 2>&1 & units=$$!; \
-	$(MAKE) -f $(COV_MAKEFILE) -j $(JOBS) COVERAGE=1 SIM_BUILD=$(COV_ABS)/tb HAZARD_SHARED=$(HAZARD_VERILATOR) \
+	$(MAKE) -f $(COV_MAKEFILE) $(COV_BUILD_JOBS) COVERAGE=1 SIM_BUILD=$(COV_ABS)/tb HAZARD_SHARED=$(HAZARD_VERILATOR) \
 	  $$(cat $(COV_DIR)/builds.txt) $(TB_CASES:%=$(COV_ABS)/tb/cases/%/ops.txt) \
 	  && $(COV_RUN) --list $(COV_DIR)/top.txt --jobs $(JOBS); \
 	top=$$?; \

@@ -9,6 +9,8 @@ import subprocess
 import sys
 import time
 
+from job_slots import JobSlots
+
 
 def read_list(path):
     tests = []
@@ -31,6 +33,14 @@ def read_known(path):
             name, _, reason = line.partition(" ")
             known[name] = reason.strip()
     return known
+
+
+def weight(name):
+    # hazard tests, then the top-level cases, then the unit tests and the rest
+    for rank, prefix in enumerate(("hazard_pool", "hazard_", "top_")):
+        if name.startswith(prefix):
+            return rank
+    return 3
 
 
 def run_one(name, command, log_dir, timeout):
@@ -64,9 +74,12 @@ def main():
         print("no tests selected")
         return 1
 
+    # Longest first, so that the last jobs to start are short ones.
+    tests.sort(key=lambda test: weight(test[0]))
+    slots = JobSlots(args.jobs)
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, name, command, log_dir, args.timeout)
+        futures = [pool.submit(slots.run, run_one, name, command, log_dir, args.timeout)
                    for name, command in tests]
         for future in concurrent.futures.as_completed(futures):
             name, status, seconds, log_path = future.result()

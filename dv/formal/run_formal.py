@@ -12,6 +12,8 @@ import sys
 import time
 
 HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+from job_slots import JobSlots  # noqa: E402
 
 # name, sby file, task
 PROOFS = [
@@ -124,8 +126,9 @@ def main():
     out_dir = pathlib.Path(args.out).resolve()
     out_dir.mkdir(parents=True, exist_ok=True)
 
+    slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda p: run_proof(p, out_dir, args.limit), selected))
+        results = list(pool.map(lambda p: slots.run(run_proof, p, out_dir, args.limit), selected))
 
     failed = 0
     for name, verdict, reach, seconds, log in results:

@@ -13,6 +13,9 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from job_slots import JobSlots  # noqa: E402
+
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "status"]
 MAX_WAIVED = 2
 
@@ -93,11 +96,13 @@ def plant(destination, row):
 # RUN
 def run_command(command, folder, log_path, timeout, make_vars=""):
     # A make above us passes its command-line variables down, BUILD among them, which would point
-    # every copy at one build folder.
+    # every copy at one build folder. Its job options stay, so that the copy's build shares its jobserver.
     environment = {name: value for name, value in os.environ.items()
                    if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "BUILD")}
-    if make_vars:
-        environment["MAKEFLAGS"] = "-- " + make_vars
+    options = [word for word in os.environ.get("MAKEFLAGS", "").partition(" -- ")[0].split()
+               if word.startswith(("-j", "--jobserver"))]
+    if options or make_vars:
+        environment["MAKEFLAGS"] = " ".join(options + ["--"] + make_vars.split())
     start = time.monotonic()
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, shell=True, cwd=folder, stdout=log,
@@ -142,9 +147,9 @@ def run_row(row, command, out, timeout, make_vars):
 
 
 def weight(test, rows):
-    # Top-level builds are the longest, then the tests with the most rows, so that the last jobs
-    # to start are short ones.
-    return (not test.startswith("top_"), -sum(row["test"] == test for row in rows), test)
+    # Hazard and top-level builds are the longest, then the tests with the most rows, so that the last
+    # jobs to start are short ones.
+    return (not test.startswith(("top_", "hazard_")), -sum(row["test"] == test for row in rows), test)
 
 
 def main():
@@ -197,11 +202,12 @@ def main():
     for row in to_run:
         if row["test"] not in tests:
             results[row["id"]] = ("error", f"test {row['test']} not in {tests_path.name}")
+    slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = {name: pool.submit(run_row, {"id": f"base-{name}"}, tests[name], out,
+        baselines = {name: pool.submit(slots.run, run_row, {"id": f"base-{name}"}, tests[name], out,
                                        args.timeout, args.make_vars)
                      for name in test_names}
-        futures = [pool.submit(run_row, row, tests[row["test"]], out, args.timeout, args.make_vars)
+        futures = [pool.submit(slots.run, run_row, row, tests[row["test"]], out, args.timeout, args.make_vars)
                    for row in queued]
         clean = set()
         for name, future in baselines.items():

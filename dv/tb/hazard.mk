@@ -8,8 +8,9 @@
 # of YUV420_8, +tile_r8 to give surface 1 of tile_traffic tile_elim as well, +small_pool to give the pool tests
 # rings of 8 and 16 entries and fewer blocks than SBs, +fault_verbose to list the faults that fault_traffic, the
 # tile tests and the pool tests see on the master port).
-# HAZARD_JOBS sets the parallel jobs of the Verilator build. The build carries line coverage and the cover points,
-# so that make coverage runs the same binary (see coverage.mk).
+# HAZARD_JOBS sets the parallel jobs of the Verilator build, which under make -j takes its jobs from make instead.
+# The build carries line coverage and the cover points, so that make coverage runs the same binary (see
+# coverage.mk).
 # A run passes when its log ends in "PASS <test>" and holds no FAIL line.
 
 SIM_BUILD ?= build/tb
@@ -31,11 +32,14 @@ HAZARD_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(SIM_ARGS)
 # Parallel runs of the list share one build, so the builds take a lock. The control file must come before the
 # sources it names, and the cover file imports the testbench package, so it follows the testbench list.
 # HAZARD_SHARED is the build of the tests when the coverage builds are made under another SIM_BUILD.
+# Every generated file is compiled on its own, because grouping them by job count made units that took minutes.
+HAZARD_BUILD_JOBS = $(if $(JOBSERVER),,-j $(HAZARD_JOBS))
+
 $(sort $(HAZARD_VERILATOR) $(HAZARD_SHARED)): $(HAZARD_SOURCES)
 	@mkdir -p $(@D)
-	flock $(@D).lock verilator --binary --timing --assert -Wno-fatal --top-module tb_hazard -j $(HAZARD_JOBS) \
-	  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 --coverage-line --coverage-user $(HAZARD_VLT) \
-	  -f $(SIM_RTL_F) -f $(HAZARD_TB_F) $(HAZARD_COVER) --Mdir $(@D) -o tb_hazard
+	flock $(@D).lock verilator --binary --timing --assert -Wno-fatal --top-module tb_hazard $(HAZARD_BUILD_JOBS) \
+	  --output-groups 0 --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 --coverage-line --coverage-user \
+	  $(HAZARD_VLT) -f $(SIM_RTL_F) -f $(HAZARD_TB_F) $(HAZARD_COVER) --Mdir $(@D) -o tb_hazard
 
 $(HAZARD_ICARUS): $(HAZARD_SOURCES)
 	@mkdir -p $(@D)

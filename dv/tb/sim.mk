@@ -35,7 +35,7 @@ SIM_TARGET_frame_rgba8_smptebars := +target_dram_pct=60
 SIM_TARGET_pool_rgba8_testsrc2 := +target_dram_pct=60
 SIM_TARGET_pool_rgba8_smptebars := +target_dram_pct=60
 
-VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --top-module tb_top -j $(SIM_JOBS) \
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --top-module tb_top $(if $(JOBSERVER),,-j $(SIM_JOBS)) \
   --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1
 ifeq ($(COVERAGE),1)
 VERILATOR_FLAGS += --coverage-line

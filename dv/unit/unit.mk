@@ -4,7 +4,7 @@
 # arrays of structs and stops with a segmentation fault on the second.
 
 UNIT_DIR := $(BUILD)/unit
-UNIT_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 rtl/lint.vlt
+UNIT_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(if $(JOBSERVER),,-j 4) rtl/lint.vlt
 UNIT_ICARUS := iverilog -g2012 -DSKF_NO_ASSERT
 
 # stimulus and expected values from the reference model
