@@ -36,11 +36,11 @@ def read_known(path):
 
 
 def weight(name):
-    # hazard tests, then the top-level cases, then the unit tests and the rest
-    for rank, prefix in enumerate(("hazard_pool", "hazard_", "top_")):
+    # the other simulators' top-level runs, the hazard tests, the other top-level cases, then the unit tests
+    for rank, prefix in enumerate(("top_iv_", "top_4state_", "hazard_pool", "hazard_", "top_")):
         if name.startswith(prefix):
             return rank
-    return 3
+    return 5
 
 
 def run_one(name, command, log_dir, timeout):

@@ -15,8 +15,9 @@ HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
 from job_slots import JobSlots  # noqa: E402
 
-# name, sby file, task
+# name, sby file, task. The unbounded pool proof is the longest, so it starts first.
 PROOFS = [
+    ("pool_tail_okay", "pool.sby", "tail_okay"),
     ("wr_engine_order", "wr_engine.sby", "order"),
     ("wr_engine_stream", "wr_engine.sby", "stream"),
     ("wr_engine_partial", "wr_engine.sby", "partial"),
@@ -35,7 +36,6 @@ PROOFS = [
     ("xform_predict_rgb10a2", "xform_predict.sby", "rgb10a2"),
     ("fifo_depth2", "fifo.sby", "depth2"),
     ("fifo_depth3", "fifo.sby", "depth3"),
-    ("pool_tail_okay", "pool.sby", "tail_okay"),
     ("pool_tail_recover_d14", "pool.sby", "tail_recover_d14"),
     ("pool_handout_d14", "pool.sby", "handout_d14"),
     ("pool_refill_d14", "pool.sby", "refill_d14"),
