@@ -7,7 +7,7 @@ module tb_hazard;
   localparam int MaxBeats = 256;
   localparam int NumUnits = 200;
   localparam int UnitBeatsMax = 64;
-  localparam int LogDepth = 256;
+  localparam int LogDepth = 512;
   localparam int MaxOps = 65536;
   localparam int PendDepth = 4096;
 
@@ -405,16 +405,40 @@ module tb_hazard;
   bit r_finished[0:MaxOps-1];
 
   // PAGE POOL STATE
-  // A compacted surface keeps its bodies in blocks of the page pool. While POOL_EMPTY is raised and not yet cleared,
-  // a commit of any compacted SB may have failed unseen, so every compacted write logged in that time may be lost.
+  // A compacted surface keeps its bodies in blocks of the page pool. A commit that finds no block writes nothing,
+  // so the SB keeps its old image and the beats of that commit are lost, while later writes land on top. The block
+  // does not say which SB lost its writes. So when POOL_EMPTY rises, and for every compacted write while it stays
+  // raised, the SB opens a loss window over its log since the block was last idle, inside which beats may be lost
+  // (see LOSS WINDOWS). Each quiet point reads such an SB back and takes the image it holds as its new base, which
+  // closes the window.
   localparam logic [MST_ID_W-1:0] FreeId = 6'h18;
   localparam logic [MST_ID_W-1:0] RefillId = 6'h28;
   localparam logic [MST_ID_W-1:0] BodyReadId = 6'h10;
   bit pool_on = 1'b0;
   bit pool_hidden = 1'b0;
   bit unit_dirty[0:NumUnits-1];  // written since the block was last seen idle
+  int idle_pos[0:NumUnits-1];  // log length when the block was last seen idle
+  bit log_start[0:NumUnits*LogDepth-1];  // first entry of a write in its unit
+  bit loss_on[0:NumUnits-1];
+  int loss_lo[0:NumUnits-1];
+  int loss_hi[0:NumUnits-1];
+  bit loss_settle[0:NumUnits-1];  // a quiet point read of the SB is in flight
+  bit [DATA_W-1:0] img_kept[0:UnitBeatsMax-1];
+  bit [STRB_W-1:0] known_kept[0:UnitBeatsMax-1];
+  int stat_loss_windows = 0;
+  int stat_loss_reads = 0;  // pieces that matched only with beats lost
+  int stat_loss_bytes = 0;  // rows checked byte by byte
+  int stat_loss_settled = 0;
+  int stat_loss_unknown = 0;  // windows that no quiet point read closed, whose bytes became unknown
 
-  initial for (int u = 0; u < NumUnits; u++) unit_dirty[u] = 1'b0;
+  initial begin
+    for (int u = 0; u < NumUnits; u++) begin
+      unit_dirty[u] = 1'b0;
+      idle_pos[u] = 0;
+      loss_on[u] = 1'b0;
+      loss_settle[u] = 1'b0;
+    end
+  end
 
   // statistics
   bit mon_verbose = 1'b0;
@@ -465,6 +489,17 @@ module tb_hazard;
   function automatic void sb_fold(input int u);
     int limit;
     limit = open_floor(u, unit_floor[u]);
+
+    // Entries since the last quiet point stay while the log has room, and so does a loss window. A window that
+    // would fill the log is closed early, and the SB's bytes become unknown from its start.
+    if (pool_on && limit > idle_pos[u] && unit_tail[u] - idle_pos[u] < LogDepth - 2) limit = idle_pos[u];
+    if (loss_on[u] && unit_tail[u] - loss_lo[u] >= LogDepth - 2) begin
+      $display("cycle %0d: testbench: loss window of %s closed early, its log is full", cycle, unit_name(u));
+      sb_wild(u, loss_lo[u]);
+      loss_on[u] = 1'b0;
+      stat_loss_unknown++;
+    end
+    if (loss_on[u] && limit > loss_lo[u]) limit = loss_lo[u];
     if (limit <= unit_fold[u]) return;
     sb_image(u, limit);
     for (int b = 0; b < unit_beats(u); b++) begin
@@ -488,6 +523,7 @@ module tb_hazard;
     log_strb[index] = strb;
     log_beat[index] = beat;
     log_wild[index] = tail_wild[u];
+    log_start[index] = 1'b0;
     tail_wild[u] = 1'b0;
     unit_tail[u]++;
     return pos;
@@ -504,6 +540,17 @@ module tb_hazard;
     tail_wild[u]  = 1'b0;
     unit_fold[u]  = unit_tail[u];
     unit_floor[u] = unit_tail[u];
+    idle_pos[u]   = unit_tail[u];
+    loss_on[u]    = 1'b0;
+  endfunction
+
+  function automatic void loss_open(input int u);
+    if (!loss_on[u]) begin
+      loss_on[u] = 1'b1;
+      loss_lo[u] = idle_pos[u] > unit_fold[u] ? idle_pos[u] : unit_fold[u];
+      stat_loss_windows++;
+    end
+    loss_hi[u] = unit_tail[u];
   endfunction
 
   // MONITOR: WRITE BEATS
@@ -525,10 +572,11 @@ module tb_hazard;
       u = key / UnitBeatsMax;
       pos = sb_append(u, key % UnitBeatsMax, data, bytes);
       unit_dirty[u] = 1'b1;
-      if (pool_hidden && unit_compact(u)) sb_wild(u, unit_tail[u]);
+      if (pool_hidden && unit_compact(u)) loss_open(u);
       found = -1;
       for (int i = 0; i < mw_ucount[slot]; i++) if (mw_unit[slot*MaxBeats+i] == u) found = i;
       if (found < 0) begin
+        log_start[u*LogDepth+pos%LogDepth] = 1'b1;
         found = mw_ucount[slot];
         mw_unit[slot*MaxBeats+found] = u;
         mw_ucount[slot]++;
@@ -639,6 +687,7 @@ module tb_hazard;
     $display("  %s: no log prefix in [%0d, %0d] matches (log %0d to %0d, first R beat in cycle %0d)",
              unit_name(u), mr_plo[slot*MaxBeats+p], mr_phi[slot*MaxBeats+p], unit_fold[u], unit_tail[u],
              mr_pfirst[slot*MaxBeats+p]);
+    if (loss_on[u]) loss_report(slot, p);
     for (int i = 0; i <= int'(mr_len[slot]); i++) begin
       index = slot * MaxBeats + i;
       if (mr_piece[index] != p) continue;
@@ -701,6 +750,171 @@ module tb_hazard;
     return 1'b1;
   endfunction
 
+  // MONITOR: LOSS WINDOWS
+  // A buffer can close between two beats of a burst that does not wrap, so a failed commit can lose part of a write,
+  // and more than one commit of the SB can fail before the next quiet point. Each row of the SB therefore reads as
+  // its image at the start of the window with any subset of the window's beats to that row left out, each beat
+  // whole, and with the beats past the window applied. The row's possible images are kept as a set, which a beat
+  // with every strobe set collapses again. Beats of a few random bytes each can make the set too large to keep, and
+  // such a row is checked byte by byte instead: each byte as it was or as one of the window's beats wrote it.
+  localparam int MaxRowImages = 256;
+  bit [DATA_W-1:0] row_value[0:2*MaxRowImages-1];
+  bit [STRB_W-1:0] row_known[0:2*MaxRowImages-1];
+
+  function automatic bit loss_bytes(input int u, input int row, input int upto, input bit [DATA_W-1:0] data);
+    int index;
+    bit [255:0] values;
+    bit any;
+    bit [STRB_W-1:0] known;
+    known = '0;
+    for (int lane = 0; lane < STRB_W; lane++) begin
+      values = '0;
+      values[img_kept[row][8*lane+:8]] = 1'b1;
+      any = !known_kept[row][lane];
+      for (int pos = loss_lo[u]; pos < upto; pos++) begin
+        index = u * LogDepth + pos % LogDepth;
+        if (log_beat[index] == row && log_strb[index][lane]) begin
+          if (pos >= loss_hi[u]) begin
+            values = '0;
+            any = 1'b0;
+          end
+          values[log_data[index][8*lane+:8]] = 1'b1;
+        end
+        if (wild_at(u, pos + 1)) any = 1'b1;
+      end
+      if (!any && !values[data[8*lane+:8]]) return 1'b0;
+      known[lane] = !any;
+    end
+    img[row] = data;
+    img_known[row] = known;
+    return 1'b1;
+  endfunction
+
+  function automatic bit loss_row(input int u, input int row, input int upto, input bit [DATA_W-1:0] data);
+    int count;
+    int kept;
+    int index;
+    bit [DATA_W-1:0] mask;
+    bit [DATA_W-1:0] value;
+    bit [STRB_W-1:0] known;
+    bit seen;
+    row_value[0] = img_kept[row];
+    row_known[0] = known_kept[row];
+    count = 1;
+    for (int pos = loss_lo[u]; pos < upto; pos++) begin
+      index = u * LogDepth + pos % LogDepth;
+      if (log_beat[index] == row) begin
+        mask = strobe_bits(log_strb[index]);
+        kept = pos < loss_hi[u] ? count : 0;
+        for (int i = 0; i < count; i++) begin
+          value = (row_value[i] & ~mask) | (log_data[index] & mask);
+          known = row_known[i] | log_strb[index];
+          seen = 1'b0;
+          for (int j = 0; j < kept && !seen; j++) seen = row_value[j] == value && row_known[j] == known;
+          if (seen) continue;
+          row_value[kept] = value;
+          row_known[kept] = known;
+          kept++;
+        end
+        if (kept > MaxRowImages) begin
+          stat_loss_bytes++;
+          return loss_bytes(u, row, upto, data);
+        end
+        count = kept;
+      end
+      if (wild_at(u, pos + 1)) for (int i = 0; i < count; i++) row_known[i] = '0;
+    end
+    for (int i = 0; i < count; i++) begin
+      mask = strobe_bits(row_known[i]);
+      if ((data & mask) == (row_value[i] & mask)) begin
+        img[row] = row_value[i];
+        img_known[row] = row_known[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // All rows of a piece share one log prefix. Returns that prefix, with the rows that matched left in img, or -1.
+  function automatic int loss_search(input int slot, input int p, input int lo, input int hi);
+    int u;
+    int index;
+    int first;
+    int last;
+    bit matched;
+    u = mr_pu[slot*MaxBeats+p];
+    if (hi < loss_lo[u]) return -1;
+    sb_image(u, loss_lo[u]);
+    for (int b = 0; b < UnitBeatsMax; b++) begin
+      img_kept[b]   = img[b];
+      known_kept[b] = img_known[b];
+    end
+    first = lo > loss_lo[u] ? lo : loss_lo[u];
+    last = hi > loss_lo[u] ? hi : loss_lo[u];
+    for (int upto = first; upto <= last; upto++) begin
+      matched = 1'b1;
+      for (int i = 0; i <= int'(mr_len[slot]) && matched; i++) begin
+        index = slot * MaxBeats + i;
+        if (mr_piece[index] != p) continue;
+        if (unit_pt(mr_key[index] / UnitBeatsMax)) return -1;
+        matched = loss_row(u, mr_key[index] % UnitBeatsMax, upto, mr_data[index]);
+      end
+      if (matched) return upto;
+    end
+    return -1;
+  endfunction
+
+  // The writes of the window, and for each row of the piece the log prefixes whose image holds what was seen.
+  function automatic void loss_report(input int slot, input int p);
+    int u;
+    int index;
+    int row;
+    int hi;
+    string list;
+    u = mr_pu[slot*MaxBeats+p];
+    hi = mr_phi[slot*MaxBeats+p];
+    $display("  nor does any set of beats lost inside the loss window [%0d, %0d]", loss_lo[u], loss_hi[u]);
+    for (int pos = loss_lo[u]; pos < loss_hi[u]; pos++) begin
+      index = u * LogDepth + pos % LogDepth;
+      if (pos == loss_lo[u] || log_start[index]) list = $sformatf("  write from entry %0d: rows", pos);
+      list = {list, $sformatf(" %0d", log_beat[index])};
+      if (pos + 1 == loss_hi[u] || log_start[u*LogDepth+(pos+1)%LogDepth]) $display("%s", list);
+    end
+    for (int i = 0; i <= int'(mr_len[slot]); i++) begin
+      index = slot * MaxBeats + i;
+      if (mr_piece[index] != p) continue;
+      row = mr_key[index] % UnitBeatsMax;
+      list = "";
+      sb_image(u, loss_lo[u]);
+      for (int pos = loss_lo[u]; pos <= hi; pos++) begin
+        if ((mr_data[index] & strobe_bits(img_known[row])) == (img[row] & strobe_bits(img_known[row]))) begin
+          list = {list, $sformatf(" %0d", pos)};
+        end
+        if (pos < hi) sb_apply(u, pos);
+      end
+      $display("  row %0d seen as after entries%s", row, list);
+    end
+  endfunction
+
+  // A quiet point read of the whole SB, with no write open, shows the image it holds, which becomes its base.
+  function automatic void loss_adopt(input int slot, input int p, input int lo, input int hi);
+    int u;
+    int beats;
+    u = mr_pu[slot*MaxBeats+p];
+    beats = 0;
+    for (int i = 0; i <= int'(mr_len[slot]); i++) if (mr_piece[slot*MaxBeats+i] == p) beats++;
+    if (lo != unit_tail[u] || hi != lo || beats != unit_beats(u)) return;
+    for (int b = 0; b < unit_beats(u); b++) begin
+      base_img[u*UnitBeatsMax+b]   = img[b];
+      base_known[u*UnitBeatsMax+b] = img_known[b];
+    end
+    unit_fold[u]  = unit_tail[u];
+    unit_floor[u] = unit_tail[u];
+    loss_on[u] = 1'b0;
+    loss_settle[u] = 1'b0;
+    stat_loss_settled++;
+  endfunction
+
   function automatic void check_read(input int slot);
     int u;
     int lo;
@@ -720,6 +934,11 @@ module tb_hazard;
         end
         if (pos < hi) sb_apply(u, pos);
       end
+      if (found < 0 && loss_on[u]) begin
+        found = loss_search(slot, p, lo, hi);
+        if (found >= 0) stat_loss_reads++;
+      end
+      if (found >= 0 && loss_on[u] && loss_settle[u]) loss_adopt(slot, p, lo, hi);
       stat_pieces++;
       if (lo < hi) begin
         stat_open++;
@@ -2382,6 +2601,7 @@ module tb_hazard;
     bad_since_clear = 1'b0;
     for (u = 0; u < NumUnits; u++) if (unit_bad[u]) bad_since_clear = 1'b1;
     for (u = 0; u < NumUnits; u++) err_read_unit[u] = 1'b0;
+    if (pool_on) pool_loss_reads();
   endtask
 
   // Partial write of unit u with at least one byte enabled.
@@ -2408,7 +2628,10 @@ module tb_hazard;
     int pos;
     x = fault_unit[$urandom_range(FaultUnits - 1, 0)];
     current_op = $sformatf("zero fill round %0d on %s", round, unit_name(x));
-    for (int b = 0; b < unit_beats(x); b++) pos = sb_append(x, b, '0, '1);
+    for (int b = 0; b < unit_beats(x); b++) begin
+      pos = sb_append(x, b, '0, '1);
+      if (b == 0) log_start[x*LogDepth+pos%LogDepth] = 1'b1;
+    end
     directed_unit = x;
     directed_pending = 1'b1;
     u_dram.mark_read_errors(header_addr(x), 2);
@@ -3569,7 +3792,7 @@ module tb_hazard;
   end
 
   // POOL_EMPTY is the only interrupt enabled in the pool tests. When it rises, every compacted SB written since the
-  // block was last idle may have lost its write, and so may every compacted write until the bit is cleared.
+  // block was last idle may have lost a run of its writes, and so may every compacted write until the bit is cleared.
   always @(posedge clk) begin
     if (!rst_n || !irq) begin
       pool_hidden = 1'b0;
@@ -3577,7 +3800,7 @@ module tb_hazard;
       pool_hidden = 1'b1;
       stat_empty++;
       empty_since_check++;
-      for (int u = 0; u < NumUnits; u++) if (unit_dirty[u] && unit_compact(u)) sb_wild(u, unit_tail[u]);
+      for (int u = 0; u < NumUnits; u++) if (unit_dirty[u] && unit_compact(u)) loss_open(u);
       if (fault_verbose) $display("cycle %0d: POOL_EMPTY raised", cycle);
     end
   end
@@ -3768,7 +3991,34 @@ module tb_hazard;
     pool_err_maybe = 1'b0;
     empty_since_check = 0;
     pool_faults_seen = pool_faults_on;
-    for (int u = 0; u < NumUnits; u++) unit_dirty[u] = 1'b0;
+    for (int u = 0; u < NumUnits; u++) begin
+      unit_dirty[u] = 1'b0;
+      idle_pos[u] = unit_tail[u];
+    end
+  endtask
+
+  // Every SB with a loss window is read back whole. A window that the read did not close (a read of the faulty
+  // header response, or an SB of a bank or plane not in use) leaves the SB's bytes unknown.
+  task automatic pool_loss_reads();
+    int rnum;
+    int count;
+    count = 0;
+    for (int u = 0; u < NumUnits; u++) begin
+      if (!loss_on[u]) continue;
+      if ((u < UnitS1 && u / Surf0Sbs != s0_bank) || (u >= UnitVid && vid_range_of(u) != vid_range)) continue;
+      current_op = $sformatf("read back %s after POOL_EMPTY", unit_name(u));
+      loss_settle[u] = 1'b1;
+      read_unit(u, SLV_ID_W'(count % 16), rnum);
+      count++;
+    end
+    wait_all();
+    for (int u = 0; u < NumUnits; u++) begin
+      if (!loss_on[u]) continue;
+      sb_wild(u, unit_tail[u]);
+      loss_on[u] = 1'b0;
+      loss_settle[u] = 1'b0;
+      stat_loss_unknown++;
+    end
   endtask
 
   // REBUILD
@@ -3970,6 +4220,10 @@ module tb_hazard;
     $display("pool: POOL_LEAK %0d over %0d resets, %0d old headers unread, %0d blocks returned by the testbench",
              leak_total, stat_resets, stat_old_lost, stat_returned);
     $display("pool: %0d ring rebuilds, %0d images given up", stat_rebuilds, stat_give_ups);
+    $display("pool: %0d loss windows, %0d read pieces matched with beats lost, %0d rows checked byte by byte",
+             stat_loss_windows, stat_loss_reads, stat_loss_bytes);
+    $display("pool: %0d SBs read back after POOL_EMPTY, %0d left with unknown bytes", stat_loss_settled,
+             stat_loss_unknown);
     $display("faults: %0d old header reads failed, %0d of them on the retry too, %0d commit write errors, %0d resets",
              stat_single_fail, stat_double_fail, stat_wr_errors, stat_resets);
 
