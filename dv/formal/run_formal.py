@@ -12,9 +12,12 @@ import sys
 import time
 
 HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+from job_slots import JobSlots  # noqa: E402
 
-# name, sby file, task
+# name, sby file, task. The unbounded pool proof is the longest, so it starts first.
 PROOFS = [
+    ("pool_tail_okay", "pool.sby", "tail_okay"),
     ("wr_engine_order", "wr_engine.sby", "order"),
     ("wr_engine_stream", "wr_engine.sby", "stream"),
     ("wr_engine_partial", "wr_engine.sby", "partial"),
@@ -33,7 +36,6 @@ PROOFS = [
     ("xform_predict_rgb10a2", "xform_predict.sby", "rgb10a2"),
     ("fifo_depth2", "fifo.sby", "depth2"),
     ("fifo_depth3", "fifo.sby", "depth3"),
-    ("pool_tail_okay", "pool.sby", "tail_okay"),
     ("pool_tail_recover_d14", "pool.sby", "tail_recover_d14"),
     ("pool_handout_d14", "pool.sby", "handout_d14"),
     ("pool_refill_d14", "pool.sby", "refill_d14"),
@@ -124,8 +126,9 @@ def main():
     out_dir = pathlib.Path(args.out).resolve()
     out_dir.mkdir(parents=True, exist_ok=True)
 
+    slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda p: run_proof(p, out_dir, args.limit), selected))
+        results = list(pool.map(lambda p: slots.run(run_proof, p, out_dir, args.limit), selected))
 
     failed = 0
     for name, verdict, reach, seconds, log in results:
