@@ -49,10 +49,14 @@ package skf_pkg;
 
   // INDEX WIDTHS (upper bounds for the configuration below)
   localparam int unsigned AB_IDX_W = 2;
-  localparam int unsigned SLOT_IDX_W = 3;
+  localparam int unsigned SLOT_IDX_W = 5;  // 8 display slots, 32 texture slots
   localparam int unsigned CE_IDX_W = 3;
   localparam int unsigned MSHR_IDX_W = 4;
-  localparam int unsigned DEST_IDX_W = 3;  // decoder destination: slot or assembly buffer
+  localparam int unsigned DEST_IDX_W = SLOT_IDX_W;  // decoder destination: slot or assembly buffer
+  localparam int unsigned WINDOW_BYTES = 256;  // texture piece window, 8 beats
+  localparam int unsigned WINDOW_SHIFT = 8;
+  localparam int unsigned WINDOW_BEATS = WINDOW_BYTES / BEAT_BYTES;
+  localparam int unsigned WINDOW_IDX_W = SB_OFS_W - WINDOW_SHIFT;  // window inside the largest SB
 
   // MASTER ID MAP
   localparam int unsigned ID_CLASS_W = 2;
@@ -71,6 +75,13 @@ package skf_pkg;
   // commit entry and assembly buffer indices
   localparam logic [ID_INDEX_W-1:0] FREE_WRITE_INDEX = 4'd8;
   localparam logic [ID_INDEX_W-1:0] REFILL_READ_INDEX = 4'd8;
+
+  // Texture path reads: header fetches above the display MSHRs, its own body stream and
+  // pass-through ID
+  localparam logic [ID_INDEX_W-1:0] BODY_READ_INDEX = 4'd0;
+  localparam logic [ID_INDEX_W-1:0] TEX_HDR_INDEX_BASE = 4'd8;
+  localparam logic [ID_INDEX_W-1:0] TEX_BODY_READ_INDEX = 4'd1;
+  localparam logic [ID_INDEX_W-1:0] TEX_PT_READ_INDEX = 4'd1;
 
   localparam logic PREFETCH_SIG = 1'b0;
   localparam logic PREFETCH_HDR = 1'b1;
@@ -97,6 +108,14 @@ package skf_pkg;
     int unsigned rd_pool_refill;
     int unsigned pool_queue;
     int unsigned pool_frees;
+    int unsigned tex_hc_sets;
+    int unsigned tex_hc_ways;
+    int unsigned tex_num_mshr;
+    int unsigned tex_num_slot;
+    int unsigned tex_rd_credits;
+    int unsigned tex_body_fifo_beats;
+    int unsigned tex_piece_queue;
+    int unsigned tex_pt_ret_beats;
   } skf_cfg_t;
 
   typedef enum int unsigned {
@@ -120,6 +139,14 @@ package skf_pkg;
     CfgRdPoolRefill,
     CfgPoolQueue,
     CfgPoolFrees,
+    CfgTexHcSets,
+    CfgTexHcWays,
+    CfgTexNumMshr,
+    CfgTexNumSlot,
+    CfgTexRdCredits,
+    CfgTexBodyFifoBeats,
+    CfgTexPieceQueue,
+    CfgTexPtRetBeats,
     CfgFieldCount
   } skf_cfg_field_e;
 
@@ -143,7 +170,15 @@ package skf_pkg;
       32'd4,  // max_runs: body runs of a partially rewritten SB
       32'd1,  // rd_pool_refill: read credits reserved for ring refills
       32'd16,  // pool_queue: prefetched ring entries per block class
-      32'd8  // pool_frees: ring entry writes in flight
+      32'd8,  // pool_frees: ring entry writes in flight
+      32'd8,  // tex_hc_sets
+      32'd4,  // tex_hc_ways
+      32'd8,  // tex_num_mshr
+      32'd32,  // tex_num_slot: texture return slots of one window each
+      32'd16,  // tex_rd_credits: master reads of the texture path
+      32'd64,  // tex_body_fifo_beats
+      32'd16,  // tex_piece_queue
+      32'd64  // tex_pt_ret_beats
   };
 
   // Icarus Verilog 13 refuses Cfg.num_ab and the like in constant expressions, so fields are read
@@ -152,6 +187,29 @@ package skf_pkg;
     logic [$bits(skf_cfg_t)-1:0] flat;
     flat = cfg;
     return flat[$bits(skf_cfg_t)-32*(int'(field)+1)+:32];
+  endfunction
+
+  function automatic skf_cfg_t cfg_set(skf_cfg_t cfg, skf_cfg_field_e field, int unsigned value);
+    logic [$bits(skf_cfg_t)-1:0] flat;
+    flat = cfg;
+    flat[$bits(skf_cfg_t)-32*(int'(field)+1)+:32] = value;
+    return flat;
+  endfunction
+
+  // Configuration of the texture read path: the read units take it in place of Cfg, with the
+  // texture sizes in the fields they read.
+  function automatic skf_cfg_t tex_cfg(skf_cfg_t cfg);
+    skf_cfg_t tex;
+    tex = cfg;
+    tex = cfg_set(tex, CfgHcSets, cfg_field(cfg, CfgTexHcSets));
+    tex = cfg_set(tex, CfgHcWays, cfg_field(cfg, CfgTexHcWays));
+    tex = cfg_set(tex, CfgNumMshr, cfg_field(cfg, CfgTexNumMshr));
+    tex = cfg_set(tex, CfgNumSlot, cfg_field(cfg, CfgTexNumSlot));
+    tex = cfg_set(tex, CfgRdCredits, cfg_field(cfg, CfgTexRdCredits));
+    tex = cfg_set(tex, CfgBodyFifoBeats, cfg_field(cfg, CfgTexBodyFifoBeats));
+    tex = cfg_set(tex, CfgPieceQueue, cfg_field(cfg, CfgTexPieceQueue));
+    tex = cfg_set(tex, CfgPtRetBeats, cfg_field(cfg, CfgTexPtRetBeats));
+    return tex;
   endfunction
 
   // SURFACE FORMATS
@@ -915,6 +973,7 @@ package skf_pkg;
     logic [8:0] beats;
     logic burst_first;
     logic burst_last;
+    logic [NUM_TILES-1:0] tile_mask;  // tiles the piece reads, whole beats; all ones on the display port
   } skf_piece_t;
 
   // Header lookup from a newly allocated slot
@@ -922,6 +981,7 @@ package skf_pkg;
     logic [SLOT_IDX_W-1:0] slot;
     skf_key_t key;
     skf_sb_fmt_t sb_fmt;
+    logic [NUM_TILES-1:0] tile_mask;  // tiles to fetch and decode
   } skf_lookup_t;
 
   // Slot chosen for a surface piece in the read buffers
@@ -964,6 +1024,7 @@ package skf_pkg;
     logic [COLOUR_W-1:0] colour;
     logic [BEATS_W-1:0] body_beats;  // beats of the gathered body, ceil(sum(len) / 32)
     logic [BEATS_W-1:0] fetch_beats;  // beats fetched over all runs
+    logic [NUM_TILES-1:0] tile_mask;  // tiles decoded and written; all ones but on the texture path
   } skf_dec_job_t;
 
   // Body beat from the master to the decoder
@@ -987,11 +1048,14 @@ package skf_pkg;
   typedef struct packed {
     skf_key_t key;
     logic merge;
+    logic texture;  // found on the texture port
   } skf_hdr_error_t;
 
   // REGISTER SETTINGS FOR THE MASTER PORT
   // Field order matches the QOS and WFLOOR registers.
   typedef struct packed {
+    logic [7:0]  tex_ar_age;  // TEX_AR_AGE
+    logic [3:0]  ar_texture;  // QOS[19:16]
     logic [15:0] floor_beats;
     logic [15:0] floor_window;
     logic [3:0]  ar_write;
