@@ -26,6 +26,16 @@ module skf_mst_arb #(
     input  skf_pkg::skf_axi_mst_ax_t  refill_ar_i,
     input  logic                      refill_ar_valid_i,
     output logic                      refill_ar_ready_o,
+    // texture path read sources
+    input  skf_pkg::skf_axi_mst_ax_t  tex_hdr_ar_i,
+    input  logic                      tex_hdr_ar_valid_i,
+    output logic                      tex_hdr_ar_ready_o,
+    input  skf_pkg::skf_axi_mst_ax_t  tex_body_ar_i,
+    input  logic                      tex_body_ar_valid_i,
+    output logic                      tex_body_ar_ready_o,
+    input  skf_pkg::skf_axi_mst_ax_t  tex_pt_ar_i,
+    input  logic                      tex_pt_ar_valid_i,
+    output logic                      tex_pt_ar_ready_o,
     // read data sinks (never back-pressured)
     output skf_pkg::skf_axi_mst_r_t   hdr_r_o,
     output logic                      hdr_r_valid_o,
@@ -37,6 +47,12 @@ module skf_mst_arb #(
     output logic                      pt_r_valid_o,
     output skf_pkg::skf_axi_mst_r_t   refill_r_o,
     output logic                      refill_r_valid_o,
+    output skf_pkg::skf_axi_mst_r_t   tex_hdr_r_o,
+    output logic                      tex_hdr_r_valid_o,
+    output skf_pkg::skf_body_beat_t   tex_body_o,
+    output logic                      tex_body_valid_o,
+    output skf_pkg::skf_axi_mst_r_t   tex_pt_r_o,
+    output logic                      tex_pt_r_valid_o,
     // write sources
     input  skf_pkg::skf_axi_mst_ax_t  commit_aw_i,
     input  logic                      commit_aw_valid_i,
@@ -68,6 +84,9 @@ module skf_mst_arb #(
   localparam int unsigned PoolRefill = cfg_field(Cfg, CfgRdPoolRefill);
   localparam int unsigned PoolShared = RdCredits - PoolRead - PoolWrite - PoolPt - PoolRefill;
   localparam int unsigned CreditW = $clog2(RdCredits + 1);
+  localparam int unsigned TexCredits = cfg_field(Cfg, CfgTexRdCredits);
+  localparam int unsigned TexCreditW = $clog2(TexCredits + 1);
+  localparam int unsigned AgeW = 8;
   localparam int unsigned WrCreditW = $clog2(WrCredits + 1);
 
   // AR sources, in grant vector order
@@ -77,8 +96,15 @@ module skf_mst_arb #(
     SourcePrefetch,
     SourcePt,
     SourceRefill,
+    SourceTexHdr,
+    SourceTexBody,
+    SourceTexPt,
     SourceCount
   } ar_source_e;
+
+  localparam int unsigned NumTex = 3;  // texture sources, from SourceTexHdr up
+  localparam logic [SourceCount-1:0] GroupDisplay = SourceCount'(3);
+  localparam logic [SourceCount-1:0] GroupTexture = SourceCount'(7) << SourceTexHdr;
 
   // read credit classes
   typedef enum logic [1:0] {
@@ -142,32 +168,55 @@ module skf_mst_arb #(
   assign credit_ok[SourcePt] = (out_pt_q < CreditW'(PoolPt)) || shared_free;
   assign credit_ok[SourceRefill] = (out_refill_q < CreditW'(PoolRefill)) || shared_free;
 
+  // The texture path has credits of its own, outside the split above.
+  logic [TexCreditW-1:0] out_tex_q;
+
+  assign credit_ok[SourceTexHdr]  = (out_tex_q < TexCreditW'(TexCredits));
+  assign credit_ok[SourceTexBody] = credit_ok[SourceTexHdr];
+  assign credit_ok[SourceTexPt]   = credit_ok[SourceTexHdr];
+
   // AR ARBITRATION
-  // Display reads win unless commit writes are under their floor, then write-side reads win. A
-  // ring refill always goes first, because an allocation may wait on it and it is one beat in
-  // eight commits.
+  // Ranks, highest first: a ring refill, write-side reads while commit writes are under their
+  // floor, display reads with aged texture reads, the other first-release sources, then texture
+  // reads. A refill goes first because an allocation may wait on it and it is one beat in eight
+  // commits. A texture AR that has waited TEX_AR_AGE cycles shares the display rank until its
+  // grant, so a texture reader that a commit waits on is served while display ARs keep coming.
   skf_axi_mst_ax_t ar_pick;
   skf_axi_mst_ax_t ar_out_data;
   logic ar_out_ready;
   logic [SourceCount-1:0] ar_request;
-  logic [SourceCount-1:0] refill_request;
-  logic [SourceCount-1:0] ar_preferred;
+  logic [SourceCount-1:0] rank_refill;
+  logic [SourceCount-1:0] rank_write;
+  logic [SourceCount-1:0] rank_display;
+  logic [SourceCount-1:0] rank_other;
   logic [SourceCount-1:0] ar_arb_request;
   logic [SourceCount-1:0] ar_grant;
+  logic [SourceCount-1:0] tex_aged;
   logic ar_grant_valid;
   logic ar_fire;
 
   assign ar_request = {
+    tex_pt_ar_valid_i && credit_ok[SourceTexPt],
+    tex_body_ar_valid_i && credit_ok[SourceTexBody],
+    tex_hdr_ar_valid_i && credit_ok[SourceTexHdr],
     refill_ar_valid_i && credit_ok[SourceRefill],
     pt_ar_valid_i && credit_ok[SourcePt],
     prefetch_ar_valid_i && credit_ok[SourcePrefetch],
     body_ar_valid_i && credit_ok[SourceBody],
     hdr_ar_valid_i && credit_ok[SourceHdr]
   };
-  assign refill_request = ar_request & (SourceCount'(1) << SourceRefill);
-  assign ar_preferred = (refill_request != '0) ? refill_request :
-      under_floor ? (ar_request & 5'b00100) : (ar_request & 5'b00011);
-  assign ar_arb_request = (ar_preferred != '0) ? ar_preferred : ar_request;
+  assign rank_refill = ar_request & (SourceCount'(1) << SourceRefill);
+  assign rank_write = under_floor ? (ar_request & (SourceCount'(1) << SourcePrefetch)) : '0;
+  assign rank_display = ar_request & (GroupDisplay | tex_aged);
+  assign rank_other = ar_request & ~GroupTexture;
+
+  always_comb begin
+    if (rank_refill != '0) ar_arb_request = rank_refill;
+    else if (rank_write != '0) ar_arb_request = rank_write;
+    else if (rank_display != '0) ar_arb_request = rank_display;
+    else if (rank_other != '0) ar_arb_request = rank_other;
+    else ar_arb_request = ar_request;
+  end
 
   skf_rr_arb #(
       .NumReq(SourceCount)
@@ -200,6 +249,15 @@ module skf_mst_arb #(
         ar_pick     = refill_ar_i;
         ar_pick.qos = qos_i.ar_write;
       end
+      ar_grant[SourceTexHdr]: begin
+        ar_pick     = tex_hdr_ar_i;
+        ar_pick.qos = qos_i.ar_texture;
+      end
+      ar_grant[SourceTexBody]: begin
+        ar_pick     = tex_body_ar_i;
+        ar_pick.qos = qos_i.ar_texture;
+      end
+      ar_grant[SourceTexPt]: ar_pick = tex_pt_ar_i;
       default: ar_pick = pt_ar_i;
     endcase
   end
@@ -210,6 +268,43 @@ module skf_mst_arb #(
   assign prefetch_ar_ready_o = ar_out_ready && ar_grant[SourcePrefetch];
   assign pt_ar_ready_o       = ar_out_ready && ar_grant[SourcePt];
   assign refill_ar_ready_o   = ar_out_ready && ar_grant[SourceRefill];
+  assign tex_hdr_ar_ready_o  = ar_out_ready && ar_grant[SourceTexHdr];
+  assign tex_body_ar_ready_o = ar_out_ready && ar_grant[SourceTexBody];
+  assign tex_pt_ar_ready_o   = ar_out_ready && ar_grant[SourceTexPt];
+
+  // TEXTURE AR AGE
+  // A source's wait restarts at its grant. The flag is registered, so it follows a new
+  // TEX_AR_AGE one cycle late.
+  logic [NumTex-1:0] tex_valid;
+  logic [NumTex-1:0] tex_granted;
+  logic [NumTex-1:0][AgeW-1:0] tex_wait_q;
+  logic [NumTex-1:0][AgeW-1:0] tex_wait_next;
+  logic [NumTex-1:0] tex_aged_q;
+
+  assign tex_valid = {tex_pt_ar_valid_i, tex_body_ar_valid_i, tex_hdr_ar_valid_i};
+  assign tex_granted = ar_fire ? ar_grant[SourceTexHdr+:NumTex] : '0;
+  assign tex_aged = SourceCount'(tex_aged_q) << SourceTexHdr;
+
+  always_comb begin
+    for (int source = 0; source < NumTex; source++) begin
+      if (!tex_valid[source] || tex_granted[source]) tex_wait_next[source] = '0;
+      else if (tex_wait_q[source] != '1) tex_wait_next[source] = tex_wait_q[source] + 1'b1;
+      else tex_wait_next[source] = tex_wait_q[source];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tex_wait_q <= '0;
+      tex_aged_q <= '0;
+    end else begin
+      tex_wait_q <= tex_wait_next;
+      for (int source = 0; source < NumTex; source++) begin
+        tex_aged_q[source] <= tex_valid[source] && !tex_granted[source] &&
+            (tex_wait_next[source] >= qos_i.tex_ar_age);
+      end
+    end
+  end
 
   skf_fifo #(
       .data_t(skf_axi_mst_ax_t),
@@ -233,8 +328,16 @@ module skf_mst_arb #(
   skf_axi_mst_r_t r_q;
   logic r_valid_q;
   skf_id_class_e r_class;
+  logic [ID_INDEX_W-1:0] r_index;
   logic r_refill;
   logic r_last_fire;
+  logic r_hdr;
+  logic r_tex_hdr;
+  logic r_body;
+  logic r_tex_body;
+  logic r_pt;
+  logic r_tex_pt;
+  logic r_prefetch;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,29 +352,40 @@ module skf_mst_arb #(
   end
 
   assign mst_req_o.r_ready = 1'b1;
-  // Only the class bits of an ID are routed on.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [MST_ID_W-1:0] r_id;
-  // verilator lint_on UNUSEDSIGNAL
 
-  assign r_id = r_q.id;
-  assign r_class = skf_id_class_e'(r_id[MST_ID_W-1-:ID_CLASS_W]);
-  assign r_refill = (r_class == ID_WRP) && (r_id[ID_INDEX_W-1:0] == REFILL_READ_INDEX);
+  // Header fetches of the texture path sit above the display MSHRs, so bit 3 of the index splits
+  // the class.
+  assign r_class = skf_id_class_e'(r_q.id[MST_ID_W-1-:ID_CLASS_W]);
+  assign r_index = r_q.id[ID_INDEX_W-1:0];
+  assign r_hdr = (r_class == ID_HDR) && (r_index < TEX_HDR_INDEX_BASE);
+  assign r_tex_hdr = (r_class == ID_HDR) && (r_index >= TEX_HDR_INDEX_BASE);
+  assign r_body = (r_class == ID_BODY) && (r_index == BODY_READ_INDEX);
+  assign r_tex_body = (r_class == ID_BODY) && (r_index == TEX_BODY_READ_INDEX);
+  assign r_pt = (r_class == ID_PT) && (r_index == PT_READ_INDEX);
+  assign r_tex_pt = (r_class == ID_PT) && (r_index == TEX_PT_READ_INDEX);
+  assign r_refill = (r_class == ID_WRP) && (r_index == REFILL_READ_INDEX);
+  assign r_prefetch = (r_class == ID_WRP) && !r_refill;
   assign r_last_fire = r_valid_q && r_q.last;
 
   assign hdr_r_o = r_q;
-  assign hdr_r_valid_o = r_valid_q && (r_class == ID_HDR);
+  assign hdr_r_valid_o = r_valid_q && r_hdr;
   assign body_o.err = r_q.resp[1];
   assign body_o.last = r_q.last;
   assign body_o.data = r_q.data;
-  assign body_valid_o = r_valid_q && (r_class == ID_BODY);
+  assign body_valid_o = r_valid_q && r_body;
   assign prefetch_r_o = r_q;
-  assign prefetch_r_valid_o = r_valid_q && (r_class == ID_WRP) && !r_refill;
+  assign prefetch_r_valid_o = r_valid_q && r_prefetch;
   assign pt_r_o = r_q;
-  assign pt_r_valid_o = r_valid_q && (r_class == ID_PT);
+  assign pt_r_valid_o = r_valid_q && r_pt;
   assign refill_r_o = r_q;
   assign refill_r_valid_o = r_valid_q && r_refill;
-  assign rd_err_o = body_valid_o && r_q.resp[1];
+  assign tex_hdr_r_o = r_q;
+  assign tex_hdr_r_valid_o = r_valid_q && r_tex_hdr;
+  assign tex_body_o = body_o;
+  assign tex_body_valid_o = r_valid_q && r_tex_body;
+  assign tex_pt_r_o = r_q;
+  assign tex_pt_r_valid_o = r_valid_q && r_tex_pt;
+  assign rd_err_o = (body_valid_o || tex_body_valid_o) && r_q.resp[1];
 
   // READ CREDIT COUNTERS
   logic [CreditW-1:0] read_inc;
@@ -282,15 +396,19 @@ module skf_mst_arb #(
   logic [CreditW-1:0] pt_dec;
   logic [CreditW-1:0] refill_inc;
   logic [CreditW-1:0] refill_dec;
+  logic [TexCreditW-1:0] tex_inc;
+  logic [TexCreditW-1:0] tex_dec;
 
   assign read_inc = CreditW'(ar_fire && (ar_grant[SourceHdr] || ar_grant[SourceBody]));
   assign write_inc = CreditW'(ar_fire && ar_grant[SourcePrefetch]);
   assign pt_inc = CreditW'(ar_fire && ar_grant[SourcePt]);
   assign refill_inc = CreditW'(ar_fire && ar_grant[SourceRefill]);
-  assign read_dec = CreditW'(r_last_fire && ((r_class == ID_HDR) || (r_class == ID_BODY)));
-  assign write_dec = CreditW'(r_last_fire && (r_class == ID_WRP) && !r_refill);
-  assign pt_dec = CreditW'(r_last_fire && (r_class == ID_PT));
+  assign tex_inc = TexCreditW'(ar_fire && ((ar_grant & GroupTexture) != '0));
+  assign read_dec = CreditW'(r_last_fire && (r_hdr || r_body));
+  assign write_dec = CreditW'(r_last_fire && r_prefetch);
+  assign pt_dec = CreditW'(r_last_fire && r_pt);
   assign refill_dec = CreditW'(r_last_fire && r_refill);
+  assign tex_dec = TexCreditW'(r_last_fire && (r_tex_hdr || r_tex_body || r_tex_pt));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,11 +416,13 @@ module skf_mst_arb #(
       out_write_q  <= '0;
       out_pt_q     <= '0;
       out_refill_q <= '0;
+      out_tex_q    <= '0;
     end else begin
       out_read_q   <= out_read_q + read_inc - read_dec;
       out_write_q  <= out_write_q + write_inc - write_dec;
       out_pt_q     <= out_pt_q + pt_inc - pt_dec;
       out_refill_q <= out_refill_q + refill_inc - refill_dec;
+      out_tex_q    <= out_tex_q + tex_inc - tex_dec;
     end
   end
 
@@ -473,7 +593,7 @@ module skf_mst_arb #(
 
   // STATUS
   assign idle_o = (out_read_q == '0) && (out_write_q == '0) && (out_pt_q == '0) &&
-      (out_refill_q == '0) &&
+      (out_refill_q == '0) && (out_tex_q == '0) &&
       (out_aw_q == '0) && !mst_req_o.ar_valid && !mst_req_o.aw_valid && !mst_req_o.w_valid &&
       !order_valid && !pt_b_valid_o && !r_valid_q && !b_valid_q;
 
@@ -484,10 +604,57 @@ module skf_mst_arb #(
                    (out_read_q + out_write_q + out_pt_q + out_refill_q) <= CreditW'(RdCredits));
   a_write_credits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_aw_q <= WrCreditW'(WrCredits));
+  a_tex_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_tex_q <= TexCreditW'(TexCredits));
   a_no_stray_r :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   r_last_fire |-> (read_dec | write_dec | pt_dec | refill_dec) != '0 &&
-                   (out_read_q + out_write_q + out_pt_q + out_refill_q) != '0);
+                   r_last_fire |-> (read_dec | write_dec | pt_dec | refill_dec) != '0 ||
+                   tex_dec != '0);
+
+  // Reads outstanding per R sink, counted from the grant to the last beat. Every master R beat
+  // must go to exactly one sink that has a read outstanding.
+  typedef enum int unsigned {
+    SinkHdr,
+    SinkBody,
+    SinkPrefetch,
+    SinkPt,
+    SinkRefill,
+    SinkTexHdr,
+    SinkTexBody,
+    SinkTexPt,
+    SinkCount
+  } r_sink_e;
+
+  localparam int unsigned OutstandingW = 8;
+
+  logic [SinkCount-1:0] r_sink;
+  logic [SinkCount-1:0] ar_sink;
+  logic [SinkCount-1:0][OutstandingW-1:0] sink_outstanding_q;
+  logic [SinkCount-1:0] sink_busy;
+
+  assign r_sink  = {r_tex_pt, r_tex_body, r_tex_hdr, r_refill, r_pt, r_prefetch, r_body, r_hdr};
+  // Grant vector order equals the sink order.
+  assign ar_sink = ar_fire ? SinkCount'(ar_grant) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sink_outstanding_q <= '0;
+    end else begin
+      for (int sink = 0; sink < SinkCount; sink++) begin
+        sink_outstanding_q[sink] <= sink_outstanding_q[sink] + OutstandingW'(ar_sink[sink]) -
+            OutstandingW'(r_last_fire && r_sink[sink]);
+      end
+    end
+  end
+
+  a_r_routed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> $onehot(r_sink));
+  always_comb begin
+    for (int sink = 0; sink < SinkCount; sink++) sink_busy[sink] = (sink_outstanding_q[sink] != '0);
+  end
+
+  a_r_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> (r_sink & sink_busy) != '0);
   a_no_stray_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> out_aw_q != '0);
   a_b_class :

@@ -1,4 +1,4 @@
-// Unit testbench of skf_mst_arb: AR priority, AWQOS under the write floor, credits, ring refills.
+// Unit testbench of skf_mst_arb: AR priority, AWQOS under the write floor, credits, ring refills, texture reads.
 `timescale 1ns / 1ps
 module tb_mst_arb;
   import skf_pkg::*;
@@ -10,7 +10,8 @@ module tb_mst_arb;
   localparam int PoolPt = cfg_field(Cfg, CfgRdPoolPt);
   localparam int PoolRefill = cfg_field(Cfg, CfgRdPoolRefill);
   localparam int PoolShared = RdCredits - PoolRead - PoolWrite - PoolPt - PoolRefill;
-  localparam int NumSource = 5;
+  localparam int TexCredits = cfg_field(Cfg, CfgTexRdCredits);
+  localparam int NumSource = 8;
   localparam int Watchdog = 20000;
   localparam logic [3:0] ClientQos = 4'hd;
   localparam int FloorWindow = 16;
@@ -22,6 +23,10 @@ module tb_mst_arb;
   localparam int Wrp = 2;
   localparam int Pt = 3;
   localparam int Refill = 4;
+  localparam int TexHdr = 5;
+  localparam int TexBody = 6;
+  localparam int TexPt = 7;
+  localparam int Display = 5;  // sources of the first release, Hdr to Refill
 
   logic clk;
   logic rst_n;
@@ -45,6 +50,12 @@ module tb_mst_arb;
   logic pt_r_valid;
   skf_axi_mst_r_t refill_r;
   logic refill_r_valid;
+  skf_axi_mst_r_t tex_hdr_r;
+  logic tex_hdr_r_valid;
+  skf_body_beat_t tex_body_r;
+  logic tex_body_r_valid;
+  skf_axi_mst_r_t tex_pt_r;
+  logic tex_pt_r_valid;
   skf_axi_mst_ax_t commit_aw;
   logic commit_aw_valid;
   logic commit_aw_ready;
@@ -83,6 +94,15 @@ module tb_mst_arb;
       .refill_ar_i        (src_ar[Refill]),
       .refill_ar_valid_i  (src_valid[Refill]),
       .refill_ar_ready_o  (src_ready[Refill]),
+      .tex_hdr_ar_i       (src_ar[TexHdr]),
+      .tex_hdr_ar_valid_i (src_valid[TexHdr]),
+      .tex_hdr_ar_ready_o (src_ready[TexHdr]),
+      .tex_body_ar_i      (src_ar[TexBody]),
+      .tex_body_ar_valid_i(src_valid[TexBody]),
+      .tex_body_ar_ready_o(src_ready[TexBody]),
+      .tex_pt_ar_i        (src_ar[TexPt]),
+      .tex_pt_ar_valid_i  (src_valid[TexPt]),
+      .tex_pt_ar_ready_o  (src_ready[TexPt]),
       .hdr_r_o            (hdr_r),
       .hdr_r_valid_o      (hdr_r_valid),
       .body_o             (body_r),
@@ -93,6 +113,12 @@ module tb_mst_arb;
       .pt_r_valid_o       (pt_r_valid),
       .refill_r_o         (refill_r),
       .refill_r_valid_o   (refill_r_valid),
+      .tex_hdr_r_o        (tex_hdr_r),
+      .tex_hdr_r_valid_o  (tex_hdr_r_valid),
+      .tex_body_o         (tex_body_r),
+      .tex_body_valid_o   (tex_body_r_valid),
+      .tex_pt_r_o         (tex_pt_r),
+      .tex_pt_r_valid_o   (tex_pt_r_valid),
       .commit_aw_i        (commit_aw),
       .commit_aw_valid_i  (commit_aw_valid),
       .commit_aw_ready_o  (commit_aw_ready),
@@ -134,27 +160,31 @@ module tb_mst_arb;
   int limit[NumSource];
   int sent [NumSource];
 
-  function automatic skf_id_class_e source_class(input int source);
-    case (source)
-      Hdr: return ID_HDR;
-      Body: return ID_BODY;
-      Wrp, Refill: return ID_WRP;
-      default: return ID_PT;
-    endcase
-  endfunction
-
-  // Write-side prefetch indices keep bit 3 clear, as {0, kind, buffer} does.
+  // The read ID map: display MSHRs 0 to 7 and texture MSHRs 8 to 15 in the header class, one body
+  // stream and one pass-through ID per path. Write-side prefetch indices keep bit 3 clear, as
+  // {0, kind, buffer} does.
   function automatic logic [MST_ID_W-1:0] source_id(input int source, input int count);
     case (source)
-      Refill: return mst_id(ID_WRP, REFILL_READ_INDEX);
+      Hdr: return mst_id(ID_HDR, ID_INDEX_W'(count % 8));
+      Body: return mst_id(ID_BODY, 4'd0);
       Wrp: return mst_id(ID_WRP, ID_INDEX_W'(count % 8));
-      default: return mst_id(source_class(source), ID_INDEX_W'(count));
+      Pt: return mst_id(ID_PT, 4'd0);
+      Refill: return mst_id(ID_WRP, 4'd8);
+      TexHdr: return mst_id(ID_HDR, ID_INDEX_W'(8 + count % 8));
+      TexBody: return mst_id(ID_BODY, 4'd1);
+      default: return mst_id(ID_PT, 4'd1);
     endcase
   endfunction
 
   function automatic int id_source(input logic [MST_ID_W-1:0] id);
-    if (id == mst_id(ID_WRP, REFILL_READ_INDEX)) return Refill;
-    return int'(id[MST_ID_W-1-:ID_CLASS_W]);
+    for (int source = 0; source < NumSource; source++) begin
+      if (source_id(source, int'(id[2:0])) == id) return source;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic texture_source(input int source);
+    return source >= TexHdr;
   endfunction
 
   always_comb begin
@@ -165,7 +195,7 @@ module tb_mst_arb;
       src_ar[source].size  = 3'(BEAT_SHIFT);
       src_ar[source].burst = BURST_INCR;
       src_ar[source].cache = 4'h3;
-      src_ar[source].qos   = (source == Pt) ? ClientQos : 4'h0;
+      src_ar[source].qos   = (source == Pt || source == TexPt) ? ClientQos : 4'h0;
       src_valid[source]    = rst_n && (sent[source] < limit[source]);
     end
   end
@@ -221,19 +251,27 @@ module tb_mst_arb;
   end
 
   // MASTER AR MONITOR
+  // Each accepted AR is also queued for the memory model when it answers by itself.
   int issued[NumSource];
   int order[$];
+  int ar_queue[$];
 
   always @(posedge clk) begin
     if (rst_n && mst_req.ar_valid && mst_rsp.ar_ready) begin
       int source;
       logic [3:0] want_qos;
       source = id_source(mst_req.ar.id);
+      if (source < 0) begin
+        fail($sformatf("AR with ID %h from no source", mst_req.ar.id));
+        source = Pt;
+      end
       order.push_back(source);
+      ar_queue.push_back(source);
       issued[source]++;
       case (source)
         Hdr, Body: want_qos = qos.ar_display;
         Wrp, Refill: want_qos = qos.ar_write;
+        TexHdr, TexBody: want_qos = qos.ar_texture;
         default: want_qos = ClientQos;
       endcase
       if (mst_req.ar.qos != want_qos) begin
@@ -246,8 +284,10 @@ module tb_mst_arb;
   end
 
   // MEMORY
-  // R beats are returned only when a case asks for them, so the outstanding reads are known.
+  // R beats are returned only when a case asks for them, so the outstanding reads are known, or,
+  // with auto_return set, one a cycle in AR order.
   int returned[NumSource];
+  logic auto_return;
 
   task automatic return_read(input int source);
     returned[source]++;
@@ -261,6 +301,30 @@ module tb_mst_arb;
     mst_rsp.r_valid = 1'b0;
   endtask
 
+  always @(negedge clk) begin
+    if (auto_return) begin
+      mst_rsp.r_valid = 1'b0;
+      if (ar_queue.size() != 0) begin
+        int source;
+        source = ar_queue.pop_front();
+        returned[source]++;
+        mst_rsp.r_valid = 1'b1;
+        mst_rsp.r.id    = source_id(source, 0);
+        mst_rsp.r.data  = '0;
+        mst_rsp.r.resp  = RESP_OKAY;
+        mst_rsp.r.last  = 1'b1;
+      end
+    end
+  end
+
+  // AR ACCEPTANCE PATTERN
+  // With ar_every above 1, memory takes one AR in that many cycles.
+  int ar_every;
+
+  always @(negedge clk) begin
+    if (ar_every > 1) mst_rsp.ar_ready = (cycle % ar_every) == 0;
+  end
+
   // R ROUTING MONITOR
   // Every R beat reaches exactly one sink, the one of its source.
   int routed[NumSource];
@@ -268,9 +332,13 @@ module tb_mst_arb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (int'(hdr_r_valid) + int'(body_r_valid) + int'(prefetch_r_valid) + int'(pt_r_valid) +
-          int'(refill_r_valid) > 1) begin
+          int'(refill_r_valid) + int'(tex_hdr_r_valid) + int'(tex_body_r_valid) +
+          int'(tex_pt_r_valid) > 1) begin
         fail("R beat routed to several sinks");
       end
+      if (tex_hdr_r_valid) routed[TexHdr]++;
+      if (tex_body_r_valid) routed[TexBody]++;
+      if (tex_pt_r_valid) routed[TexPt]++;
       if (hdr_r_valid) routed[Hdr]++;
       if (body_r_valid) routed[Body]++;
       if (prefetch_r_valid) routed[Wrp]++;
@@ -296,7 +364,8 @@ module tb_mst_arb;
   endtask
 
   task automatic start_case(input logic [15:0] floor_beats,
-                            input logic [15:0] floor_window = 16'h0400);
+                            input logic [15:0] floor_window = 16'h0400,
+                            input logic [7:0] tex_ar_age = 8'hff);
     rst_n = 1'b0;
     for (int source = 0; source < NumSource; source++) begin
       limit[source] = 0;
@@ -306,11 +375,14 @@ module tb_mst_arb;
       routed[source] = 0;
     end
     order.delete();
-    aw_limit   = 0;
-    aw_granted = 0;
-    w_sent     = 0;
-    w_enable   = 1'b0;
-    aw_seen    = 0;
+    ar_queue.delete();
+    auto_return = 1'b0;
+    ar_every    = 1;
+    aw_limit    = 0;
+    aw_granted  = 0;
+    w_sent      = 0;
+    w_enable    = 1'b0;
+    aw_seen     = 0;
     urgent_cycle.delete();
     qos              = '0;
     qos.floor_beats  = floor_beats;
@@ -319,6 +391,8 @@ module tb_mst_arb;
     qos.aw_urgent    = 4'hc;
     qos.aw_commit    = 4'h3;
     qos.ar_display   = 4'h8;
+    qos.ar_texture   = 4'h6;
+    qos.tex_ar_age   = tex_ar_age;
     mst_rsp          = '0;
     mst_rsp.ar_ready = 1'b1;
     mst_rsp.aw_ready = 1'b1;
@@ -334,15 +408,25 @@ module tb_mst_arb;
   endtask
 
   function automatic int total_issued();
-    return issued[Hdr] + issued[Body] + issued[Wrp] + issued[Pt] + issued[Refill];
+    int total = 0;
+    foreach (issued[source]) total += issued[source];
+    return total;
   endfunction
 
   function automatic int total_returned();
-    return returned[Hdr] + returned[Body] + returned[Wrp] + returned[Pt] + returned[Refill];
+    int total = 0;
+    foreach (returned[source]) total += returned[source];
+    return total;
   endfunction
 
   function automatic int total_limit();
-    return limit[Hdr] + limit[Body] + limit[Wrp] + limit[Pt] + limit[Refill];
+    int total = 0;
+    foreach (limit[source]) total += limit[source];
+    return total;
+  endfunction
+
+  function automatic int texture_issued();
+    return issued[TexHdr] + issued[TexBody] + issued[TexPt];
   endfunction
 
   // CASES
@@ -508,6 +592,120 @@ module tb_mst_arb;
     drain();
   endtask
 
+  // Texture reads rank below every source of the first release while they are young, and carry
+  // the texture ARQOS (pass-through keeps the client's).
+  task automatic texture_priority();
+    int seen_texture;
+    start_case(16'd0);
+    for (int source = 0; source < NumSource; source++) limit[source] = (source == Refill) ? 0 : 4;
+    settle();
+    if (total_issued() != 28)
+      fail($sformatf("texture ranks: %0d of 28 ARs issued", total_issued()));
+    seen_texture = 0;
+    foreach (order[index]) begin
+      if (texture_source(order[index])) seen_texture = 1;
+      else if (seen_texture != 0) fail("a first-release read waited behind a young texture read");
+    end
+    drain();
+  endtask
+
+  // The texture path holds at most its own 16 reads, and takes none of the first 32.
+  task automatic texture_credits();
+    start_case(16'd0);
+    limit[TexHdr]  = TexCredits;
+    limit[TexBody] = 4;
+    limit[TexPt]   = 4;
+    settle();
+    if (texture_issued() != TexCredits) begin
+      fail($sformatf("%0d texture reads outstanding, expected %0d", texture_issued(), TexCredits));
+    end
+    limit[Hdr]    = RdCredits;
+    limit[Wrp]    = PoolWrite;
+    limit[Pt]     = PoolPt;
+    limit[Refill] = PoolRefill;
+    settle();
+    if (total_issued() != RdCredits + TexCredits) begin
+      fail($sformatf("%0d reads outstanding, expected %0d", total_issued(), RdCredits + TexCredits
+           ));
+    end
+
+    // a returned texture read frees a texture credit only
+    return_read(TexBody);
+    settle();
+    if (texture_issued() != TexCredits + 1) fail("texture credit not returned");
+    if (total_issued() - total_returned() != RdCredits + TexCredits) fail("credit count off");
+    return_read(Hdr);
+    settle();
+    if (texture_issued() != TexCredits + 1) fail("texture read took a display credit");
+    drain();
+  endtask
+
+  // A source that offers a read keeps it until it is granted.
+  task automatic stop_sources();
+    @(negedge clk);
+    for (int source = 0; source < NumSource; source++) begin
+      limit[source] = sent[source] + int'(src_valid[source]);
+    end
+  endtask
+
+  // Memory takes one AR in four cycles and display reads wait in every cycle. A texture read
+  // must still be granted within TEX_AR_AGE cycles and a few grants, and with the age at its
+  // maximum it waits behind the display reads instead.
+  task automatic texture_age(input logic [7:0] age);
+    int start_cycle;
+    int waited;
+    int worst;
+    int grants;
+    start_case(16'd0, 16'h0400, age);
+    auto_return = 1'b1;
+    ar_every = 4;
+    limit[Hdr] = 100000;
+    limit[Body] = 100000;
+    repeat (20) @(posedge clk);
+    worst  = 0;
+    grants = 0;
+    for (int read = 0; read < 12; read++) begin
+      @(negedge clk);
+      start_cycle   = cycle;
+      limit[TexHdr] = limit[TexHdr] + 1;
+      while (sent[TexHdr] < limit[TexHdr] && cycle - start_cycle < 4 * 255) @(negedge clk);
+      waited = cycle - start_cycle;
+      if (sent[TexHdr] == limit[TexHdr]) grants++;
+      if (waited > worst) worst = waited;
+    end
+    $display("texture AR age %0d: %0d of 12 granted, longest wait %0d cycles", age, grants, worst);
+    if (age != 8'hff && (grants != 12 || worst > int'(age) + 3 * ar_every + 2)) begin
+      fail($sformatf("texture AR aged %0d waited %0d cycles", age, worst));
+    end
+    if (age == 8'hff && worst < 255) fail("a young texture AR won over waiting display reads");
+    stop_sources();
+    repeat (200) @(posedge clk);
+    if (total_returned() != total_issued()) fail("reads left outstanding");
+    if (!idle) fail("not idle with every read returned");
+    check_routing();
+  endtask
+
+  // An aged texture read and the display reads share a rank and take turns, so display reads
+  // keep flowing while texture ARs wait in every cycle too.
+  task automatic texture_shares();
+    int display_before;
+    start_case(16'd0, 16'h0400, 8'd8);
+    auto_return = 1'b1;
+    ar_every = 4;
+    limit[Hdr]    = 100000;
+    limit[TexHdr] = 100000;
+    repeat (400) @(posedge clk);
+    display_before = issued[Hdr];
+    repeat (400) @(posedge clk);
+    $display("shared rank: %0d display and %0d texture ARs", issued[Hdr], issued[TexHdr]);
+    if (issued[Hdr] - display_before < 20) fail("display reads starved by aged texture reads");
+    if (issued[TexHdr] < 20) fail("texture reads starved");
+    stop_sources();
+    repeat (200) @(posedge clk);
+    if (!idle) fail("not idle with every read returned");
+    check_routing();
+  endtask
+
   initial begin
     failures = 0;
     cycle = 0;
@@ -519,6 +717,12 @@ module tb_mst_arb;
     floor_window();
     credit_pools();
     refill_source();
+    texture_priority();
+    texture_credits();
+    texture_age(8'd16);
+    texture_age(8'd0);
+    texture_age(8'hff);
+    texture_shares();
     if (failures != 0) $fatal(1, "FAIL tb_mst_arb %0d errors", failures);
     $display("PASS tb_mst_arb (%0d cycles)", cycle);
     $finish;
