@@ -15,12 +15,15 @@ module skf_regs #(
     output logic [skf_pkg::NUM_SURF-1:0] flush_mask_o,
     output skf_pkg::skf_qos_t qos_o,
     output logic [7:0] fetch_lead_o,
+    output logic [7:0] tex_fetch_lead_o,
     // status and events
     input logic idle_i,
     input skf_pkg::skf_count_event_t count_i,
     input logic count_valid_i,
     input skf_pkg::skf_hdr_error_t hdr_err_i,
     input logic hdr_err_valid_i,
+    input skf_pkg::skf_hdr_error_t tex_hdr_err_i,
+    input logic tex_hdr_err_valid_i,
     input logic wr_err_i,
     input logic rd_err_i,
     input logic illegal_i,
@@ -57,6 +60,8 @@ module skf_regs #(
   localparam logic [11:0] RegPoolPages = 12'h02C;
   localparam logic [11:0] RegPoolLeak = 12'h030;
   localparam logic [11:0] RegPoolLog = 12'h034;
+  localparam logic [11:0] RegTexFetchLead = 12'h038;
+  localparam logic [11:0] RegTexArAge = 12'h03C;
   localparam logic [11:0] SurfBlock = 12'h100;  // 0x20 per surface
   localparam logic [11:0] CountBlock = 12'h400;  // 0x10 per surface
   localparam logic [11:0] RingBlock = 12'h600;  // 0x20 per block class
@@ -73,9 +78,11 @@ module skf_regs #(
   localparam int unsigned IrqPoolErr = 7;
 
   // reset values
-  // display ARQOS 8, commit AWQOS 0, urgent AWQOS 12, write-side ARQOS 4, window 1024, floor 0
-  localparam skf_qos_t QosReset = {16'd0, 16'd1024, 4'd4, 4'd12, 4'd0, 4'd8};
+  // display ARQOS 8, commit AWQOS 0, urgent AWQOS 12, write-side ARQOS 4, window 1024, floor 0,
+  // texture ARQOS 0, texture AR age 16
+  localparam skf_qos_t QosReset = {8'd16, 4'd0, 16'd0, 16'd1024, 4'd4, 4'd12, 4'd0, 4'd8};
   localparam logic [7:0] FetchLeadReset = 8'd64;
+  localparam logic [7:0] TexFetchLeadReset = 8'd64;
 
   typedef enum logic [1:0] {
     DrainIdle,
@@ -163,6 +170,7 @@ module skf_regs #(
   logic [IrqW-1:0] irq_enable_q;
   skf_qos_t qos_q;
   logic [7:0] fetch_lead_q;
+  logic [7:0] tex_fetch_lead_q;
   logic ctrl_frame;
   logic ctrl_invalidate;
   logic [IrqW-1:0] irq_clear;
@@ -526,10 +534,11 @@ module skf_regs #(
   // CONTROL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inval_mask_q <= '0;
-      irq_enable_q <= '0;
-      qos_q        <= QosReset;
-      fetch_lead_q <= FetchLeadReset;
+      inval_mask_q     <= '0;
+      irq_enable_q     <= '0;
+      qos_q            <= QosReset;
+      fetch_lead_q     <= FetchLeadReset;
+      tex_fetch_lead_q <= TexFetchLeadReset;
     end else if (write_access) begin
       unique case (address)
         RegInvalMask:
@@ -538,11 +547,21 @@ module skf_regs #(
         ));
         RegIrqEnable:
         irq_enable_q <= IrqW'(merge_write(32'(irq_enable_q), apb_req_i.pwdata, apb_req_i.pstrb));
-        RegQos:
-        qos_q[15:0] <= 16'(merge_write(32'(qos_q[15:0]), apb_req_i.pwdata, apb_req_i.pstrb));
+        RegQos: begin
+          {qos_q.ar_texture, qos_q[15:0]} <= 20'(
+              merge_write(32'({qos_q.ar_texture, qos_q[15:0]}), apb_req_i.pwdata, apb_req_i.pstrb));
+        end
         RegWfloor: qos_q[47:16] <= merge_write(qos_q[47:16], apb_req_i.pwdata, apb_req_i.pstrb);
         RegFetchLead:
         fetch_lead_q <= 8'(merge_write(32'(fetch_lead_q), apb_req_i.pwdata, apb_req_i.pstrb));
+        RegTexFetchLead:
+        tex_fetch_lead_q <= 8'(merge_write(
+            32'(tex_fetch_lead_q), apb_req_i.pwdata, apb_req_i.pstrb
+        ));
+        RegTexArAge:
+        qos_q.tex_ar_age <= 8'(merge_write(
+            32'(qos_q.tex_ar_age), apb_req_i.pwdata, apb_req_i.pstrb
+        ));
         default: ;
       endcase
     end
@@ -550,17 +569,30 @@ module skf_regs #(
 
   assign qos_o = qos_q;
   assign fetch_lead_o = fetch_lead_q;
+  assign tex_fetch_lead_o = tex_fetch_lead_q;
 
   // INTERRUPTS AND ERROR LOG
   logic [IrqW-1:0] irq_set;
   logic [31:0] err_log_q;
   logic [31:0] pool_log_q;
   logic pool_log_clear;
+  logic display_rd_hdr;
+  logic texture_rd_hdr;
+  skf_key_t logged_key;
+  logic logged_texture;
 
   assign pool_log_clear = irq_clear[IrqPoolEmpty] || irq_clear[IrqPoolErr];
 
-  assign irq_set[IrqRdHdr] = hdr_err_valid_i && !hdr_err_i.merge;
-  assign irq_set[IrqMergeHdr] = hdr_err_valid_i && hdr_err_i.merge;
+  // Both header caches may report in one cycle. The display error is logged then, as the log
+  // keeps a single error until software clears it.
+  assign display_rd_hdr = hdr_err_valid_i && !hdr_err_i.merge;
+  assign texture_rd_hdr = tex_hdr_err_valid_i && !tex_hdr_err_i.merge;
+  assign logged_key = display_rd_hdr ? hdr_err_i.key : tex_hdr_err_i.key;
+  assign logged_texture = display_rd_hdr ? hdr_err_i.texture : tex_hdr_err_i.texture;
+
+  assign irq_set[IrqRdHdr] = display_rd_hdr || texture_rd_hdr;
+  assign irq_set[IrqMergeHdr] = (hdr_err_valid_i && hdr_err_i.merge) ||
+      (tex_hdr_err_valid_i && tex_hdr_err_i.merge);
   assign irq_set[IrqMstWr] = wr_err_i;
   assign irq_set[IrqMstRd] = rd_err_i;
   assign irq_set[IrqIllegal] = illegal_i;
@@ -581,7 +613,7 @@ module skf_regs #(
       if (irq_clear[IrqRdHdr]) begin
         err_log_q <= '0;
       end else if (irq_set[IrqRdHdr] && !err_log_q[31]) begin
-        err_log_q <= {1'b1, 3'd0, hdr_err_i.key.surf, 4'd0, hdr_err_i.key.sb};
+        err_log_q <= {1'b1, 2'd0, logged_texture, logged_key.surf, 4'd0, logged_key.sb};
       end
       if (pool_log_clear) begin
         pool_log_q <= '0;
@@ -641,13 +673,15 @@ module skf_regs #(
       RegIrqStatus: read_data = 32'(irq_status_q);
       RegIrqEnable: read_data = 32'(irq_enable_q);
       RegErrLog: read_data = err_log_q;
-      RegQos: read_data = {16'd0, qos_q[15:0]};
+      RegQos: read_data = {12'd0, qos_q.ar_texture, qos_q[15:0]};
       RegWfloor: read_data = qos_q[47:16];
       RegFetchLead: read_data = {24'd0, fetch_lead_q};
       RegPoolBase: read_data = 32'(pool_base_q);
       RegPoolPages: read_data = 32'(pool_pages_q);
       RegPoolLeak: read_data = pool_leak_q;
       RegPoolLog: read_data = pool_log_q;
+      RegTexFetchLead: read_data = {24'd0, tex_fetch_lead_q};
+      RegTexArAge: read_data = {24'd0, qos_q.tex_ar_age};
       default: begin
         if (surf_hit) begin
           read_data = surf_read(shadow_q[surf_sel], surf_reg, active_epoch[surf_sel]);
@@ -721,6 +755,11 @@ module skf_regs #(
   a_pool_log_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pool_log_valid_i |-> pool_log_i.cause inside {POOL_CAUSE_EMPTY, POOL_CAUSE_OLD});
+  a_hdr_err_display :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_err_valid_i |-> !hdr_err_i.texture);
+  a_hdr_err_texture :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tex_hdr_err_valid_i |-> tex_hdr_err_i.texture && !tex_hdr_err_i.merge);
   a_pool_event_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {pool_event_i, pool_log_valid_i}

@@ -1,4 +1,4 @@
-// Unit testbench of skf_regs: interrupts, plane offsets, tile elimination, page pool, FRAME and counters.
+// Unit testbench of skf_regs: interrupts, plane offsets, tile elimination, page pool, FRAME, counters, texture port.
 `timescale 1ns / 1ps
 module tb_regs;
   import skf_pkg::*;
@@ -16,9 +16,16 @@ module tb_regs;
   localparam logic [11:0] RegPoolPages = 12'h02c;
   localparam logic [11:0] RegPoolLeak = 12'h030;
   localparam logic [11:0] RegPoolLog = 12'h034;
+  localparam logic [11:0] RegErrLog = 12'h018;
+  localparam logic [11:0] RegQos = 12'h01c;
+  localparam logic [11:0] RegFetchLead = 12'h024;
+  localparam logic [11:0] RegTexFetchLead = 12'h038;
+  localparam logic [11:0] RegTexArAge = 12'h03c;
   localparam int Watchdog = 5000;
 
   // IRQ_STATUS bits
+  localparam logic [31:0] RdHdr = 32'h01;
+  localparam logic [31:0] MergeHdr = 32'h02;
   localparam logic [31:0] MstWr = 32'h04;
   localparam logic [31:0] MstRd = 32'h08;
   localparam logic [31:0] Illegal = 32'h10;
@@ -64,6 +71,11 @@ module tb_regs;
   logic [NUM_SURF-1:0] flush_mask;
   skf_qos_t qos;
   logic [7:0] fetch_lead;
+  logic [7:0] tex_fetch_lead;
+  skf_hdr_error_t hdr_err;
+  logic hdr_err_valid;
+  skf_hdr_error_t tex_hdr_err;
+  logic tex_hdr_err_valid;
   logic wr_err;
   logic rd_err;
   logic illegal;
@@ -81,34 +93,37 @@ module tb_regs;
   skf_regs #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .apb_req_i        (apb_req),
-      .apb_rsp_o        (apb_rsp),
-      .irq_o            (irq),
-      .desc_o           (desc),
-      .hold_o           (hold),
-      .close_all_o      (close_all),
-      .flush_o          (flush),
-      .flush_mask_o     (flush_mask),
-      .qos_o            (qos),
-      .fetch_lead_o     (fetch_lead),
-      .idle_i           (1'b1),
-      .count_i          (count),
-      .count_valid_i    (count_valid),
-      .hdr_err_i        ('0),
-      .hdr_err_valid_i  (1'b0),
-      .wr_err_i         (wr_err),
-      .rd_err_i         (rd_err),
-      .illegal_i        (illegal),
-      .pool_cfg_o       (pool_cfg),
-      .pool_load_o      (pool_load),
-      .pool_load_valid_o(pool_load_valid),
-      .pool_head_i      (pool_head),
-      .pool_tail_i      (pool_tail),
-      .pool_event_i     (pool_event),
-      .pool_log_i       (pool_log),
-      .pool_log_valid_i (pool_log_valid)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .apb_req_i          (apb_req),
+      .apb_rsp_o          (apb_rsp),
+      .irq_o              (irq),
+      .desc_o             (desc),
+      .hold_o             (hold),
+      .close_all_o        (close_all),
+      .flush_o            (flush),
+      .flush_mask_o       (flush_mask),
+      .qos_o              (qos),
+      .fetch_lead_o       (fetch_lead),
+      .tex_fetch_lead_o   (tex_fetch_lead),
+      .idle_i             (1'b1),
+      .count_i            (count),
+      .count_valid_i      (count_valid),
+      .hdr_err_i          (hdr_err),
+      .hdr_err_valid_i    (hdr_err_valid),
+      .tex_hdr_err_i      (tex_hdr_err),
+      .tex_hdr_err_valid_i(tex_hdr_err_valid),
+      .wr_err_i           (wr_err),
+      .rd_err_i           (rd_err),
+      .illegal_i          (illegal),
+      .pool_cfg_o         (pool_cfg),
+      .pool_load_o        (pool_load),
+      .pool_load_valid_o  (pool_load_valid),
+      .pool_head_i        (pool_head),
+      .pool_tail_i        (pool_tail),
+      .pool_event_i       (pool_event),
+      .pool_log_i         (pool_log),
+      .pool_log_valid_i   (pool_log_valid)
   );
 
   // Second instance with four surfaces, for the unmapped counter offsets
@@ -118,34 +133,37 @@ module tb_regs;
   skf_regs #(
       .Cfg(FewCfg)
   ) few_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .apb_req_i        (few_select ? apb_req : '0),
-      .apb_rsp_o        (few_apb_rsp),
-      .irq_o            (),
-      .desc_o           (),
-      .hold_o           (),
-      .close_all_o      (),
-      .flush_o          (),
-      .flush_mask_o     (),
-      .qos_o            (),
-      .fetch_lead_o     (),
-      .idle_i           (1'b1),
-      .count_i          (count),
-      .count_valid_i    (count_valid),
-      .hdr_err_i        ('0),
-      .hdr_err_valid_i  (1'b0),
-      .wr_err_i         (1'b0),
-      .rd_err_i         (1'b0),
-      .illegal_i        (1'b0),
-      .pool_cfg_o       (),
-      .pool_load_o      (),
-      .pool_load_valid_o(),
-      .pool_head_i      ('0),
-      .pool_tail_i      ('0),
-      .pool_event_i     ('0),
-      .pool_log_i       ('0),
-      .pool_log_valid_i (1'b0)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .apb_req_i          (few_select ? apb_req : '0),
+      .apb_rsp_o          (few_apb_rsp),
+      .irq_o              (),
+      .desc_o             (),
+      .hold_o             (),
+      .close_all_o        (),
+      .flush_o            (),
+      .flush_mask_o       (),
+      .qos_o              (),
+      .fetch_lead_o       (),
+      .tex_fetch_lead_o   (),
+      .idle_i             (1'b1),
+      .count_i            (count),
+      .count_valid_i      (count_valid),
+      .hdr_err_i          ('0),
+      .hdr_err_valid_i    (1'b0),
+      .tex_hdr_err_i      ('0),
+      .tex_hdr_err_valid_i(1'b0),
+      .wr_err_i           (1'b0),
+      .rd_err_i           (1'b0),
+      .illegal_i          (1'b0),
+      .pool_cfg_o         (),
+      .pool_load_o        (),
+      .pool_load_valid_o  (),
+      .pool_head_i        ('0),
+      .pool_tail_i        ('0),
+      .pool_event_i       ('0),
+      .pool_log_i         ('0),
+      .pool_log_valid_i   (1'b0)
   );
 
   initial clk = 1'b0;
@@ -344,6 +362,36 @@ module tb_regs;
     pool_event = '0;
   endtask
 
+  // header errors of the display cache, the texture cache or both in one cycle
+  task automatic hdr_error(input logic display, input logic texture, input int surf, input int sb,
+                           input logic merge = 1'b0);
+    @(negedge clk);
+    hdr_err.key.surf = SURF_W'(surf);
+    hdr_err.key.sb = SB_IDX_W'(sb);
+    hdr_err.merge = merge;
+    hdr_err.texture = 1'b0;
+    hdr_err_valid = display;
+    tex_hdr_err.key.surf = SURF_W'(surf + 1);
+    tex_hdr_err.key.sb = SB_IDX_W'(sb + 1);
+    tex_hdr_err.merge = 1'b0;
+    tex_hdr_err.texture = 1'b1;
+    tex_hdr_err_valid = texture;
+    @(negedge clk);
+    hdr_err_valid = 1'b0;
+    tex_hdr_err_valid = 1'b0;
+  endtask
+
+  task automatic expect_texture_resets(input string step);
+    expect_read(RegQos, 32'h0000_4c08, {"QOS ", step});
+    expect_read(RegTexFetchLead, 32'h0000_0040, {"TEX_FETCH_LEAD ", step});
+    expect_read(RegTexArAge, 32'h0000_0010, {"TEX_AR_AGE ", step});
+    if (qos.ar_texture !== 4'd0 || qos.tex_ar_age !== 8'd16 || tex_fetch_lead !== 8'd64) begin
+      fail($sformatf(
+           "texture settings %0d, %0d, %0d %s", qos.ar_texture, qos.tex_ar_age, tex_fetch_lead, step
+           ));
+    end
+  endtask
+
   logic [NUM_SURF-1:0] mask;
   string step;
 
@@ -355,6 +403,10 @@ module tb_regs;
     wr_err = 1'b0;
     rd_err = 1'b0;
     illegal = 1'b0;
+    hdr_err = '0;
+    hdr_err_valid = 1'b0;
+    tex_hdr_err = '0;
+    tex_hdr_err_valid = 1'b0;
     count = '0;
     count_valid = 1'b0;
     loads = 0;
@@ -372,6 +424,7 @@ module tb_regs;
 
     // causes stay set until written with 1
     expect_status('0, "after reset");
+    expect_texture_resets("after reset");
     pulse(illegal);
     repeat (20) @(posedge clk);
     expect_status(Illegal, "one ILLEGAL cycle");
@@ -572,7 +625,8 @@ module tb_regs;
     end
     expect_slverr(ring_reg(NUM_CLASSES, RingBaseLo), 1'b1, "ring registers past class 9");
     expect_slverr(12'h5fc, 1'b1, "offset below the ring registers");
-    expect_slverr(12'h038, 1'b1, "offset after POOL_LOG");
+    expect_slverr(12'h038, 1'b0, "TEX_FETCH_LEAD after POOL_LOG");
+    expect_slverr(12'h040, 1'b1, "offset after TEX_AR_AGE");
     pool_head[4] = 21'h0a_5a5a;
     pool_tail[4] = 21'h15_a5a5;
     expect_read(ring_reg(4, RingHead), 32'h000a_5a5a, "live head");
@@ -833,6 +887,56 @@ module tb_regs;
     end
     reg_write(RegIrqStatus, FrameDone);
 
+    // TEXTURE PORT REGISTERS
+    // QOS[19:16] is the texture ARQOS, and WFLOOR keeps its bits.
+    expect_read(RegWfloor, 32'h5aa5_5aa5, "WFLOOR before QOS writes");
+    reg_write(RegQos, 32'hffff_ffff);
+    expect_read(RegQos, 32'h000f_ffff, "QOS with every bit written");
+    if (qos.ar_texture !== 4'hf || qos.ar_display !== 4'hf) fail("QOS fields after all ones");
+    reg_write(RegQos, 32'h0000_4c08);
+    reg_write_strobe(RegQos, 32'hff05_ffff, 4'b0100);
+    expect_read(RegQos, 32'h0005_4c08, "QOS with byte 2 written");
+    if (qos.ar_texture !== 4'h5) fail($sformatf("texture ARQOS %0d, expected 5", qos.ar_texture));
+    expect_read(RegWfloor, 32'h5aa5_5aa5, "WFLOOR after QOS writes");
+    reg_write(RegTexFetchLead, 32'h0000_1234);
+    expect_read(RegTexFetchLead, 32'h0000_0034, "TEX_FETCH_LEAD upper bits");
+    expect_read(RegFetchLead, 32'h0000_0040, "FETCH_LEAD after a TEX_FETCH_LEAD write");
+    if (tex_fetch_lead !== 8'h34 || fetch_lead !== 8'h40) fail("fetch leads after TEX_FETCH_LEAD");
+    reg_write(RegTexArAge, 32'hffff_ff00);
+    expect_read(RegTexArAge, 32'h0000_0000, "TEX_AR_AGE of zero");
+    reg_write_strobe(RegTexArAge, 32'h0000_00ab, 4'b0001);
+    expect_read(RegTexArAge, 32'h0000_00ab, "TEX_AR_AGE");
+    if (qos.tex_ar_age !== 8'hab) fail($sformatf("texture AR age %h, expected ab", qos.tex_ar_age));
+    expect_read(RegQos, 32'h0005_4c08, "QOS after a TEX_AR_AGE write");
+
+    // Read header errors of both caches raise RD_HDR_ERR, and ERR_LOG bit 28 names the port.
+    reg_write(RegIrqEnable, RdHdr);
+    hdr_error(1'b0, 1'b1, 6, 'h1234);
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b1) fail("irq_o low after a texture header error");
+    expect_status(RdHdr, "texture header error");
+    expect_read(RegErrLog, 32'h9700_1235, "ERR_LOG of a texture header error");
+    // a later display error leaves the log alone
+    hdr_error(1'b1, 1'b0, 2, 'h0042);
+    expect_read(RegErrLog, 32'h9700_1235, "ERR_LOG keeps the first error");
+    reg_write(RegIrqStatus, RdHdr);
+    expect_read(RegErrLog, '0, "ERR_LOG cleared");
+    hdr_error(1'b1, 1'b0, 2, 'h0042);
+    expect_read(RegErrLog, 32'h8200_0042, "ERR_LOG of a display header error");
+    reg_write(RegIrqStatus, RdHdr);
+    // both in one cycle: one interrupt, the display error logged
+    hdr_error(1'b1, 1'b1, 9, 'hf_fff0);
+    expect_status(RdHdr, "header errors on both ports");
+    expect_read(RegErrLog, 32'h890f_fff0, "ERR_LOG with both ports in one cycle");
+    reg_write(RegIrqStatus, RdHdr);
+    // a display merge error with a texture error: both causes, the texture error logged
+    hdr_error(1'b1, 1'b1, 4, 'h0777, 1'b1);
+    expect_status(RdHdr | MergeHdr, "merge and texture header errors");
+    expect_read(RegErrLog, 32'h9500_0778, "ERR_LOG with a merge error beside");
+    reg_write(RegIrqStatus, RdHdr | MergeHdr);
+    expect_read(RegErrLog, '0, "ERR_LOG cleared again");
+    reg_write(RegIrqEnable, '0);
+
     // reset clears the pool registers, the counter and the log
     pool_log_event(1, 1, POOL_CAUSE_EMPTY);
     @(negedge clk);
@@ -847,6 +951,7 @@ module tb_regs;
     expect_read(ring_reg(0, RingSize), '0, "RING_SIZE after a second reset");
     expect_read(surf_reg(7, SurfCfg), '0, "SURF_CFG after a second reset");
     if (pool_cfg !== '0 || desc[7].compact) fail("active pool registers after a second reset");
+    expect_texture_resets("after a second reset");
 
     if (failures != 0) $fatal(1, "FAIL tb_regs %0d errors", failures);
     $display("PASS tb_regs (%0d cycles)", cycle);
