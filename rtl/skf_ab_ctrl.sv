@@ -2,7 +2,8 @@
 module skf_ab_ctrl #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT,
     localparam int unsigned NumAb = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumAb),
-    localparam int unsigned NumCommit = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumCommit)
+    localparam int unsigned NumCommit = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumCommit),
+    localparam int unsigned NumReaders = 2  // read fronts: display, texture
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -20,8 +21,8 @@ module skf_ab_ctrl #(
     input  skf_pkg::skf_key_t                               pin_hi_i,
     input  logic                                            front_busy_i,
     // close requests and older writes of the same SB
-    input  skf_pkg::skf_key_t                               close_req_i,
-    input  logic                                            close_req_valid_i,
+    input  skf_pkg::skf_key_t       [       NumReaders-1:0] close_req_i,
+    input  logic                    [       NumReaders-1:0] close_req_valid_i,
     input  logic                                            close_all_i,
     input  logic                    [        NumCommit-1:0] ce_valid_i,
     input  skf_pkg::skf_key_t       [        NumCommit-1:0] ce_key_i,
@@ -284,8 +285,10 @@ module skf_ab_ctrl #(
           prefetch_done_q[ab] <= 1'b0;
           close_pending_q[ab] <= 1'b0;
         end
-        if (close_req_valid_i && is_fill[ab] && key_q[ab] == close_req_i) begin
-          close_pending_q[ab] <= 1'b1;
+        for (int reader = 0; reader < NumReaders; reader++) begin
+          if (close_req_valid_i[reader] && is_fill[ab] && key_q[ab] == close_req_i[reader]) begin
+            close_pending_q[ab] <= 1'b1;
+          end
         end
         if (prefetch_go && prefetch_ab == AB_IDX_W'(ab)) prefetch_done_q[ab] <= 1'b1;
         if (close_go && close_ab == AB_IDX_W'(ab)) state_q[ab] <= close_full ? AbQueued : AbMerge;

@@ -2,7 +2,8 @@
 module skf_wr_front #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT,
     localparam int unsigned NumAb = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumAb),
-    localparam int unsigned NumCommit = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumCommit)
+    localparam int unsigned NumCommit = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumCommit),
+    localparam int unsigned NumReaders = 2  // read fronts: display, texture
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -38,8 +39,8 @@ module skf_wr_front #(
     output logic                     [            NumAb-1:0] ab_free_o,
     output skf_pkg::skf_ab_event_t                           ab_alloc_o,
     output logic                                             ab_alloc_valid_o,
-    input  skf_pkg::skf_key_t                                close_req_i,
-    input  logic                                             close_req_valid_i,
+    input  skf_pkg::skf_key_t        [       NumReaders-1:0] close_req_i,
+    input  logic                     [       NumReaders-1:0] close_req_valid_i,
     input  logic                     [        NumCommit-1:0] ce_valid_i,
     input  skf_pkg::skf_key_t        [        NumCommit-1:0] ce_key_i,
     // prefetch start and close towards the signature cache

@@ -59,8 +59,9 @@ module tb_wr_front;
   logic [NumAb-1:0] ab_free;
   skf_ab_event_t ab_alloc;
   logic ab_alloc_valid;
-  skf_key_t close_req;
-  logic close_req_valid;
+  // close requests of the display (0) and texture (1) read fronts
+  skf_key_t [1:0] close_req;
+  logic [1:0] close_req_valid;
   logic [NumCommit-1:0] ce_valid;
   skf_key_t [NumCommit-1:0] ce_key;
   skf_ab_event_t prefetch;
@@ -1156,14 +1157,55 @@ module tb_wr_front;
     mark = close_partial_count;
     if (!ab_busy[0] && !ab_busy[1] && !ab_busy[2] && !ab_busy[3]) fail("partial SB not held open");
     #1;
-    close_req.surf = SURF_W'(1);
-    close_req.sb = SB_IDX_W'(40'h3017 >> 8);
-    close_req_valid = 1'b1;
+    close_req[0].surf = SURF_W'(1);
+    close_req[0].sb = SB_IDX_W'(40'h3017 >> 8);
+    close_req_valid[0] = 1'b1;
     @(posedge clk);
     #1;
-    close_req_valid = 1'b0;
+    close_req_valid = '0;
     repeat (10) @(posedge clk);
     if (close_partial_count == mark) fail("close request did not close the partial buffer");
+
+    // the texture front closes a partial buffer, alone and in the same cycle as the display front
+    drain();
+    first = burst_count;
+    add_burst(4'(11), surf_base[1] + 40'h3117, 3, 5, BURST_INCR, 1'b0, 0, 0);
+    run_bursts(first, burst_count);
+    wait_b(first, burst_count);
+    repeat (20) @(posedge clk);
+    mark = close_partial_count;
+    #1;
+    close_req[1].surf = SURF_W'(1);
+    close_req[1].sb = SB_IDX_W'(40'h3117 >> 8);
+    close_req_valid[1] = 1'b1;
+    @(posedge clk);
+    #1;
+    close_req_valid = '0;
+    repeat (10) @(posedge clk);
+    if (close_partial_count != mark + 1) fail("texture close request did not close the buffer");
+
+    drain();
+    first = burst_count;
+    add_burst(4'(11), surf_base[1] + 40'h3217, 3, 5, BURST_INCR, 1'b0, 0, 0);
+    add_burst(4'(12), surf_base[1] + 40'h3317, 3, 5, BURST_INCR, 1'b0, 0, 0);
+    run_bursts(first, burst_count);
+    wait_b(first, burst_count);
+    repeat (20) @(posedge clk);
+    mark = close_partial_count;
+    #1;
+    close_req[0].surf = SURF_W'(1);
+    close_req[0].sb   = SB_IDX_W'(40'h3217 >> 8);
+    close_req[1].surf = SURF_W'(1);
+    close_req[1].sb   = SB_IDX_W'(40'h3317 >> 8);
+    close_req_valid   = 2'b11;
+    @(posedge clk);
+    #1;
+    close_req_valid = '0;
+    repeat (10) @(posedge clk);
+    if (close_partial_count != mark + 2) begin
+      fail($sformatf("%0d of 2 buffers closed by requests in one cycle", close_partial_count - mark
+           ));
+    end
 
     // buffer pressure closes the least recently written buffer
     // One INCR burst leaves R8 SBs 56 to 59 partial, oldest first, so a beat to SB 60 must close
