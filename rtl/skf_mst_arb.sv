@@ -179,8 +179,9 @@ module skf_mst_arb #(
   // Ranks, highest first: a ring refill, write-side reads while commit writes are under their
   // floor, display reads with aged texture reads, the other first-release sources, then texture
   // reads. A refill goes first because an allocation may wait on it and it is one beat in eight
-  // commits. A texture AR that has waited TEX_AR_AGE cycles shares the display rank until its
-  // grant, so a texture reader that a commit waits on is served while display ARs keep coming.
+  // commits. A texture AR that has waited TEX_AR_AGE cycles joins the display rank until its
+  // grant, and there display and aged texture reads take turns, so a texture reader that a commit
+  // waits on is served while display ARs keep coming.
   skf_axi_mst_ax_t ar_pick;
   skf_axi_mst_ax_t ar_out_data;
   logic ar_out_ready;
@@ -188,6 +189,8 @@ module skf_mst_arb #(
   logic [SourceCount-1:0] rank_refill;
   logic [SourceCount-1:0] rank_write;
   logic [SourceCount-1:0] rank_display;
+  logic [SourceCount-1:0] rank_display_turn;
+  logic texture_turn_q;
   logic [SourceCount-1:0] rank_other;
   logic [SourceCount-1:0] ar_arb_request;
   logic [SourceCount-1:0] ar_grant;
@@ -208,12 +211,15 @@ module skf_mst_arb #(
   assign rank_refill = ar_request & (SourceCount'(1) << SourceRefill);
   assign rank_write = under_floor ? (ar_request & (SourceCount'(1) << SourcePrefetch)) : '0;
   assign rank_display = ar_request & (GroupDisplay | tex_aged);
+  assign rank_display_turn = ((rank_display & GroupTexture) == '0) ? rank_display :
+      ((rank_display & GroupDisplay) == '0) ? rank_display :
+      texture_turn_q ? (rank_display & GroupTexture) : (rank_display & GroupDisplay);
   assign rank_other = ar_request & ~GroupTexture;
 
   always_comb begin
     if (rank_refill != '0) ar_arb_request = rank_refill;
     else if (rank_write != '0) ar_arb_request = rank_write;
-    else if (rank_display != '0) ar_arb_request = rank_display;
+    else if (rank_display != '0) ar_arb_request = rank_display_turn;
     else if (rank_other != '0) ar_arb_request = rank_other;
     else ar_arb_request = ar_request;
   end
@@ -273,36 +279,43 @@ module skf_mst_arb #(
   assign tex_pt_ar_ready_o   = ar_out_ready && ar_grant[SourceTexPt];
 
   // TEXTURE AR AGE
-  // A source's wait restarts at its grant. The flag is registered, so it follows a new
+  // A cycle counts while the source requests with a credit and is not granted, and the count
+  // restarts at its grant and saturates. The aged flag is registered, so it follows a new
   // TEX_AR_AGE one cycle late.
   logic [NumTex-1:0] tex_valid;
   logic [NumTex-1:0] tex_granted;
+  logic [NumTex-1:0] tex_request;
   logic [NumTex-1:0][AgeW-1:0] tex_wait_q;
   logic [NumTex-1:0][AgeW-1:0] tex_wait_next;
   logic [NumTex-1:0] tex_aged_q;
 
   assign tex_valid = {tex_pt_ar_valid_i, tex_body_ar_valid_i, tex_hdr_ar_valid_i};
   assign tex_granted = ar_fire ? ar_grant[SourceTexHdr+:NumTex] : '0;
+  assign tex_request = ar_request[SourceTexHdr+:NumTex];
   assign tex_aged = SourceCount'(tex_aged_q) << SourceTexHdr;
 
   always_comb begin
     for (int source = 0; source < NumTex; source++) begin
       if (!tex_valid[source] || tex_granted[source]) tex_wait_next[source] = '0;
-      else if (tex_wait_q[source] != '1) tex_wait_next[source] = tex_wait_q[source] + 1'b1;
+      else if (tex_request[source] && (tex_wait_q[source] != '1))
+        tex_wait_next[source] = tex_wait_q[source] + 1'b1;
       else tex_wait_next[source] = tex_wait_q[source];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tex_wait_q <= '0;
-      tex_aged_q <= '0;
+      tex_wait_q     <= '0;
+      tex_aged_q     <= '0;
+      texture_turn_q <= 1'b0;
     end else begin
       tex_wait_q <= tex_wait_next;
       for (int source = 0; source < NumTex; source++) begin
-        tex_aged_q[source] <= tex_valid[source] && !tex_granted[source] &&
-            (tex_wait_next[source] >= qos_i.tex_ar_age);
+        tex_aged_q[source] <= (tex_wait_next[source] >= qos_i.tex_ar_age);
       end
+      // turns in the display rank: after a display grant the aged texture reads go next
+      if (ar_fire && ((ar_grant & GroupDisplay) != '0)) texture_turn_q <= 1'b1;
+      else if (ar_fire && ((ar_grant & GroupTexture) != '0)) texture_turn_q <= 1'b0;
     end
   end
 

@@ -674,7 +674,7 @@ module tb_mst_arb;
       if (waited > worst) worst = waited;
     end
     $display("texture AR age %0d: %0d of 12 granted, longest wait %0d cycles", age, grants, worst);
-    if (age != 8'hff && (grants != 12 || worst > int'(age) + 3 * ar_every + 2)) begin
+    if (age != 8'hff && (grants != 12 || worst > int'(age) + 2 * ar_every + 2)) begin
       fail($sformatf("texture AR aged %0d waited %0d cycles", age, worst));
     end
     if (age == 8'hff && worst < 255) fail("a young texture AR won over waiting display reads");
@@ -686,20 +686,35 @@ module tb_mst_arb;
   endtask
 
   // An aged texture read and the display reads share a rank and take turns, so display reads
-  // keep flowing while texture ARs wait in every cycle too.
-  task automatic texture_shares();
+  // keep flowing while texture ARs wait in every cycle too. With an age of 0 every grant
+  // alternates.
+  task automatic texture_shares(input logic [7:0] age);
     int display_before;
-    start_case(16'd0, 16'h0400, 8'd8);
+    int texture_before;
+    int first;
+    int repeats;
+    start_case(16'd0, 16'h0400, age);
     auto_return = 1'b1;
     ar_every = 4;
     limit[Hdr]    = 100000;
+    limit[Body]   = 100000;
     limit[TexHdr] = 100000;
     repeat (400) @(posedge clk);
-    display_before = issued[Hdr];
+    display_before = issued[Hdr] + issued[Body];
+    texture_before = issued[TexHdr];
+    first = order.size();
     repeat (400) @(posedge clk);
-    $display("shared rank: %0d display and %0d texture ARs", issued[Hdr], issued[TexHdr]);
-    if (issued[Hdr] - display_before < 20) fail("display reads starved by aged texture reads");
-    if (issued[TexHdr] < 20) fail("texture reads starved");
+    $display("shared rank, age %0d: %0d display and %0d texture ARs", age,
+             issued[Hdr] + issued[Body] - display_before, issued[TexHdr] - texture_before);
+    if (issued[Hdr] + issued[Body] - display_before < 20) fail("display reads starved");
+    if (issued[TexHdr] - texture_before < 20) fail("texture reads starved");
+    // at most one display read between two texture reads, and with age 0 exactly one
+    repeats = 0;
+    for (int index = first + 1; index < order.size(); index++) begin
+      if (!texture_source(order[index]) && !texture_source(order[index-1])) repeats++;
+    end
+    if (age == 8'd0 && repeats != 0)
+      fail($sformatf("%0d display reads in a row at age 0", repeats));
     stop_sources();
     repeat (200) @(posedge clk);
     if (!idle) fail("not idle with every read returned");
@@ -722,7 +737,8 @@ module tb_mst_arb;
     texture_age(8'd16);
     texture_age(8'd0);
     texture_age(8'hff);
-    texture_shares();
+    texture_shares(8'd8);
+    texture_shares(8'd0);
     if (failures != 0) $fatal(1, "FAIL tb_mst_arb %0d errors", failures);
     $display("PASS tb_mst_arb (%0d cycles)", cycle);
     $finish;
