@@ -32,5 +32,6 @@ rtl/skf_rd_buf_pt.sv
 rtl/skf_rd_buf.sv
 rtl/skf_pool_free.sv
 rtl/skf_pool.sv
+rtl/skf_tex_wr_sink.sv
 rtl/skf_mst_arb.sv
 rtl/skf_top.sv

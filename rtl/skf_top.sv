@@ -1,4 +1,4 @@
-// Skimmia-FBC top level: write path, read path, master arbitration and registers.
+// Skimmia-FBC top level: write path, display and texture read paths, master arbitration and registers.
 module skf_top #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT,
     parameter type slv_req_t = skf_pkg::skf_axi_slv_req_t,
@@ -12,6 +12,8 @@ module skf_top #(
     input  logic     rst_ni,
     input  slv_req_t slv_req_i,
     output slv_rsp_t slv_rsp_o,
+    input  slv_req_t tex_req_i,
+    output slv_rsp_t tex_rsp_o,
     output mst_req_t mst_req_o,
     input  mst_rsp_t mst_rsp_i,
     input  apb_req_t apb_req_i,
@@ -23,6 +25,9 @@ module skf_top #(
 
   localparam int unsigned NumAb = cfg_field(Cfg, CfgNumAb);
   localparam int unsigned NumCommit = cfg_field(Cfg, CfgNumCommit);
+  localparam skf_cfg_t TexCfg = tex_cfg(Cfg);
+  localparam int unsigned FrontDisplay = 0;  // close request index of each read front
+  localparam int unsigned FrontTexture = 1;
 
   // REGISTERS
   skf_desc_t [NUM_SURF-1:0] desc;
@@ -32,11 +37,14 @@ module skf_top #(
   logic [NUM_SURF-1:0] flush_mask;
   skf_qos_t qos;
   logic [7:0] fetch_lead;
+  logic [7:0] tex_fetch_lead;
   logic idle;
   skf_count_event_t count_event;
   logic count_event_valid;
   skf_hdr_error_t hdr_error;
   logic hdr_error_valid;
+  skf_hdr_error_t tex_hdr_error;
+  logic tex_hdr_error_valid;
   logic wr_error;
   logic rd_error;
   logic illegal;
@@ -63,6 +71,14 @@ module skf_top #(
   logic pool_idle;
   logic pool_rd_err;
   logic pool_wr_err;
+  logic tex_front_idle;
+  logic tex_front_illegal;
+  logic tex_hdr_cache_idle;
+  logic tex_hdr_cache_rd_err;
+  logic tex_dec_idle;
+  logic tex_buf_idle;
+  logic tex_sink_idle;
+  logic tex_sink_illegal;
 
   // WRITE PATH NETS
   skf_axi_slv_b_t slv_b;
@@ -71,8 +87,8 @@ module skf_top #(
   logic [NumAb-1:0] ab_free;
   skf_ab_event_t ab_alloc;
   logic ab_alloc_valid;
-  skf_key_t close_req;
-  logic close_req_valid;
+  skf_key_t [1:0] close_req;
+  logic [1:0] close_req_valid;
   skf_ab_event_t prefetch_start;
   logic prefetch_start_valid;
   skf_ab_close_t ab_close;
@@ -108,6 +124,8 @@ module skf_top #(
   logic war_key_valid;
   logic war_busy_front;
   logic war_busy_buf;
+  logic war_busy_tex_front;
+  logic war_busy_tex_buf;
   skf_hdr_update_t hdr_update;
   logic hdr_update_valid;
 
@@ -152,6 +170,25 @@ module skf_top #(
   logic dec_write_valid;
   skf_axi_slv_r_t slv_r;
 
+  // TEXTURE PATH NETS
+  skf_piece_t tex_piece;
+  logic tex_piece_valid;
+  logic tex_piece_ready;
+  logic [SLV_ID_W-1:0] tex_burst_done_id;
+  logic tex_burst_done_valid;
+  logic tex_pt_pop;
+  skf_lookup_t tex_lookup;
+  logic tex_lookup_valid;
+  logic tex_lookup_ready;
+  skf_dec_job_t tex_dec_job;
+  logic tex_dec_job_valid;
+  logic tex_dec_job_ready;
+  logic tex_body_pop;
+  skf_dec_write_t tex_dec_write;
+  logic tex_dec_write_valid;
+  skf_axi_slv_r_t tex_r;
+  skf_axi_slv_b_t tex_b;
+
   // MASTER PORT NETS
   skf_axi_mst_ax_t hdr_ar;
   logic hdr_ar_valid;
@@ -195,12 +232,29 @@ module skf_top #(
   logic refill_ar_ready;
   skf_axi_mst_r_t refill_r;
   logic refill_r_valid;
+  skf_axi_mst_ax_t tex_hdr_ar;
+  logic tex_hdr_ar_valid;
+  logic tex_hdr_ar_ready;
+  skf_axi_mst_ax_t tex_body_ar;
+  logic tex_body_ar_valid;
+  logic tex_body_ar_ready;
+  skf_axi_mst_ax_t tex_pt_ar;
+  logic tex_pt_ar_valid;
+  logic tex_pt_ar_ready;
+  skf_axi_mst_r_t tex_hdr_r;
+  logic tex_hdr_r_valid;
+  skf_body_beat_t tex_body_beat;
+  logic tex_body_beat_valid;
+  skf_axi_mst_r_t tex_pt_r;
+  logic tex_pt_r_valid;
 
   // STATUS COMBINING
   assign idle = wr_front_idle && sig_cache_idle && xform_idle && pack_idle && engine_idle &&
-      rd_front_idle && hdr_cache_idle && dec_idle && rd_buf_idle && arb_idle && pool_idle;
-  assign illegal = wr_front_illegal || rd_front_illegal;
-  assign rd_error = sig_cache_rd_err || hdr_cache_rd_err || arb_rd_err || pool_rd_err;
+      rd_front_idle && hdr_cache_idle && dec_idle && rd_buf_idle && arb_idle && pool_idle &&
+      tex_front_idle && tex_hdr_cache_idle && tex_dec_idle && tex_buf_idle && tex_sink_idle;
+  assign illegal = wr_front_illegal || rd_front_illegal || tex_front_illegal || tex_sink_illegal;
+  assign rd_error = sig_cache_rd_err || hdr_cache_rd_err || tex_hdr_cache_rd_err || arb_rd_err ||
+      pool_rd_err;
   assign wr_error = engine_wr_err || pool_wr_err;
 
   // The FRAME load reaches the pool in the cycle after the drain lets go, so the pool is held
@@ -210,40 +264,45 @@ module skf_top #(
   // PORT MAPPING
   assign slv_rsp_o.b = slv_b;
   assign slv_rsp_o.r = slv_r;
+  assign tex_rsp_o.b = tex_b;
+  assign tex_rsp_o.r = tex_r;
   assign mst_req_o = mst_req;
   assign apb_rsp_o = apb_rsp;
 
   skf_regs #(
       .Cfg(Cfg)
   ) u_regs (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .apb_req_i        (apb_req_i),
-      .apb_rsp_o        (apb_rsp),
-      .irq_o            (irq_o),
-      .desc_o           (desc),
-      .hold_o           (hold),
-      .close_all_o      (close_all),
-      .flush_o          (flush),
-      .flush_mask_o     (flush_mask),
-      .qos_o            (qos),
-      .fetch_lead_o     (fetch_lead),
-      .idle_i           (idle),
-      .count_i          (count_event),
-      .count_valid_i    (count_event_valid),
-      .hdr_err_i        (hdr_error),
-      .hdr_err_valid_i  (hdr_error_valid),
-      .wr_err_i         (wr_error),
-      .rd_err_i         (rd_error),
-      .illegal_i        (illegal),
-      .pool_cfg_o       (pool_cfg),
-      .pool_load_o      (pool_load),
-      .pool_load_valid_o(pool_load_valid),
-      .pool_head_i      (pool_head),
-      .pool_tail_i      (pool_tail),
-      .pool_event_i     (pool_event),
-      .pool_log_i       (pool_log),
-      .pool_log_valid_i (pool_log_valid)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .apb_req_i          (apb_req_i),
+      .apb_rsp_o          (apb_rsp),
+      .irq_o              (irq_o),
+      .desc_o             (desc),
+      .hold_o             (hold),
+      .close_all_o        (close_all),
+      .flush_o            (flush),
+      .flush_mask_o       (flush_mask),
+      .qos_o              (qos),
+      .fetch_lead_o       (fetch_lead),
+      .tex_fetch_lead_o   (tex_fetch_lead),
+      .idle_i             (idle),
+      .count_i            (count_event),
+      .count_valid_i      (count_event_valid),
+      .hdr_err_i          (hdr_error),
+      .hdr_err_valid_i    (hdr_error_valid),
+      .tex_hdr_err_i      (tex_hdr_error),
+      .tex_hdr_err_valid_i(tex_hdr_error_valid),
+      .wr_err_i           (wr_error),
+      .rd_err_i           (rd_error),
+      .illegal_i          (illegal),
+      .pool_cfg_o         (pool_cfg),
+      .pool_load_o        (pool_load),
+      .pool_load_valid_o  (pool_load_valid),
+      .pool_head_i        (pool_head),
+      .pool_tail_i        (pool_tail),
+      .pool_event_i       (pool_event),
+      .pool_log_i         (pool_log),
+      .pool_log_valid_i   (pool_log_valid)
   );
 
   // WRITE PATH
@@ -394,7 +453,7 @@ module skf_top #(
       .ce_retire_o       (ce_retire),
       .war_key_o         (war_key),
       .war_key_valid_o   (war_key_valid),
-      .war_busy_i        (war_busy_front || war_busy_buf),
+      .war_busy_i        (war_busy_front || war_busy_buf || war_busy_tex_front || war_busy_tex_buf),
       .aw_o              (commit_aw),
       .aw_valid_o        (commit_aw_valid),
       .aw_ready_i        (commit_aw_ready),
@@ -486,8 +545,8 @@ module skf_top #(
       .ce_alloc_i        (ce_alloc),
       .ce_alloc_valid_i  (ce_alloc_valid),
       .ce_retire_i       (ce_retire),
-      .close_req_o       (close_req),
-      .close_req_valid_o (close_req_valid),
+      .close_req_o       (close_req[FrontDisplay]),
+      .close_req_valid_o (close_req_valid[FrontDisplay]),
       .war_key_i         (war_key),
       .war_key_valid_i   (war_key_valid),
       .war_busy_o        (war_busy_front)
@@ -581,6 +640,151 @@ module skf_top #(
       .war_busy_o        (war_busy_buf)
   );
 
+  // TEXTURE READ PATH
+  skf_rd_front #(
+      .Cfg    (TexCfg),
+      .Texture(1'b1)
+  ) u_tex_front (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ar_i              (tex_req_i.ar),
+      .ar_valid_i        (tex_req_i.ar_valid),
+      .ar_ready_o        (tex_rsp_o.ar_ready),
+      .desc_i            (desc),
+      .hold_i            (hold),
+      .illegal_o         (tex_front_illegal),
+      .idle_o            (tex_front_idle),
+      .piece_o           (tex_piece),
+      .piece_valid_o     (tex_piece_valid),
+      .piece_ready_i     (tex_piece_ready),
+      .burst_done_id_i   (tex_burst_done_id),
+      .burst_done_valid_i(tex_burst_done_valid),
+      .pt_ar_o           (tex_pt_ar),
+      .pt_ar_valid_o     (tex_pt_ar_valid),
+      .pt_ar_ready_i     (tex_pt_ar_ready),
+      .pt_pop_i          (tex_pt_pop),
+      .ab_busy_i         (ab_busy),
+      .ab_key_i          (ab_key),
+      .ab_free_i         (ab_free),
+      .ce_valid_i        (ce_valid),
+      .ce_key_i          (ce_key),
+      .ce_alloc_i        (ce_alloc),
+      .ce_alloc_valid_i  (ce_alloc_valid),
+      .ce_retire_i       (ce_retire),
+      .close_req_o       (close_req[FrontTexture]),
+      .close_req_valid_o (close_req_valid[FrontTexture]),
+      .war_key_i         (war_key),
+      .war_key_valid_i   (war_key_valid),
+      .war_busy_o        (war_busy_tex_front)
+  );
+
+  // The texture cache takes no merges, and every header update of the write path reaches it.
+  skf_hdr_cache #(
+      .Cfg    (TexCfg),
+      .Texture(1'b1)
+  ) u_tex_hdr_cache (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .desc_i            (desc),
+      .fetch_lead_i      (tex_fetch_lead),
+      .flush_i           (flush),
+      .flush_mask_i      (flush_mask),
+      .hdr_err_o         (tex_hdr_error),
+      .hdr_err_valid_o   (tex_hdr_error_valid),
+      .rd_err_o          (tex_hdr_cache_rd_err),
+      .idle_o            (tex_hdr_cache_idle),
+      .lookup_i          (tex_lookup),
+      .lookup_valid_i    (tex_lookup_valid),
+      .lookup_ready_o    (tex_lookup_ready),
+      .merge_req_i       ('0),
+      .merge_req_valid_i (1'b0),
+      .merge_req_ready_o (),
+      .hdr_ar_o          (tex_hdr_ar),
+      .hdr_ar_valid_o    (tex_hdr_ar_valid),
+      .hdr_ar_ready_i    (tex_hdr_ar_ready),
+      .hdr_r_i           (tex_hdr_r),
+      .hdr_r_valid_i     (tex_hdr_r_valid),
+      .body_ar_o         (tex_body_ar),
+      .body_ar_valid_o   (tex_body_ar_valid),
+      .body_ar_ready_i   (tex_body_ar_ready),
+      .job_o             (tex_dec_job),
+      .job_valid_o       (tex_dec_job_valid),
+      .job_ready_i       (tex_dec_job_ready),
+      .body_pop_i        (tex_body_pop),
+      .dec_beat_i        (tex_dec_write_valid),
+      .hdr_update_i      (hdr_update),
+      .hdr_update_valid_i(hdr_update_valid),
+      .pool_cfg_i        (pool_cfg)
+  );
+
+  skf_dec #(
+      .Cfg(TexCfg)
+  ) u_tex_dec (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_i        (tex_dec_job),
+      .job_valid_i  (tex_dec_job_valid),
+      .job_ready_o  (tex_dec_job_ready),
+      .body_i       (tex_body_beat),
+      .body_valid_i (tex_body_beat_valid),
+      .body_pop_o   (tex_body_pop),
+      .write_o      (tex_dec_write),
+      .write_valid_o(tex_dec_write_valid),
+      .idle_o       (tex_dec_idle)
+  );
+
+  skf_tex_buf #(
+      .Cfg(TexCfg)
+  ) u_tex_buf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .flush_mask_i      (flush_mask),
+      .idle_o            (tex_buf_idle),
+      .piece_i           (tex_piece),
+      .piece_valid_i     (tex_piece_valid),
+      .piece_ready_o     (tex_piece_ready),
+      .burst_done_id_o   (tex_burst_done_id),
+      .burst_done_valid_o(tex_burst_done_valid),
+      .lookup_o          (tex_lookup),
+      .lookup_valid_o    (tex_lookup_valid),
+      .lookup_ready_i    (tex_lookup_ready),
+      .dec_write_i       (tex_dec_write),
+      .dec_write_valid_i (tex_dec_write_valid),
+      .pt_r_i            (tex_pt_r),
+      .pt_r_valid_i      (tex_pt_r_valid),
+      .pt_pop_o          (tex_pt_pop),
+      .r_o               (tex_r),
+      .r_valid_o         (tex_rsp_o.r_valid),
+      .r_ready_i         (tex_req_i.r_ready),
+      .ab_busy_i         (ab_busy),
+      .ab_key_i          (ab_key),
+      .ab_alloc_i        (ab_alloc),
+      .ab_alloc_valid_i  (ab_alloc_valid),
+      .ce_valid_i        (ce_valid),
+      .ce_key_i          (ce_key),
+      .war_key_i         (war_key),
+      .war_key_valid_i   (war_key_valid),
+      .war_busy_o        (war_busy_tex_buf)
+  );
+
+  skf_tex_wr_sink u_tex_wr_sink (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .hold_i    (hold),
+      .illegal_o (tex_sink_illegal),
+      .idle_o    (tex_sink_idle),
+      .aw_i      (tex_req_i.aw),
+      .aw_valid_i(tex_req_i.aw_valid),
+      .aw_ready_o(tex_rsp_o.aw_ready),
+      .w_i       (tex_req_i.w),
+      .w_valid_i (tex_req_i.w_valid),
+      .w_ready_o (tex_rsp_o.w_ready),
+      .b_o       (tex_b),
+      .b_valid_o (tex_rsp_o.b_valid),
+      .b_ready_i (tex_req_i.b_ready)
+  );
+
   // MASTER PORT
   skf_mst_arb #(
       .Cfg(Cfg)
@@ -607,6 +811,15 @@ module skf_top #(
       .refill_ar_i        (refill_ar),
       .refill_ar_valid_i  (refill_ar_valid),
       .refill_ar_ready_o  (refill_ar_ready),
+      .tex_hdr_ar_i       (tex_hdr_ar),
+      .tex_hdr_ar_valid_i (tex_hdr_ar_valid),
+      .tex_hdr_ar_ready_o (tex_hdr_ar_ready),
+      .tex_body_ar_i      (tex_body_ar),
+      .tex_body_ar_valid_i(tex_body_ar_valid),
+      .tex_body_ar_ready_o(tex_body_ar_ready),
+      .tex_pt_ar_i        (tex_pt_ar),
+      .tex_pt_ar_valid_i  (tex_pt_ar_valid),
+      .tex_pt_ar_ready_o  (tex_pt_ar_ready),
       .hdr_r_o            (hdr_r),
       .hdr_r_valid_o      (hdr_r_valid),
       .body_o             (body_beat),
@@ -617,6 +830,12 @@ module skf_top #(
       .pt_r_valid_o       (pt_r_valid),
       .refill_r_o         (refill_r),
       .refill_r_valid_o   (refill_r_valid),
+      .tex_hdr_r_o        (tex_hdr_r),
+      .tex_hdr_r_valid_o  (tex_hdr_r_valid),
+      .tex_body_o         (tex_body_beat),
+      .tex_body_valid_o   (tex_body_beat_valid),
+      .tex_pt_r_o         (tex_pt_r),
+      .tex_pt_r_valid_o   (tex_pt_r_valid),
       .commit_aw_i        (commit_aw),
       .commit_aw_valid_i  (commit_aw_valid),
       .commit_aw_ready_o  (commit_aw_ready),
@@ -646,6 +865,14 @@ module skf_top #(
   ) <= (1 << SLOT_IDX_W)) && (cfg_field(
       Cfg, CfgNumMshr
   ) <= (1 << MSHR_IDX_W)));
+  a_tex_cfg_bounds :
+  assert property (@(posedge clk_i) (cfg_field(
+      TexCfg, CfgNumSlot
+  ) <= (1 << SLOT_IDX_W)) && (cfg_field(
+      TexCfg, CfgNumMshr
+  ) <= (1 << MSHR_IDX_W)) && (cfg_field(
+      TexCfg, CfgNumMshr
+  ) <= 16 - int'(TEX_HDR_INDEX_BASE)));
   a_irq_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(irq_o));
 `endif
