@@ -2,7 +2,7 @@
 #   make sim-verilator CASE=frame_rgba8_testsrc2      plays the case's ops.txt (TEST=ops)
 #   make sim-icarus TEST=bfm_selftest                 bus models looped into the memory model
 # TEST is one of ops, split_strobe, burst4k, random_reads, reset_mid_traffic, apb_regs, scan_throughput,
-# write_throughput and bfm_selftest. CASE names a case of the reference model, generated into
+# write_throughput, tex_smoke and bfm_selftest. CASE names a case of the reference model, generated into
 # build/tb/cases. SEED seeds all randomness, SIM_ARGS adds plusargs (+dram_bp=N, +client_bp=N,
 # +dram_latency=N, +dram_jitter=N, +dry_run, +targets_advisory, +image_errors=N to list N memory mismatches,
 # +watch_beat=ADDR to list every memory write of one beat)

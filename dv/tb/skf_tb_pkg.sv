@@ -16,10 +16,13 @@ package skf_tb_pkg;
   localparam logic [11:0] RegPoolPages = 12'h02C;
   localparam logic [11:0] RegPoolLeak = 12'h030;
   localparam logic [11:0] RegPoolLog = 12'h034;
+  localparam logic [11:0] RegTexFetchLead = 12'h038;
+  localparam logic [11:0] RegTexArAge = 12'h03C;
   localparam logic [11:0] RegSurf = 12'h100;
   localparam logic [11:0] RegCount = 12'h400;
   localparam logic [11:0] RegRing = 12'h600;  // five registers per class, 32 bytes apart
   localparam logic [11:0] RegRingEnd = 12'h740;
+  localparam logic [31:0] IrqIllegal = 32'h10;
   localparam logic [31:0] IrqFrameDone = 32'h20;
   localparam logic [31:0] IrqErrors = 32'h1F;
   localparam logic [31:0] IrqPoolEmpty = 32'h40;

@@ -41,6 +41,8 @@ module tb_hazard;
   // DESIGN UNDER TEST
   skf_axi_slv_req_t slv_req;
   skf_axi_slv_rsp_t slv_rsp;
+  skf_axi_slv_req_t tex_req;
+  skf_axi_slv_rsp_t tex_rsp;
   skf_axi_mst_req_t mst_req;
   skf_axi_mst_rsp_t mst_rsp;
   skf_apb_req_t apb_req;
@@ -59,12 +61,21 @@ module tb_hazard;
     .rst_ni   (rst_n),
     .slv_req_i(slv_req),
     .slv_rsp_o(slv_rsp),
+    .tex_req_i(tex_req),
+    .tex_rsp_o(tex_rsp),
     .mst_req_o(mst_req),
     .mst_rsp_i(mst_rsp),
     .apb_req_i(apb_req),
     .apb_rsp_o(apb_rsp),
     .irq_o    (irq)
   );
+
+  // The texture port stays idle: no requests, RREADY and BREADY high.
+  always_comb begin
+    tex_req = '0;
+    tex_req.r_ready = 1'b1;
+    tex_req.b_ready = 1'b1;
+  end
 
   // BUS MODELS
   skf_tb_axi_master #(

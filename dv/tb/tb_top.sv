@@ -21,6 +21,8 @@ module tb_top;
   // DESIGN UNDER TEST
   skf_axi_slv_req_t slv_req;
   skf_axi_slv_rsp_t slv_rsp;
+  skf_axi_slv_req_t tex_req;
+  skf_axi_slv_rsp_t tex_rsp;
   skf_axi_mst_req_t mst_req;
   skf_axi_mst_rsp_t mst_rsp;
   skf_apb_req_t apb_req;
@@ -44,6 +46,8 @@ module tb_top;
     .rst_ni   (rst_n),
     .slv_req_i(slv_req),
     .slv_rsp_o(slv_rsp),
+    .tex_req_i(tex_req),
+    .tex_rsp_o(tex_rsp),
     .mst_req_o(mst_req),
     .mst_rsp_i(mst_rsp),
     .apb_req_i(apb_req),
@@ -63,6 +67,8 @@ module tb_top;
     .rst_ni   (rst_n),
     .slv_req_i(slv_req),
     .slv_rsp_o(slv_rsp),
+    .tex_req_i(tex_req),
+    .tex_rsp_o(tex_rsp),
     .mst_req_o(mst_req),
     .mst_rsp_i(mst_rsp),
     .apb_req_i(apb_req),
@@ -80,6 +86,17 @@ module tb_top;
     .cycle_i(cycle),
     .req_o  (client_req),
     .rsp_i  (client_rsp)
+  );
+
+  // Texture port client. It stays idle, with RREADY and BREADY high, unless a texture test runs.
+  skf_tb_axi_master #(
+    .Salt(41)
+  ) u_tex_client (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .cycle_i(cycle),
+    .req_o  (tex_req),
+    .rsp_i  (tex_rsp)
   );
 
   skf_tb_dram #(
@@ -237,7 +254,9 @@ module tb_top;
         (client_rsp.b_valid && client_req.b_ready) || (client_req.ar_valid && client_rsp.ar_ready) ||
         (client_rsp.r_valid && client_req.r_ready) || (mst_req.aw_valid && mst_rsp.aw_ready) ||
         (mst_req.w_valid && mst_rsp.w_ready) || (mst_rsp.b_valid && mst_req.b_ready) ||
-        (mst_req.ar_valid && mst_rsp.ar_ready) || (mst_rsp.r_valid && mst_req.r_ready)) begin
+        (mst_req.ar_valid && mst_rsp.ar_ready) || (mst_rsp.r_valid && mst_req.r_ready) ||
+        (tex_req.ar_valid && tex_rsp.ar_ready) || (tex_rsp.r_valid && tex_req.r_ready) ||
+        (tex_req.w_valid && tex_rsp.w_ready) || (tex_rsp.b_valid && tex_req.b_ready)) begin
       last_progress = cycle;
     end
     if (cycle > last_progress + WatchdogCycles) begin
@@ -246,6 +265,7 @@ module tb_top;
     if (u_dram.failed) fail({"memory: ", u_dram.fail_msg});
     if (u_loop_dram.failed) fail({"loopback memory: ", u_loop_dram.fail_msg});
     if (u_client.failed) fail({"client: ", u_client.fail_msg});
+    if (u_tex_client.failed) fail({"texture client: ", u_tex_client.fail_msg});
   end
 
   // REGISTER ACCESS
@@ -2252,6 +2272,8 @@ module tb_top;
     expect_reg(RegQos, 32'h0000_4C08);
     expect_reg(RegWfloor, 32'h0000_0400);
     expect_reg(RegFetchLead, 32'h0000_0040);
+    expect_reg(RegTexFetchLead, 32'h0000_0040);
+    expect_reg(RegTexArAge, 32'h0000_0010);
     for (int s = 0; s < NUM_SURF; s++) begin
       for (int r = 0; r < 8; r++) expect_reg(RegSurf + 12'(32 * s + 4 * r), 32'h0);
       for (int r = 0; r < 4; r++) expect_reg(RegCount + 12'(16 * s + 4 * r), 32'h0);
@@ -2269,7 +2291,7 @@ module tb_top;
     reg_write(RegIrqEnable, 32'hFFFF_FFFF);
     expect_reg(RegIrqEnable, 32'h0000_00FF);
     reg_write(RegQos, 32'hFFFF_FFFF);
-    expect_reg(RegQos, 32'h0000_FFFF);
+    expect_reg(RegQos, 32'h000F_FFFF);
     reg_write(RegWfloor, 32'h1234_5678);
     expect_reg(RegWfloor, 32'h1234_5678);
     reg_write(RegFetchLead, 32'hFFFF_FF55);
@@ -2278,8 +2300,14 @@ module tb_top;
     if (slverr) fail("PSLVERR on a strobed write");
     expect_reg(RegWfloor, 32'h12BB_56DD);
     u_apb.write(RegQos, 32'h0000_0000, 4'b0010, slverr);
-    expect_reg(RegQos, 32'h0000_00FF);
+    expect_reg(RegQos, 32'h000F_00FF);
     reg_write(RegQos, 32'h0000_4C08);
+    reg_write(RegTexFetchLead, 32'hFFFF_FF21);
+    expect_reg(RegTexFetchLead, 32'h0000_0021);
+    reg_write(RegTexArAge, 32'hFFFF_FF07);
+    expect_reg(RegTexArAge, 32'h0000_0007);
+    reg_write(RegTexFetchLead, 32'h0000_0040);
+    reg_write(RegTexArAge, 32'h0000_0010);
     reg_write(RegInvalMask, 32'h0);
     reg_write(RegIrqEnable, 32'h0);
     note_progress();
@@ -2337,7 +2365,7 @@ module tb_top;
 
     // unmapped addresses
     current_op = "unmapped registers";
-    expect_unmapped(12'h038);
+    expect_unmapped(12'h040);
     expect_unmapped(12'h0FC);
     expect_unmapped(ring_reg(0, 5));
     expect_unmapped(ring_reg(9, 7));
@@ -2674,6 +2702,132 @@ module tb_top;
     note_progress();
   endtask
 
+  // TEXTURE PORT READS
+  // Reads on the texture port are queued, up to 64 open, and checked in order against expected_byte, so the
+  // expected bytes come from the case like those of the slave port. A read may be told to expect SLVERR, which
+  // carries zero data.
+  localparam int TexReadSlots = 64;
+  int tp_tag[0:TexReadSlots-1];
+  logic [ADDR_W-1:0] tp_addr[0:TexReadSlots-1];
+  logic [7:0] tp_len[0:TexReadSlots-1];
+  logic [2:0] tp_size[0:TexReadSlots-1];
+  logic [1:0] tp_burst[0:TexReadSlots-1];
+  int tp_buf[0:TexReadSlots-1];
+  logic [1:0] tp_resp[0:TexReadSlots-1];
+  int tp_head = 0;
+  int tp_count = 0;
+  int tp_slot = 0;
+  int tex_mismatches = 0;
+  int tex_beats = 0;
+
+  task automatic tex_retire_read();
+    logic [1:0] resp;
+    bit abandoned;
+    logic [ADDR_W-1:0] beat;
+    logic [STRB_W-1:0] lanes;
+    logic [DATA_W-1:0] seen;
+    logic [7:0] want;
+    bit bad;
+    int slot;
+    int index;
+    slot = tp_head;
+    u_tex_client.wait_read(tp_tag[slot], resp, abandoned);
+    tp_head = (tp_head + 1) % TexReadSlots;
+    tp_count--;
+    if (abandoned) begin
+      if (!abort_traffic) fail("texture read abandoned without a reset");
+      return;
+    end
+    for (int i = 0; i <= int'(tp_len[slot]); i++) begin
+      index = tp_buf[slot] + i;
+      beat  = beat_addr(tp_addr[slot], tp_len[slot], tp_size[slot], tp_burst[slot], i);
+      lanes = lane_mask(beat, tp_size[slot]);
+      seen  = u_tex_client.rdata[index];
+      bad   = u_tex_client.rresp[index] != tp_resp[slot];
+      for (int l = 0; l < STRB_W; l++) begin
+        if (!lanes[l]) continue;
+        want = tp_resp[slot] == RESP_OKAY ? expected_byte({beat[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(l)}) : 8'h00;
+        if (seen[8*l+:8] != want) bad = 1'b1;
+      end
+      tex_beats++;
+      if (bad) begin
+        if (tex_mismatches < 8) begin
+          $display("texture read mismatch: burst %h len %0d size %0d, beat %0d at %h, RRESP %0d, expected %0d",
+                   tp_addr[slot], tp_len[slot] + 1, tp_size[slot], i, beat, u_tex_client.rresp[index],
+                   tp_resp[slot]);
+          $display("  lanes %h", lanes);
+          $display("  seen  %h", seen);
+        end
+        tex_mismatches++;
+      end
+    end
+  endtask
+
+  // Each open read has 256 beats of the client's read buffer to itself.
+  task automatic tex_push_read(input logic [SLV_ID_W-1:0] id, input logic [ADDR_W-1:0] addr, input logic [7:0] len,
+                               input logic [2:0] size, input logic [1:0] burst, input logic [1:0] resp);
+    int slot;
+    int tag;
+    while (tp_count >= TexReadSlots) tex_retire_read();
+    slot = (tp_head + tp_count) % TexReadSlots;
+    u_tex_client.read_burst(id, addr, len, size, burst, (tp_slot % TexReadSlots) * 256, tag);
+    tp_tag[slot] = tag;
+    tp_addr[slot] = addr;
+    tp_len[slot] = len;
+    tp_size[slot] = size;
+    tp_burst[slot] = burst;
+    tp_buf[slot] = (tp_slot % TexReadSlots) * 256;
+    tp_resp[slot] = resp;
+    tp_count++;
+    tp_slot++;
+  endtask
+
+  task automatic tex_drain_reads();
+    while (tp_count > 0) tex_retire_read();
+  endtask
+
+  // TEST: TEXTURE PORT SMOKE TEST
+  // After the case's ops, the frame that its last read checked is read again on the texture port: 64-byte lines,
+  // 1 KB bursts, then a write, which must end in SLVERR and ILLEGAL and leave memory alone.
+  task automatic test_tex_smoke();
+    logic [ADDR_W-1:0] lines[8];
+    logic [1:0] resp;
+    bit abandoned;
+    int tag;
+    logic [31:0] status;
+    current_op = "texture reads";
+    if (exp_from_ref) fail("texture smoke test after a case whose reads come from the reference image");
+    lines = '{40'h0, 40'h40, 40'h3C0, 40'h1040, 40'h2A80, 40'h7FC0, 40'h9020, 40'hC000};
+    reg_write(RegIrqStatus, 32'hFFFF_FFFF);
+    tex_mismatches = 0;
+    foreach (lines[i]) tex_push_read(SLV_ID_W'(i), exp_base + lines[i], 8'd1, 3'd5, BURST_INCR, RESP_OKAY);
+    tex_drain_reads();
+    // one line per ID, all open at once
+    foreach (lines[i]) tex_push_read(SLV_ID_W'(15 - i), exp_base + lines[i], 8'd1, 3'd5, BURST_INCR, RESP_OKAY);
+    tex_push_read(4'h3, exp_base + 40'h4000, 8'd31, 3'd5, BURST_INCR, RESP_OKAY);
+    tex_push_read(4'h3, exp_base + 40'h8200, 8'd31, 3'd5, BURST_INCR, RESP_OKAY);
+    tex_push_read(4'h9, exp_base + 40'h1_0000, 8'd31, 3'd5, BURST_INCR, RESP_OKAY);
+    tex_drain_reads();
+    $display("texture reads: %0d beats checked, %0d differ", tex_beats, tex_mismatches);
+    if (tex_mismatches != 0) fail($sformatf("%0d texture read beats differ from the frame", tex_mismatches));
+    note_progress();
+
+    current_op = "texture write";
+    u_tex_client.write_burst(4'h6, exp_base + 40'h40, 8'd1, 3'd5, BURST_INCR, tag);
+    u_tex_client.write_beat(noise(), '1, 1'b0);
+    u_tex_client.write_beat(noise(), '1, 1'b1);
+    u_tex_client.wait_write(tag, resp, abandoned);
+    if (abandoned || resp != RESP_SLVERR) fail($sformatf("texture write ended with BRESP %0d", resp));
+    reg_read(RegIrqStatus, status);
+    if ((status & IrqIllegal) == 0) fail("no ILLEGAL after a texture write");
+    tex_push_read(4'h6, exp_base + 40'h40, 8'd1, 3'd5, BURST_INCR, RESP_OKAY);
+    tex_drain_reads();
+    if (tex_mismatches != 0) fail("the texture write changed memory");
+    wait_idle();
+    reg_write(RegIrqStatus, 32'hFFFF_FFFF);
+    note_progress();
+  endtask
+
   // TEST PROCESSES
   // Each test is a process of its own, so the simulator compiles the tests apart and the build spreads them over
   // its jobs. The main process resets the block, starts them and checks the result.
@@ -2688,7 +2842,15 @@ module tb_top;
       if (measure_writes) fail("the case writes nothing to measure");
       if (measure_scan) fail("the case reads nothing to measure");
       ops_done = 1'b1;
-      if (test_name != "reset_mid_traffic") test_done = 1'b1;
+      if (test_name != "reset_mid_traffic" && test_name != "tex_smoke") test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_tex_smoke
+    wait (ops_done);
+    if (test_name == "tex_smoke") begin
+      test_tex_smoke();
+      test_done = 1'b1;
     end
   end
 
@@ -2754,6 +2916,9 @@ module tb_top;
       u_client.set_backpressure(0, 0);
     end
     if (test_name == "bfm_selftest") loopback = 1'b1;
+    // The texture client draws no random numbers in the other tests, so their traffic does not change.
+    u_tex_client.set_backpressure(0, 0);
+    if (test_name != "tex_smoke") u_tex_client.seeded = 1'b1;
     if ($test$plusargs("dry_run")) dry_run = 1'b1;
     if ($test$plusargs("targets_advisory")) targets_advisory = 1'b1;
     if (test_name != "apb_regs" && test_name != "bfm_selftest" && case_dir == "") fail("no +case=DIR given");
@@ -2776,6 +2941,8 @@ module tb_top;
     end else if (test_name == "scan_throughput") begin
       measure_scan = 1'b1;
       read_ids = 4;
+    end else if (test_name == "tex_smoke") begin
+      u_tex_client.set_backpressure(10, 5);
     end else if (test_name != "ops" && test_name != "reset_mid_traffic" && test_name != "apb_regs" &&
                  test_name != "bfm_selftest") begin
       fail({"unknown test ", test_name});
@@ -2809,6 +2976,8 @@ module tb_top;
 
   slv_b_hold : assert property (hold_until_ready(slv_rsp.b_valid, slv_req.b_ready, slv_rsp.b));
   slv_r_hold : assert property (hold_until_ready(slv_rsp.r_valid, slv_req.r_ready, slv_rsp.r));
+  tex_b_hold : assert property (hold_until_ready(tex_rsp.b_valid, tex_req.b_ready, tex_rsp.b));
+  tex_r_hold : assert property (hold_until_ready(tex_rsp.r_valid, tex_req.r_ready, tex_rsp.r));
   mst_aw_hold : assert property (hold_until_ready(mst_req.aw_valid, mst_rsp.aw_ready, mst_req.aw));
   mst_ar_hold : assert property (hold_until_ready(mst_req.ar_valid, mst_rsp.ar_ready, mst_req.ar));
   mst_w_hold : assert property (hold_until_ready(mst_req.w_valid, mst_rsp.w_ready, mst_req.w));
@@ -2818,7 +2987,8 @@ module tb_top;
   controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {slv_rsp.aw_ready, slv_rsp.w_ready, slv_rsp.b_valid, slv_rsp.ar_ready, slv_rsp.r_valid, mst_req.aw_valid,
-       mst_req.w_valid, mst_req.b_ready, mst_req.ar_valid, mst_req.r_ready, apb_rsp.pready, apb_rsp.pslverr, irq}
+       mst_req.w_valid, mst_req.b_ready, mst_req.ar_valid, mst_req.r_ready, apb_rsp.pready, apb_rsp.pslverr, irq,
+       tex_rsp.aw_ready, tex_rsp.w_ready, tex_rsp.b_valid, tex_rsp.ar_ready, tex_rsp.r_valid}
   ))
   else fail("a valid, ready, PREADY, PSLVERR or irq_o output is X or Z out of reset");
 `endif
