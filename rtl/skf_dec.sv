@@ -46,7 +46,9 @@ module skf_dec #(
 
   typedef struct packed {
     job_t job;
-    logic [NUM_TILES-1:0][OffsetW-1:0] tile_end;  // packed body byte after each reservation
+    logic [NUM_TILES-1:0][OffsetW-1:0] tile_end;  // gathered body byte after each reservation
+    logic [GroupW-1:0] first_group;
+    logic [NUM_TILES-1:0] later_groups;  // masked groups after the first
   } job_entry_t;
 
   typedef struct packed {
@@ -62,17 +64,24 @@ module skf_dec #(
     return 2'(code_group_beats(code) >> 1);
   endfunction
 
+  function automatic logic [GroupW-1:0] lowest_index(logic [NUM_TILES-1:0] mask);
+    logic [GroupW-1:0] index;
+    index = '0;
+    for (int tile = NUM_TILES - 1; tile >= 0; tile--) begin
+      if (mask[tile]) index = GroupW'(tile);
+    end
+    return index;
+  endfunction
+
   // JOB INTAKE
   // Room is counted over both prefix stages and the queue, so the prefix stages never stall.
   logic job_accept;
   logic job_pop;
-  logic [BEATS_W-1:0] job_beats;
   logic [BEATS_W-1:0] job_fetch_beats;
   logic [JobCountW-1:0] jobs_pending_q;
 
   assign job_ready_o = jobs_pending_q < JobCountW'(JobDepth);
   assign job_accept = job_valid_i && job_ready_o;
-  assign job_beats = (job_i.solid || job_i.err) ? '0 : job_i.body_beats;
   assign job_fetch_beats = (job_i.solid || job_i.err) ? '0 : job_i.fetch_beats;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -81,15 +90,71 @@ module skf_dec #(
   end
 
   // PREFIX SUMS, STAGE 1
-  // From here on body_beats holds the packed beats of the job, zero without a body.
+  // A masked job fetches only the beats from floor(O_first/32) on, so its gathered body starts
+  // there. Lengths outside the masked tiles' span are dropped and the offsets start at O_first mod
+  // 32, which keeps every byte in its lane. A full mask leaves the sums as they were.
   logic prefix_valid_q;
   job_t prefix_job_q;
   logic [NUM_TILES-1:0] prefix_run_start_q;
   logic [NUM_TILES-1:0][PrefixW-1:0] prefix_sum_q;  // inclusive sum inside each group of four
+  logic [BEAT_SHIFT-1:0] prefix_phase_q;  // O_first mod 32
+  logic [GroupW-1:0] prefix_first_group_q;
+  logic [NUM_TILES-1:0] prefix_later_groups_q;
   logic [NUM_TILES-1:0][PrefixW-1:0] prefix;
+  logic [NUM_TILES-1:0][LEN_W-1:0] job_full_length;
   logic [NUM_TILES-1:0][LEN_W-1:0] job_length;
+  logic [NUM_TILES-1:0] job_mask;
+  logic [NUM_TILES-1:0] mask_first;  // lowest masked tile
+  logic [NUM_TILES-1:0] mask_reached;  // tiles from the lowest masked one up
+  logic [NUM_TILES-1:0] mask_span;  // tiles from the lowest masked one to the highest
+  logic [NUM_TILES-1:0] job_run_start;
+  logic [BEAT_SHIFT-1:0] job_phase;
+  logic [NUM_TILES-1:0] job_groups;
+  logic [GroupW-1:0] job_first_group;
 
-  assign job_length = job_i.len;
+  assign job_mask   = job_i.tile_mask;
+  assign mask_first = job_mask & (~job_mask + 1'b1);
+
+  always_comb begin
+    logic [NUM_TILES-1:0] from_above;
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+      seen = seen || job_mask[tile];
+      mask_reached[tile] = seen;
+    end
+    seen = 1'b0;
+    for (int tile = NUM_TILES - 1; tile >= 0; tile--) begin
+      seen = seen || job_mask[tile];
+      from_above[tile] = seen;
+    end
+    mask_span = mask_reached & from_above;
+  end
+
+  assign job_full_length = job_i.len;
+
+  always_comb begin
+    job_phase = '0;
+    for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+      job_length[tile] = mask_span[tile] ? job_full_length[tile] : '0;
+      if (!mask_reached[tile]) job_phase += BEAT_SHIFT'(job_full_length[tile]);
+    end
+  end
+
+  // The first run opens at tile 0, ahead of tiles of zero length, so the gather starts at bit 0.
+  assign job_run_start = (job_i.run_start & mask_span & ~mask_first) | NUM_TILES'(1);
+
+  // groups to decode: tile pairs in R8, tiles otherwise
+  always_comb begin
+    job_groups = job_mask;
+    if (sb_code(job_i.sb_fmt) == CODE_R8) begin
+      job_groups = '0;
+      for (int unsigned group = 0; group < NUM_TILES / 2; group++) begin
+        job_groups[group] = job_mask[2*group] || job_mask[2*group+1];
+      end
+    end
+    job_first_group = lowest_index(job_groups);
+  end
 
   always_comb begin
     for (int unsigned group = 0; group < NUM_TILES / 4; group++) begin
@@ -116,9 +181,12 @@ module skf_dec #(
       prefix_job_q.error <= job_i.err;
       prefix_job_q.raw <= job_i.raw;
       prefix_job_q.colour <= job_i.colour;
-      prefix_job_q.body_beats <= job_beats;
-      prefix_run_start_q <= job_i.run_start;
+      prefix_job_q.body_beats <= '0;
+      prefix_run_start_q <= job_run_start;
       prefix_sum_q <= prefix;
+      prefix_phase_q <= job_phase;
+      prefix_first_group_q <= job_first_group;
+      prefix_later_groups_q <= job_groups & (job_groups - 1'b1);
     end
   end
 
@@ -130,8 +198,8 @@ module skf_dec #(
 
   logic [3:0][OffsetW-1:0] group_base;
 
-  assign group_base[0] = '0;
-  assign group_base[1] = OffsetW'(prefix_sum_q[3]);
+  assign group_base[0] = OffsetW'(prefix_phase_q);
+  assign group_base[1] = group_base[0] + OffsetW'(prefix_sum_q[3]);
   assign group_base[2] = group_base[1] + OffsetW'(prefix_sum_q[7]);
   assign group_base[3] = group_base[2] + OffsetW'(prefix_sum_q[11]);
 
@@ -150,15 +218,29 @@ module skf_dec #(
     if (prefix_valid_q) begin
       entry_q.job <= prefix_job_q;
       entry_q.tile_end <= tile_end;
+      entry_q.first_group <= prefix_first_group_q;
+      entry_q.later_groups <= prefix_later_groups_q;
       entry_run_start_q <= prefix_run_start_q;
     end
   end
 
   // JOB QUEUE
+  // From here on body_beats holds the gathered beats of the job, zero without a body.
+  job_entry_t entry_body;
   job_entry_t queue_entry;
   logic queue_valid;
   logic queue_in_ready;
   logic [$clog2(JobDepth+1)-1:0] queue_count;
+
+  always_comb begin
+    logic [OffsetW-1:0] total;
+    total = entry_q.tile_end[NUM_TILES-1];
+    entry_body = entry_q;
+    if (!entry_q.job.solid && !entry_q.job.error) begin
+      entry_body.job.body_beats = BEATS_W'(total >> BEAT_SHIFT) +
+          BEATS_W'(total[BEAT_SHIFT-1:0] != '0);
+    end
+  end
 
   skf_fifo #(
       .data_t(job_entry_t),
@@ -167,7 +249,7 @@ module skf_dec #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (entry_q),
+      .in_data_i  (entry_body),
       .in_valid_i (entry_valid_q),
       .in_ready_o (queue_in_ready),
       .out_data_o (queue_entry),
@@ -190,7 +272,7 @@ module skf_dec #(
   ) u_gather (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .plan_valid_i    (entry_valid_q && (entry_q.job.body_beats != '0)),
+      .plan_valid_i    (entry_valid_q && (entry_body.job.body_beats != '0)),
       .tile_end_i      (entry_q.tile_end),
       .run_start_i     (entry_run_start_q),
       .fetch_ready_o   (gather_ready),
@@ -237,6 +319,7 @@ module skf_dec #(
   logic [NUM_TILES-1:0][OffsetW-1:0] current_end_q;
   logic [NUM_TILES-1:0][BEATS_W-1:0] current_need_q;  // body beats loaded before the tile can go
   logic [GroupW-1:0] group_q;
+  logic [NUM_TILES-1:0] later_q;  // masked groups still to issue after the current one
   logic [1:0] spacing_q;  // cycles until the output stage takes another group
   logic [CountW-1:0] base_q;  // first body beat of the current job
   logic error_sticky_q;
@@ -286,7 +369,7 @@ module skf_dec #(
   assign current_colour = current_job_q.colour;
   assign pair = (current_job_q.code == CODE_R8);
   assign no_body = current_job_q.solid || current_job_q.error;
-  assign last_group = pair ? (group_q == GroupW'(7)) : (group_q == GroupW'(15));
+  assign last_group = (later_q == '0);
   assign tile_first = pair ? {group_q[2:0], 1'b0} : group_q;
   assign tile_last = pair ? {group_q[2:0], 1'b1} : group_q;
   assign start_offset = (tile_first == '0) ? '0 : current_end_q[tile_first-1'b1];
@@ -347,6 +430,7 @@ module skf_dec #(
       current_valid_q <= 1'b0;
       current_job_q <= '0;
       group_q <= '0;
+      later_q <= '0;
       spacing_q <= '0;
       base_q <= '0;
       head_q <= '0;
@@ -354,7 +438,8 @@ module skf_dec #(
     end else begin
       if (issue) begin
         spacing_q <= 2'(code_group_beats(current_job_q.code) - 3'd1);
-        group_q <= last_group ? '0 : group_q + 1'b1;
+        group_q <= lowest_index(later_q);
+        later_q <= later_q & (later_q - 1'b1);
         error_sticky_q <= error_sticky_q || body_error;
         if (last_group) begin
           base_q <= base_q + CountW'(current_job_q.body_beats);
@@ -369,7 +454,8 @@ module skf_dec #(
       if (job_pop) begin
         current_valid_q <= 1'b1;
         current_job_q <= queue_entry.job;
-        group_q <= '0;
+        group_q <= queue_entry.first_group;
+        later_q <= queue_entry.later_groups;
         error_sticky_q <= 1'b0;
       end else if (issue && last_group) begin
         current_valid_q <= 1'b0;
@@ -545,8 +631,20 @@ module skf_dec #(
   ));
   a_job_runs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   job_accept && (job_beats != '0) |->
-                   job_i.run_start[0] && (job_fetch_beats >= job_beats));
+                   job_accept && (job_fetch_beats != '0) && (job_mask == '1) |->
+                   job_i.run_start[0] && (job_fetch_beats >= job_i.body_beats));
+  a_job_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_accept |-> job_mask != '0);
+  // A run ends where the next one opens, so runs over a mask with a hole would leave out the
+  // beats that the hole skips.
+  a_job_runs_adjacent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   job_accept && ((job_run_start & (job_run_start - 1'b1)) != '0) |->
+                   job_mask == mask_span);
+  a_job_pairs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_accept && (sb_code(
+      job_i.sb_fmt
+  ) == CODE_R8) |-> (job_mask & 16'h5555) == ((job_mask >> 1) & 16'h5555));
   a_issue_loaded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue && !no_body |-> $signed(
       tail - base_q

@@ -236,16 +236,21 @@ module skf_dec_pack (
 
   assign busy_o = transform_valid_q || out_valid_q || (remaining_q != '0);
 
-  // BEAT COUNT PER JOB
-  logic [BEATS_W-1:0] job_beats_q;
+  // BEAT ORDER PER JOB
+  logic job_open_q;  // a beat of the job has been written
+  logic [BEAT_W-1:0] previous_beat_q;
   skf_code_e job_code_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_beats_q <= '0;
-      job_code_q  <= CODE_R8;
+      job_open_q <= 1'b0;
+      previous_beat_q <= '0;
+      job_code_q <= CODE_R8;
     end else begin
-      if (write_valid_o) job_beats_q <= write_o.last ? '0 : job_beats_q + 1'b1;
+      if (write_valid_o) begin
+        job_open_q <= !write_o.last;
+        previous_beat_q <= write_o.beat;
+      end
       if (transform_valid_q) job_code_q <= transform_code_q;
     end
   end
@@ -260,13 +265,12 @@ module skf_dec_pack (
   assert property (@(posedge clk_i) disable iff (!rst_ni) transform_valid_q |-> remaining_q == '0);
   a_beat_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   write_valid_o |-> BEATS_W'(write_o.beat) == job_beats_q);
-  a_beat_count :
+                   write_valid_o && job_open_q |-> write_o.beat > previous_beat_q);
+  a_beat_in_sb :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   write_valid_o |->
-                   (write_o.last == (BEATS_W'(write_o.beat) == code_sb_beats(
+                   write_valid_o |-> BEATS_W'(write_o.beat) < code_sb_beats(
       job_code_q
-  ) - 1'b1)));
+  ));
   a_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_o |-> !$isunknown(write_o));
   a_input_known :

@@ -19,6 +19,20 @@
 #     S/32 lines of 64 digits        client bytes of the SB, byte 0 rightmost
 #     lay R0 .. R15 RAW DELTA BB FB  reservations, raw and delta masks, packed and fetched beats
 #     FB lines of "G DATA"           fetched beats in run order, each with its packed beat index G
+#
+# and NAME_masked.txt with jobs that decode only the tiles of a mask, as the texture path sends
+# them. The runs follow the header cache's plan for a mask, and the expected bytes of the masked
+# tiles are the model's decode of the fetched beats alone:
+#
+#   fmt F COUNT                      first line, coding format code and record count
+#   then COUNT records of:
+#     S/32 lines of 64 digits        expected client bytes, byte 0 rightmost
+#     msk MODE L0 .. L15 RAW COLOUR MASK RUNS BB FB
+#                                    mode, lengths or reservations, raw mask, colour, tile mask,
+#                                    run starts, body beats of the whole SB, fetched beats
+#     FB lines of "G E DATA"         fetched beats in run order, with the packed beat index G and
+#                                    the first tile that turns to zeros when this beat fails (16
+#                                    for none)
 import argparse
 import sys
 from pathlib import Path
@@ -400,6 +414,115 @@ def generate_regions(fmt, count, seed):
     return lines
 
 
+# MASKED JOBS
+# A texture piece reads a contiguous range of tiles, widened to whole beats (tile pairs in R8).
+
+
+def piece_mask(fmt, rng):
+    first = int(rng.integers(0, 16))
+    last = min(15, first + int(rng.integers(0, 4 if rng.random() < 0.8 else 16)))
+    if rng.random() < 0.1:
+        first, last = 0, 15
+    mask = ((1 << (last + 1)) - 1) & ~((1 << first) - 1)
+    if fmt.tile_bytes < model.BEAT:
+        mask |= (mask & 0x5555) << 1 | (mask & 0xAAAA) >> 1
+    return mask
+
+
+def mask_runs(lens, mask, delta):
+    """Runs the header cache fetches for a mask: (first tile, last tile, region bit). One run over the masked
+    tiles without a delta mask, else one per group of consecutive masked tiles in one region."""
+    tiles = model.bits(mask)
+    if delta is None:
+        return [(tiles[0], tiles[-1], 0)]
+    runs = []
+    for t in tiles:
+        if runs and runs[-1][1] == t - 1 and (delta >> t & 1) == runs[-1][2]:
+            runs[-1] = (runs[-1][0], t, runs[-1][2])
+        else:
+            runs.append((t, t, delta >> t & 1))
+    return runs
+
+
+def group_faults(fmt, lens, mask, fault):
+    """First tile of the first masked group that reads a failed byte. fault maps a packed beat to the
+    lowest byte that a failed copy of it supplied. A group reads every byte of its beats but the last, and
+    of the last one the bytes below its end."""
+    offsets = model.tile_offsets(lens)
+    size = 2 if fmt.tile_bytes < model.BEAT else 1
+    for first in range(0, 16, size):
+        if not mask >> first & 1:
+            continue
+        start, end = offsets[first], offsets[first + size]
+        last = -(-end // model.BEAT) - 1
+        for beat in range(start // model.BEAT, last + 1):
+            if beat in fault and (beat < last or fault[beat] < end):
+                return first
+    return 16
+
+
+def masked_job(fmt, data, lens, raw, regions, delta, mask, rng):
+    """Lines of one masked compressed job. regions holds the region images (one without a delta mask)."""
+    offsets = model.tile_offsets(lens)
+    fetched = []
+    image = bytearray(len(regions[0]) + model.BEAT)
+    run_start = 0
+    for first, last, bit in mask_runs(lens, mask, delta):
+        run_start |= 1 << first
+        lo, hi = offsets[first], offsets[last + 1]
+        for beat in range(lo // model.BEAT, -(-hi // model.BEAT)):
+            low = max(lo, model.BEAT * beat)
+            fetched.append((beat, low, bytes(regions[bit][model.BEAT * beat:model.BEAT * (beat + 1)])))
+        image[lo:hi] = regions[bit][lo:hi]
+    decoded = model.decode_body(fmt, lens, bytes(image[:offsets[16]]), raw if delta is not None else None)
+    size = fmt.tile_bytes
+    for t in model.bits(mask):
+        assert decoded[t * size:(t + 1) * size] == bytes(data[t * size:(t + 1) * size])
+    beats = -(-offsets[16] // model.BEAT)
+    fields = " ".join(f"{x:02x}" for x in lens)
+    lines = beat_lines(decoded)
+    lines.append(f"msk 1 {fields} {raw:04x} {0:016x} {mask:04x} {run_start:04x} {beats:02x} {len(fetched):02x}")
+    for beat, low, chunk in fetched:
+        reader = group_faults(fmt, lens, mask, {beat: low})
+        lines.append(f"{beat:02x} {reader:02x} {beat_lines(chunk)[0]}")
+    return lines
+
+
+def generate_masked(fmt, count, seed):
+    fmt = model.fmt_of(fmt)
+    rng = np.random.default_rng([seed, fmt.code, 3])
+    kinds = [k for k in kinds_of(fmt) if k is not solid_sb]
+    lines = [f"fmt {fmt.code:x} {count:x}"]
+    for index in range(count):
+        mask = piece_mask(fmt, rng)
+        if index % 8 == 0:
+            data = solid_sb(fmt, rng)
+            code = model.encode_sb(fmt, data.tobytes())
+            lines += beat_lines(model.decode_solid(fmt, code.colour))
+            zeros = " ".join(["00"] * 16)
+            lines.append(f"msk 0 {zeros} 0000 {code.colour:016x} {mask:04x} 0001 00 00")
+            continue
+        data = compressed_sb(fmt, rng, kinds)
+        if index % 2:
+            code = model.encode_sb(fmt, data.tobytes())
+            raw = sum(1 << t for t, length in enumerate(code.lens) if length == fmt.tile_bytes)
+            lines += masked_job(fmt, data, code.lens, raw, [code.body], None, mask, rng)
+            continue
+        delta = int(rng.integers(0, 1 << 16))
+        reserve = ("exact", "random", "raw")[int(rng.integers(0, 3))]
+        records = model.encode_tiles(fmt, np.frombuffer(data.tobytes(), np.uint8).reshape(16, fmt.tile_bytes))
+        lens = [len(r) for r in records]
+        if reserve == "random":
+            lens = [n if n == fmt.tile_bytes else int(rng.integers(n, fmt.tile_bytes + 1)) for n in lens]
+        elif reserve == "raw":
+            lens = [fmt.tile_bytes if rng.random() < 0.5 else n for n in lens]
+        lens, raw, base, delta_image = model.three_region_body(fmt, data.tobytes(), delta, lens,
+                                                                pad=int(rng.integers(0, 256)),
+                                                                fill=int(rng.integers(0, 256)))
+        lines += masked_job(fmt, data, list(lens), raw, [base, delta_image], delta, mask, rng)
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description="Encoder and decoder unit test vectors.")
     parser.add_argument("mode", choices=["enc", "dec"])
@@ -415,6 +538,8 @@ def main():
     if args.mode == "dec":
         regions = out.with_name(f"{out.stem}_regions{out.suffix}")
         regions.write_text("\n".join(generate_regions(fmt, args.count, args.seed)) + "\n")
+        masked = out.with_name(f"{out.stem}_masked{out.suffix}")
+        masked.write_text("\n".join(generate_masked(fmt, 4 * args.count, args.seed)) + "\n")
 
 
 if __name__ == "__main__":

@@ -4,8 +4,8 @@ module tb_dec;
   import skf_pkg::*;
 
   localparam int unsigned Formats = 8;
-  localparam int unsigned MaxRecords = 512;
-  localparam int unsigned MaxBeats = 16384;
+  localparam int unsigned MaxRecords = 1280;
+  localparam int unsigned MaxBeats = 65536;
   localparam int unsigned MaxJobs = 1024;
   localparam int unsigned FifoBeats = cfg_field(SKF_CFG_DEFAULT, CfgBodyFifoBeats);
   localparam int unsigned Watchdog = 20000;
@@ -104,6 +104,8 @@ module tb_dec;
   logic [COLOUR_W-1:0] record_colour[MaxRecords];
   logic [NUM_TILES-1:0] record_raw[MaxRecords];
   logic [NUM_TILES-1:0] record_run_start[MaxRecords];
+  logic [NUM_TILES-1:0] record_mask[MaxRecords];
+  logic record_masked[MaxRecords];
   int unsigned record_body_beats[MaxRecords];  // packed beats
   int unsigned record_fetch_beats[MaxRecords];  // beats of the body stream
   int unsigned record_client[MaxRecords];
@@ -111,10 +113,13 @@ module tb_dec;
   logic [DATA_W-1:0] client_memory[MaxBeats];
   logic [DATA_W-1:0] body_memory[MaxBeats];
   int unsigned body_index[MaxBeats];  // packed beat of each fetched beat
+  int unsigned body_reader[MaxBeats];  // masked records: first tile that a failure of the beat zeroes
   int unsigned format_first[Formats];
   int unsigned format_count[Formats];
   int unsigned layout_first[Formats];  // three-region records
   int unsigned layout_count[Formats];
+  int unsigned masked_first[Formats];
+  int unsigned masked_count[Formats];
 
   task automatic load_vectors(input string path, input int unsigned code);
     int file;
@@ -154,6 +159,8 @@ module tb_dec;
       record_body_beats[record_count] = beats;
       record_fetch_beats[record_count] = beats;
       record_run_start[record_count] = 16'h0001;
+      record_mask[record_count] = '1;
+      record_masked[record_count] = 1'b0;
       for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
         record_raw[record_count][tile] = (mode != 0) &&
             ({1'b0, record_length[record_count][LEN_W*tile+:LEN_W]} ==
@@ -164,7 +171,7 @@ module tb_dec;
         status = $fscanf(file, "%h", data);
         if (status != 1) $fatal(1, "FAIL tb_dec short body in %s", path);
         body_memory[body_used] = data;
-        body_index[body_used] = beat;
+        body_index[body_used]  = beat;
         body_used++;
       end
       record_count++;
@@ -215,6 +222,8 @@ module tb_dec;
       record_colour[record_count] = '0;
       record_raw[record_count] = raw;
       record_run_start[record_count] = {delta[NUM_TILES-1:1] ^ delta[NUM_TILES-2:0], 1'b1};
+      record_mask[record_count] = '1;
+      record_masked[record_count] = 1'b0;
       record_body_beats[record_count] = beats;
       record_fetch_beats[record_count] = fetched;
       record_body[record_count] = body_used;
@@ -222,7 +231,72 @@ module tb_dec;
         status = $fscanf(file, "%h %h", index, data);
         if (status != 2) $fatal(1, "FAIL tb_dec short body in %s", path);
         body_memory[body_used] = data;
-        body_index[body_used] = index;
+        body_index[body_used]  = index;
+        body_used++;
+      end
+      record_count++;
+    end
+    $fclose(file);
+  endtask
+
+  // Masked records: the tiles of a texture piece, with the runs that the header cache fetches for
+  // them and the expected bytes of the masked tiles.
+  task automatic load_masked(input string path, input int unsigned code);
+    int file;
+    int status;
+    int unsigned file_format;
+    int unsigned count;
+    int unsigned mode;
+    int unsigned length;
+    int unsigned beats;
+    int unsigned fetched;
+    int unsigned index;
+    int unsigned reader;
+    logic [NUM_TILES-1:0] raw;
+    logic [NUM_TILES-1:0] mask;
+    logic [NUM_TILES-1:0] runs;
+    logic [COLOUR_W-1:0] colour;
+    logic [DATA_W-1:0] data;
+    string word;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "FAIL tb_dec cannot open %s", path);
+    status = $fscanf(file, "fmt %h %h", file_format, count);
+    if (status != 2 || file_format != code) $fatal(1, "FAIL tb_dec bad header in %s", path);
+    masked_first[code] = record_count;
+    masked_count[code] = count;
+    for (int unsigned record = 0; record < count; record++) begin
+      record_format[record_count] = 3'(code);
+      record_client[record_count] = client_used;
+      for (int unsigned beat = 0; beat < 32'(code_sb_beats(skf_code_e'(code))); beat++) begin
+        status = $fscanf(file, "%h", data);
+        if (status != 1) $fatal(1, "FAIL tb_dec short client data in %s", path);
+        client_memory[client_used] = data;
+        client_used++;
+      end
+      status = $fscanf(file, " %s %h", word, mode);
+      if (status != 2 || word != "msk") $fatal(1, "FAIL tb_dec missing msk line in %s", path);
+      for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+        status = $fscanf(file, "%h", length);
+        if (status != 1) $fatal(1, "FAIL tb_dec bad msk line in %s", path);
+        record_length[record_count][LEN_W*tile+:LEN_W] = LEN_W'(length);
+      end
+      status = $fscanf(file, "%h %h %h %h %h %h", raw, colour, mask, runs, beats, fetched);
+      if (status != 6) $fatal(1, "FAIL tb_dec bad msk line in %s", path);
+      record_solid[record_count] = (mode == 0);
+      record_colour[record_count] = colour;
+      record_raw[record_count] = raw;
+      record_mask[record_count] = mask;
+      record_masked[record_count] = 1'b1;
+      record_run_start[record_count] = runs;
+      record_body_beats[record_count] = beats;
+      record_fetch_beats[record_count] = fetched;
+      record_body[record_count] = body_used;
+      for (int unsigned beat = 0; beat < fetched; beat++) begin
+        status = $fscanf(file, "%h %h %h", index, reader, data);
+        if (status != 3) $fatal(1, "FAIL tb_dec short body in %s", path);
+        body_memory[body_used] = data;
+        body_index[body_used]  = index;
+        body_reader[body_used] = reader;
         body_used++;
       end
       record_count++;
@@ -237,6 +311,7 @@ module tb_dec;
   int unsigned job_error_beat[MaxJobs];
   logic [DEST_IDX_W-1:0] job_destination[MaxJobs];
   logic job_to_ab[MaxJobs];
+  logic [NUM_TILES-1:0] job_mask[MaxJobs];
   skf_sb_fmt_t job_sb_fmt[MaxJobs];
   int job_first_write[MaxJobs];
   int job_body_first[MaxJobs];
@@ -248,9 +323,29 @@ module tb_dec;
         (record_fetch_beats[job_record[index]] != 0);
   endfunction
 
+  // first tile that output beat `beat` of the record holds
+  function automatic int unsigned first_beat_tile(int unsigned record, int unsigned beat);
+    int unsigned tile_bytes;
+    tile_bytes = 32'(code_tile_bytes(skf_code_e'(record_format[record])));
+    return (tile_bytes < 32) ? 2 * beat : beat * 32 / tile_bytes;
+  endfunction
+
+  // next output beat of the job at or after `beat` whose tile is masked, or the SB's beats
+  function automatic int unsigned masked_beat(int unsigned job_index, int unsigned beat);
+    int unsigned record;
+    int unsigned beats;
+    int unsigned next;
+    record = job_record[job_index];
+    beats  = 32'(code_sb_beats(skf_code_e'(record_format[record])));
+    next   = beat;
+    while (next < beats && !job_mask[job_index][first_beat_tile(record, next)]) next++;
+    return next;
+  endfunction
+
   task automatic add_job(input int unsigned record, input int unsigned error_percent);
     int unsigned roll;
     job_record[job_total] = record;
+    job_mask[job_total] = record_mask[record];
     job_kind[job_total] = KindData;
     job_error_beat[job_total] = 0;
     job_destination[job_total] = DEST_IDX_W'(next_random());
@@ -301,6 +396,7 @@ module tb_dec;
         job.len <= record_length[job_record[jobs_presented]];
         job.raw <= record_raw[job_record[jobs_presented]];
         job.run_start <= record_run_start[job_record[jobs_presented]];
+        job.tile_mask <= job_mask[jobs_presented];
         job.colour <= record_colour[job_record[jobs_presented]];
         job.body_beats <= BEATS_W'(record_body_beats[job_record[jobs_presented]]);
         job.fetch_beats <= BEATS_W'(record_fetch_beats[job_record[jobs_presented]]);
@@ -340,6 +436,7 @@ module tb_dec;
   int unsigned failures;
   int unsigned monitor_job;
   int unsigned monitor_beat;
+  logic monitor_started;  // monitor_beat points at a masked beat of the current job
   int unsigned monitor_fault_tile;  // first tile that reads the failed beat of the job
   int unsigned beats_seen;
   int first_write_cycle;
@@ -419,14 +516,20 @@ module tb_dec;
         fail("write beyond the job list");
       end else begin
         record = job_record[monitor_job];
-        beats = 32'(code_sb_beats(skf_code_e'(record_format[record])));
+        beats  = 32'(code_sb_beats(skf_code_e'(record_format[record])));
+        if (!monitor_started) begin
+          monitor_beat = masked_beat(monitor_job, 0);
+          monitor_started = 1'b1;
+        end
         expected = client_memory[record_client[record]+monitor_beat];
         expected_error = 1'b0;
         if (job_kind[monitor_job] == KindJobError) begin
           expected_error = 1'b1;
         end else if (job_kind[monitor_job] == KindBodyError) begin
           // zero from the first tile that reads the failed beat, or its R8 tile pair
-          if (monitor_beat == 0)
+          if (record_masked[record])
+            monitor_fault_tile = body_reader[record_body[record]+job_error_beat[monitor_job]];
+          else if (monitor_beat == 0)
             monitor_fault_tile = first_reader(record, job_error_beat[monitor_job]);
           expected_error = beat_tile(record, monitor_beat) >= monitor_fault_tile;
         end
@@ -434,7 +537,7 @@ module tb_dec;
         if (write.beat != BEAT_W'(monitor_beat))
           fail($sformatf(
                "job %0d beat %0d written as beat %0d", monitor_job, monitor_beat, write.beat));
-        if (write.last != (monitor_beat + 1 == beats))
+        if (write.last != (masked_beat(monitor_job, monitor_beat + 1) == beats))
           fail($sformatf("job %0d beat %0d last %0b", monitor_job, monitor_beat, write.last));
         if (write.dest != job_destination[monitor_job] || write.to_ab != job_to_ab[monitor_job])
           fail($sformatf("job %0d beat %0d destination", monitor_job, monitor_beat));
@@ -461,13 +564,14 @@ module tb_dec;
                write.data,
                expected
                ));
-        if (monitor_beat == 0) job_first_write[monitor_job] = cycle;
+        if (job_first_write[monitor_job] < 0) job_first_write[monitor_job] = cycle;
         if (beats_seen == 0) first_write_cycle = cycle;
         last_write_cycle = cycle;
         beats_seen++;
-        monitor_beat++;
+        monitor_beat = masked_beat(monitor_job, monitor_beat + 1);
         if (monitor_beat == beats) begin
           monitor_beat = 0;
+          monitor_started = 1'b0;
           monitor_job++;
         end
       end
@@ -533,6 +637,7 @@ module tb_dec;
     body_beat = 0;
     monitor_job = 0;
     monitor_beat = 0;
+    monitor_started = 1'b0;
     beats_seen = 0;
   endtask
 
@@ -588,6 +693,9 @@ module tb_dec;
     for (int unsigned code = 0; code < Formats; code++) begin
       load_layouts($sformatf("%s/dec_%0d_regions.txt", path, code), code);
     end
+    for (int unsigned code = 0; code < Formats; code++) begin
+      load_masked($sformatf("%s/dec_%0d_masked.txt", path, code), code);
+    end
     check_yuv_coverage();
 
     rst_n = 1'b0;
@@ -631,8 +739,8 @@ module tb_dec;
         fetched += record_fetch_beats[layout_first[code]+index];
       end
       run_phase($sformatf("regions %s", format_name(3'(code))));
-      $display("regions    %-8s %0d beats from %0d fetched beats in %0d cycles", format_name(3'(code)
-               ), beats_seen, fetched, last_write_cycle - first_write_cycle + 1);
+      $display("regions    %-8s %0d beats from %0d fetched beats in %0d cycles", format_name(
+               3'(code)), beats_seen, fetched, last_write_cycle - first_write_cycle + 1);
     end
     for (int unsigned code = 0; code < Formats; code++) begin
       start_phase();
@@ -667,6 +775,57 @@ module tb_dec;
         if (round == 0)
           $display("shared beat errors %-8s %0d jobs", format_name(3'(code)), job_total);
       end
+    end
+
+    // masked jobs in both layouts, back to back and then with gaps, job errors and body errors
+    for (int unsigned round = 0; round < 2; round++) begin
+      for (int unsigned code = 0; code < Formats; code++) begin
+        int unsigned fetched;
+        start_phase();
+        job_gap  = (round == 0) ? 0 : 30;
+        body_gap = (round == 0) ? 0 : 40;
+        fetched  = 0;
+        for (int unsigned index = 0; index < masked_count[code]; index++) begin
+          add_job(masked_first[code] + index, (round == 0) ? 0 : 10);
+          fetched += record_fetch_beats[masked_first[code]+index];
+        end
+        run_phase($sformatf("masked %0d %s", round, format_name(3'(code))));
+        if (round == 0)
+          $display(
+              "masked     %-8s %0d beats from %0d fetched beats in %0d cycles",
+              format_name(
+                  3'(code)
+              ),
+              beats_seen,
+              fetched,
+              last_write_cycle - first_write_cycle + 1
+          );
+      end
+    end
+
+    // one tile group a job, back to back: the next job's first group follows the last one of the
+    // job before at the tile rate, so the output writes a beat every cycle
+    for (int unsigned code = 0; code < Formats; code++) begin
+      int unsigned record;
+      int unsigned groups;
+      record = masked_first[code];
+      while (!record_solid[record]) record++;
+      groups = (code == 32'(CODE_R8)) ? NUM_TILES / 2 : NUM_TILES;
+      start_phase();
+      job_gap  = 0;
+      body_gap = 0;
+      for (int unsigned index = 0; index < 64; index++) begin
+        int unsigned group;
+        group = next_random() % groups;
+        add_job(record, 0);
+        job_mask[job_total-1] = (code == 32'(CODE_R8)) ? NUM_TILES'(3) << (2 * group) :
+            NUM_TILES'(1) << group;
+      end
+      run_phase($sformatf("one group %s", format_name(3'(code))));
+      $display("one group  %-8s %0d beats in %0d cycles", format_name(3'(code)), beats_seen,
+               last_write_cycle - first_write_cycle + 1);
+      if (last_write_cycle - first_write_cycle + 1 != 32'(beats_seen))
+        fail($sformatf("%s one-group jobs leave gaps in the output", format_name(3'(code))));
     end
 
     // formats and layouts mixed, back to back and with gaps
