@@ -29,6 +29,7 @@ rtl/skf_dec_pack.sv
 rtl/skf_dec.sv
 rtl/skf_rd_buf_slot.sv
 rtl/skf_rd_buf_pt.sv
+rtl/skf_rd_return.sv
 rtl/skf_rd_buf.sv
 rtl/skf_pool_free.sv
 rtl/skf_pool.sv

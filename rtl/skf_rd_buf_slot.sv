@@ -46,6 +46,7 @@ module skf_rd_buf_slot #(
 
   localparam int unsigned NumEntry = cfg_field(Cfg, CfgPieceQueue);
   localparam int unsigned CountW = $clog2(NumEntry + 1);
+  localparam int unsigned SlotW = $clog2(NumSlot);
 
   // SLOT STATE
   logic [NumSlot-1:0] slot_valid_q;
@@ -108,10 +109,11 @@ module skf_rd_buf_slot #(
   logic [$clog2(NumSlot+1)-1:0] lookup_count;
 
   always_comb begin
-    lookup_push        = '0;
-    lookup_push.slot   = lru_slot;
-    lookup_push.key    = piece_i.key;
-    lookup_push.sb_fmt = piece_i.sb_fmt;
+    lookup_push           = '0;
+    lookup_push.slot      = lru_slot;
+    lookup_push.key       = piece_i.key;
+    lookup_push.sb_fmt    = piece_i.sb_fmt;
+    lookup_push.tile_mask = '1;
   end
 
   skf_fifo #(
@@ -260,7 +262,7 @@ module skf_rd_buf_slot #(
   logic unused_ok;
   assign unused_ok = ^{ab_alloc_i.ab, ab_alloc_i.sb_fmt, lookup_room, lookup_count, piece_i.id,
                        piece_i.pt, piece_i.err, piece_i.offset, piece_i.size, piece_i.wrap_mask,
-                       piece_i.beats, piece_i.burst_first, piece_i.burst_last};
+                       piece_i.beats, piece_i.burst_first, piece_i.burst_last, piece_i.tile_mask};
   // verilator lint_on UNUSED
 
 `ifndef SKF_NO_ASSERT
@@ -282,14 +284,16 @@ module skf_rd_buf_slot #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_alloc |-> lookup_room);
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   take_alloc |-> (slot_attach_q[lru_slot] == '0) && slot_done_q[lru_slot]);
+                   take_alloc |-> (slot_attach_q[lru_slot[SlotW-1:0]] == '0) &&
+                   slot_done_q[lru_slot[SlotW-1:0]]);
   a_take_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> pick_o.hit || pick_o.free);
   a_one_live_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate_key);
   a_dec_write_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dec_slot_write |-> !slot_done_q[dec_slot] && slot_valid_q[dec_slot]);
+                   dec_slot_write |-> !slot_done_q[dec_slot[SlotW-1:0]] &&
+                   slot_valid_q[dec_slot[SlotW-1:0]]);
   a_dec_write_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dec_slot_write |-> BEATS_W'(dec_write_i.beat) == slot_written_q[dec_slot]);
