@@ -31,6 +31,7 @@ rtl/skf_rd_buf_slot.sv
 rtl/skf_rd_buf_pt.sv
 rtl/skf_rd_return.sv
 rtl/skf_rd_buf.sv
+rtl/skf_tex_buf.sv
 rtl/skf_pool_free.sv
 rtl/skf_pool.sv
 rtl/skf_mst_arb.sv
