@@ -429,7 +429,7 @@ def piece_mask(fmt, rng):
     return mask
 
 
-def mask_runs(lens, mask, delta):
+def mask_runs(mask, delta):
     """Runs the header cache fetches for a mask: (first tile, last tile, region bit). One run over the masked
     tiles without a delta mask, else one per group of consecutive masked tiles in one region."""
     tiles = model.bits(mask)
@@ -461,13 +461,13 @@ def group_faults(fmt, lens, mask, fault):
     return 16
 
 
-def masked_job(fmt, data, lens, raw, regions, delta, mask, rng):
+def masked_job(fmt, data, lens, raw, regions, delta, mask):
     """Lines of one masked compressed job. regions holds the region images (one without a delta mask)."""
     offsets = model.tile_offsets(lens)
     fetched = []
     image = bytearray(len(regions[0]) + model.BEAT)
     run_start = 0
-    for first, last, bit in mask_runs(lens, mask, delta):
+    for first, last, bit in mask_runs(mask, delta):
         run_start |= 1 << first
         lo, hi = offsets[first], offsets[last + 1]
         for beat in range(lo // model.BEAT, -(-hi // model.BEAT)):
@@ -506,7 +506,7 @@ def generate_masked(fmt, count, seed):
         if index % 2:
             code = model.encode_sb(fmt, data.tobytes())
             raw = sum(1 << t for t, length in enumerate(code.lens) if length == fmt.tile_bytes)
-            lines += masked_job(fmt, data, code.lens, raw, [code.body], None, mask, rng)
+            lines += masked_job(fmt, data, code.lens, raw, [code.body], None, mask)
             continue
         delta = int(rng.integers(0, 1 << 16))
         reserve = ("exact", "random", "raw")[int(rng.integers(0, 3))]
@@ -519,7 +519,7 @@ def generate_masked(fmt, count, seed):
         lens, raw, base, delta_image = model.three_region_body(fmt, data.tobytes(), delta, lens,
                                                                 pad=int(rng.integers(0, 256)),
                                                                 fill=int(rng.integers(0, 256)))
-        lines += masked_job(fmt, data, list(lens), raw, [base, delta_image], delta, mask, rng)
+        lines += masked_job(fmt, data, list(lens), raw, [base, delta_image], delta, mask)
     return lines
 
 
