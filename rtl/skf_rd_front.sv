@@ -1,6 +1,7 @@
 // AXI4 read slave with surface decode, SB split and the hazard check against the write path.
 module skf_rd_front #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT,
+    parameter bit Texture = 1'b0,
     localparam int unsigned NumAb = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumAb),
     localparam int unsigned NumCommit = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumCommit)
 ) (
@@ -52,6 +53,7 @@ module skf_rd_front #(
   localparam int unsigned OutstandingW = 6;
   localparam int unsigned PartQueue = 4;
   localparam logic [2:0] SizeMax = 3'(BEAT_SHIFT);
+  localparam logic [ID_INDEX_W-1:0] PtIndex = Texture ? TEX_PT_READ_INDEX : PT_READ_INDEX;
 
   typedef enum logic [1:0] {
     KindSurface = 2'd0,
@@ -167,6 +169,9 @@ module skf_rd_front #(
   // SB SPLIT
   // One piece leaves per cycle. A WRAP whose container fits in the SB is one piece with a wrap
   // mask, and a larger one (256-byte SBs only) walks the two SBs of its container as plain runs.
+  // The texture port also ends a piece at every window, so there a WRAP is one piece only when its
+  // container fits in a window, and a larger container inside the SB is walked window by window,
+  // going back to the container start at its end.
   logic walk_valid_q;
   kind_e walk_kind_q;
   logic [SLV_ID_W-1:0] walk_id_q;
@@ -177,11 +182,15 @@ module skf_rd_front #(
   logic [8:0] walk_left_q;
   logic walk_single_q;  // whole burst in one piece
   logic walk_toggle_q;  // WRAP across two SBs
+  logic walk_contained_q;  // WRAP walked inside one SB, texture port only
   logic [SB_OFS_W-1:0] walk_mask_q;
   logic walk_first_q;
   logic [SB_OFS_W:0] sb_bytes;
   logic [SB_OFS_W:0] dec_sb_bytes;
+  logic [SB_OFS_W:0] piece_limit;  // largest container that stays one piece
   logic wrap_in_sb;  // WRAP container inside one SB of the plane
+  logic wrap_single;
+  logic [SB_OFS_W:0] span_end;  // SB end, or the window end on the texture port
   logic [SB_OFS_W:0] bytes_to_end;
   logic [SB_OFS_W:0] beats_to_end;
   logic [8:0] piece_beats;
@@ -192,8 +201,19 @@ module skf_rd_front #(
 
   assign sb_bytes = (SB_OFS_W + 1)'(1) << sb_shift(walk_sb_fmt_q);
   assign dec_sb_bytes = (SB_OFS_W + 1)'(1) << sb_shift(dec_sb_fmt);
+  assign piece_limit = Texture ? (SB_OFS_W + 1)'(WINDOW_BYTES) : dec_sb_bytes;
   assign wrap_in_sb = (dec_ar.burst == BURST_WRAP) && (wrap_bytes <= dec_sb_bytes);
-  assign bytes_to_end = sb_bytes - (SB_OFS_W + 1)'(walk_offset_q);
+  assign wrap_single = wrap_in_sb && (wrap_bytes <= piece_limit);
+
+  // Windows are aligned and no SB is smaller than one, so a window never crosses an SB end.
+  if (Texture) begin : g_window_end
+    assign span_end = {walk_offset_q[SB_OFS_W-1:WINDOW_SHIFT], {WINDOW_SHIFT{1'b0}}} +
+        (SB_OFS_W + 1)'(WINDOW_BYTES);
+  end else begin : g_sb_end
+    assign span_end = sb_bytes;
+  end
+
+  assign bytes_to_end = span_end - (SB_OFS_W + 1)'(walk_offset_q);
   assign beats_to_end = bytes_to_end >> walk_size_q;
   assign piece_beats = (walk_single_q || ((SB_OFS_W + 1)'(walk_left_q) <= beats_to_end)) ?
       walk_left_q : 9'(beats_to_end);
@@ -210,14 +230,33 @@ module skf_rd_front #(
     walk_piece.err         = (walk_kind_q == KindErr);
     walk_piece.offset      = walk_offset_q;
     walk_piece.size        = walk_size_q;
-    walk_piece.wrap_mask   = walk_mask_q;
+    walk_piece.wrap_mask   = walk_single_q ? walk_mask_q : '1;
     walk_piece.beats       = piece_beats;
     walk_piece.burst_first = walk_first_q;
     walk_piece.burst_last  = piece_last;
+    walk_piece.tile_mask   = '1;
     if (walk_kind_q != KindSurface) walk_piece.offset = '0;
     if (walk_kind_q == KindPt) begin
       walk_piece.key    = '0;
       walk_piece.sb_fmt = '0;
+    end
+  end
+
+  // next piece of a walked burst
+  logic [SB_OFS_W-1:0] next_offset;
+  logic [SB_IDX_W-1:0] next_sb;
+
+  always_comb begin
+    logic [SB_OFS_W-1:0] span_offset;
+    span_offset = SB_OFS_W'(span_end);
+    next_offset = '0;
+    next_sb = walk_toggle_q ? (walk_key_q.sb ^ SB_IDX_W'(1)) : (walk_key_q.sb + 1'b1);
+    if (Texture && walk_contained_q) begin
+      next_offset = (walk_offset_q & ~walk_mask_q) | (span_offset & walk_mask_q);
+      next_sb = walk_key_q.sb;
+    end else if (Texture && (span_end != sb_bytes)) begin
+      next_offset = span_offset;
+      next_sb = walk_key_q.sb;
     end
   end
 
@@ -233,6 +272,7 @@ module skf_rd_front #(
       walk_left_q  <= '0;
       walk_single_q <= 1'b0;
       walk_toggle_q <= 1'b0;
+      walk_contained_q <= 1'b0;
       walk_mask_q  <= '0;
       walk_first_q <= 1'b0;
     end else if (accept) begin
@@ -245,8 +285,9 @@ module skf_rd_front #(
       walk_offset_q <= dec_offset & ~((SB_OFS_W'(1) << dec_size) - 1'b1);
       walk_size_q <= dec_size;
       walk_left_q <= dec_beats;
-      walk_single_q <= (dec_kind != KindSurface) || wrap_in_sb;
+      walk_single_q <= (dec_kind != KindSurface) || wrap_single;
       walk_toggle_q <= (dec_ar.burst == BURST_WRAP);
+      walk_contained_q <= (dec_kind == KindSurface) && wrap_in_sb && !wrap_single;
       walk_mask_q <= ((dec_kind == KindSurface) && wrap_in_sb) ? SB_OFS_W'(wrap_bytes - 1'b1) : '1;
       walk_first_q <= 1'b1;
     end else if (walk_emit) begin
@@ -254,8 +295,8 @@ module skf_rd_front #(
         walk_valid_q <= 1'b0;
       end else begin
         walk_left_q   <= walk_left_q - piece_beats;
-        walk_offset_q <= '0;
-        walk_key_q.sb <= walk_toggle_q ? (walk_key_q.sb ^ SB_IDX_W'(1)) : (walk_key_q.sb + 1'b1);
+        walk_offset_q <= next_offset;
+        walk_key_q.sb <= next_sb;
         walk_first_q  <= 1'b0;
       end
     end
@@ -334,6 +375,43 @@ module skf_rd_front #(
   assign close_req_valid_o = close_valid_q;
   assign close_req_o = close_key_q;
 
+  // TILE MASK
+  // The piece's bytes are widened to whole beats before they are mapped onto tiles, so an R8 or Y8
+  // piece always names both tiles of a beat. The display port reads whole SBs.
+  skf_piece_t out_piece;
+
+  if (Texture) begin : g_tile_mask
+    logic [SB_OFS_W:0] first_byte;
+    logic [SB_OFS_W:0] last_byte;
+    logic [3:0] tile_shift;
+    logic [RUN_IDX_W-1:0] first_tile;
+    logic [RUN_IDX_W-1:0] last_tile;
+    logic [NUM_TILES-1:0] tiles;
+
+    always_comb begin
+      first_byte = (SB_OFS_W + 1)'(hazard_piece_q.offset);
+      last_byte = first_byte + ((SB_OFS_W + 1)'(hazard_piece_q.beats) << hazard_piece_q.size) -
+          1'b1;
+      if (hazard_piece_q.wrap_mask != '1) begin
+        first_byte = {1'b0, hazard_piece_q.offset & ~hazard_piece_q.wrap_mask};
+        last_byte  = first_byte | (SB_OFS_W + 1)'(hazard_piece_q.wrap_mask);
+      end
+      tile_shift = sb_shift(hazard_piece_q.sb_fmt) - 4'd4;
+      first_tile = RUN_IDX_W'((first_byte >> BEAT_SHIFT) << BEAT_SHIFT >> tile_shift);
+      last_tile  = RUN_IDX_W'((last_byte | (SB_OFS_W + 1)'(BEAT_BYTES - 1)) >> tile_shift);
+      for (int tile = 0; tile < NUM_TILES; tile++) begin
+        tiles[tile] = (RUN_IDX_W'(tile) >= first_tile) && (RUN_IDX_W'(tile) <= last_tile);
+      end
+      out_piece = hazard_piece_q;
+      out_piece.tile_mask = hazard_surface ? tiles : '0;
+    end
+  end else begin : g_whole_sb
+    always_comb begin
+      out_piece = hazard_piece_q;
+      out_piece.tile_mask = '1;
+    end
+  end
+
   // PIECE OUTPUT
   logic out_valid_q;
   skf_piece_t out_piece_q;
@@ -349,7 +427,7 @@ module skf_rd_front #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_ready && hazard_pass) out_piece_q <= hazard_piece_q;
+    if (out_ready && hazard_pass) out_piece_q <= out_piece;
   end
 
   assign piece_o = out_piece_q;
@@ -432,7 +510,7 @@ module skf_rd_front #(
       if (pt_ar_valid_q && pt_ar_ready_i) pt_ar_valid_q <= 1'b0;
       if (part_issue) begin
         pt_ar_valid_q <= 1'b1;
-        pt_ar_q.id    <= mst_id(ID_PT, PT_READ_INDEX);
+        pt_ar_q.id    <= mst_id(ID_PT, PtIndex);
         pt_ar_q.addr  <= part_q.addr;
         pt_ar_q.len   <= 8'(part_beats - 9'd1);
         pt_ar_q.size  <= part_q.size;
@@ -500,6 +578,20 @@ module skf_rd_front #(
                    id_pt_q[dec_ar.id] == (dec_kind == KindPt));
   a_close_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(close_req_valid_o));
+  if (Texture) begin : g_texture_checks
+    a_piece_in_window :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     walk_emit && (walk_kind_q == KindSurface) && !walk_single_q |->
+                     (SB_OFS_W + 1)'(walk_offset_q) +
+                     ((SB_OFS_W + 1)'(piece_beats) << walk_size_q) <= span_end);
+    a_tile_mask_surface :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     piece_valid_o && !piece_o.pt && !piece_o.err |-> piece_o.tile_mask != '0);
+  end else begin : g_display_checks
+    a_tile_mask_whole :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     piece_valid_o |-> piece_o.tile_mask == '1);
+  end
   a_uv_piece :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    piece_valid_o && piece_o.sb_fmt.plane |->

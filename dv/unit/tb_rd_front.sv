@@ -1,12 +1,17 @@
 // Unit testbench of skf_rd_front: SB split on both planes, pass-through parts, class order and hazards.
 `timescale 1ns / 1ps
-module tb_rd_front;
+module tb_rd_front #(
+    parameter bit Texture = 1'b0
+);
   import skf_pkg::*;
 
   localparam skf_cfg_t Cfg = SKF_CFG_DEFAULT;
   localparam int NumAb = cfg_field(Cfg, CfgNumAb);
   localparam int NumCommit = cfg_field(Cfg, CfgNumCommit);
-  localparam int PtDepth = cfg_field(Cfg, CfgPtRetBeats);
+  localparam skf_cfg_t PortCfg = Texture ? tex_cfg(Cfg) : Cfg;
+  localparam int PtDepth = cfg_field(PortCfg, CfgPtRetBeats);
+  localparam logic [ID_INDEX_W-1:0] PtIndex = Texture ? TEX_PT_READ_INDEX : PT_READ_INDEX;
+  localparam int WindowBytes = 256;
   localparam int PartBeats = cfg_field(Cfg, CfgPtPartBeats);
   localparam int MaxPieces = 65536;
   localparam int MaxParts = 16384;
@@ -49,7 +54,8 @@ module tb_rd_front;
   logic war_busy;
 
   skf_rd_front #(
-      .Cfg(Cfg)
+      .Cfg    (PortCfg),
+      .Texture(Texture)
   ) dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -234,6 +240,7 @@ module tb_rd_front;
     fields.size           = 3'(size);
     fields.wrap_mask      = SB_OFS_W'(wrap_mask);
     fields.burst_first    = first;
+    fields.tile_mask      = Texture ? '0 : '1;
     exp_piece[exp_pieces] = fields;
     exp_pieces++;
   endtask
@@ -242,6 +249,26 @@ module tb_rd_front;
     skf_piece_t fields;
     fields = exp_piece[exp_pieces-1];
     fields.beats = fields.beats + 1'b1;
+    exp_piece[exp_pieces-1] = fields;
+  endtask
+
+  // One beat of a surface piece at an SB offset. The texture port names the tiles that overlap the
+  // 32 bytes of the beat, with T = S / 16.
+  task automatic add_beat(input int offset, input int sb_bytes);
+    skf_piece_t fields;
+    logic [NUM_TILES-1:0] tiles;
+    int tile_bytes;
+    int low;
+    count_beat();
+    if (!Texture) return;
+    fields = exp_piece[exp_pieces-1];
+    tiles = fields.tile_mask;
+    tile_bytes = sb_bytes / 16;
+    low = offset & ~(BEAT_BYTES - 1);
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      if (tile * tile_bytes < low + BEAT_BYTES && (tile + 1) * tile_bytes > low) tiles[tile] = 1'b1;
+    end
+    fields.tile_mask = tiles;
     exp_piece[exp_pieces-1] = fields;
   endtask
 
@@ -266,6 +293,7 @@ module tb_rd_front;
     int beat_addr;
     int offset;
     int last_sb;
+    int last_window;
     int left;
     bit one_piece;
     int sb;
@@ -324,7 +352,8 @@ module tb_rd_front;
         container = beats * step;
         addr = rnd(65536) & ~(step - 1);
         base = addr & ~(container - 1);
-        one_piece = (container <= offset_sb_bytes(surf, addr));
+        one_piece = (container <= offset_sb_bytes(surf, addr)) &&
+            (!Texture || container <= WindowBytes);
       end else begin
         request.burst = BURST_INCR;
         beats = 1 + rnd(96);
@@ -343,12 +372,14 @@ module tb_rd_front;
         else beat_addr = (index == 0) ? addr : (addr & ~(step - 1)) + index * step;
         offset = offset_in_sb(surf, beat_addr) & ~(step - 1);
         sb = offset_sb(surf, beat_addr);
-        if (index == 0 || (!one_piece && (sb != last_sb))) begin
+        if (index == 0 || (!one_piece && (sb != last_sb)) ||
+            (!one_piece && Texture && (offset / WindowBytes != last_window))) begin
           expect_piece(id, surf, sb, offset, size, one_piece ? container - 1 : (1 << SB_OFS_W) - 1,
                        1'b0, 1'b0, index == 0, offset_uv(surf, beat_addr));
         end
         last_sb = sb;
-        count_beat();
+        last_window = offset / WindowBytes;
+        add_beat(offset, offset_sb_bytes(surf, beat_addr));
       end
     end
     close_burst();
@@ -388,7 +419,7 @@ module tb_rd_front;
         else if (pt_ar.addr !== exp_part_addr[got_parts] ||
                  int'(pt_ar.len) != exp_part_len[got_parts] ||
                  pt_ar.id !== mst_id(
-                ID_PT, PT_READ_INDEX
+                ID_PT, PtIndex
             )) begin
           fail($sformatf(
                "part %0d: addr %h len %0d id %h", got_parts, pt_ar.addr, pt_ar.len, pt_ar.id));
@@ -447,8 +478,8 @@ module tb_rd_front;
     request.size = 3'd5;
     request.burst = BURST_INCR;
     expect_piece(5, 2, 3, 64, 5, (1 << SB_OFS_W) - 1, 1'b0, 1'b0, 1'b1);
-    count_beat();
-    count_beat();
+    add_beat(64, 1024);
+    add_beat(96, 1024);
     close_burst();
     ar <= request;
     ar_valid <= 1'b1;
@@ -519,11 +550,11 @@ module tb_rd_front;
     war_key_valid <= 1'b0;
 
     // a read that finds only commit entry 6 of its key waits for it to retire
-    request.id = 4'd6;
+    request.id   = 4'd6;
     request.addr = ADDR_W'(surf_base(2) + 3 * 1024 + 256);
-    request.len = 8'd0;
+    request.len  = 8'd0;
     expect_piece(6, 2, 3, 256, 5, (1 << SB_OFS_W) - 1, 1'b0, 1'b0, 1'b1);
-    count_beat();
+    add_beat(256, 1024);
     close_burst();
     ar <= request;
     ar_valid <= 1'b1;
@@ -680,6 +711,97 @@ module tb_rd_front;
     repeat (10) @(posedge clk);
   endtask
 
+  // TEXTURE WINDOWS
+  // Pieces end at every 256-byte window. Offsets, beat counts and tile masks below are worked out
+  // by hand: a piece names the tiles of the beats it touches, so R8 and Y8 name tile pairs.
+  task automatic expect_window(input int id, input int surf, input int sb, input int offset,
+                               input int beats, input int size, input int wrap_mask, input bit uv,
+                               input bit first, input bit last, input logic [15:0] tiles);
+    skf_piece_t fields;
+    expect_piece(id, surf, sb, offset, size, wrap_mask, 1'b0, 1'b0, first, uv);
+    for (int index = 0; index < beats; index++) count_beat();
+    fields = exp_piece[exp_pieces-1];
+    fields.tile_mask = tiles;
+    exp_piece[exp_pieces-1] = fields;
+    if (last) close_burst();
+  endtask
+
+  task automatic texture_window_test();
+    int all_ones;
+    int waited;
+    all_ones  = (1 << SB_OFS_W) - 1;
+    random_on = 1'b0;
+    piece_ready <= 1'b1;
+
+    // RGBA8 (T = 64): 320 bytes from 0xE0 of SB 1 cross two window ends
+    expect_window(1, 2, 1, 'h0e0, 1, 5, all_ones, 1'b0, 1'b1, 1'b0, 16'h0008);
+    expect_window(1, 2, 1, 'h100, 8, 5, all_ones, 1'b0, 1'b0, 1'b0, 16'h00f0);
+    expect_window(1, 2, 1, 'h200, 1, 5, all_ones, 1'b0, 1'b0, 1'b1, 16'h0100);
+    send_burst(1, 2, 'h4e0, 9, 5, BURST_INCR);
+
+    // R8 (T = 16): one 16-byte transfer names both tiles of its beat
+    expect_window(2, 0, 5, 'h030, 1, 4, all_ones, 1'b0, 1'b1, 1'b1, 16'h000c);
+    send_burst(2, 0, 'h530, 0, 4, BURST_INCR);
+
+    // R8 across an SB end, from an unaligned start
+    expect_window(2, 0, 5, 'h0e0, 1, 5, all_ones, 1'b0, 1'b1, 1'b0, 16'hc000);
+    expect_window(2, 0, 6, 'h000, 1, 5, all_ones, 1'b0, 1'b0, 1'b1, 16'h0003);
+    send_burst(2, 0, 'h5f0, 1, 5, BURST_INCR);
+
+    // RGBA16F (T = 128): the last window of SB 2, then the first of SB 3
+    expect_window(3, 3, 2, 'h7c0, 2, 5, all_ones, 1'b0, 1'b1, 1'b0, 16'h8000);
+    expect_window(3, 3, 3, 'h000, 2, 5, all_ones, 1'b0, 1'b0, 1'b1, 16'h0001);
+    send_burst(3, 3, 'h17c0, 3, 5, BURST_INCR);
+
+    // RG8 (T = 32): WRAP of the whole 512-byte SB 4, walked window by window
+    expect_window(4, 1, 4, 'h140, 6, 5, all_ones, 1'b0, 1'b1, 1'b0, 16'hfc00);
+    expect_window(4, 1, 4, 'h000, 8, 5, all_ones, 1'b0, 1'b0, 1'b0, 16'h00ff);
+    expect_window(4, 1, 4, 'h100, 2, 5, all_ones, 1'b0, 1'b0, 1'b1, 16'h0300);
+    send_burst(4, 1, 'h940, 15, 5, BURST_WRAP);
+
+    // RGBA8 WRAP of 256 bytes: one piece with its wrap mask
+    expect_window(5, 2, 2, 'h2a0, 8, 5, 'h0ff, 1'b0, 1'b1, 1'b1, 16'h0f00);
+    send_burst(5, 2, 'haa0, 7, 5, BURST_WRAP);
+
+    // RGBA8 WRAP of 512 bytes in the upper half of SB 2
+    expect_window(5, 2, 2, 'h340, 6, 5, all_ones, 1'b0, 1'b1, 1'b0, 16'he000);
+    expect_window(5, 2, 2, 'h200, 8, 5, all_ones, 1'b0, 1'b0, 1'b0, 16'h0f00);
+    expect_window(5, 2, 2, 'h300, 2, 5, all_ones, 1'b0, 1'b0, 1'b1, 16'h1000);
+    send_burst(5, 2, 'hb40, 15, 5, BURST_WRAP);
+
+    // RGBA8 narrow: 100 transfers of 4 bytes from 0xF8 of SB 3
+    expect_window(6, 2, 3, 'h0f8, 2, 2, all_ones, 1'b0, 1'b1, 1'b0, 16'h0008);
+    expect_window(6, 2, 3, 'h100, 64, 2, all_ones, 1'b0, 1'b0, 1'b0, 16'h00f0);
+    expect_window(6, 2, 3, 'h200, 34, 2, all_ones, 1'b0, 1'b0, 1'b1, 16'h0700);
+    send_burst(6, 2, 'hcf8, 99, 2, BURST_INCR);
+
+    // YUV420_8, plane offset 5: Y SB 79 (T = 16), then UV SBs 80 and 81 (RG8, T = 32)
+    expect_window(7, 4, 79, 'h0c0, 2, 5, all_ones, 1'b0, 1'b1, 1'b1, 16'hf000);
+    send_burst(7, 4, 'h4fc0, 1, 5, BURST_INCR);
+    expect_window(7, 4, 80, 'h000, 8, 5, all_ones, 1'b1, 1'b1, 1'b0, 16'h00ff);
+    expect_window(7, 4, 80, 'h100, 8, 5, all_ones, 1'b1, 1'b0, 1'b0, 16'hff00);
+    expect_window(7, 4, 81, 'h000, 8, 5, all_ones, 1'b1, 1'b0, 1'b0, 16'h00ff);
+    expect_window(7, 4, 81, 'h100, 8, 5, all_ones, 1'b1, 1'b0, 1'b1, 16'hff00);
+    send_burst(7, 4, 'h5000, 31, 5, BURST_INCR);
+
+    // Y plane WRAP of 512 bytes over two 256-byte SBs
+    expect_window(8, 4, 79, 'h000, 8, 5, all_ones, 1'b0, 1'b1, 1'b0, 16'hffff);
+    expect_window(8, 4, 78, 'h000, 8, 5, all_ones, 1'b0, 1'b0, 1'b1, 16'hffff);
+    send_burst(8, 4, 'h4f00, 15, 5, BURST_WRAP);
+
+    // YUV420_10 UV plane (UV10, T = 64): a single beat at the end of SB 91
+    expect_window(9, 5, 91, 'h3e0, 1, 5, all_ones, 1'b1, 1'b1, 1'b1, 16'h8000);
+    send_burst(9, 5, 'hffe0, 0, 5, BURST_INCR);
+
+    waited = 0;
+    while ((got_pieces < exp_pieces || pending_done.size() > 0) && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (got_pieces != exp_pieces) fail("texture window pieces missing");
+    repeat (10) @(posedge clk);
+  endtask
+
   initial begin
     failures = 0;
     cycle = 0;
@@ -736,7 +858,8 @@ module tb_rd_front;
     hold <= 1'b0;
     repeat (10) @(posedge clk);
 
-    video_boundary_test();
+    if (Texture) texture_window_test();
+    else video_boundary_test();
     burst_limit = bursts_sent + NumVideoBursts;
     video_on = 1'b1;
     random_on = 1'b1;
@@ -753,8 +876,13 @@ module tb_rd_front;
       fail($sformatf("illegal pulses %0d, expected %0d", illegal_seen, illegal_expected));
     end
     if (failures != 0) $fatal(1, "FAIL tb_rd_front %0d errors", failures);
-    $display("PASS tb_rd_front (%0d bursts, %0d pieces, %0d parts, %0d cycles)", bursts_sent,
-             got_pieces, got_parts, cycle);
+    if (Texture) begin
+      $display("PASS tb_rd_front texture port (%0d bursts, %0d pieces, %0d parts, %0d cycles)",
+               bursts_sent, got_pieces, got_parts, cycle);
+    end else begin
+      $display("PASS tb_rd_front (%0d bursts, %0d pieces, %0d parts, %0d cycles)", bursts_sent,
+               got_pieces, got_parts, cycle);
+    end
     $finish;
   end
 

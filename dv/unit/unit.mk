@@ -48,3 +48,16 @@ $(UNIT_DIR)/vec_pool/pool.txt: dv/unit/gen_pool_vectors.py dv/ref/skf_model.py
 
 UNIT_VEC_pool := $(UNIT_DIR)/vec_pool/pool.txt
 UNIT_ARGS_pool = +vec=$(abspath $(UNIT_DIR))/vec_pool/pool.txt $(POOL_ARGS)
+
+# The read front's testbench again with the texture port's parameters
+unit-rd_front_tex-verilator:
+	mkdir -p $(UNIT_DIR)
+	$(UNIT_VERILATOR) -GTexture=1 -f $(RTL_F) dv/unit/tb_rd_front.sv --top-module tb_rd_front \
+	  -Mdir $(UNIT_DIR)/vl_rd_front_tex -o tb
+	cd $(UNIT_DIR) && ./vl_rd_front_tex/tb +seed=1
+
+unit-rd_front_tex-icarus:
+	mkdir -p $(UNIT_DIR)
+	$(UNIT_ICARUS) -Ptb_rd_front.Texture=1 -f $(RTL_F) dv/unit/tb_rd_front.sv -s tb_rd_front \
+	  -o $(UNIT_DIR)/tb_rd_front_tex.vvp
+	cd $(UNIT_DIR) && vvp -n tb_rd_front_tex.vvp +seed=1
