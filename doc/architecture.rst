@@ -148,6 +148,10 @@ The larger units are split into sub-modules, each in its own file.
      - ``skf_hdr_cache``
      - tags, header lines and MSHRs, which hand hits and filled misses to the header checks, and the update port
        used at retirement
+   * - ``skf_hdr_cache_issue``
+     - ``skf_hdr_cache``
+     - job queue, one body AR per run under the body FIFO credit and the fetch lead, and the decoder job push. On
+       the texture path a stage in front of the queue sums the run lengths into the fetched beats
    * - ``skf_dec_body``
      - ``skf_dec``
      - body FIFO and the eight-beat window that the record aligner reads, with fetched beats merged into it by

@@ -20,6 +20,7 @@ rtl/skf_wr_engine_pool.sv
 rtl/skf_wr_engine.sv
 rtl/skf_rd_front.sv
 rtl/skf_hdr_cache_tags.sv
+rtl/skf_hdr_cache_issue.sv
 rtl/skf_hdr_cache.sv
 rtl/skf_dec_body.sv
 rtl/skf_dec_gather.sv

@@ -1,6 +1,7 @@
 // Header cache with MSHRs, header checks, body fetch in job order and decoder job issue.
 module skf_hdr_cache #(
-    parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
+    parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT,
+    parameter bit Texture = 1'b0
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -46,15 +47,9 @@ module skf_hdr_cache #(
 
   import skf_pkg::*;
 
-  localparam int unsigned BodyFifoBeats = cfg_field(Cfg, CfgBodyFifoBeats);
-  localparam int unsigned CreditW = $clog2(BodyFifoBeats + 1);
-  localparam int unsigned WorkW = 10;
   localparam int unsigned PrefixW = LEN_W + 2;
   localparam int unsigned OffsetW = SB_OFS_W + 1;
   localparam int unsigned RankW = RUN_IDX_W;
-  localparam int unsigned JobQueueDepth = 4;
-  localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
-  localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
 
   // header under check: from a cache hit, an MSHR fill or a merge
   typedef struct packed {
@@ -64,22 +59,8 @@ module skf_hdr_cache #(
     logic to_ab;
     logic [DEST_IDX_W-1:0] dest;
     logic fetch_err;
+    logic [NUM_TILES-1:0] tile_mask;
   } check_in_t;
-
-  // body read of one run: beats first_beat to first_beat + beats - 1 of its region
-  typedef struct packed {
-    logic [BEAT_W-1:0]  first_beat;
-    logic [BEATS_W-1:0] beats;
-  } run_t;
-
-  // decoder job with its body runs
-  typedef struct packed {
-    skf_dec_job_t job;
-    run_t [NUM_TILES-1:0] run;
-    logic [RankW-1:0] last_run;
-    logic delta_first;  // run 0 lies in the delta region
-    logic [1:0][ADDR_W-1:0] region_addr;  // base region, delta region
-  } issue_t;
 
   // TAGS, LINES AND MSHRS
   skf_lookup_t hit;
@@ -94,7 +75,8 @@ module skf_hdr_cache #(
   logic tags_idle;
 
   skf_hdr_cache_tags #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .Texture(Texture)
   ) u_tags (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -129,11 +111,12 @@ module skf_hdr_cache #(
   check_in_t fill_check;
 
   always_comb begin
-    hit_check        = '0;
-    hit_check.hdr    = hit_hdr;
-    hit_check.key    = hit.key;
-    hit_check.sb_fmt = hit.sb_fmt;
-    hit_check.dest   = DEST_IDX_W'(hit.slot);
+    hit_check           = '0;
+    hit_check.hdr       = hit_hdr;
+    hit_check.key       = hit.key;
+    hit_check.sb_fmt    = hit.sb_fmt;
+    hit_check.dest      = DEST_IDX_W'(hit.slot);
+    hit_check.tile_mask = hit.tile_mask;
   end
 
   always_comb begin
@@ -143,6 +126,7 @@ module skf_hdr_cache #(
     fill_check.sb_fmt    = fill.sb_fmt;
     fill_check.dest      = DEST_IDX_W'(fill.slot);
     fill_check.fetch_err = fill_err;
+    fill_check.tile_mask = fill.tile_mask;
   end
 
   // MERGE INPUT
@@ -157,8 +141,13 @@ module skf_hdr_cache #(
     merge_check.to_ab     = 1'b1;
     merge_check.dest      = DEST_IDX_W'(merge_req_i.ab);
     merge_check.fetch_err = merge_req_i.hdr_err;
+    merge_check.tile_mask = '1;
   end
 
+  // The texture cache serves no write-side lookups, and its merge port is tied off.
+  logic merge_valid;
+
+  assign merge_valid = merge_req_valid_i && !Texture;
   assign merge_req_ready_o = merge_grant;
 
   // CHECK INPUT ARBITRATION
@@ -168,7 +157,7 @@ module skf_hdr_cache #(
   logic check_in_ready;
   check_in_t check_pick;
 
-  assign check_request = {merge_req_valid_i, fill_valid, hit_valid};
+  assign check_request = {merge_valid, fill_valid, hit_valid};
 
   skf_rr_arb #(
       .NumReq(3)
@@ -194,14 +183,22 @@ module skf_hdr_cache #(
     endcase
   end
 
-  // CHECK STAGE 1: CHECK CODE, FIELD TESTS, BLOCK FIELDS, RUN STARTS, OFFSET SUMS IN GROUPS OF FOUR
+  // CHECK STAGE 1: CHECK CODE, FIELD TESTS, BLOCK FIELDS, RUN BOUNDS, OFFSET SUMS IN GROUPS OF FOUR
+  // Runs cover the masked tiles only. A two-region or compacted body is one run from the first
+  // masked tile to the last, and a three-region body opens a run at every masked tile whose
+  // predecessor is unmasked or lies in the other region. With all tiles masked this is the run
+  // plan of the delta mask alone.
   logic check1_valid_q;
   check_in_t check1_q;
   logic check1_ready;
   logic check1_fault;
   logic check1_block;  // compacted compressed header
   logic [NUM_TILES-1:0] check1_raw;
+  logic [NUM_TILES-1:0] check1_delta;
   logic [NUM_TILES-1:0] check1_run_start;
+  logic [NUM_TILES-1:0] check1_run_end;  // last tile of a run
+  logic [NUM_TILES-1:0] check1_first;  // first masked tile
+  logic [NUM_TILES-1:0] check1_last;  // last masked tile
   logic [NUM_TILES-1:0][PrefixW-1:0] check1_prefix;
 
   assign check_in_ready = !check1_valid_q || check1_ready;
@@ -220,6 +217,8 @@ module skf_hdr_cache #(
 
   always_comb begin
     logic [NUM_TILES-1:0] delta;
+    logic [NUM_TILES-1:0] tiles;
+    logic seen;
     logic [NUM_TILES-1:0][LEN_W-1:0] lengths;
     logic tile_elim;
     logic compact;
@@ -247,7 +246,28 @@ module skf_hdr_cache #(
     check1_fault = code_fault || field_fault || (check1_block && block_range_fault);
     check1_raw = hdr_tile_raw(check1_q.hdr, sb_tile_bytes(check1_q.sb_fmt));
     delta = check1_q.hdr.layout ? hdr_delta(check1_q.hdr) : '0;
-    check1_run_start = {delta[NUM_TILES-1:1] ^ delta[NUM_TILES-2:0], 1'b1};
+    tiles = Texture ? check1_q.tile_mask : '1;
+    check1_delta = delta;
+
+    seen = 1'b0;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      check1_first[tile] = tiles[tile] && !seen;
+      seen = seen || tiles[tile];
+    end
+    seen = 1'b0;
+    for (int tile = NUM_TILES - 1; tile >= 0; tile--) begin
+      check1_last[tile] = tiles[tile] && !seen;
+      seen = seen || tiles[tile];
+    end
+
+    check1_run_start[0] = tiles[0];
+    check1_run_end[NUM_TILES-1] = tiles[NUM_TILES-1];
+    for (int tile = 1; tile < NUM_TILES; tile++) begin
+      check1_run_start[tile] = check1_first[tile] || (check1_q.hdr.layout && tiles[tile] &&
+          (!tiles[tile-1] || (delta[tile] != delta[tile-1])));
+      check1_run_end[tile-1] = check1_last[tile-1] || (check1_q.hdr.layout && tiles[tile-1] &&
+          (!tiles[tile] || (delta[tile] != delta[tile-1])));
+    end
     for (int unsigned group = 0; group < NUM_TILES / 4; group++) begin
       logic [PrefixW-1:0] sum;
       sum = '0;
@@ -266,7 +286,11 @@ module skf_hdr_cache #(
   logic check2_block_q;
   logic [BLOCK_OFS_W:0] check2_block_end;
   logic [NUM_TILES-1:0] check2_raw_q;
+  logic [NUM_TILES-1:0] check2_delta_q;
   logic [NUM_TILES-1:0] check2_run_start_q;
+  logic [NUM_TILES-1:0] check2_run_end_q;
+  logic [NUM_TILES-1:0] check2_first_q;
+  logic [NUM_TILES-1:0] check2_last_q;
   logic [NUM_TILES-1:0][PrefixW-1:0] check2_prefix_q;
   logic [NUM_TILES-1:0][OffsetW-1:0] check2_end;  // packed byte after each reservation
   logic [NUM_TILES-1:0][RankW-1:0] check2_rank;  // run of each tile that opens one
@@ -289,7 +313,11 @@ module skf_hdr_cache #(
       check2_fault_q     <= check1_fault;
       check2_block_q     <= check1_block;
       check2_raw_q       <= check1_raw;
+      check2_delta_q     <= check1_delta;
       check2_run_start_q <= check1_run_start;
+      check2_run_end_q   <= check1_run_end;
+      check2_first_q     <= check1_first;
+      check2_last_q      <= check1_last;
       check2_prefix_q    <= check1_prefix;
     end
   end
@@ -347,16 +375,22 @@ module skf_hdr_cache #(
   logic [OffsetW-1:0] check3_class_bytes;
   logic check3_fault;
   logic [NUM_TILES-1:0] check3_raw_q;
+  logic [NUM_TILES-1:0] check3_delta_q;
   logic [NUM_TILES-1:0] check3_run_start_q;
+  logic [NUM_TILES-1:0] check3_run_end_q;
+  logic [NUM_TILES-1:0] check3_first_q;
+  logic [NUM_TILES-1:0] check3_last_q;
   logic [NUM_TILES-1:0][OffsetW-1:0] check3_end_q;
   logic [NUM_TILES-1:0][RankW-1:0] check3_rank_q;
   logic [PAGE_W-1:0] check3_page_q;
   logic [1:0][ADDR_W-1:0] check3_region_offset_q;
-  issue_t check3_issue;
-  logic job_queue_ready;
+  skf_dec_job_t check3_job;
+  logic [NUM_TILES-1:0] check3_run_delta;
+  logic [NUM_TILES-1:0][BEAT_W-1:0] check3_run_first;
+  logic [NUM_TILES-1:0][BEATS_W-1:0] check3_run_beats;
+  logic [1:0][ADDR_W-1:0] check3_region_addr;
 
   assign check2_ready = !check3_valid_q || check3_ready;
-  assign check3_ready = job_queue_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -373,7 +407,11 @@ module skf_hdr_cache #(
       check3_block_q         <= check2_block_q;
       check3_block_end_q     <= check2_block_end;
       check3_raw_q           <= check2_raw_q;
+      check3_delta_q         <= check2_delta_q;
       check3_run_start_q     <= check2_run_start_q;
+      check3_run_end_q       <= check2_run_end_q;
+      check3_first_q         <= check2_first_q;
+      check3_last_q          <= check2_last_q;
       check3_end_q           <= check2_end;
       check3_rank_q          <= check2_rank;
       check3_page_q          <= check2_page;
@@ -388,236 +426,114 @@ module skf_hdr_cache #(
       ((check3_end_q[NUM_TILES-1] > check3_class_bytes) ||
        (check3_block_end_q > ((BLOCK_OFS_W + 1)'(pool_cfg_i.pages) << PAGE_UNIT_SHIFT))));
 
+  // Run k opens at the start tile of rank k and closes at the end tile of the same rank. A run
+  // that shares its last beat with the next run fetches that beat twice.
   always_comb begin
-    logic [OffsetW-1:0] total;
+    logic [NUM_TILES-1:0][OffsetW-1:0] tile_start;
+    logic [OffsetW-1:0] body_first;  // first byte of the first masked tile
+    logic [OffsetW-1:0] body_end;  // byte after the last masked tile
     logic [BEATS_W-1:0] shared_beats;
-    skf_run_spans_t spans;
-    run_t [NUM_TILES-1:0] runs;
 
-    total = check3_end_q[NUM_TILES-1];
-    spans = run_spans(check3_end_q, check3_run_start_q, check3_rank_q);
+    tile_start[0] = '0;
+    for (int unsigned tile = 1; tile < NUM_TILES; tile++) tile_start[tile] = check3_end_q[tile-1];
 
-    // A run boundary inside a beat fetches that beat twice.
+    body_first = '0;
+    body_end   = '0;
+    for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+      if (check3_first_q[tile]) body_first = body_first | tile_start[tile];
+      if (check3_last_q[tile]) body_end = body_end | check3_end_q[tile];
+    end
+
     shared_beats = '0;
     for (int unsigned run = 0; run < NUM_TILES; run++) begin
-      skf_run_span_t span;
-      run_t entry;
-      span = spans[run];
-      entry.first_beat = BEAT_W'(span.start >> BEAT_SHIFT);
-      entry.beats = BEATS_W'(span.stop >> BEAT_SHIFT) + BEATS_W'(span.stop[BEAT_SHIFT-1:0] != '0) -
-          BEATS_W'(span.start >> BEAT_SHIFT);
-      runs[run] = entry;
-      shared_beats += BEATS_W'(span.more && (span.stop[BEAT_SHIFT-1:0] != '0));
+      logic [OffsetW-1:0] start;
+      logic [OffsetW-1:0] stop;
+      logic delta;
+      logic more;
+      start = '0;
+      stop  = '0;
+      delta = 1'b0;
+      more  = 1'b0;
+      for (int unsigned tile = 0; tile < NUM_TILES; tile++) begin
+        if (check3_run_start_q[tile] && (check3_rank_q[tile] == RankW'(run))) begin
+          start = start | tile_start[tile];
+          delta = delta | check3_delta_q[tile];
+        end
+        if (check3_run_end_q[tile] && (check3_rank_q[tile] == RankW'(run))) begin
+          stop = stop | check3_end_q[tile];
+        end
+        if (check3_run_start_q[tile] && (check3_rank_q[tile] == RankW'(run + 1))) more = 1'b1;
+      end
+      check3_run_delta[run] = delta;
+      check3_run_first[run] = BEAT_W'(start >> BEAT_SHIFT);
+      check3_run_beats[run] = BEATS_W'(stop >> BEAT_SHIFT) + BEATS_W'(stop[BEAT_SHIFT-1:0] != '0) -
+          BEATS_W'(start >> BEAT_SHIFT);
+      shared_beats += BEATS_W'(more && (stop[BEAT_SHIFT-1:0] != '0));
     end
 
-    check3_issue = '0;
-    check3_issue.run = runs;
-    check3_issue.last_run = check3_rank_q[NUM_TILES-1];
-
-    check3_issue.job.to_ab = check3_q.to_ab;
-    check3_issue.job.dest = check3_q.dest;
-    check3_issue.job.sb_fmt = check3_q.sb_fmt;
-    check3_issue.job.err = check3_fault || check3_q.fetch_err;
-    check3_issue.job.solid = (check3_q.hdr.mode == MODE_SOLID);
-    check3_issue.job.len = check3_q.hdr.len;
-    check3_issue.job.raw = check3_raw_q;
-    check3_issue.job.run_start = check3_run_start_q;
-    check3_issue.job.colour = check3_q.hdr.colour;
-    if (!check3_issue.job.err && !check3_issue.job.solid) begin
-      check3_issue.job.body_beats = BEATS_W'(total >> BEAT_SHIFT) +
-          BEATS_W'(total[BEAT_SHIFT-1:0] != '0);
-      check3_issue.job.fetch_beats = check3_issue.job.body_beats + shared_beats;
+    check3_job = '0;
+    check3_job.to_ab = check3_q.to_ab;
+    check3_job.dest = check3_q.dest;
+    check3_job.sb_fmt = check3_q.sb_fmt;
+    check3_job.err = check3_fault || check3_q.fetch_err;
+    check3_job.solid = (check3_q.hdr.mode == MODE_SOLID);
+    check3_job.len = check3_q.hdr.len;
+    check3_job.raw = check3_raw_q;
+    check3_job.run_start = check3_run_start_q;
+    check3_job.colour = check3_q.hdr.colour;
+    check3_job.tile_mask = Texture ? check3_q.tile_mask : '1;
+    if (!check3_job.err && !check3_job.solid) begin
+      check3_job.body_beats = BEATS_W'(body_end >> BEAT_SHIFT) +
+          BEATS_W'(body_end[BEAT_SHIFT-1:0] != '0) - BEATS_W'(body_first >> BEAT_SHIFT);
+      // The texture path sums the run lengths in a stage of its own.
+      if (!Texture) check3_job.fetch_beats = check3_job.body_beats + shared_beats;
     end
 
-    // Run k lies in the delta region when its delta bit, that of tile 0 (colour bit 32) flipped k
-    // times, is set.
-    check3_issue.delta_first = check3_q.hdr.layout && check3_q.hdr.colour[CRC_W];
-    check3_issue.region_addr[0] = page_addr(check3_page_q) + check3_region_offset_q[0];
-    check3_issue.region_addr[1] = page_addr(check3_page_q) + check3_region_offset_q[1];
+    check3_region_addr[0] = page_addr(check3_page_q) + check3_region_offset_q[0];
+    check3_region_addr[1] = page_addr(check3_page_q) + check3_region_offset_q[1];
   end
 
   assign hdr_err_valid_o = check3_valid_q && check3_ready && check3_fault && !check3_q.fetch_err;
-  assign hdr_err_o.key   = check3_q.key;
+  assign hdr_err_o.key = check3_q.key;
   assign hdr_err_o.merge = check3_q.to_ab;
+  assign hdr_err_o.texture = Texture;
 
-  // JOB QUEUE AND BODY ISSUE
-  // Each run of a body is read by its own AR, in tile order, once the body FIFO has room for that
-  // run's beats. The job goes to the decoder with the first AR, and only when the decode work
-  // already queued is within the fetch lead, so bodies arrive just in time.
-  issue_t head;
-  logic head_valid;
-  logic head_ready;
-  logic head_needs_body;
-  logic body_ar_push_ready;
-  logic job_push_ready;
-  logic [CreditW-1:0] body_credit_q;
-  logic [WorkW-1:0] queued_work_q;
-  logic [RankW-1:0] run_q;  // next run of the head job to issue
-  run_t [NUM_TILES-1:0] head_runs;
-  logic [1:0][ADDR_W-1:0] head_region_addr;
-  run_t run;
-  logic run_first;
-  logic run_last;
-  logic room_ok;
-  logic lead_ok;
-  logic job_issue;
-  logic run_issue;
-  skf_axi_mst_ax_t body_ar;
+  // BODY RUNS AND JOBS
+  logic issue_idle;
 
-  skf_fifo #(
-      .data_t(issue_t),
-      .Depth (JobQueueDepth)
-  ) u_job_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (check3_issue),
-      .in_valid_i (check3_valid_q),
-      .in_ready_o (job_queue_ready),
-      .out_data_o (head),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_ready),
-      .count_o    ()
+  skf_hdr_cache_issue #(
+      .Cfg    (Cfg),
+      .Texture(Texture)
+  ) u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fetch_lead_i      (fetch_lead_i),
+      .idle_o            (issue_idle),
+      .plan_job_i        (check3_job),
+      .plan_run_delta_i  (check3_run_delta),
+      .plan_run_first_i  (check3_run_first),
+      .plan_run_beats_i  (check3_run_beats),
+      .plan_last_run_i   (check3_rank_q[NUM_TILES-1]),
+      .plan_region_addr_i(check3_region_addr),
+      .plan_valid_i      (check3_valid_q),
+      .plan_ready_o      (check3_ready),
+      .body_ar_o         (body_ar_o),
+      .body_ar_valid_o   (body_ar_valid_o),
+      .body_ar_ready_i   (body_ar_ready_i),
+      .job_o             (job_o),
+      .job_valid_o       (job_valid_o),
+      .job_ready_i       (job_ready_i),
+      .body_pop_i        (body_pop_i),
+      .dec_beat_i        (dec_beat_i)
   );
-
-  assign head_runs = head.run;
-  assign head_region_addr = head.region_addr;
-  assign run = head_runs[run_q];
-  assign run_first = (run_q == '0);
-  assign run_last = (run_q == head.last_run);
-  assign head_needs_body = (head.job.fetch_beats != '0);
-  assign room_ok = (body_credit_q >= CreditW'(run.beats));
-  assign lead_ok = (queued_work_q <= WorkW'(fetch_lead_i));
-  assign job_issue = head_valid && run_first && job_push_ready &&
-      (!head_needs_body || (room_ok && lead_ok && body_ar_push_ready));
-  assign run_issue = head_valid && head_needs_body && room_ok && body_ar_push_ready &&
-      (!run_first || (job_push_ready && lead_ok));
-  assign head_ready = head_needs_body ? (run_issue && run_last) : job_issue;
-
-  // The region base is aligned to S and the run's first byte lies below S, so the OR is the sum.
-  always_comb begin
-    body_ar = '0;
-    body_ar.id = mst_id(ID_BODY, '0);
-    body_ar.addr  = head_region_addr[head.delta_first^run_q[0]] |
-        ADDR_W'({run.first_beat, {BEAT_SHIFT{1'b0}}});
-    body_ar.len = 8'(run.beats - 1'b1);
-    body_ar.size = AxSizeBeat;
-    body_ar.burst = BURST_INCR;
-    body_ar.cache = AxCache;
-  end
-
-  skf_fifo #(
-      .data_t(skf_axi_mst_ax_t),
-      .Depth (2)
-  ) u_body_ar (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (body_ar),
-      .in_valid_i (run_issue),
-      .in_ready_o (body_ar_push_ready),
-      .out_data_o (body_ar_o),
-      .out_valid_o(body_ar_valid_o),
-      .out_ready_i(body_ar_ready_i),
-      .count_o    ()
-  );
-
-  skf_fifo #(
-      .data_t(skf_dec_job_t),
-      .Depth (2)
-  ) u_job_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (head.job),
-      .in_valid_i (job_issue),
-      .in_ready_o (job_push_ready),
-      .out_data_o (job_o),
-      .out_valid_o(job_valid_o),
-      .out_ready_i(job_ready_i),
-      .count_o    ()
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      body_credit_q <= CreditW'(BodyFifoBeats);
-      queued_work_q <= '0;
-      run_q <= '0;
-    end else begin
-      body_credit_q <= body_credit_q - (run_issue ? CreditW'(run.beats) : '0) +
-          CreditW'(body_pop_i);
-      queued_work_q <= queued_work_q + (job_issue ? WorkW'(sb_beats(
-          head.job.sb_fmt
-      )) : '0) - WorkW'(dec_beat_i);
-      if (head_ready) run_q <= '0;
-      else if (run_issue) run_q <= run_q + 1'b1;
-    end
-  end
 
   // STATUS
-  assign idle_o = tags_idle && !check1_valid_q && !check2_valid_q && !check3_valid_q &&
-      !head_valid && !job_valid_o && !body_ar_valid_o && (queued_work_q == '0) &&
-      (body_credit_q == CreditW'(BodyFifoBeats));
+  assign idle_o = tags_idle && !check1_valid_q && !check2_valid_q && !check3_valid_q && issue_idle;
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS
-  a_body_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) body_credit_q <= CreditW'(BodyFifoBeats));
   a_flush_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> idle_o);
-  a_job_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   job_valid_o && !job_ready_i |=> job_valid_o && $stable(
-      job_o
-  ));
-
-  // beats issued for the head job so far, and the end of its last run
-  logic [BEATS_W-1:0] issued_q;
-  logic [BEATS_W-1:0] issued_end_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_q <= '0;
-      issued_end_q <= '0;
-    end else if (head_ready) begin
-      issued_q <= '0;
-      issued_end_q <= '0;
-    end else if (run_issue) begin
-      issued_q <= issued_q + run.beats;
-      issued_end_q <= BEATS_W'(run.first_beat) + run.beats;
-    end
-  end
-
-  // byte after the run inside its 4 KB page
-  logic [PAGE_SHIFT:0] run_page_end;
-
-  assign run_page_end = {1'b0, body_ar.addr[PAGE_SHIFT-1:0]} +
-      (PAGE_SHIFT + 1)'({run.beats, {BEAT_SHIFT{1'b0}}});
-
-  a_run_in_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   run_issue |-> run_page_end <= (PAGE_SHIFT + 1)'(1 << PAGE_SHIFT));
-  a_credit_covers_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   run_issue |-> body_credit_q >= CreditW'(run.beats));
-  a_run_nonempty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   run_issue |-> run.beats != '0 && run.beats <= BEATS_W'(SB_BEATS_MAX));
-  a_run_first_at_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) run_issue && run_first |->
-                   run.first_beat == '0);
-  a_run_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) run_issue && !run_first |->
-                   (BEATS_W'(run.first_beat) == issued_end_q) ||
-                   (BEATS_W'(run.first_beat) + 1'b1 == issued_end_q));
-  a_run_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid |-> run_q <= head.last_run);
-  a_run_total :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) run_issue && run_last |->
-                   issued_q + run.beats == head.job.fetch_beats);
-  a_job_with_first_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   job_issue && head_needs_body |-> run_issue && run_first);
 
   // faults of the unstaged package functions
   logic check3_fault_reference;
@@ -640,29 +556,72 @@ module skf_hdr_cache #(
                    check3_valid_q |-> check3_fault == check3_fault_reference);
   a_block_addr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   check3_valid_q && (check3_issue.job.fetch_beats != '0) &&
+                   check3_valid_q && (check3_job.body_beats != '0) &&
                    desc_i[check3_q.key.surf].compact |->
-                   check3_issue.region_addr[0] == pool_block_addr(
+                   check3_region_addr[0] == pool_block_addr(
       pool_cfg_i.base_page, check3_block.offset
-  ) && check3_issue.last_run == '0 && check3_issue.run[0].beats == hdr_body_beats(
+  ) && check3_rank_q[NUM_TILES-1] == '0 &&
+      (check3_job.tile_mask != '1 || check3_run_beats[0] == hdr_body_beats(
       check3_q.hdr
-  ));
+  )));
   a_region_addr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   check3_valid_q && (check3_issue.job.fetch_beats != '0) &&
+                   check3_valid_q && (check3_job.body_beats != '0) &&
                    !desc_i[check3_q.key.surf].compact |->
-                   check3_issue.region_addr[0] == body_addr(
+                   check3_region_addr[0] == body_addr(
       desc_i[check3_q.key.surf], check3_q.sb_fmt, check3_q.key.sb, hdr_region(check3_q.hdr)
-  ) && (!check3_q.hdr.layout || check3_issue.region_addr[1] == body_addr(
+  ) && (!check3_q.hdr.layout || check3_region_addr[1] == body_addr(
       desc_i[check3_q.key.surf],
       check3_q.sb_fmt,
       check3_q.key.sb,
       region_next(
           hdr_region(check3_q.hdr))
   )));
-  a_body_beats_gathered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid && head_needs_body |->
-                   head.job.body_beats != '0 && head.job.body_beats <= head.job.fetch_beats);
+  // plan of a whole SB as the unmasked planner made it
+  logic whole_plan_ok;
+
+  always_comb begin
+    logic [OffsetW-1:0] total;
+    logic [BEATS_W-1:0] shared_beats;
+    logic delta_first;
+    skf_run_spans_t spans;
+    total = check3_end_q[NUM_TILES-1];
+    spans = run_spans(check3_end_q, check3_run_start_q, check3_rank_q);
+    delta_first = check3_q.hdr.layout && check3_q.hdr.colour[CRC_W];
+    whole_plan_ok = (check3_job.body_beats == BEATS_W'(total >> BEAT_SHIFT) +
+        BEATS_W'(total[BEAT_SHIFT-1:0] != '0));
+    shared_beats = '0;
+    for (int unsigned index = 0; index < NUM_TILES; index++) begin
+      skf_run_span_t span;
+      logic [BEATS_W-1:0] beats;
+      span = spans[index];
+      beats = BEATS_W'(span.stop >> BEAT_SHIFT) + BEATS_W'(span.stop[BEAT_SHIFT-1:0] != '0) -
+          BEATS_W'(span.start >> BEAT_SHIFT);
+      shared_beats += BEATS_W'(span.more && (span.stop[BEAT_SHIFT-1:0] != '0));
+      if ((RankW'(index) <= check3_rank_q[NUM_TILES-1]) &&
+          ((check3_run_delta[index] != (delta_first ^ index[0])) ||
+           (check3_run_first[index] != BEAT_W'(span.start >> BEAT_SHIFT)) ||
+           (check3_run_beats[index] != beats))) begin
+        whole_plan_ok = 1'b0;
+      end
+    end
+    if (!Texture && check3_job.fetch_beats != check3_job.body_beats + shared_beats) begin
+      whole_plan_ok = 1'b0;
+    end
+  end
+
+  a_whole_plan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check3_valid_q && (check3_job.tile_mask == '1) && !check3_job.err &&
+                   !check3_job.solid |-> whole_plan_ok);
+
+  if (Texture) begin : g_texture_checks
+    a_lookup_tiles :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lookup_valid_i |-> lookup_i.tile_mask != '0);
+    a_no_merge :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !merge_req_valid_i);
+  end
 `endif
 
 endmodule

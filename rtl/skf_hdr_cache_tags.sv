@@ -1,6 +1,7 @@
 // Header cache tags and lines, lookup with hit and miss, MSHRs and the commit write port.
 module skf_hdr_cache_tags #(
-    parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT
+    parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT,
+    parameter bit Texture = 1'b0
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -45,8 +46,13 @@ module skf_hdr_cache_tags #(
   localparam int unsigned WayW = $clog2(NumWays);
   localparam int unsigned MshrW = $clog2(NumMshr);
   localparam int unsigned LineW = SetW + WayW;
+  // The register files come 64 lines deep, so a smaller cache (8 x 4 on the texture path) takes
+  // a whole one and leaves the upper lines unused.
+  localparam int unsigned RamDepth = (NumSets * NumWays + 63) / 64 * 64;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
   localparam logic [2:0] AxSizeBeat = 3'(BEAT_SHIFT);
+  localparam logic [ID_INDEX_W-1:0] HdrIndexBase = Texture ? TEX_HDR_INDEX_BASE : '0;
 
   function automatic logic [SetW-1:0] set_of(skf_key_t key);
     return key.sb[SetW-1:0] ^ SetW'(key.surf);
@@ -66,16 +72,16 @@ module skf_hdr_cache_tags #(
   logic [DATA_W-1:0] ram_rd_data;
 
   skf_ram_1r1w #(
-      .Depth(NumSets * NumWays),
+      .Depth(RamDepth),
       .Width(DATA_W)
   ) u_data (
       .clk_i    (clk_i),
       .wr_en_i  (ram_wr_en),
-      .wr_addr_i(ram_wr_line),
+      .wr_addr_i(RamAddrW'(ram_wr_line)),
       .wr_data_i(ram_wr_data),
       .wr_strb_i('1),
       .rd_en_i  (ram_rd_en),
-      .rd_addr_i(ram_rd_line),
+      .rd_addr_i(RamAddrW'(ram_rd_line)),
       .rd_data_o(ram_rd_data)
   );
 
@@ -87,6 +93,7 @@ module skf_hdr_cache_tags #(
   logic [WayW-1:0] hit_way;
   logic tag_hit;
   logic [NumMshr-1:0] mshr_match;
+  logic [NumMshr-1:0] mshr_waking;  // filled MSHR of the key, waiters not all released
   logic mshr_hit;
   logic [MshrW-1:0] mshr_hit_index;
   logic [NumMshr-1:0] mshr_free;
@@ -126,6 +133,8 @@ module skf_hdr_cache_tags #(
     for (int entry = 0; entry < NumMshr; entry++) begin
       mshr_match[entry] = mshr_valid_q[entry] && !mshr_filled_q[entry] &&
           (mshr_key_q[entry] == lookup_q.key);
+      mshr_waking[entry] = mshr_valid_q[entry] && mshr_filled_q[entry] &&
+          (mshr_key_q[entry] == lookup_q.key);
       mshr_free[entry] = !mshr_valid_q[entry];
     end
     for (int entry = NumMshr - 1; entry >= 0; entry--) begin
@@ -137,11 +146,13 @@ module skf_hdr_cache_tags #(
   end
 
   // A pending miss for the key takes the slot as a waiter, a hit reads the line, and a miss
-  // allocates an MSHR and sends the header read.
+  // allocates an MSHR and sends the header read. A miss whose key sits in a filled MSHR that is
+  // still waking its waiters waits for the line to be installed. A second MSHR would install the
+  // key in a second way, and a later commit update would reach only one of them.
   assign lookup_merge = lookup_valid_q && mshr_hit;
   assign lookup_read = lookup_valid_q && !mshr_hit && tag_hit && hit_ready;
-  assign lookup_alloc = lookup_valid_q && !mshr_hit && !tag_hit && mshr_available &&
-      hdr_ar_push_ready;
+  assign lookup_alloc = lookup_valid_q && !mshr_hit && (mshr_waking == '0) && !tag_hit &&
+      mshr_available && hdr_ar_push_ready;
   assign lookup_done = lookup_merge || lookup_read || lookup_alloc;
   assign lookup_ready_o = !lookup_valid_q || lookup_done;
 
@@ -165,7 +176,7 @@ module skf_hdr_cache_tags #(
 
   always_comb begin
     hdr_ar       = '0;
-    hdr_ar.id    = mst_id(ID_HDR, ID_INDEX_W'(mshr_alloc_index));
+    hdr_ar.id    = mst_id(ID_HDR, HdrIndexBase + ID_INDEX_W'(mshr_alloc_index));
     hdr_ar.addr  = hdr_addr(desc_i[lookup_q.key.surf], lookup_q.key.sb);
     hdr_ar.len   = 8'd0;
     hdr_ar.size  = AxSizeBeat;
@@ -221,6 +232,7 @@ module skf_hdr_cache_tags #(
   logic [NumSlot-1:0] wake_waiter;
   logic [SLOT_IDX_W-1:0] wake_slot;
   logic wake_last;
+  logic [NUM_TILES-1:0] wake_tiles;
   logic install;
   logic install_blocked;
 
@@ -240,12 +252,37 @@ module skf_hdr_cache_tags #(
     for (int slot = 0; slot < NumSlot; slot++) begin
       if (wake_waiter[slot]) wake_slot = SLOT_IDX_W'(slot);
     end
-    wake_last     = (mshr_waiters_q[wake_index] == wake_waiter);
-    fill_o.slot   = wake_slot;
-    fill_o.key    = mshr_key_q[wake_index];
-    fill_o.sb_fmt = mshr_sb_fmt_q[wake_index];
-    fill_hdr_o    = mshr_hdr_q[wake_index];
-    fill_err_o    = mshr_err_q[wake_index];
+    wake_last        = (mshr_waiters_q[wake_index] == wake_waiter);
+    fill_o.slot      = wake_slot;
+    fill_o.key       = mshr_key_q[wake_index];
+    fill_o.sb_fmt    = mshr_sb_fmt_q[wake_index];
+    fill_o.tile_mask = wake_tiles;
+    fill_hdr_o       = mshr_hdr_q[wake_index];
+    fill_err_o       = mshr_err_q[wake_index];
+  end
+
+  // WAITER TILE MASKS
+  // A slot waits on one MSHR at most, so the texture cache keeps each waiter's mask by slot and
+  // reads it with the one-hot waiter. The display path always reads whole SBs.
+  if (Texture) begin : g_waiter_tiles
+    logic [NumSlot-1:0][NUM_TILES-1:0] waiter_tiles_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        waiter_tiles_q <= '0;
+      end else if (lookup_alloc || lookup_merge) begin
+        waiter_tiles_q[lookup_q.slot] <= lookup_q.tile_mask;
+      end
+    end
+
+    always_comb begin
+      wake_tiles = '0;
+      for (int slot = 0; slot < NumSlot; slot++) begin
+        if (wake_waiter[slot]) wake_tiles = wake_tiles | waiter_tiles_q[slot];
+      end
+    end
+  end else begin : g_whole_tiles
+    assign wake_tiles = '1;
   end
 
   // The last waiter's grant installs a good line, and a commit update on the write port defers it.
@@ -398,6 +435,13 @@ module skf_hdr_cache_tags #(
   end
   a_unique_tags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_q |-> $onehot0(way_hit));
+  a_unique_mshr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_q |-> $onehot0(
+      mshr_match | mshr_waking
+  ));
+  a_waking_untagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lookup_valid_q && (mshr_waking != '0) |-> !tag_hit);
 `endif
 
 endmodule

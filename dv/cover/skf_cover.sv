@@ -696,25 +696,10 @@ module skf_cover_hdr_cache
 (
     input logic        clk_i,
     input logic        rst_ni,
-    input logic        head_valid,
-    input logic        job_push_ready,
-    input logic        head_needs_body,
-    input logic        room_ok,
-    input logic        lead_ok,
     input logic        check1_valid_q,
     input skf_hdr_t    check_hdr,
     input skf_sb_fmt_t check_sb_fmt
 );
-
-  logic body_wait;
-
-  assign body_wait = head_valid && job_push_ready && head_needs_body;
-
-  c_body_held_by_lead :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && room_ok && !lead_ok);
-
-  c_body_held_by_room :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && !room_ok);
 
   // header fault 3 from the plane bit alone
   c_plane_fault_read :
@@ -727,16 +712,43 @@ module skf_cover_hdr_cache
 endmodule
 
 bind skf_hdr_cache skf_cover_hdr_cache u_cover (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .check1_valid_q(check1_valid_q),
+    .check_hdr     (check1_q.hdr),
+    .check_sb_fmt  (check1_q.sb_fmt)
+);
+
+module skf_cover_hdr_cache_issue (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic head_valid,
+    input logic job_push_ready,
+    input logic head_needs_body,
+    input logic room_ok,
+    input logic lead_ok
+);
+
+  logic body_wait;
+
+  assign body_wait = head_valid && job_push_ready && head_needs_body;
+
+  c_body_held_by_lead :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && room_ok && !lead_ok);
+
+  c_body_held_by_room :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && !room_ok);
+
+endmodule
+
+bind skf_hdr_cache_issue skf_cover_hdr_cache_issue u_cover (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .head_valid     (head_valid),
     .job_push_ready (job_push_ready),
     .head_needs_body(head_needs_body),
     .room_ok        (room_ok),
-    .lead_ok        (lead_ok),
-    .check1_valid_q (check1_valid_q),
-    .check_hdr      (check1_q.hdr),
-    .check_sb_fmt   (check1_q.sb_fmt)
+    .lead_ok        (lead_ok)
 );
 
 // BODY GATHER
