@@ -1,7 +1,9 @@
 # Unit testbenches: make unit-NAME-verilator or unit-NAME-icarus (NAME: enc, dec, commit, sig_decide, rd_buf, rd_front,
-# wr_front). The sig_decide testbench drives the commit decision alone and computes its expected values itself.
-# The mst_arb and rr_arb testbenches run in Verilator only, because Icarus does not elaborate the first one's
-# arrays of structs and stops with a segmentation fault on the second.
+# rd_front_tex, wr_front). The sig_decide testbench drives the commit decision alone and computes its expected values
+# itself. The mst_arb, rr_arb and hdr_cache testbenches run in Verilator only, because Icarus does not elaborate the
+# first one's arrays of structs, stops with a segmentation fault on the second and has no unpacked structs for the
+# third. rd_front_tex and hdr_cache_display run the read front's testbench on the texture instance and the header
+# cache's on the display instance.
 
 UNIT_DIR := $(BUILD)/unit
 UNIT_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 rtl/lint.vlt
@@ -31,15 +33,27 @@ UNIT_ARGS_commit := +vec=$(abspath $(UNIT_DIR))/vec_commit
 UNIT_ARGS_dec := +vectors=$(abspath $(UNIT_DIR))/vec_dec
 UNIT_ARGS_enc := +vecdir=$(abspath $(UNIT_DIR))/vec_enc
 
+# A variant runs another unit's testbench with other parameters: UNIT_TB_NAME names the testbench,
+# UNIT_PARAMS_NAME holds the Verilator parameters and UNIT_IV_PARAMS_NAME the Icarus ones.
+UNIT_TB_rd_front_tex := rd_front
+UNIT_PARAMS_rd_front_tex := -GTexture=1
+UNIT_IV_PARAMS_rd_front_tex := -Ptb_rd_front.Texture=1
+UNIT_TB_hdr_cache_display := hdr_cache
+UNIT_PARAMS_hdr_cache_display := -GTexture=0
+
+unit_tb = $(or $(UNIT_TB_$(1)),$(1))
+
 .SECONDEXPANSION:
 unit-%-verilator: $$(UNIT_VEC_$$*)
 	mkdir -p $(UNIT_DIR)
-	$(UNIT_VERILATOR) -f $(RTL_F) dv/unit/tb_$*.sv --top-module tb_$* -Mdir $(UNIT_DIR)/vl_$* -o tb
+	$(UNIT_VERILATOR) $(UNIT_PARAMS_$*) -f $(RTL_F) dv/unit/tb_$(call unit_tb,$*).sv \
+	  --top-module tb_$(call unit_tb,$*) -Mdir $(UNIT_DIR)/vl_$* -o tb
 	cd $(UNIT_DIR) && ./vl_$*/tb $(UNIT_ARGS_$*) +seed=1
 
 unit-%-icarus: $$(UNIT_VEC_$$*)
 	mkdir -p $(UNIT_DIR)
-	$(UNIT_ICARUS) -f $(RTL_F) dv/unit/tb_$*.sv -s tb_$* -o $(UNIT_DIR)/tb_$*.vvp
+	$(UNIT_ICARUS) $(UNIT_IV_PARAMS_$*) -f $(RTL_F) dv/unit/tb_$(call unit_tb,$*).sv \
+	  -s tb_$(call unit_tb,$*) -o $(UNIT_DIR)/tb_$*.vvp
 	cd $(UNIT_DIR) && vvp -n tb_$*.vvp $(UNIT_ARGS_$*) +seed=1
 
 # pool unit: stimulus and expected values from the reference model, POOL_ARGS=+bp=N adds backpressure
@@ -48,16 +62,3 @@ $(UNIT_DIR)/vec_pool/pool.txt: dv/unit/gen_pool_vectors.py dv/ref/skf_model.py
 
 UNIT_VEC_pool := $(UNIT_DIR)/vec_pool/pool.txt
 UNIT_ARGS_pool = +vec=$(abspath $(UNIT_DIR))/vec_pool/pool.txt $(POOL_ARGS)
-
-# The read front's testbench again with the texture port's parameters
-unit-rd_front_tex-verilator:
-	mkdir -p $(UNIT_DIR)
-	$(UNIT_VERILATOR) -GTexture=1 -f $(RTL_F) dv/unit/tb_rd_front.sv --top-module tb_rd_front \
-	  -Mdir $(UNIT_DIR)/vl_rd_front_tex -o tb
-	cd $(UNIT_DIR) && ./vl_rd_front_tex/tb +seed=1
-
-unit-rd_front_tex-icarus:
-	mkdir -p $(UNIT_DIR)
-	$(UNIT_ICARUS) -Ptb_rd_front.Texture=1 -f $(RTL_F) dv/unit/tb_rd_front.sv -s tb_rd_front \
-	  -o $(UNIT_DIR)/tb_rd_front_tex.vvp
-	cd $(UNIT_DIR) && vvp -n tb_rd_front_tex.vvp +seed=1
