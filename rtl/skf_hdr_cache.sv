@@ -293,7 +293,7 @@ module skf_hdr_cache #(
   logic [NUM_TILES-1:0] check2_last_q;
   logic [NUM_TILES-1:0][PrefixW-1:0] check2_prefix_q;
   logic [NUM_TILES-1:0][OffsetW-1:0] check2_end;  // packed byte after each reservation
-  logic [NUM_TILES-1:0][RankW-1:0] check2_rank;  // run of each tile that opens one
+  logic [NUM_TILES-1:0][RankW-1:0] check2_rank;  // run of each tile that opens or closes one
   logic [PAGE_W-1:0] check2_page;
   logic [1:0][ADDR_W-1:0] check2_region_offset;  // base and delta region from the body page
 
