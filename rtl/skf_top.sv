@@ -26,7 +26,8 @@ module skf_top #(
   localparam int unsigned NumAb = cfg_field(Cfg, CfgNumAb);
   localparam int unsigned NumCommit = cfg_field(Cfg, CfgNumCommit);
   localparam skf_cfg_t TexCfg = tex_cfg(Cfg);
-  localparam int unsigned FrontDisplay = 0;  // close request index of each read front
+  localparam int unsigned NumReaders = 2;  // read fronts that send close requests
+  localparam int unsigned FrontDisplay = 0;
   localparam int unsigned FrontTexture = 1;
 
   // REGISTERS
@@ -87,8 +88,8 @@ module skf_top #(
   logic [NumAb-1:0] ab_free;
   skf_ab_event_t ab_alloc;
   logic ab_alloc_valid;
-  skf_key_t [1:0] close_req;
-  logic [1:0] close_req_valid;
+  skf_key_t [NumReaders-1:0] close_req;
+  logic [NumReaders-1:0] close_req_valid;
   skf_ab_event_t prefetch_start;
   logic prefetch_start_valid;
   skf_ab_close_t ab_close;
