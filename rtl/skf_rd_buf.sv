@@ -46,6 +46,7 @@ module skf_rd_buf #(
   import skf_pkg::*;
 
   localparam int unsigned NumSlot = cfg_field(Cfg, CfgNumSlot);
+  localparam int unsigned SlotW = $clog2(NumSlot);
 
   // RETURN
   skf_rd_slot_pick_t slot_pick;
@@ -95,8 +96,8 @@ module skf_rd_buf #(
   skf_rd_slot_status_t [NumSlot-1:0] slot_status;
   logic slot_idle;
 
-  assign beat_written = slot_status[beat_slot].written > BEATS_W'(beat_row);
-  assign beat_err = slot_status[beat_slot].err;
+  assign beat_written = slot_status[beat_slot[SlotW-1:0]].written > BEATS_W'(beat_row);
+  assign beat_err = slot_status[beat_slot[SlotW-1:0]].err;
 
   skf_rd_buf_slot #(
       .Cfg(Cfg)
@@ -132,6 +133,12 @@ module skf_rd_buf #(
   );
 
   assign idle_o = return_idle && slot_idle;
+
+  // slot numbers above the display slots
+  // verilator lint_off UNUSED
+  logic unused_ok;
+  assign unused_ok = ^beat_slot[SLOT_IDX_W-1:SlotW];
+  // verilator lint_on UNUSED
 
 `ifndef SKF_NO_ASSERT
   // ASSERTIONS

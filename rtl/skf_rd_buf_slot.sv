@@ -202,7 +202,7 @@ module skf_rd_buf_slot #(
 
   // SLOT RAMS AND STATUS
   logic [NumSlot-1:0][DATA_W-1:0] slot_rdata;
-  logic [SLOT_IDX_W-1:0] read_slot_q;
+  logic [SlotW-1:0] read_slot_q;
 
   for (genvar s = 0; s < NumSlot; s++) begin : g_slot
     logic wr_en;
@@ -228,7 +228,7 @@ module skf_rd_buf_slot #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_valid_i) read_slot_q <= read_i.slot;
+    if (read_valid_i) read_slot_q <= read_i.slot[SlotW-1:0];
   end
 
   assign read_data_o = slot_rdata[read_slot_q];
