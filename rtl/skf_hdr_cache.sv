@@ -482,6 +482,9 @@ module skf_hdr_cache #(
     check3_job.run_start = check3_run_start_q;
     check3_job.colour = check3_q.hdr.colour;
     check3_job.tile_mask = Texture ? check3_q.tile_mask : '1;
+    // A masked job names in run_start the masked tiles that open a fetched run, and each run ends
+    // at the last masked tile before the next one opens. Its body_beats are the packed beats from
+    // the first masked tile to the end of the last, so the decoder finds every masked record.
     if (!check3_job.err && !check3_job.solid) begin
       check3_job.body_beats = BEATS_W'(body_end >> BEAT_SHIFT) +
           BEATS_W'(body_end[BEAT_SHIFT-1:0] != '0) - BEATS_W'(body_first >> BEAT_SHIFT);
