@@ -351,6 +351,7 @@ module skf_mst_arb #(
   logic r_pt;
   logic r_tex_pt;
   logic r_prefetch;
+  logic [MST_ID_W-1:0] r_id;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,8 +369,11 @@ module skf_mst_arb #(
 
   // Header fetches of the texture path sit above the display MSHRs, so bit 3 of the index splits
   // the class.
-  assign r_class = skf_id_class_e'(r_q.id[MST_ID_W-1-:ID_CLASS_W]);
-  assign r_index = r_q.id[ID_INDEX_W-1:0];
+  // Icarus Verilog stops on a part-select of a struct member inside a cast, so the ID is copied
+  // to a vector first.
+  assign r_id = r_q.id;
+  assign r_class = skf_id_class_e'(r_id[MST_ID_W-1-:ID_CLASS_W]);
+  assign r_index = r_id[ID_INDEX_W-1:0];
   assign r_hdr = (r_class == ID_HDR) && (r_index < TEX_HDR_INDEX_BASE);
   assign r_tex_hdr = (r_class == ID_HDR) && (r_index >= TEX_HDR_INDEX_BASE);
   assign r_body = (r_class == ID_BODY) && (r_index == BODY_READ_INDEX);
