@@ -1,9 +1,10 @@
 Microarchitecture
 =================
 
-Skimmia-FBC has one 256-bit AXI4 slave port, shared by the GPU's render writes and the display reader, and one
-256-bit AXI4 master port towards the interconnect. The block runs on one clock (``clk_i``, 333 MHz in ASAP7) with
-one active-low asynchronous reset (``rst_ni``), and the APB4 register port is on the same clock.
+Skimmia-FBC has one 256-bit AXI4 slave port, shared by the GPU's render writes and the display reader, a second,
+read-only one for the GPU's texture units, and one 256-bit AXI4 master port towards the interconnect. The block runs
+on one clock (``clk_i``, 333 MHz in ASAP7) with one active-low asynchronous reset (``rst_ni``), and the APB4 register
+port is on the same clock.
 
 Every superblock (SB) of a surface is stored as a header, a body slot and a signature slot, as "Compressed surface
 format" describes. Writes are gathered per SB in an assembly buffer, encoded in one pass and committed with the
@@ -32,6 +33,10 @@ Top level
      - in, out
      - AXI4 request and response structs
      - GPU writes and display reads, 40-bit address, 256-bit data, 4-bit ID
+   * - ``tex_req_i``, ``tex_rsp_o``
+     - in, out
+     - AXI4 request and response structs
+     - texture reads, same widths, writes refused
    * - ``mst_req_o``, ``mst_rsp_i``
      - out, in
      - AXI4 request and response structs
@@ -46,11 +51,12 @@ Top level
      - level interrupt
 
 ``skf_top`` takes the six struct types as type parameters and one ``skf_cfg_t`` configuration struct, whose fields
-are listed in "Interface specification", section "Parameters". The figures in this document are for its defaults:
-16 surfaces, 4 assembly buffers, 8 decompressed SB buffers (slots), a 64-entry header cache in 16 sets of 4 ways,
-8 MSHRs, 8 commit entries, 32 master read credits and 16 master write credits, and 128 beats each for the decoder
-body FIFO and the pass-through return queue. Bus widths are package parameters. Units talk through
-``valid``/``ready`` channels that carry packed structs from ``skf_pkg``.
+are listed in "Interface specification", section "Parameters". The figures in this document are for its defaults: 16
+surfaces, 4 assembly buffers, 8 decompressed SB buffers (slots), a 64-entry header cache in 16 sets of 4 ways, 8
+MSHRs, 8 commit entries, 32 master read credits and 16 master write credits, and 128 beats each for the decoder body
+FIFO and the pass-through return queue. The texture path adds a 32-entry header cache in 8 sets of 4 ways, 8 MSHRs,
+32 window slots, 16 read credits and 64 beats each for its body FIFO and pass-through return queue. Bus widths are
+package parameters. Units talk through ``valid``/``ready`` channels that carry packed structs from ``skf_pkg``.
 
 Units
 -----
@@ -111,6 +117,16 @@ Units
      - page pool of compacted surfaces: per-class prefetch of ring entries by refill reads, allocation with class
        fallback, bad entry discard, free ring writes with in-order tail advance and one retry, leak count
      - 10 prefetch queues of 16 entries, head, tail, issue and refill pointers per class, 8 frees in flight
+   * - ``skf_tex_buf``
+     - texture return buffer: 32 window slots with tags, masks, stale and error bits, hits by mask, per-ID reorder
+       and return, texture pass-through R
+     - slot RAM of 256 beats, per-ID queues, 64-beat pass-through return queue
+   * - ``skf_tex_wr_sink``
+     - texture port writes: AW accepted, W drained, B SLVERR, ILLEGAL
+     - one burst in flight
+
+``skf_rd_front``, ``skf_hdr_cache`` and ``skf_dec`` also serve the texture port as second instances (see "Texture
+read path").
 
 The larger units are split into sub-modules, each in its own file.
 
@@ -309,24 +325,25 @@ Read path
 FRAME and INVALIDATE
 --------------------
 
-A write of FRAME or INVALIDATE sets HOLD. Both slave fronts then drop AWREADY and ARREADY, while bursts already
+A write of FRAME or INVALIDATE sets HOLD. Both slave ports then drop AWREADY and ARREADY, while bursts already
 accepted continue and their W beats are still taken. Both commands pulse ``close_all``, which closes every FILL
 buffer. The close stays armed until the bursts accepted before the command have drained and no FILL buffer is left,
 so a buffer that those bursts open later is closed as well. When no assembly buffer, commit entry, read piece,
-decoder job, busy slot or master transaction remains, the changed shadow descriptors are copied to the active set
-and each changed surface's epoch increments. The header cache entries and slots of the affected surfaces (FRAME: the
-changed surfaces, INVALIDATE: INVAL_MASK) are dropped, HOLD falls and FRAME_DONE is set. The drain also waits for
-``skf_pool`` to go idle, and a FRAME applies the pool registers written since the last one in the cycle in which the
-descriptors are copied. One that applies POOL_BASE or POOL_PAGES changes the descriptor of every compacted surface,
-because their cached headers were checked against the old pool. Every request therefore
-sees one active descriptor from acceptance to completion, and units read descriptor fields from the active set by
-surface number.
+decoder job, busy slot or master transaction remains on either read path, the changed shadow descriptors are copied
+to the active set and each changed surface's epoch increments. The header cache entries, slots and texture slots of
+the affected surfaces (FRAME: the changed surfaces, INVALIDATE: INVAL_MASK) are dropped in both read paths, HOLD
+falls and FRAME_DONE is set. The drain also waits for ``skf_pool`` to go idle, and a FRAME applies the pool registers
+written since the last one in the cycle in which the descriptors are copied. One that applies POOL_BASE or POOL_PAGES
+changes the descriptor of every compacted surface, because their cached headers were checked against the old pool.
+Every request therefore sees one active descriptor from acceptance to completion, and units read descriptor fields
+from the active set by surface number.
 
 Software writes INVALIDATE after it changes a surface's header, body or signature memory by another path, for
 example after zero-filling a header buffer to clear the surface.
 
-IDLE covers the two ports, the assembly buffers and the commit entries. Posted data of a partial SB can sit in a
-FILL buffer indefinitely, so software writes FRAME and then waits for IDLE before it resets the block.
+IDLE covers the three AXI ports, both read paths, the assembly buffers and the commit entries. Posted data of a
+partial SB can sit in a FILL buffer indefinitely, so software writes FRAME and then waits for IDLE before it resets
+the block.
 
 Video surfaces
 --------------
@@ -632,6 +649,265 @@ its definition.
 The footprint of the compacted RGBA8 frames (headers, signatures, live blocks and the waste of the classes) is
 26.22% of the raw surface for testsrc2 and 18.8% for smptebars.
 
+Texture read path
+-----------------
+
+A second AXI4 slave port, ``tex_req_i`` and ``tex_rsp_o``, serves the GPU's texture units, which read rendered
+surfaces back as textures. Its reads run through a read path of their own, from the port through a second header
+cache and decoder to a texture return buffer, so texture reads and display reads never wait for each other inside
+the block. The two paths share the master port, the write front's hazard check and the header updates of the write
+path. The display figures of "Rates per format" hold with the texture port idle.
+
+Texture reads are small and scattered (one 64-byte line is one RGBA8 tile), so this path fetches and decodes only
+the tiles that a read touches. The unit of work is a 256-byte window of an SB (8 beats), not the SB.
+
+Units. The read units are instantiated a second time with ``tex_cfg(Cfg)`` and the parameter ``Texture`` set:
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - unit
+     - texture behaviour
+   * - ``u_tex_front``
+     - ``skf_rd_front``
+     - splits at every window inside an SB, sets the tile mask, pass-through reads on ID 0x31
+   * - ``u_tex_hdr_cache``
+     - ``skf_hdr_cache``
+     - 32 headers in 8 sets of 4 ways, 8 MSHRs on IDs 0x08 to 0x0F, body reads on ID 0x11, masked run planning,
+       no write-side lookups, ``hdr_err_o.texture`` set
+   * - ``u_tex_dec``
+     - ``skf_dec``
+     - 64-beat body FIFO paced by TEX_FETCH_LEAD, masked decode
+   * - ``u_tex_buf``
+     - ``skf_tex_buf``
+     - 32 slots of one window, hits by mask, texture pass-through return
+   * - ``u_tex_wr_sink``
+     - ``skf_tex_wr_sink``
+     - texture AW, W and B: writes drained with SLVERR and ILLEGAL
+
+The per-ID return and reorder logic of ``skf_rd_buf`` moves into one sub-module that both return buffers
+instantiate, and ``skf_rd_buf_pt`` serves the texture pass-through reads from a 64-beat return queue. The write
+path, merges and the pool use the display path's header cache and decoder only.
+
+Pieces and tile masks
+~~~~~~~~~~~~~~~~~~~~~
+
+The texture front cuts a burst into pieces at SB boundaries, as the display front does, and also at every window
+boundary inside an SB, so a piece lies inside one window. A WRAP burst that fits in one window is one piece with
+its wrap. A larger one walks its windows as plain runs and, when it starts inside a window, makes two pieces of
+that window. Each piece carries the tag (surface, header index j, window) and a 16-bit tile mask: the tiles that
+its beats touch, widened to whole beats. A piece always covers consecutive beats of its window, or every beat of an
+aligned wrap, so its mask is one range of consecutive tiles.
+
+.. list-table:: Tiles of window w, and the tiles of one beat
+   :header-rows: 1
+
+   * - coding format
+     - T
+     - windows per SB
+     - tiles of window w
+     - tiles of beat b of the window
+   * - R8, YUV420_8 Y
+     - 16
+     - 1
+     - 0 to 15
+     - 2b and 2b+1
+   * - RG8, RGB565, YUV420_8 UV, Y10
+     - 32
+     - 2
+     - 8w to 8w+7
+     - 8w+b
+   * - RGBA8, RGB10A2, UV10
+     - 64
+     - 4
+     - 4w to 4w+3
+     - 4w + floor(b/2)
+   * - RGBA16F
+     - 128
+     - 8
+     - 2w and 2w+1
+     - 2w + floor(b/4)
+
+The display front, the display buffer and merges set every mask bit, so the display path decodes whole SBs as
+before.
+
+Masked run planning
+~~~~~~~~~~~~~~~~~~~
+
+``skf_hdr_cache`` plans the body reads of a job over its masked tiles only, with the run planner of the
+three-region layout. Let ``O_t`` be the offset of tile t in the body, the sum of the length fields of the tiles
+before it, and let the masked tiles run from f to l.
+
+* Two-region layout: one run over the beats ``floor(O_f / 32)`` to ``ceil(O_(l+1) / 32) - 1`` of the live half.
+* Compacted layout: the same run in the SB's pool block.
+* Three-region layout: one run per group of consecutive masked tiles whose delta bits are equal, over the beats
+  ``floor(O_first / 32)`` to ``ceil(O_end / 32) - 1`` of the region that holds them, issued in tile order.
+* Solid, faulty and zero-length jobs have no run.
+
+A run reads at most 9 beats, because the masked records of one window hold at most 256 bytes. Each run takes body
+FIFO credit for its own beats and is issued once the 64-beat FIFO has room for it, and a job's first run only when
+the decode work queued ahead of it is within TEX_FETCH_LEAD cycles. A window's run may share its first or last beat
+with the run of the neighbouring window, so a sequential scan fetches at most three beats per RGBA8 SB more than a
+display scan.
+
+Masked decode. The decoder forms the length prefix sums over all sixteen tiles as before, so the record of a
+masked tile is found at its own offset, and the gather stage takes runs that start inside a body. It decodes and
+writes the masked tiles only, at the tile rate (two R8 tiles a cycle, one RG8 tile a cycle, one RGBA8 tile in two
+cycles, one RGBA16F tile in four), and starts the next job's first tile in the cycle after the previous job's last.
+A stream of one-tile RGBA8 jobs therefore decodes one tile every two cycles. The beats of the masked tiles are
+written in increasing beat order, to slot address ``8*slot + beat``, with ``last`` on the job's final written beat.
+A solid SB writes its colour into the masked tiles, and a raw tile is copied. A body error zeroes the job from the
+first masked tile that reads the failed beat, with the error flag on every beat written after it.
+
+Texture return buffer
+~~~~~~~~~~~~~~~~~~~~~
+
+``skf_tex_buf`` holds 32 slots of 8 beats in one 256 x 256-bit 1R1W RAM behind ``skf_ram_1r1w``. The decoder
+writes one beat a cycle and the return reads one. Each slot keeps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - use
+   * - valid
+     - 1
+     - the slot holds a window
+   * - tag
+     - 4 + 20 + 3
+     - surface, header index j, window
+   * - mask
+     - 16
+     - the tiles its job decodes
+   * - written
+     - 8
+     - beats the decoder has written
+   * - stale
+     - 1
+     - serves only the pieces already attached
+   * - error
+     - 1
+     - the lookup found a faulty header or a master error, or the decoder wrote an error beat
+   * - done
+     - 1
+     - its decoder job has finished
+   * - attached
+     - 6
+     - pieces attached and not yet returned
+   * - age
+     - 5
+     - least recently used order
+
+A piece hits a slot when the tag matches, the slot is neither stale nor in error and its mask covers the piece's
+mask. It then attaches, and its beats return as soon as the decoder has written them. When two slots hit, the
+lower-numbered one is taken. Otherwise the piece allocates the least recently used free slot with its own mask and
+sends one lookup, so a slot never takes a second job, and two slots can hold one window with different masks.
+These rules of ``skf_rd_buf`` hold unchanged:
+
+* slots are allocated in piece order, and the oldest waiting piece always holds a slot;
+* a slot allocated while a write of X is in flight starts stale, and a write allocation for X marks every texture
+  slot of X stale, whatever its window;
+* a slot is free when no piece is attached and its job has finished;
+* a burst starts returning when all its pieces hold slots or it is the oldest unreturned burst.
+
+A slot in error keeps returning SLVERR with zero data to the pieces attached to it, for the beats that the error
+reaches, and takes no new hits. A later read of the window allocates a new slot and a new lookup. Texture slots
+are long-lived, and a master error that memory no longer gives would otherwise be returned until the slot is
+evicted.
+
+Coherence between the paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Texture pieces take the same hazard check and reader registration as display pieces:
+
+* the write front answers one hazard query a cycle from each read front, and a hit on a FILL buffer asks it to
+  close (``close_req_i`` has one entry per front, 0 display and 1 texture);
+* a piece waits for the writes of X present at its check and is then a registered reader of X until its slot's job
+  has finished;
+* the first write of a commit (poisoned header, body, first tile burst, or the signatures of a solid SB) waits
+  while a registered reader of X exists on either front. ``war_busy`` of the write engine is the OR of the two
+  fronts' and the two buffers' flags.
+
+Every change that the write path makes to a header cache entry goes to both caches over ``hdr_update_i``:
+
+* the update in place at retirement;
+* the drop when a commit ends without its header (a body, tile or signature write error, or an error on the
+  poisoned header);
+* the entry of a poisoned header once its B has returned OKAY.
+
+Without the second and third, a commit whose old header read failed twice could leave X in the texture cache
+only, with a good header naming half 0, while its body in half 0 has been rewritten (TX3). A header fill of
+either cache can't land after a newer header, because the fill serves a registered reader and the commit that
+writes the newer header waits for that reader before its first write. FRAME and INVALIDATE drop the entries, slots
+and jobs of the affected surfaces in both paths. A block freed to the pool after a header update is therefore never
+read through a stale texture header.
+
+Master port and credits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``skf_mst_arb`` takes three more AR sources (texture header, body and pass-through) and routes R beats of IDs 0x08
+to 0x0F, 0x11 and 0x31 to them. The texture path has 16 read credits of its own, shared by its three sources, so
+the master keeps 48 reads outstanding and the split of the first 32 is unchanged. An assertion checks that every
+master R beat routes to a source with a read outstanding on that ID.
+
+The grant order is the one of "Interface specification", section "QoS and the write floor": refill, write-side
+reads under the floor, display header and body reads, the other display-side reads, then texture reads, with the
+three texture sources taking turns. An age counter counts the cycles in which a texture AR is presented with a
+credit free and not granted. Once it reaches TEX_AR_AGE, the texture requests join the display header and body
+group, which then takes turns between display and texture, and the counter clears at the texture grant. Without
+the age, a texture piece registered on X could wait for good behind display reads on an interconnect that takes
+one AR in four cycles, and the writes of X with it, until every assembly buffer is held and slave W stops (TX2).
+
+The write-after-read wait is bounded as follows. A texture AR is granted within TEX_AR_AGE cycles plus one display
+grant once it is presented, about 24 cycles at the reset value with one AR accepted in four cycles. A registered
+piece waits for at most the jobs ahead of it in the texture header cache, that is up to 32 slots of up to two runs
+each, and for its own header fetch and runs. About 70 texture ARs at 24 cycles each plus a memory round trip give
+about 1,800 cycles. We take 4,000 cycles from a buffer's close to its header B as the bound that
+``top_tex_age_floor`` checks.
+
+Texture writes
+~~~~~~~~~~~~~~
+
+``skf_tex_wr_sink`` takes one texture write burst at a time. It accepts the AW, takes the W beats with WREADY high,
+returns SLVERR on B after the last beat and pulses ILLEGAL at the AW handshake. AWREADY is low from that handshake
+until the B handshake, during reset and while HOLD is set.
+
+Budgets
+~~~~~~~
+
+A random 64-byte RGBA8 texture read costs its header (a cache hit when its SB was read recently, else one 32-byte
+fetch), the beats of one coded tile and two decoder cycles. A coded tile of L bytes at offset O spans
+``ceil(((O mod 32) + L) / 32)`` beats, so a tile of about 32 bytes takes 2 beats and an unaligned raw tile 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - limit
+     - reads a cycle
+     - client bytes a cycle
+     - master R beats a read
+   * - header hits
+     - 16 credits held about 62 cycles each
+     - about 0.25
+     - 16
+     - about 2
+   * - header misses
+     - each read holds a credit twice, and the 8 MSHRs give the same bound
+     - about 0.13
+     - 8
+     - about 3
+
+The slots are not the limit: a slot lives about 90 cycles with a header hit and 150 with a miss, so 32 slots allow
+0.35 and 0.21 reads a cycle. Nor is the decoder, at two cycles a read. A sequential 1 KB-burst scan of a
+compressed RGBA8 surface runs as four window jobs per SB with the display path's decode rate, and it is paced by
+the 64-beat body FIFO and TEX_FETCH_LEAD. The requirements give the texture port no target. ``tex_random_hits``,
+``tex_random_misses``, ``tex_scan`` and ``tex_display_scan`` measure reads a cycle, master bytes per read, the
+latency from the last body beat to the first R beat, the scan's fraction of 32 B a cycle, and a display scan beside
+texture traffic, and the display targets still hold with the texture port idle.
+
 Pass-through
 ------------
 
@@ -668,11 +944,17 @@ The master ID is ``{class[1:0], index[3:0]}``.
      - traffic
      - index
    * - 0
-     - header fetch
-     - MSHR number
+     - header fetch, display path (the write path's reserved MSHR included)
+     - MSHR number, 0 to 7
+   * - 0
+     - header fetch, texture path
+     - 8 + MSHR number
    * - 1
      - body stream reads (display and merge)
      - 0
+   * - 1
+     - texture body stream reads
+     - 1
    * - 1
      - commit writes (poisoned header, body, signatures, header)
      - commit entry
@@ -686,13 +968,18 @@ The master ID is ``{class[1:0], index[3:0]}``.
      - ring refill reads
      - 8
    * - 3
-     - pass-through reads
+     - pass-through reads of the slave port
      - 0
+   * - 3
+     - pass-through reads of the texture port
+     - 1
    * - 3
      - pass-through writes
      - slave ID
 
-Read credits are 32. Header and body reads (for client reads and merges) have 16 reserved, the write-side prefetch 8
+Write IDs are a separate AXI space, so pass-through writes keep the slave ID while every pass-through read of one
+port shares one ID. Read credits are 32 for the display and write paths, and the texture path has 16 more (see
+"Texture read path"). Header and body reads (for client reads and merges) have 16 reserved, the write-side prefetch 8
 (two reads per assembly buffer), pass-through 4 and ring refills 1, and the other 3 are shared. A ring refill wins
 AR arbitration over every other source and carries the write-side ARQOS. Ring entry writes leave on the commit AW
 path, carry the commit AWQOS and count toward the write floor. Write credits are 16
@@ -754,19 +1041,40 @@ RAMs
      - 128 x 256, 1R1W
      - 8
      - 8
+   * - texture header cache data
+     - 1
+     - 32 x 256, 1R1W
+     - 4
+     - 4
+   * - texture return buffer
+     - 1
+     - 256 x 256, 1R1W
+     - 16
+     - 16
+   * - texture body FIFO
+     - 1
+     - 64 x 256, 1R1W
+     - 4
+     - 4
+   * - texture pass-through return queue
+     - 1
+     - 64 x 256, 1R1W
+     - 4
+     - 4
    * - total
-     - 15
+     - 19
      -
      -
-     - 68
+     - 96
 
-Every array is built from the ASAP7 register file ``fakeregfile_64x64`` (64 words of 64 bits), so a depth and a
-width must each be a multiple of 64. ``skf_ram_1r1w`` has a behavioural model for simulation and maps to the macros
-in synthesis, with one bank of macros per 64 words (four for 256 bits) and the read data of the addressed bank
-selected a cycle later. The byte write mask of an assembly buffer is expanded to the bit mask of the macros.
-Byte-valid masks, tags, MSHRs, the signature and header slots, the commit entries, the decoder's eight-beat window,
-the 16-beat pass-through W buffer, and the pool's prefetch queues (160 entries of 28 bits) and free trackers are
-flops.
+Every array is built from the ASAP7 register file ``fakeregfile_64x64`` (64 words of 64 bits), so a depth and a width
+must each be a multiple of 64. The texture header cache data is the exception. Its 8,192 bits are over the flow's
+limit for flops, so it takes four macros and uses half of the words of each. ``skf_ram_1r1w`` has a behavioural model
+for simulation and maps to the macros in synthesis, with one bank of macros per 64 words (four for 256 bits) and the
+read data of the addressed bank selected a cycle later. The byte write mask of an assembly buffer is expanded to the
+bit mask of the macros. Byte-valid masks, tags, MSHRs, the signature and header slots, the commit entries, the
+decoder's eight-beat window, the 16-beat pass-through W buffer, and the pool's prefetch queues (160 entries of 28
+bits) and free trackers are flops.
 
 Pipelines and budgets
 ---------------------

@@ -6,7 +6,8 @@ resets in mid-operation, and the budgets. A second review of the plan followed, 
 the PM cases. A review of the landed RTL and testbenches added the RV cases. The plan for video surfaces was
 reviewed in the same way before its RTL was written (YR1 to YR3), and a review of its specification against an
 independent implementation added YR4. The plan for tile-level partial elimination was reviewed before its RTL was
-written (PE1 to PE5), and so was the plan for body compaction (CP1 to CP5, in the section that follows the table).
+written (PE1 to PE5), and so were the plans for body compaction (CP1 to CP5) and for the texture read port (TX1 to
+TX4), in the sections that follow the table.
 Every fix below is part of the microarchitecture document. The tests are entries of the regression list that
 ``make test`` runs, ``make model`` runs the protocol models, ``make formal`` the proofs and ``make synth`` the
 synthesis at the slow corner.
@@ -424,3 +425,88 @@ poisoned header, blocks returned after body or signature write errors, the class
 the 4 KB checks, the body FIFO size, the header check timing, compressible RGBA8 bandwidth and scan latency, credits
 and room in the ID map, solid, eliminated and merged commits, and rebuilding the rings from the headers after a
 reset.
+
+Review of the texture read port plan
+------------------------------------
+
+The plan for the texture read port was reviewed before its RTL was written, against the requirements and the whole
+plan: ordinary operation, limits, errors, mode changes and the budgets. Every fix is part of "Microarchitecture",
+section "Texture read path", and of the texture sections of "Interface specification".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - TX1
+     - The plan's master port text said that pass-through keeps the slave ID. A display pass-through read on slave
+       ID 1 and a texture pass-through read on ID_PT index 1 would then share a master ID. Their R beats go to the
+       wrong port and overflow its return queue, and the other read never ends, so IDLE and FRAME hang. The RTL
+       already sends every display pass-through read on index 0, so the fault lay in the plan's text.
+     - hang (as written)
+     - A full read ID map, with display pass-through reads on 0x30 and texture pass-through reads on 0x31 whatever
+       the slave ID. Pass-through writes keep the slave ID in the separate write ID space.
+     - ``top_tex_pt_both_ports`` (pass-through reads on both ports from every slave ID at once, R data checked per
+       port), the assertion in ``skf_mst_arb`` that every master R beat routes to a source with a read outstanding
+       on its ID
+   * - TX2
+     - The interconnect takes one AR in four cycles and display reads wait in every cycle. A texture piece of X is
+       a registered reader and its AR never wins. A write of X waits behind it, four such SBs hold every assembly
+       buffer, slave W stops while display reads flow, a merge is starved and the write-after-read wait has no
+       bound.
+     - hang
+     - A texture AR that has been presented for TEX_AR_AGE cycles (reset value 16) ranks with display header and
+       body reads for its next grant.
+     - ``top_tex_age_floor`` (continuous display reads, one AR accepted in four cycles, texture reads and writes of
+       the same SBs, every write's header B within 4,000 cycles of its buffer's close), ``unit_mst_arb``
+   * - TX3
+     - X is in the texture header cache only, with a good header naming half 0. A write's old header read fails
+       twice, so the poisoned header and the body go into half 0. The signature write gets SLVERR, the header is
+       skipped, and only the display cache drops X. A later texture read hits the stale header and decodes the new
+       bytes with the old lengths, returning OKAY with wrong data.
+     - data corruption
+     - Every change that the write path makes to a header cache entry (the update at retirement, the drop when a
+       commit ends without its header, the entry of a poisoned header) goes to both caches.
+     - ``top_tex_tx3_two_region``, ``top_tex_tx3_three_region``, ``top_tex_tx3_compacted`` (the sequence read back
+       on both ports), ``make model`` (``skf_commit`` and ``skf_wrpipe``), ``make model-faults`` (a drop that
+       reaches the display cache only is reported)
+   * - TX4
+     - The budget gave 0.25 random RGBA8 reads a cycle at 8 B a cycle and about one R beat per read, figures that
+       disagree with each other. With header misses each read holds a credit twice and the 8 MSHRs bound it too,
+       and a coded tile of about 32 bytes spans 2 beats.
+     - budget
+     - About 0.25 reads a cycle (16 B) at about 2 master R beats a read with header hits, and about 0.13 reads a
+       cycle (8 B) at about 3 with misses.
+     - the figures of ``make sim-verilator CASE=tex_random_hits`` and ``CASE=tex_random_misses``, reported beside
+       these
+
+Minor findings, each fixed in the plan:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - finding
+     - fix
+     - test or run
+   * - The opening claim that the display path keeps its figures ignores that both paths share the master's AR and
+       R channels.
+     - The display figures are claimed with the texture port idle.
+     - ``top_tex_display_scan``, the scan and write throughput runs
+   * - The write-after-read rule named the body write, but a solid compacted commit has no body write and still
+       frees the old block.
+     - The rule names the commit's first write: poisoned header, body, first tile burst, or the signatures of a
+       solid SB.
+     - ``top_tex_pool_reuse``, ``make model``
+   * - The master's read limit was left implicit.
+     - The interface specification states 48 outstanding reads, 32 for the paths of the first release and 16 for
+       the texture path.
+     - ``unit_mst_arb``
+   * - The ID map did not place the display MSHRs, the write path's reserved MSHR or the refill ID.
+     - Display header fetches use 0x00 to 0x07 with the reserved MSHR among them, texture header fetches 0x08 to
+       0x0F and ring refills 0x28, so ``num_mshr`` is now at most 8.
+     - ``top_tex_pt_both_ports``, ``unit_mst_arb``

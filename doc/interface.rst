@@ -2,11 +2,13 @@ Interface specification
 =======================
 
 Skimmia-FBC sits between its clients (the GPU's render back end and the display reader) and the system interconnect.
-Clients see up to 16 surfaces uncompressed and block-linear on a 256-bit AXI4 slave port. The block keeps each
+Clients see up to 16 surfaces uncompressed and block-linear on a 256-bit AXI4 slave port, and the GPU's texture
+units read the same surfaces on a second, read-only slave port of the same kind. The block keeps each
 surface compressed in memory as a header buffer, a body buffer and a signature buffer, which it reads and writes
 through a 256-bit AXI4 master port. A compacted surface has no body buffer and keeps its bodies in blocks of a page
 pool that all compacted surfaces share. Addresses outside every enabled surface pass through to the master
-unchanged. An APB4 port holds the surface descriptors, commands, counters and interrupt status.
+unchanged on both slave ports. An APB4 port holds the surface descriptors, commands, counters and interrupt
+status.
 
 Everything runs on one clock (``clk_i``) with one asynchronous active-low reset (``rst_ni``). The layout of the
 three buffers, the tile coding and the list of header faults are given in "Compressed surface format" and are not
@@ -39,7 +41,7 @@ Bus widths are package constants, not parameters.
      - header cache geometry (64 headers), powers of two whose product is a multiple of 64
    * - ``num_mshr``
      - 8
-     - outstanding header fetches (at most 16)
+     - outstanding header fetches of the display path (at most 8)
    * - ``num_commit``
      - 8
      - commit entries (at most 8)
@@ -76,6 +78,27 @@ Bus widths are package constants, not parameters.
    * - ``pool_frees``
      - 8
      - ring entry writes of frees in flight
+   * - ``tex_hc_sets``, ``tex_hc_ways``
+     - 8, 4
+     - texture header cache geometry (32 headers), powers of two whose product is a multiple of 32
+   * - ``tex_num_mshr``
+     - 8
+     - outstanding header fetches of the texture path (at most 8)
+   * - ``tex_num_slot``
+     - 32
+     - texture return slots of one 256-byte window each (at most 32)
+   * - ``tex_rd_credits``
+     - 16
+     - master reads outstanding for the texture path, on top of ``rd_credits``
+   * - ``tex_body_fifo_beats``
+     - 64
+     - body beats buffered in front of the texture decoder (a power of two, at least 64)
+   * - ``tex_piece_queue``
+     - 16
+     - window pieces of accepted texture reads queued ahead of the texture return buffer
+   * - ``tex_pt_ret_beats``
+     - 64
+     - texture pass-through read beats buffered for return (a power of two, at least 16)
 
 .. list-table:: Type parameters
    :header-rows: 1
@@ -115,6 +138,10 @@ Ports
      - in, out
      - ``slv_req_t``, ``slv_rsp_t``
      - AXI4 slave for client writes and reads (40-bit address, 256-bit data, 4-bit ID)
+   * - ``tex_req_i``, ``tex_rsp_o``
+     - in, out
+     - ``slv_req_t``, ``slv_rsp_t``
+     - AXI4 slave for texture reads (40-bit address, 256-bit data, 4-bit ID), writes refused
    * - ``mst_req_o``, ``mst_rsp_i``
      - out, in
      - ``mst_req_t``, ``mst_rsp_t``
@@ -208,7 +235,7 @@ When all S bytes of an SB have been written into one buffer, the SB is encoded a
 eliminated, see below). A buffer that holds only part of an SB stays open and collects later writes of the same
 SB. It is closed and merged with the old image when one of these happens:
 
-* a read of that SB is accepted;
+* a read of that SB is accepted on either read port;
 * FRAME or INVALIDATE is written;
 * a write needs a buffer for another SB and none is free, in which case the least recently written open buffer
   that the burst in progress will not write again is closed.
@@ -241,9 +268,10 @@ Pass-through
 ~~~~~~~~~~~~
 
 A burst outside all enabled surfaces goes to the master port, a write with master ID ``{3, slave ID}`` and a read
-with master ID ``{3, 0}``. AxLOCK is cleared, and the address, length, size, burst type, AxCACHE, AxPROT and AxQOS
-are kept. Bursts longer than 16 beats (INCR only, since AXI4 limits FIXED and WRAP to 16) are split into parts of at
-most 16 beats, and each later part starts at the address that follows the previous one.
+with master ID ``{3, 0}``, whatever its slave ID. Texture pass-through reads use ``{3, 1}`` (see "Texture port").
+AxLOCK is cleared, and the address, length, size, burst type, AxCACHE, AxPROT and AxQOS are kept. Bursts longer than
+16 beats (INCR only, since AXI4 limits FIXED and WRAP to 16) are split into parts of at most 16 beats, and each later
+part starts at the address that follows the previous one.
 
 * Writes. The W beats of each part are all buffered in the block before the part's AW is issued on the master, so
   master W does not wait for a client. WSTRB is passed on unchanged, including bits outside the beat's transfer. One
@@ -273,12 +301,70 @@ Ordering on the slave port
 * At most 16 write bursts, surface and pass-through together, are accepted and still without their B. AWREADY is low
   while 16 are outstanding.
 
+Texture port
+------------
+
+The texture port (``tex_req_i``, ``tex_rsp_o``) serves the GPU's texture units. It takes the same AXI4 structs as
+the slave port and reads the same surfaces under the same active descriptors, through a read path of its own. It
+shares only the master port with the slave port, so a texture read never waits behind a display read inside the
+block, nor the reverse. The two ports differ in cost, not in the data they return.
+
+Texture reads
+~~~~~~~~~~~~~
+
+A texture read of a surface follows "Surface reads": INCR and WRAP bursts of any length, size and alignment, each R
+beat carrying the whole 32-byte row of the SB that holds its address, AxSIZE above 5 taken as 5, and AxCACHE,
+AxPROT and AxQOS ignored. FIXED bursts and WRAP reads of a length other than 2, 4, 8 or 16 beats are refused as in
+"FIXED bursts and exclusive accesses", with SLVERR, zero data and ILLEGAL. Exclusive reads are performed as normal
+reads and get OKAY.
+
+The block splits a texture burst at every 256-byte window of an SB (8 beats) and handles each window piece on its
+own. It fetches and decodes only the tiles of the beats that the piece returns, so a small read costs the header,
+the body beats of its tiles and their decode, not the whole SB. A burst over several windows or SBs is still
+returned as one burst, beat by beat in AXI order and with RLAST on its last beat only. RRESP is given per beat,
+so a burst can get SLVERR on the beats of one window and OKAY on the others. A WRAP burst that stays inside one
+window is one piece. A larger one is cut at the window boundaries and at its wrap point, so when it starts inside a
+window it makes two pieces of that window, the first and the last.
+
+Texture pass-through
+~~~~~~~~~~~~~~~~~~~~
+
+A texture read outside every enabled surface passes through as in "Pass-through", with master ID ``{3, 1}`` for
+every slave ID, and returns the beats and RRESP that memory gives. Texture pass-through reads have a return queue
+of their own of ``tex_pt_ret_beats`` (64) beats, and a part's AR is issued only when that queue has room for all
+its beats. They are returned on the texture port in the order they were accepted there, with texture surface
+bursts of other IDs free to go between them. A texture read of a surface's header, body or signature buffer lies
+outside every client range and so passes through, returning the bytes in memory.
+
+Texture writes
+~~~~~~~~~~~~~~
+
+The texture port is read-only. A write burst on it, to a surface or not, is accepted, its W beats are taken and
+dropped, its B is SLVERR and ILLEGAL is raised once for the burst. Nothing is written to memory and no assembly
+buffer is taken. One texture write burst is handled at a time: AWREADY is low from the handshake of a texture AW
+until its B has been handshaken, and WREADY is high only while the accepted burst still has beats to take. The B
+follows the burst's last W beat.
+
+Ordering on the texture port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* R bursts of one ID on the texture port are returned in AR order, and the rules of "Ordering on the slave port"
+  on interleaving and on surface and pass-through reads of one ID hold on the texture port by themselves.
+* The two read ports are independent. A texture read and a display read are not ordered against each other,
+  whatever their IDs, and a texture ID and a slave port ID of the same value have nothing to do with each other.
+* The no-stale-read rule of "Requests that meet" holds on both ports. A texture read of an SB with a write in
+  flight waits for that write's header commit (or its elimination) exactly as a display read does, and an open
+  buffer of that SB is closed for it.
+* Each window piece of a texture burst takes its own hazard check. Each can therefore see its own prefix of the
+  W beats to its SB that have not had their B, as "Requests that meet" allows for the SB pieces of a display burst.
+
 Master port
 -----------
 
 The block issues INCR bursts of 32-byte beats (AxSIZE 5) with AxLOCK 0, AxCACHE 0011 (normal, non-cacheable,
 bufferable) and AxPROT 0, except for pass-through, which keeps the client's attributes. The ID is
-``{class, index}``, with the class in bits 5:4.
+``{class, index}``, with the class in bits 5:4. Read and write IDs are separate AXI spaces, so a read and a write
+of the same value have nothing to do with each other.
 
 .. list-table:: Master transactions
    :header-rows: 1
@@ -290,14 +376,24 @@ bufferable) and AxPROT 0, except for pass-through, which keeps the client's attr
      - QoS
    * - 0
      - 0x00 to 0x07 (MSHR)
-     - header fetch for a read
+     - header fetch for a display read (the write path's reserved MSHR included)
      - 1
      - display ARQOS
+   * - 0
+     - 0x08 to 0x0F (MSHR + 8)
+     - header fetch for a texture read
+     - 1
+     - texture ARQOS
    * - 1
      - 0x10
-     - body read, for a read or for a merge, from the live half, or one per run of a three-region header
+     - body read, for a display read or for a merge, from the live half, or one per run of a three-region header
      - body beats or run beats, 1 to 64
      - display ARQOS
+   * - 1
+     - 0x11
+     - body read for a texture read, one per run of the tiles it needs
+     - run beats, 1 to 9
+     - texture ARQOS
    * - 1
      - 0x10 to 0x17 (commit entry)
      - commit writes of poisoned header, body or tile bursts, signatures and header
@@ -325,21 +421,29 @@ bufferable) and AxPROT 0, except for pass-through, which keeps the client's attr
      - write-side ARQOS
    * - 3
      - 0x30
-     - pass-through read
+     - pass-through read of the slave port, every slave ID
+     - 1 to 16
+     - client ARQOS
+   * - 3
+     - 0x31
+     - pass-through read of the texture port, every slave ID
      - 1 to 16
      - client ARQOS
    * - 3
      - 0x30 to 0x3F (slave ID)
-     - pass-through write
+     - pass-through write of the slave port
      - 1 to 16
      - client AWQOS
 
-Body reads share one ID, and so do pass-through reads, so memory returns each of the two in the order they were
-requested. Ring entry writes share ID 0x18, so their B responses return in the order of their AWs. A ring entry
-write is a single beat whose WSTRB is set on the four bytes of its entry only, and it counts as a commit write for
-the write floor. Ring refill reads have ``rd_pool_refill`` (1) of the read credits reserved, so client reads can't
-hold up an allocation. The block keeps at most ``rd_credits`` reads (32) and ``wr_credits`` writes (16)
-outstanding on the master. RREADY and BREADY are tied high.
+Display body reads share one ID, texture body reads another, and the pass-through reads of each port a third and a
+fourth, so memory returns each of the four in the order they were requested. Ring entry writes share ID 0x18, so
+their B responses return in the order of their AWs. A ring entry write is a single beat whose WSTRB is set on the
+four bytes of its entry only, and it counts as a commit write for the write floor. Ring refill reads have
+``rd_pool_refill`` (1) of the read credits reserved, so client reads can't hold up an allocation. The block keeps at
+most ``rd_credits + tex_rd_credits`` reads (48) and ``wr_credits`` writes (16) outstanding on the master. The first
+32 are split among the display path, the write path, pass-through and ring refills as before. The other 16 belong to
+the texture path and are shared by its header fetches, body reads and pass-through reads with none reserved, so
+texture traffic can never take a read credit of the other paths, nor the reverse. RREADY and BREADY are tied high.
 
 Commit order
 ~~~~~~~~~~~~
@@ -384,13 +488,30 @@ The write floor counts commit W beats in back-to-back windows of ``WFLOOR.window
 Commit writes are urgent in a cycle when the beats taken in the earlier cycles of the same window are fewer than
 ``WFLOOR.floor``, so a beat in the last cycle of a window decides nothing, and with a window of one cycle a floor
 above 0 keeps commit writes urgent. Write-side reads then win AR arbitration, commit AWs win over pass-through AWs,
-and commit AWs carry the urgent AWQOS. Otherwise header and body reads win AR arbitration and the two write sources
-alternate. A ring refill read wins AR arbitration over every other read, whether the writes are urgent or not,
-because an allocation may wait for it. Ring entry writes count as commit writes for the floor, so they carry the
+and commit AWs carry the urgent AWQOS. Otherwise display header and body reads win AR arbitration and the two write
+sources alternate. A ring refill read wins AR arbitration over every other read, whether the writes are urgent or
+not, because an allocation may wait for it. Ring entry writes count as commit writes for the floor, so they carry the
 commit AWQOS or the urgent one, and their W beats are counted. A floor of 0 (the reset value) turns the floor off. A
-commit AW carries the urgency of the cycle in which it was granted. Up to two granted AWs wait in front of the
-master AW channel, so under AW backpressure that cycle can lie before the AW is first offered, but never before the
+commit AW carries the urgency of the cycle in which it was granted. Up to two granted AWs wait in front of the master
+AW channel, so under AW backpressure that cycle can lie before the AW is first offered, but never before the
 handshake of the AW two places ahead of it.
+
+AR arbitration grants the first of these groups that has a request, and the requests of one group take turns:
+
+#. a ring refill read;
+#. write-side reads, while commit writes are urgent;
+#. display header and body reads, joined by the texture reads once they have aged (see below);
+#. the other requests of the slave port's side, that is display pass-through reads and write-side reads;
+#. texture header, body and pass-through reads.
+
+Texture reads therefore give way to every other read, except that a texture AR which has been presented for
+``TEX_AR_AGE`` cycles without a grant ranks with the display header and body reads for its next grant. The two then
+take turns, so at most one display header or body read is granted between the cycle in which the age is reached and
+the texture grant. A cycle counts when a texture AR is presented with a credit free and another source is granted or
+the master AR channel is busy. The count is cleared at every texture grant and saturates at 255. A value of 0 makes
+texture and display reads take turns at every grant. The age lets a write of an SB that a texture read has registered
+on go ahead within a bound while display reads wait in every cycle. Texture ARs carry ``QOS.ar_texture`` as ARQOS,
+except pass-through reads, which keep the client's AxQOS.
 
 Registers
 ---------
@@ -444,12 +565,13 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - ERR_LOG
      - RO
      - 0
-     - [19:0] header index j of the SB, [27:24] surface, bit 31 valid
+     - [19:0] header index j of the SB, [27:24] surface, bit 28 port (0 slave port, 1 texture port), bit 31 valid
    * - 0x01C
      - QOS
      - RW
      - 0x00004C08
-     - [3:0] display ARQOS, [7:4] commit AWQOS, [11:8] urgent AWQOS, [15:12] write-side ARQOS
+     - [3:0] display ARQOS, [7:4] commit AWQOS, [11:8] urgent AWQOS, [15:12] write-side ARQOS, [19:16] texture
+       ARQOS
    * - 0x020
      - WFLOOR
      - RW
@@ -480,6 +602,16 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - RO
      - 0
      - [19:0] header index j of the SB, [27:24] surface, [29:28] cause, bit 31 valid
+   * - 0x038
+     - TEX_FETCH_LEAD
+     - RW
+     - 0x40
+     - [7:0] texture decoder cycles of queued work within which a texture body AR may be issued
+   * - 0x03C
+     - TEX_AR_AGE
+     - RW
+     - 0x10
+     - [7:0] cycles a texture AR waits before it ranks with display reads
    * - 0x100 + 0x20*s
      - SURF_CFG(s)
      - RW shadow
@@ -592,8 +724,10 @@ changes compact or tile_elim is a descriptor change. SURF_BODY is not used while
 SURF_PLANE(s) is used by the two video formats only. For the six single-plane formats it is stored and read back
 but has no effect, and a change of it alone is no descriptor change (see "Frame and invalidate").
 
-The QOS reset value gives display ARQOS 8, commit AWQOS 0, urgent AWQOS 12 and write-side ARQOS 4. FETCH_LEAD paces
-body fetches so that bodies arrive just before the decoder needs them. It affects only timing.
+The QOS reset value gives display ARQOS 8, commit AWQOS 0, urgent AWQOS 12, write-side ARQOS 4 and texture ARQOS
+0. FETCH_LEAD paces body fetches so that bodies arrive just before the decoder needs them, and TEX_FETCH_LEAD does
+the same for the texture decoder. Both affect only timing, and so does TEX_AR_AGE (see "QoS and the write
+floor").
 
 Page pool registers
 ~~~~~~~~~~~~~~~~~~~
@@ -631,7 +765,7 @@ cycle later.
      - set when
    * - 0
      - RD_HDR_ERR
-     - the header check of a client read finds a faulty header
+     - the header check of a client read on either read port finds a faulty header
    * - 1
      - MERGE_HDR_ERR
      - the old header read for a merge is faulty
@@ -641,10 +775,12 @@ cycle later.
        entry write of a free fails on its retry as well
    * - 3
      - MST_RD_ERR
-     - a header, body, old header, old signature or ring refill read gets SLVERR or DECERR
+     - a header, body, old header, old signature or ring refill read gets SLVERR or DECERR, the texture path's
+       header and body reads included
    * - 4
      - ILLEGAL
-     - a FIXED burst, or a WRAP read of illegal length, addresses a surface
+     - a FIXED burst, or a WRAP read of illegal length, addresses a surface on either port, or a write burst is
+       accepted on the texture port
    * - 5
      - FRAME_DONE
      - a FRAME or INVALIDATE drain completes
@@ -658,8 +794,9 @@ cycle later.
        could not be read
 
 ERR_LOG holds the surface and header index of the first RD_HDR_ERR since RD_HDR_ERR was last cleared, with bit 31
-set. Clearing RD_HDR_ERR clears ERR_LOG. A read header error in the same cycle as that clear sets RD_HDR_ERR again
-but is not logged.
+set. Bit 28 gives the port whose read found the faulty header. When both read paths find one in the same cycle, the
+slave port's is logged. Clearing RD_HDR_ERR clears ERR_LOG. A read header error in the same cycle as that clear sets
+RD_HDR_ERR again but is not logged.
 
 POOL_LOG holds the surface, header index and cause of the first logged pool event since it was last cleared, with
 bit 31 set. Cause 0 is an allocation that failed (POOL_EMPTY), and cause 1 an old block that was not freed because
@@ -701,17 +838,18 @@ Frame and invalidate
 
 Writing 1 to CTRL.FRAME or CTRL.INVALIDATE starts a global drain. INVAL_MASK is sampled in the same access.
 
-#. HOLD is set from the cycle after the APB access. While HOLD is set, AWREADY and ARREADY are low. Bursts already
-   accepted go on. Their W beats are taken, and their R and B are returned.
+#. HOLD is set from the cycle after the APB access. While HOLD is set, AWREADY and ARREADY are low on both slave
+   ports. Bursts already accepted go on. Their W beats are taken, and their R and B are returned.
 #. All open assembly buffers are closed, including buffers that the accepted bursts go on to fill, and partial
    ones are merged and committed.
-#. The drain completes when no transaction is in flight on either port and no assembly buffer, commit entry, read
-   piece, decoder job or busy decompressed SB buffer remains, and every free has its B. A FRAME copies each shadow
+#. The drain completes when no transaction is in flight on any port and no assembly buffer, commit entry, read
+   piece, decoder job or busy decompressed SB buffer or texture slot remains on either read path, and every free
+   has its B. A FRAME copies each shadow
    descriptor that differs from its active descriptor into the active set and increments that surface's epoch, and
    in the same cycle applies the pool registers written since the last FRAME (see "Page pool registers"). SURF_PLANE
    takes part in the comparison for video surfaces only. INVALIDATE copies no descriptor and changes no epoch. The
-   cached headers and decoded SBs of the changed surfaces (FRAME) or of the masked surfaces (INVALIDATE) are
-   dropped. HOLD then drops and FRAME_DONE is set in the same cycle.
+   cached headers, decoded SBs and texture slots of the changed surfaces (FRAME) or of the masked surfaces
+   (INVALIDATE) are dropped in both read paths. HOLD then drops and FRAME_DONE is set in the same cycle.
 
 Each request is therefore served under one active descriptor from acceptance to completion. This matters because
 after a change of format, base or plane split the same header index can name another SB, and a request of the old
@@ -870,6 +1008,39 @@ the AW or AR handshake, and the W order is the order in which the slave took the
    * - commit of SB X on a compacted surface while a read of X holds the old header
      - The body write waits for the registered reads of X as on other surfaces, so the old block is freed only
        after those reads have fetched it. A read of X that waited for the commit returns the new image.
+   * - texture read of SB X after the B of a write of X was given
+     - As for a display read. The texture read waits until every write of X in an assembly buffer or commit entry
+       has reached memory or been eliminated, an open buffer of X is closed for it, and it returns the data of
+       that write or newer.
+   * - texture read of SB X accepted while a write of X has not yet had its B
+     - As for a display read, per window piece. Each window piece of the burst returns the image left by a prefix
+       of the W beats to X, and two pieces of one burst may see different prefixes.
+   * - write of SB X accepted while an earlier texture read of X is fetching
+     - The write's first memory write waits for the texture reads of X registered by then, as for display reads,
+       so they return the image from before the write. A texture read that waits for the write is not registered.
+   * - texture read and display read of SB X
+     - Each returns what it would return alone. They share no header fetch, decode or buffer, and either may
+       complete first.
+   * - texture read of SB X while a partial write of X merges
+     - The merge is part of the write, so the texture read waits for the commit that follows the merge as in the
+       first row. The merge takes its old header from memory and its old body through the display path, and no
+       texture read changes what it sees.
+   * - texture read of SB X whose header is in the texture header cache
+     - Free whether the header is taken from the cache or fetched again. Every change that a commit makes to the
+       cached header of X (the update at retirement, the drop when a commit ends without its header, the entry of
+       a poisoned header) reaches both header caches, so the data is the same.
+   * - texture reads of one window by several IDs, or of one window with different tiles
+     - Each returns what it would return alone. Free whether they share a slot, a header fetch and a decode.
+   * - texture read of SB X on a compacted surface while a commit of X frees its old block
+     - The commit's body write waits for the registered texture reads of X, so the old block is freed only after
+       they have fetched it, and retirement updates the texture cache before the free is issued. No texture read
+       follows a header to a block that has been freed.
+   * - FRAME or INVALIDATE while texture reads are in flight
+     - As in "Frame and invalidate". The drain holds texture AR and AW as well and waits for the texture path to
+       empty. New texture requests wait for HOLD to drop.
+   * - reset while texture reads are in flight
+     - The texture reads are abandoned with everything else (see "Idle and reset"). No texture read changes
+       memory, so a reset during one leaves every SB as "Idle and reset" describes.
 
 Elimination
 ~~~~~~~~~~~
@@ -942,6 +1113,15 @@ Errors
   holds whichever header memory has.
 * A good header over a body that does not match it decodes to unspecified bytes with OKAY, as "Compressed surface
   format" states. No header or body content can hang the block.
+* Texture reads follow the three rules above for client reads. A faulty header gives SLVERR with zero data on the
+  beats of that window piece and raises RD_HDR_ERR, once per lookup in the texture header cache, and ERR_LOG
+  records it with bit 28 set if it is the first. A master error on a texture header or body read raises
+  MST_RD_ERR and is not logged. A body error zeroes the texture decode from the first masked tile that reads the
+  failed beat, and the beats of the piece returned after that point get SLVERR.
+* A texture window whose decode ended in a header fault or a master error is not served again from the texture
+  return buffer. The pieces attached to it before then get the responses above, and a later texture read of that
+  window looks the header up again, so a fault raises RD_HDR_ERR again and a master error that memory no longer
+  gives is not repeated.
 
 Old header read failed twice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -952,8 +1132,10 @@ live, so the commit first writes the poisoned header of "Compressed surface form
 in "Commit order". If the B of the poisoned header is SLVERR or DECERR, the commit ends there. Nothing more is
 written, the cached header of X is dropped, MST_WR_ERR is raised and the write is lost.
 
-A read of X accepted after the commit has ended, or after a reset that cut it, returns either OKAY with the data of
-one image or SLVERR with zero data on every beat of X, never OKAY with other bytes. SLVERR here is the faulty header
+A read of X on either read port accepted after the commit has ended, or after a reset that cut it, returns either
+OKAY with the data of one image or SLVERR with zero data on every beat of X, never OKAY with other bytes. This holds
+for a texture read even when only the texture header cache held X before the write, because the entry of the
+poisoned header and the drop at the end of the commit reach both caches. SLVERR here is the faulty header
 response: it raises RD_HDR_ERR and is logged in ERR_LOG if it is the first. The possible results are:
 
 .. list-table:: Reads of X after the old header read failed twice
@@ -1010,29 +1192,31 @@ Page pool errors
 Idle and reset
 --------------
 
-STATUS.IDLE is set when no transaction is in flight on either port, every assembly buffer and commit entry is free,
-no free or ring refill read is in flight or queued, no ring refill is wanted outside HOLD and no bad ring entry
-waits at the front of its prefetch queue, so no ring head moves after IDLE is set. A partial write keeps IDLE low
-for as long as it stays in its buffer, that is until FRAME or INVALIDATE, a read of that SB or buffer pressure
-closes it. IDLE is taken from registered flags in the units and follows the ports by a few cycles, so a testbench
-polls it.
+STATUS.IDLE is set when no transaction is in flight on any of the three AXI ports and both read paths are empty,
+every assembly buffer and commit entry is free, no free or ring refill read is in flight or queued, no ring refill is
+wanted outside HOLD and no bad ring entry waits at the front of its prefetch queue, so no ring head moves after IDLE
+is set. A partial write keeps IDLE low for as long as it stays in its buffer, that is until FRAME or INVALIDATE, a
+read of that SB or buffer pressure closes it. IDLE is taken from registered flags in the units and follows the ports
+by a few cycles, so a testbench polls it.
 
-While ``rst_ni`` is low, no port accepts a transfer. AWREADY, WREADY, ARREADY and PREADY are low, all VALID
-outputs are low and ``irq_o`` is low. Master RREADY and BREADY stay tied high, and the memory side holds RVALID and
-BVALID low during reset as AXI requires. The ready outputs rise at the first rising clock edge after ``rst_ni``
+While ``rst_ni`` is low, no port accepts a transfer. AWREADY, WREADY, ARREADY and PREADY are low on every port, all
+VALID outputs are low and ``irq_o`` is low. Master RREADY and BREADY stay tied high, and the memory side holds RVALID
+and BVALID low during reset as AXI requires. The ready outputs rise at the first rising clock edge after ``rst_ni``
 rises, so a request presented in the first cycle after reset is accepted at most one cycle later and handled
-normally. ``rst_ni`` may fall at any time but must rise synchronously with ``clk_i``, as it does when a reset
-synchronizer on that clock drives it, because the block has no synchronizer of its own.
+normally, on the texture port as on the others. ``rst_ni`` may fall at any time but must rise synchronously with
+``clk_i``, as it does when a reset synchronizer on that clock drives it, because the block has no synchronizer of its
+own.
 
 Reset returns the registers to their reset values, which disables all surfaces, and empties all buffers, queues and
-caches. The block's reset is also a reset of its AXI and APB links. The clients and the interconnect abandon what
-they had in flight with the block, and memory keeps every write it has completed. Because the header is the last
+caches of both read paths. Texture reads in flight and their slots and decoder jobs are lost, and texture writes in
+flight get no B. The block's reset is also a reset of its AXI and APB links. The clients and the interconnect abandon
+what they had in flight with the block, and memory keeps every write it has completed. Because the header is the last
 write of a commit, is a single beat, and no other write of a commit touches a byte that the old header makes live,
 each SB keeps either its old or its new image, whichever header memory holds. A commit whose old header read failed
-twice writes the poisoned header before it overwrites half or region 0, so a reset in the middle of it leaves the
-SB old, new or reading as SLVERR, as listed in "Old header read failed twice". Writes whose B was given but that
-were still in an assembly buffer or commit entry are lost, which is why software writes FRAME and waits for IDLE
-before a controlled reset.
+twice writes the poisoned header before it overwrites half or region 0, so a reset in the middle of it leaves the SB
+old, new or reading as SLVERR, as listed in "Old header read failed twice". Writes whose B was given but that were
+still in an assembly buffer or commit entry are lost, which is why software writes FRAME and waits for IDLE before a
+controlled reset.
 
 Reset clears the pool registers, so every class is off and every pointer is 0, and it clears POOL_LEAK and POOL_LOG.
 Ring memory keeps the entries that were written to it. A compacted SB keeps the image that its header in memory
