@@ -832,12 +832,13 @@ Texture pieces take the same hazard check and reader registration as display pie
 
 Every change that the write path makes to a header cache entry goes to both caches over ``hdr_update_i``:
 
-* the update in place at retirement;
-* the drop when a commit ends without its header (a body, tile or signature write error, or an error on the
-  poisoned header);
-* the entry of a poisoned header once its B has returned OKAY.
+* the update in place when the header B returns OKAY;
+* the drop when a commit ends without its header after a body, tile or signature write error;
+* the drop when the poisoned header's B is SLVERR or DECERR, which retires its entry at once;
+* the drop when the header B is SLVERR or DECERR.
 
-Without the second and third, a commit whose old header read failed twice could leave X in the texture cache
+A commit that wrote the poisoned header therefore ends with X either updated or dropped in both caches. Without the
+drops, a commit whose old header read failed twice could leave X in the texture cache
 only, with a good header naming half 0, while its body in half 0 has been rewritten (TX3). A header fill of
 either cache can't land after a newer header, because the fill serves a registered reader and the commit that
 writes the newer header waits for that reader before its first write. FRAME and INVALIDATE drop the entries, slots

@@ -470,7 +470,7 @@ section "Texture read path", and of the texture sections of "Interface specifica
        bytes with the old lengths, returning OKAY with wrong data.
      - data corruption
      - Every change that the write path makes to a header cache entry (the update at retirement, the drop when a
-       commit ends without its header, the entry of a poisoned header) goes to both caches.
+       commit ends without its header, the drop when the poisoned header write fails) goes to both caches.
      - ``top_tex_tx3_two_region``, ``top_tex_tx3_three_region``, ``top_tex_tx3_compacted`` (the sequence read back
        on both ports), ``make model`` (``skf_commit`` and ``skf_wrpipe``), ``make model-faults`` (a drop that
        reaches the display cache only is reported)

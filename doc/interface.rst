@@ -1027,8 +1027,8 @@ the AW or AR handshake, and the W order is the order in which the slave took the
        texture read changes what it sees.
    * - texture read of SB X whose header is in the texture header cache
      - Free whether the header is taken from the cache or fetched again. Every change that a commit makes to the
-       cached header of X (the update at retirement, the drop when a commit ends without its header, the entry of
-       a poisoned header) reaches both header caches, so the data is the same.
+       cached header of X (the update at retirement, and the drop when a commit ends without its header or with a
+       header error) reaches both header caches, so the data is the same.
    * - texture reads of one window by several IDs, or of one window with different tiles
      - Each returns what it would return alone. Free whether they share a slot, a header fetch and a decode.
    * - texture read of SB X on a compacted surface while a commit of X frees its old block
@@ -1134,8 +1134,8 @@ written, the cached header of X is dropped, MST_WR_ERR is raised and the write i
 
 A read of X on either read port accepted after the commit has ended, or after a reset that cut it, returns either
 OKAY with the data of one image or SLVERR with zero data on every beat of X, never OKAY with other bytes. This holds
-for a texture read even when only the texture header cache held X before the write, because the entry of the
-poisoned header and the drop at the end of the commit reach both caches. SLVERR here is the faulty header
+for a texture read even when only the texture header cache held X before the write, because the drop at the end of
+the commit reaches both caches. SLVERR here is the faulty header
 response: it raises RD_HDR_ERR and is logged in ERR_LOG if it is the first. The possible results are:
 
 .. list-table:: Reads of X after the old header read failed twice
