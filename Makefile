@@ -51,13 +51,26 @@ test: test-build
 	  --logs $(BUILD)/logs
 
 # PROTOCOL MODELS (outside CI)
-# Two verifier threads each, so make -j3 model stays within the machine's share.
+# Two verifier threads each, so make -j3 model stays within the machine's share. The texture
+# runs are the message and pipeline models with TEXTURE set.
 MODELS := skf_commit skf_wrpipe skf_commit_pool skf_wrpipe_pool
+TEX_MODELS := skf_commit_tex skf_wrpipe_tex
 
-model: $(MODELS:%=$(BUILD)/protocol/%.ok)
+model: $(MODELS:%=$(BUILD)/protocol/%.ok) $(TEX_MODELS:%=$(BUILD)/protocol/%.ok)
 
-$(BUILD)/protocol/%.ok: dv/protocol/%.m
+$(BUILD)/protocol/%_tex.m: dv/protocol/%.m
 	mkdir -p $(BUILD)/protocol
+	sed 's/^  TEXTURE: 0;$$/  TEXTURE: 1;/' $< > $@
+	grep -q '^  TEXTURE: 1;$$' $@
+
+$(MODELS:%=$(BUILD)/protocol/%.ok): $(BUILD)/protocol/%.ok: dv/protocol/%.m
+	mkdir -p $(BUILD)/protocol
+	rumur --threads 2 --deadlock-detection stuck $< --output $(BUILD)/protocol/$*.c
+	cc -O2 -mcx16 -o $(BUILD)/protocol/$* $(BUILD)/protocol/$*.c -lpthread
+	timeout 300 $(BUILD)/protocol/$* > $(BUILD)/protocol/$*.log
+	touch $@
+
+$(TEX_MODELS:%=$(BUILD)/protocol/%.ok): $(BUILD)/protocol/%.ok: $(BUILD)/protocol/%.m
 	rumur --threads 2 --deadlock-detection stuck $< --output $(BUILD)/protocol/$*.c
 	cc -O2 -mcx16 -o $(BUILD)/protocol/$* $(BUILD)/protocol/$*.c -lpthread
 	timeout 300 $(BUILD)/protocol/$* > $(BUILD)/protocol/$*.log

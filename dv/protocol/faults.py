@@ -35,10 +35,11 @@ FAULTS = [
      "  BODY_FIFO: 2;\n", "  BODY_FIFO: 1;\n",
      "deadlock|everything can drain"),
     ("credit_for_all_runs", "skf_commit",
-     "        & reader.credit + run_beats(reader.header, reader.requested) <= BODY_FIFO do\n",
+     "        & reader.credit + run_beats(reader.header, reader.mask, reader.requested) <= BODY_FIFO do\n",
      "        & (reader.requested > 0\n"
-     "           | run_beats(reader.header, 0)\n"
-     "             + (single_run(reader.header) ? 0 : run_beats(reader.header, 1)) <= BODY_FIFO) do\n",
+     "           | run_beats(reader.header, reader.mask, 0)\n"
+     "             + (masked_single_run(reader.header, reader.mask) ? 0\n"
+     "                : run_beats(reader.header, reader.mask, 1)) <= BODY_FIFO) do\n",
      "deadlock|everything can drain"),
     ("register_at_accept", "skf_commit",
      "  REGISTER_AT_ACCEPT: 0;\n", "  REGISTER_AT_ACCEPT: 1;\n",
@@ -97,12 +98,61 @@ FAULTS = [
      "    if reader.registered & reader.sb = entry[e].sb then\n",
      "    if false then\n",
      "block written while a header in memory or a registered reader names it"),
+    ("drop_display_only", "skf_commit_tex",
+     "  DROP_DISPLAY_ONLY: 0;\n", "  DROP_DISPLAY_ONLY: 1;\n",
+     "quiescent cache matches memory|reader saw a tile of another image|data older than the last B"),
+    ("war_display_only", "skf_commit_tex",
+     "  WAR_DISPLAY_ONLY: 0;\n", "  WAR_DISPLAY_ONLY: 1;\n",
+     "reader saw a tile of another image|header fill landed after a newer header"),
+    ("texture_fetch_unregistered", "skf_commit_tex",
+     "  return reader.registered & (WAR_DISPLAY_ONLY = 0 | !texture_reader());\n",
+     "  return reader.registered\n"
+     "       & !(texture_reader() & (reader.phase = R_HEADER | reader.phase = R_FILL));\n",
+     "header fill landed after a newer header"),
+    ("texture_slot_not_stale", "skf_commit_tex",
+     "          if slot[p].valid then\n            slot[p].stale := true;\n",
+     "          if slot[p].valid & p = 0 then\n            slot[p].stale := true;\n",
+     "quiescent slot holds the last B"),
+    ("drop_display_only", "skf_wrpipe_tex",
+     "  DROP_DISPLAY_ONLY: 0;\n", "  DROP_DISPLAY_ONLY: 1;\n",
+     "quiescent cache matches memory|reader saw a tile of another image|data older than the last B"),
+    ("war_display_only", "skf_wrpipe_tex",
+     "  WAR_DISPLAY_ONLY: 0;\n", "  WAR_DISPLAY_ONLY: 1;\n",
+     "reader saw a tile of another image|header fill landed after a newer header"),
+    ("texture_fetch_unregistered", "skf_wrpipe_tex",
+     "  return reader_registered() & (WAR_DISPLAY_ONLY = 0 | reader.port = 0);\n",
+     "  return reader_registered() & !(reader.port = 1 & reader.state = R_FETCH);\n",
+     "header fill landed after a newer header"),
+    ("texture_slot_not_stale", "skf_wrpipe_tex",
+     "      if tex_slot.valid then\n        tex_slot.stale := true;\n",
+     "      if false then\n        tex_slot.stale := true;\n",
+     "quiescent texture slot holds the last B"),
+    ("texture_cache_not_updated", "skf_commit_pool",
+     "  if s = 0 & cache_valid then\n    cache_header := h;\n  endif;\n", "",
+     "block handed out while a cached header names it|reader saw a block of another image"
+     "|quiescent texture cache matches memory"),
 ]
+
+# Texture runs: the same source with TEXTURE set, as make model builds them
+VARIANTS = {
+    "skf_commit_tex": ("skf_commit", "  TEXTURE: 0;\n", "  TEXTURE: 1;\n"),
+    "skf_wrpipe_tex": ("skf_wrpipe", "  TEXTURE: 0;\n", "  TEXTURE: 1;\n"),
+}
+
+
+def source_text(model):
+    if model in VARIANTS:
+        base, old, new = VARIANTS[model]
+        text = (HERE / f"{base}.m").read_text()
+        if text.count(old) != 1:
+            raise ValueError(f"{base}.m has no single {old.strip()!r}")
+        return text.replace(old, new)
+    return (HERE / f"{model}.m").read_text()
 
 
 def run(fault, out_dir, limit):
     name, model, old, new, expected = fault
-    text = (HERE / f"{model}.m").read_text()
+    text = source_text(model)
     tag = f"{model}.{name}"
     if text.count(old) != 1:
         return tag, "FAIL", f"the text to replace occurs {text.count(old)} times", 0.0

@@ -2,7 +2,20 @@ const
   WRITES: 2;                 -- client writes of X
   READS: 2;                  -- client reads of X, one in flight at a time
   READ_ERRORS: 2;            -- on old header reads, so the retry can fail too
+  WRITE_ERRORS: 1;           -- on signature writes, which end the commit without its header
   RESETS: 1;
+
+  -- 1 runs the texture path instead of the display reads: a second header
+  -- cache that holds X at the start, a texture slot with a tile mask, reads
+  -- of one tile on the texture port, and no FRAME. make model runs both
+  -- settings.
+  TEXTURE: 0;
+
+  -- Checks of the checks. 1 sends the drop of a commit that ends without its
+  -- header to the display cache only, 1 leaves texture readers out of the
+  -- write-after-read wait.
+  DROP_DISPLAY_ONLY: 0;
+  WAR_DISPLAY_ONLY: 0;
 
   -- 1 registers a reader at acceptance instead of at the end of its hazard
   -- wait, the earlier form, which deadlocks
@@ -77,7 +90,10 @@ type
     sig: sb_t;
   end;
 
-  msg_t: enum { M_IDLE, M_REQ, M_DONE };
+  msg_t: enum { M_IDLE, M_REQ, M_DONE, M_FAIL };
+
+  port_t: 0..1;              -- 0 slave port (display), 1 texture port
+  mask_t: array [tile_t] of boolean;
 
   kind_t: enum { K_FULL, K_PARTIAL, K_SOLID };
 
@@ -108,16 +124,20 @@ type
     sig_write: msg_t;
   end;
 
-  read_phase_t: enum { R_IDLE, R_HAZARD, R_HEADER, R_BODY };
+  read_phase_t: enum { R_IDLE, R_HAZARD, R_HEADER, R_FILL, R_BODY };
 
+  -- A display read takes both tiles. A texture read takes the tiles of its
+  -- mask, and its body runs cover those tiles only.
   reader_t: record
     phase: read_phase_t;
+    port: port_t;
+    mask: mask_t;
     image: image_t;
     oldest: version_t;       -- version of the last B at acceptance
     waits: array [entry_t] of boolean;
     registered: boolean;
-    header: header_t;        -- header the body fetch follows
-    run: tile_t;             -- first tile of the run in flight
+    header: header_t;        -- header fetched, or the one the body fetch follows
+    run: tile_t;             -- run in flight
     requested: 0..2;         -- runs whose AR has gone out
     credit: 0..BODY_FIFO;    -- body FIFO beats taken by those ARs
     tiles: seen_sb_t;
@@ -127,6 +147,7 @@ type
     valid: boolean;
     stale: boolean;
     ready: boolean;
+    mask: mask_t;            -- tiles decoded, both in the display slot
     data: sb_t;
   end;
 
@@ -146,10 +167,12 @@ var
   frames_done: 0..1;
 
   entry: array [entry_t] of entry_rec_t;
+  write_errors_done: 0..WRITE_ERRORS;
+
   reader: reader_t;
-  slot: slot_t;
-  cache_valid: boolean;
-  cache_header: header_t;
+  slot: array [port_t] of slot_t;
+  cache_valid: array [port_t] of boolean;
+  cache_header: array [port_t] of header_t;
 
 -- LAYOUT
 
@@ -206,18 +229,41 @@ begin
   return TILE_ELIM = 0 | h.delta[0] = h.delta[1];
 end;
 
-function run_count(h: header_t): 1..2;
+-- The runs of a masked read cover its tiles only. A mask of one tile is one
+-- run, and a mask of both tiles has the runs of the header.
+function masked_single_run(h: header_t; m: mask_t): boolean;
 begin
-  return single_run(h) ? 1 : 2;
+  return !m[0] | !m[1] | single_run(h);
+end;
+
+function run_count(h: header_t; m: mask_t): 1..2;
+begin
+  return masked_single_run(h, m) ? 1 : 2;
+end;
+
+function run_first(h: header_t; m: mask_t; r: tile_t): tile_t;
+begin
+  if r = 1 | !m[0] then
+    return 1;
+  endif;
+  return 0;
+end;
+
+function run_last(h: header_t; m: mask_t; r: tile_t): tile_t;
+begin
+  if masked_single_run(h, m) then
+    return m[1] ? 1 : 0;
+  endif;
+  return r;
 end;
 
 -- beats of run r, from the beat of its first tile to the beat of its last
-function run_beats(h: header_t; r: tile_t): 1..2;
+function run_beats(h: header_t; m: mask_t; r: tile_t): 1..2;
 var first: unit_t;
     last: tile_t;
 begin
-  first := offset(h, r);
-  last := (single_run(h) | r = 1) ? 1 : 0;
+  first := offset(h, run_first(h, m, r));
+  last := run_last(h, m, r);
   return (offset(h, last) + h.len[last] + 1) / 2 - first / 2;
 end;
 
@@ -263,6 +309,11 @@ end;
 function same(d: seen_sb_t; v: sb_t): boolean;
 begin
   return forall t: tile_t do d[t] = v[t] endforall;
+end;
+
+function same_masked(d: seen_sb_t; v: sb_t; m: mask_t): boolean;
+begin
+  return forall t: tile_t do m[t] -> d[t] = v[t] endforall;
 end;
 
 -- HELPERS
@@ -316,10 +367,11 @@ begin
   return exists k: version_t do k <= last_b[i] & memory_matches(i, k) endexists;
 end;
 
-function seen_since(i: image_t; oldest: version_t; failed: boolean; d: seen_sb_t): boolean;
+function seen_since(i: image_t; oldest: version_t; failed: boolean; d: seen_sb_t; m: mask_t): boolean;
 begin
   return exists k: version_t do
-    k >= oldest & k <= last_b[i] & image_matches(i, k, failed, d)
+    k >= oldest & k <= last_b[i]
+    & (history_error[i][k] ? failed : !failed & same_masked(d, history[i][k], m))
   endexists;
 end;
 
@@ -331,10 +383,14 @@ begin
   if live(memory[i].header, g, u) then
     return true;
   endif;
-  if i = active & cache_valid then
-    if live(cache_header, g, u) then return true; endif;
+  if i = active then
+    for p: port_t do
+      if cache_valid[p] then
+        if live(cache_header[p], g, u) then return true; endif;
+      endif;
+    endfor;
   endif;
-  if reader.phase = R_BODY & reader.image = i then
+  if (reader.phase = R_BODY | reader.phase = R_FILL) & reader.image = i then
     if live(reader.header, g, u) then return true; endif;
   endif;
   return exists e: entry_t do
@@ -390,6 +446,8 @@ end;
 procedure clear_reader();
 begin
   reader.phase := R_IDLE;
+  undefine reader.port;
+  undefine reader.mask;
   undefine reader.image;
   undefine reader.oldest;
   for e: entry_t do
@@ -403,18 +461,44 @@ begin
   undefine reader.tiles;
 end;
 
-procedure drop_slot();
+procedure drop_slot(p: port_t);
 begin
-  slot.valid := false;
-  undefine slot.stale;
-  undefine slot.ready;
-  undefine slot.data;
+  slot[p].valid := false;
+  undefine slot[p].stale;
+  undefine slot[p].ready;
+  undefine slot[p].mask;
+  undefine slot[p].data;
 end;
 
-procedure drop_cache();
+procedure drop_cache(p: port_t);
 begin
-  cache_valid := false;
-  undefine cache_header;
+  cache_valid[p] := false;
+  undefine cache_header[p];
+end;
+
+procedure drop_slots();
+begin
+  for p: port_t do
+    drop_slot(p);
+  endfor;
+end;
+
+procedure drop_caches();
+begin
+  for p: port_t do
+    drop_cache(p);
+  endfor;
+end;
+
+function texture_reader(): boolean;
+begin
+  return reader.phase != R_IDLE & reader.port = 1;
+end;
+
+-- The write-after-read wait sees the readers of both fronts.
+function reader_blocks(): boolean;
+begin
+  return reader.registered & (WAR_DISPLAY_ONLY = 0 | !texture_reader());
 end;
 
 -- A reader registers when the last write it waits for has left, in the same
@@ -536,7 +620,9 @@ end;
 -- START
 
 -- Region 0 is the base of every start layout, so a poisoned commit's body
--- lands on live tiles of the base, of the delta region, or on none.
+-- lands on live tiles of the base, of the delta region, or on none. In a
+-- texture run the texture cache holds the header from an earlier texture
+-- read, so X is cached on the texture path only.
 ruleset layout: 1..START_LAYOUTS do
 startstate "memory holds an earlier frame"
 var v: sb_t;
@@ -569,6 +655,7 @@ begin
   writes_done := 0;
   reads_done := 0;
   read_errors_done := 0;
+  write_errors_done := 0;
   resets_done := 0;
   active := 0;
   epoch := 0;
@@ -578,8 +665,12 @@ begin
     clear_entry(e);
   endfor;
   clear_reader();
-  drop_slot();
-  drop_cache();
+  drop_slots();
+  drop_caches();
+  if TEXTURE = 1 then
+    cache_valid[1] := true;
+    cache_header[1] := memory[0].header;
+  endif;
 end;
 endruleset;
 
@@ -590,6 +681,7 @@ endruleset;
 ruleset full: boolean; v0: value_t; v1: value_t do
 rule "write accepted"
   writes_done < WRITES & !hold & (full | v0 = 0) & (v0 != 2 | RAW_TILE_0 = 1)
+  & !exists e: entry_t do entry[e].sig_write = M_FAIL endexists
 ==>
 var joined: boolean;
     prior: sb_t;
@@ -626,9 +718,11 @@ begin
         entry[e].merged := false;
         entry[e].older_write := exists o: entry_t do o != e & entry_busy(o) endexists;
         entry[e].prefetched := false;
-        if slot.valid then
-          slot.stale := true;
-        endif;
+        for p: port_t do
+          if slot[p].valid then
+            slot[p].stale := true;
+          endif;
+        endfor;
       endif;
     endfor;
   endif;
@@ -825,7 +919,7 @@ endruleset;
 -- of a solid SB) waits while a reader of X is registered. The rest of the
 -- data writes are issued with it, and memory may serve them in any order.
 rule "issue first write"
-  entry[e].phase = P_WAIT_READER & !reader.registered
+  entry[e].phase = P_WAIT_READER & !reader_blocks()
 ==>
 begin
   if entry[e].hdr_failed then
@@ -996,13 +1090,23 @@ begin
 end;
 endruleset;
 
--- WSTRB covers the changed words of a partial commit.
+-- WSTRB covers the changed words of a partial commit. A signature write
+-- fails only in a commit that wrote the poisoned header, while no other
+-- write of X is in flight, and leaves the signatures as they were.
+ruleset fail: boolean do
 rule "memory serves signature write"
   entry[e].sig_write = M_REQ
+  & (fail -> write_errors_done < WRITE_ERRORS & entry[e].hdr_failed
+             & !exists o: entry_t do o != e & entry_busy(o) endexists)
 ==>
 begin
   if entry[e].phase != P_WRITE then
     error "signature B in an unexpected state";
+  endif;
+  if fail then
+    write_errors_done := write_errors_done + 1;
+    entry[e].sig_write := M_FAIL;
+    return;
   endif;
   for t: tile_t do
     if entry[e].kind != K_PARTIAL | entry[e].changed[t] then
@@ -1010,6 +1114,36 @@ begin
     endif;
   endfor;
   entry[e].sig_write := M_DONE;
+end;
+endruleset;
+
+-- The header is skipped, and the write is lost although its B was given.
+-- The golden image takes what memory holds, SLVERR after a poisoned header,
+-- and the cached header of X is dropped in both caches.
+rule "commit ends without its header"
+  entry[e].phase = P_WRITE & entry[e].sig_write = M_FAIL
+  & forall t: tile_t do entry[e].body_write[t] != M_REQ endforall
+==>
+var i: image_t;
+begin
+  i := entry[e].image;
+  history_error[i][last_b[i]] := memory[i].header.corrupt;
+  if memory[i].header.corrupt then
+    undefine history[i][last_b[i]];
+  elsif memory[i].header.solid then
+    history[i][last_b[i]] := memory[i].header.digest;
+  else
+    for t: tile_t do
+      history[i][last_b[i]][t] := tile_at(i, memory[i].header, t);
+    endfor;
+  endif;
+  drop_cache(0);
+  if DROP_DISPLAY_ONLY = 0 then
+    drop_cache(1);
+  endif;
+  drop_hazard(e);
+  clear_entry(e);
+  forget_unreachable();
 end;
 
 -- The header goes once every data B has returned, and nothing else of X
@@ -1035,9 +1169,11 @@ begin
       error "header names a body that does not hold its image";
     endif;
   endif;
-  if cache_valid then
-    cache_header := entry[e].new_header;
-  endif;
+  for p: port_t do
+    if cache_valid[p] then
+      cache_header[p] := entry[e].new_header;
+    endif;
+  endfor;
   drop_hazard(e);
   clear_entry(e);
   forget_unreachable();
@@ -1047,10 +1183,10 @@ endruleset;
 -- CLIENT READS
 
 -- The read is checked when its data is complete, against every image
--- posted from its acceptance on.
+-- posted from its acceptance on, on the tiles of its mask.
 procedure finish_read(failed: boolean);
 begin
-  if !seen_since(reader.image, reader.oldest, failed, reader.tiles) then
+  if !seen_since(reader.image, reader.oldest, failed, reader.tiles, reader.mask) then
     error "read returned data older than the last B";
   endif;
   reads_done := reads_done + 1;
@@ -1058,23 +1194,27 @@ begin
 end;
 
 procedure fill_slot(d: sb_t);
+var p: port_t;
 begin
+  p := reader.port;
   for t: tile_t do
-    reader.tiles[t] := d[t];
+    if reader.mask[t] then
+      reader.tiles[t] := d[t];
+      slot[p].data[t] := d[t];
+    endif;
   endfor;
-  slot.data := d;
-  slot.ready := true;
+  slot[p].ready := true;
   finish_read(false);
 end;
 
--- One body AR per run of tiles in one region, in tile order, each taking
--- body FIFO credit for its own beats. An AR goes as soon as the FIFO has
--- room for its run.
+-- One body AR per run of the masked tiles in one region, in tile order, each
+-- taking body FIFO credit for its own beats. An AR goes as soon as the FIFO
+-- has room for its run.
 procedure request_runs();
 begin
-  while reader.requested < run_count(reader.header)
-        & reader.credit + run_beats(reader.header, reader.requested) <= BODY_FIFO do
-    reader.credit := reader.credit + run_beats(reader.header, reader.requested);
+  while reader.requested < run_count(reader.header, reader.mask)
+        & reader.credit + run_beats(reader.header, reader.mask, reader.requested) <= BODY_FIFO do
+    reader.credit := reader.credit + run_beats(reader.header, reader.mask, reader.requested);
     reader.requested := reader.requested + 1;
   endwhile;
 end;
@@ -1089,12 +1229,18 @@ begin
   request_runs();
 end;
 
--- A run with a read error has one client read.
+-- A display read takes both tiles and a texture read one of them. A run with
+-- a read error has one client read.
+ruleset port: port_t; m0: boolean; m1: boolean do
 rule "read accepted"
   reads_done < READS & reader.phase = R_IDLE & !hold & (read_errors_done > 0 -> reads_done = 0)
+  & port = TEXTURE & (port = 1 -> m0 != m1) & (port = 0 -> m0 & m1)
 ==>
 begin
   reader.phase := R_HAZARD;
+  reader.port := port;
+  reader.mask[0] := m0;
+  reader.mask[1] := m1;
   reader.image := active;
   reader.oldest := last_b[active];
   for e: entry_t do
@@ -1105,48 +1251,71 @@ begin
   endfor;
   reader.registered := REGISTER_AT_ACCEPT = 1 | !any_write();
 end;
+endruleset;
 
+-- A texture piece hits a slot whose mask covers its own.
 rule "hazard clear, slot lookup"
   reader.phase = R_HAZARD & forall e: entry_t do !reader.waits[e] endforall
 ==>
+var p: port_t;
 begin
   assert reader.registered "reader past its hazard wait is not registered";
-  if slot.valid & !slot.stale then
-    assert slot.ready "hit on a slot still fetching";
+  p := reader.port;
+  if slot[p].valid & !slot[p].stale
+     & forall t: tile_t do reader.mask[t] -> slot[p].mask[t] endforall then
+    assert slot[p].ready "hit on a slot still fetching";
     for t: tile_t do
-      reader.tiles[t] := slot.data[t];
+      if reader.mask[t] then
+        reader.tiles[t] := slot[p].data[t];
+      endif;
     endfor;
     finish_read(false);
     return;
   endif;
 
-  slot.valid := true;
-  slot.stale := any_write();
-  slot.ready := false;
-  undefine slot.data;
-  if !cache_valid then
+  slot[p].valid := true;
+  slot[p].stale := any_write();
+  slot[p].ready := false;
+  slot[p].mask := reader.mask;
+  undefine slot[p].data;
+  if !cache_valid[p] then
     reader.phase := R_HEADER;
-  elsif cache_header.solid then
-    fill_slot(cache_header.digest);
+  elsif cache_header[p].solid then
+    fill_slot(cache_header[p].digest);
   else
-    start_body_fetch(cache_header);
+    start_body_fetch(cache_header[p]);
   endif;
 end;
 
--- A corrupt header returns SLVERR and fills neither the cache nor the slot.
+-- The header fetch returns in one step and fills the cache of its port in a
+-- later one, so a commit that wrote X in between would show.
 rule "memory serves header fetch"
   reader.phase = R_HEADER
 ==>
-var h: header_t;
 begin
-  h := memory[reader.image].header;
+  reader.header := memory[reader.image].header;
+  reader.phase := R_FILL;
+end;
+
+-- A corrupt header returns SLVERR and fills neither the cache nor the slot.
+rule "header fill"
+  reader.phase = R_FILL
+==>
+var h: header_t;
+    p: port_t;
+begin
+  h := reader.header;
+  p := reader.port;
+  if h != memory[reader.image].header then
+    error "header fill landed after a newer header";
+  endif;
   if h.corrupt then
-    drop_slot();
+    drop_slot(p);
     finish_read(true);
     return;
   endif;
-  cache_valid := true;
-  cache_header := h;
+  cache_valid[p] := true;
+  cache_header[p] := h;
   if h.solid then
     fill_slot(h.digest);
   else
@@ -1160,20 +1329,23 @@ rule "memory serves body run"
   reader.phase = R_BODY & reader.run < reader.requested
 ==>
 var h: header_t;
-    d: sb_t;
+    m: mask_t;
+    p: port_t;
 begin
   h := reader.header;
-  reader.credit := reader.credit - run_beats(h, reader.run);
+  m := reader.mask;
+  p := reader.port;
+  reader.credit := reader.credit - run_beats(h, m, reader.run);
   for t: tile_t do
-    if t = reader.run | (t > reader.run & single_run(h)) then
+    if t >= run_first(h, m, reader.run) & t <= run_last(h, m, reader.run) then
       reader.tiles[t] := tile_at(reader.image, h, t);
       if !h.reused & reader.tiles[t] != h.digest[t] then
         error "reader saw a tile of another image";
       endif;
     endif;
   endfor;
-  if reader.run = 0 & !single_run(h) then
-    reader.run := 1;
+  if reader.run + 1 < run_count(h, m) then
+    reader.run := reader.run + 1;
     if UNREGISTER_PER_RUN = 1 then
       reader.registered := false;
     endif;
@@ -1181,10 +1353,11 @@ begin
     return;
   endif;
   for t: tile_t do
-    d[t] := reader.tiles[t];
+    if m[t] then
+      slot[p].data[t] := reader.tiles[t];
+    endif;
   endfor;
-  slot.data := d;
-  slot.ready := true;
+  slot[p].ready := true;
   finish_read(false);
   forget_unreachable();
 end;
@@ -1197,7 +1370,8 @@ end;
 -- the epoch compare keeps from being trusted.
 ruleset b: 1..2 do
 rule "FRAME written"
-  frames_done = 0 & !hold & read_errors_done = 0 & resets_done = 0
+  frames_done = 0 & !hold & read_errors_done = 0 & resets_done = 0 & write_errors_done = 0
+  & TEXTURE = 0
 ==>
 var v: sb_t;
     d: array [tile_t] of boolean;
@@ -1233,12 +1407,14 @@ begin
   active := 1;
   epoch := 1;
   frames_done := 1;
-  drop_cache();
-  if reader.phase = R_IDLE | reader.phase = R_HAZARD then
-    drop_slot();
-  else
-    slot.stale := true;
-  endif;
+  drop_caches();
+  for p: port_t do
+    if reader.phase = R_IDLE | reader.phase = R_HAZARD | reader.port != p then
+      drop_slot(p);
+    else
+      slot[p].stale := true;
+    endif;
+  endfor;
   hold := false;
   forget_unreachable();
 end;
@@ -1249,7 +1425,7 @@ end;
 -- including posted writes and a read in flight. Software programs the same
 -- descriptor again, so the epoch comes back to the one in memory.
 rule "reset"
-  resets_done < RESETS & frames_done = 0 & !hold
+  resets_done < RESETS & frames_done = 0 & !hold & write_errors_done = 0
 ==>
 var i: image_t;
 begin
@@ -1261,8 +1437,8 @@ begin
     reads_done := reads_done + 1;
   endif;
   clear_reader();
-  drop_slot();
-  drop_cache();
+  drop_slots();
+  drop_caches();
   resets_done := resets_done + 1;
 
   for k: version_t do
@@ -1284,8 +1460,8 @@ end;
 
 rule "quiescent"
   idle() & writes_done = WRITES
-  & ((reads_done = READS & frames_done = 1) | (read_errors_done > 0 & reads_done > 0)
-     | (resets_done > 0 & reads_done = READS))
+  & ((reads_done = READS & (frames_done = 1 | TEXTURE = 1)) | (read_errors_done > 0 & reads_done > 0)
+     | ((resets_done > 0 | write_errors_done > 0) & reads_done = READS))
 ==>
 begin
 end;
@@ -1299,12 +1475,17 @@ invariant "quiescent memory holds the last B"
   idle() -> forall i: image_t do in_use(i) -> memory_matches(i, last_b[i]) endforall;
 
 invariant "quiescent cache matches memory"
-  (idle() & cache_valid) -> cache_header = memory[active].header;
+  idle() -> forall p: port_t do cache_valid[p] -> cache_header[p] = memory[active].header endforall;
 
 invariant "quiescent slot holds the last B"
-  (idle() & slot.valid & !slot.stale)
-  -> (slot.ready & !history_error[active][last_b[active]]
-      & slot.data = history[active][last_b[active]]);
+  idle()
+  -> forall p: port_t do
+       (slot[p].valid & !slot[p].stale)
+       -> (slot[p].ready & !history_error[active][last_b[active]]
+           & forall t: tile_t do
+               slot[p].mask[t] -> slot[p].data[t] = history[active][last_b[active]][t]
+             endforall)
+     endforall;
 
 liveness "everything can drain"
   idle();

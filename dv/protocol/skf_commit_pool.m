@@ -3,7 +3,9 @@
 -- has either a reset or master errors, a second error hits only the retry
 -- of a failed header read or free write, and a reset comes only while no
 -- read is in flight. Every client write covers its whole SB, writes of SB 0
--- are solid or image 1 and writes of SB 1 are solid, and the read is of SB 0.
+-- are solid or image 1 and writes of SB 1 are solid, and the read is a
+-- texture read of SB 0 through a texture header cache that holds its header
+-- at the start.
 -- Memory serves the body and signature writes of a commit together, and a
 -- refill goes out only for an allocation that waits.
 
@@ -109,6 +111,8 @@ var
 
   entry: array [entry_t] of entry_rec_t;
   reader: reader_t;
+  cache_valid: boolean;      -- texture header cache, SB 0
+  cache_header: header_t;
 
   writes_done: 0..WRITES;
   reads_done: 0..READS;
@@ -152,6 +156,17 @@ end;
 function named_in_memory(b: block_t): boolean;
 begin
   return exists s: sb_t do names(mem_header[s], b) endexists;
+end;
+
+function named_by_cache(b: block_t): boolean;
+begin
+  return cache_valid & names(cache_header, b);
+end;
+
+procedure drop_cache();
+begin
+  cache_valid := false;
+  undefine cache_header;
 end;
 
 function named_by_reader(b: block_t): boolean;
@@ -303,9 +318,13 @@ end;
 
 -- The write is lost and memory keeps the old image, so the golden image of
 -- its version is what memory holds.
+-- A commit that ends without its header drops the cached header of its SB.
 procedure lose_write(e: entry_t);
 begin
   history[entry[e].sb][entry[e].version] := decode(entry[e].sb);
+  if entry[e].sb = 0 then
+    drop_cache();
+  endif;
 end;
 
 procedure retire(e: entry_t);
@@ -418,6 +437,8 @@ begin
     clear_free(f);
   endfor;
   leaks := 0;
+  cache_valid := true;
+  cache_header := mem_header[0];
 
   for s: sb_t do
     undefine history[s];
@@ -540,6 +561,9 @@ begin
   b := queue[0];
   if named_in_memory(b) | held_by_commit(b) then
     error "block handed out while a header or a commit holds it";
+  endif;
+  if named_by_cache(b) then
+    error "block handed out while a cached header names it";
   endif;
   pop_queue();
   entry[e].block := b;
@@ -666,8 +690,14 @@ begin
   if !fail | stored then
     mem_header[s] := h;
   endif;
+  if s = 0 & cache_valid then
+    cache_header := h;
+  endif;
   if fail then
     errors_done := errors_done + 1;
+    if s = 0 then
+      drop_cache();
+    endif;
     history[s][entry[e].version] := decode(s);
     count_leak();
     retire(e);
@@ -768,12 +798,20 @@ begin
   clear_reader();
 end;
 
+-- A hit in the texture header cache takes the cached header, and a miss
+-- fills the cache.
 rule "memory serves header fetch"
   reader.phase = R_HAZARD & reader.registered
 ==>
 var h: header_t;
 begin
-  h := mem_header[reader.sb];
+  if cache_valid then
+    h := cache_header;
+  else
+    h := mem_header[reader.sb];
+    cache_valid := true;
+    cache_header := h;
+  endif;
   if h.solid then
     finish_read(h.value);
     return;
@@ -807,6 +845,7 @@ begin
     reads_done := reads_done + 1;
   endif;
   clear_reader();
+  drop_cache();
   rebuild_ring();
   for s: sb_t do
     undefine history[s];
@@ -835,6 +874,9 @@ invariant "no block is free twice"
     (is_free_entry(p) & is_free_entry(o) & p != o & good(ring[ring_index(p)]))
     -> ring[ring_index(p)] != ring[ring_index(o)]
   endforall endforall;
+
+invariant "quiescent texture cache matches memory"
+  (idle() & cache_valid) -> cache_header = mem_header[0];
 
 invariant "quiescent memory holds the last B"
   idle() -> forall s: sb_t do decode(s) = history[s][last_b[s]] endforall;

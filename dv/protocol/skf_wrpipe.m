@@ -3,8 +3,9 @@
 -- comes only while no read is in flight, never changes both format and body
 -- page and changes either only from the first start layout, two read errors
 -- only hit one old header read and its retry, a retry that succeeds is
--- followed by no write error, signature writes never fail, and only header
--- writes can be stored in spite of an error B. Signature prefetch, merge
+-- followed by no write error, signature writes fail only in a texture run
+-- and after the poisoned header, and only header writes can be stored in
+-- spite of an error B. Signature prefetch, merge
 -- body and client reads never fail. A read and FRAME never start in one
 -- cycle, FRAME changes one of format, body page and header buffers, a run
 -- from the two-region header has neither FRAME nor reset, and the client
@@ -47,6 +48,18 @@ const
 
   -- 1 lets FRAME change format and body page together, as a reset can
   FRAME_BOTH: 0;
+
+  -- 1 runs the texture path instead of the display reads: the read is a
+  -- texture read of tile 1, the texture cache holds X at the start, a
+  -- signature write may fail in a commit that wrote the poisoned header,
+  -- and there is no FRAME. make model runs both settings.
+  TEXTURE: 0;
+
+  -- Checks of the checks. 1 sends the drop of a commit that ends without its
+  -- header to the display cache only, 1 leaves texture readers out of the
+  -- write-after-read wait.
+  DROP_DISPLAY_ONLY: 0;
+  WAR_DISPLAY_ONLY: 0;
 
 type
   -- An SB has two tiles. A tile holds 0 (flat), 1 (coded) or 2 (noise,
@@ -142,13 +155,18 @@ type
 
   reader_state_t: enum { R_IDLE, R_HAZARD, R_FETCH, R_BODY, R_FILLED };
 
+  -- A display read takes both tiles and a texture read one of them.
+  mask_t: array [tile_t] of boolean;
+
   reader_rec_t: record
     state: reader_state_t;
+    port: 0..1;              -- 0 slave port (display), 1 texture port
+    mask: mask_t;
     oldest: version_t;       -- last B at acceptance
     waits: array [token_t] of boolean;
     fetch: status_t;         -- header, then body runs
     header: header_t;
-    run: tile_t;             -- first tile of the run in flight
+    run: tile_t;             -- run in flight
     failed: boolean;         -- SLVERR
     tiles: content_t;
   end;
@@ -192,8 +210,15 @@ var
   buffer: array [buffer_t] of buffer_rec_t;
   commit: array [commit_t] of commit_rec_t;
   reader: reader_rec_t;
-  cache_valid: boolean;
+  cache_valid: boolean;      -- the header cache of the read's port
   cache_header: header_t;
+  tex_slot: record
+    valid: boolean;
+    stale: boolean;
+    ready: boolean;
+    mask: mask_t;
+    data: content_t;
+  end;
 
   -- budgets
   writes_done: 0..WRITES;
@@ -219,6 +244,11 @@ end;
 function matches(golden: content_t; c: content_t): boolean;
 begin
   return forall t: tile_t do golden[t] = 3 | golden[t] = c[t] endforall;
+end;
+
+function matches_masked(golden: content_t; c: content_t; m: mask_t): boolean;
+begin
+  return forall t: tile_t do m[t] -> (golden[t] = 3 | golden[t] = c[t]) endforall;
 end;
 
 function unknown(): content_t;
@@ -275,6 +305,25 @@ end;
 function single_run(h: header_t): boolean;
 begin
   return !h.layout | h.delta[0] = h.delta[1];
+end;
+
+-- The runs of a masked read cover its tiles only.
+function masked_single_run(h: header_t; m: mask_t): boolean;
+begin
+  return !m[0] | !m[1] | single_run(h);
+end;
+
+function run_first(h: header_t; m: mask_t; r: tile_t): tile_t;
+begin
+  return (r = 1 | !m[0]) ? 1 : 0;
+end;
+
+function run_last(h: header_t; m: mask_t; r: tile_t): tile_t;
+begin
+  if masked_single_run(h, m) then
+    return m[1] ? 1 : 0;
+  endif;
+  return r;
 end;
 
 -- A header makes live the reservation of every tile in the region that
@@ -504,6 +553,8 @@ end;
 procedure clear_reader();
 begin
   reader.state := R_IDLE;
+  undefine reader.port;
+  undefine reader.mask;
   undefine reader.oldest;
   for t: token_t do
     reader.waits[t] := false;
@@ -519,6 +570,15 @@ procedure drop_cache();
 begin
   cache_valid := false;
   undefine cache_header;
+end;
+
+procedure drop_tex_slot();
+begin
+  tex_slot.valid := false;
+  undefine tex_slot.stale;
+  undefine tex_slot.ready;
+  undefine tex_slot.mask;
+  undefine tex_slot.data;
 end;
 
 -- A new descriptor with another body page sees none of the old bytes.
@@ -580,9 +640,13 @@ begin
   reader.waits[t] := false;
 end;
 
-procedure register_reader();
+procedure register_reader(port: 0..1; t: tile_t);
 begin
   reader.state := R_HAZARD;
+  reader.port := port;
+  for u: tile_t do
+    reader.mask[u] := port = 0 | u = t;
+  endfor;
   reader.oldest := last_b;
   for b: buffer_t do
     if buffer_busy(b) then
@@ -609,11 +673,20 @@ begin
   return reader.state = R_FETCH | reader.state = R_BODY | reader.state = R_FILLED;
 end;
 
+-- The write-after-read wait sees the readers of both fronts.
+function reader_blocks(): boolean;
+begin
+  return reader_registered() & (WAR_DISPLAY_ONLY = 0 | reader.port = 0);
+end;
+
 -- START
 
 -- A compressed old SB differs from every compressed SB a full write makes
 -- only in its layout, so the first commit sees both tiles change or stay.
 -- The two-region header differs from the surface in its layout bit alone.
+-- In a texture run the cache is the texture cache, which holds the header
+-- from an earlier texture read, and the display cache, which no read fills,
+-- is left out, so X is cached on the texture path only.
 ruleset layout: 1..START_LAYOUTS do
 startstate "memory holds the previous frame"
 var c: content_t;
@@ -671,6 +744,11 @@ begin
   endfor;
   clear_reader();
   drop_cache();
+  drop_tex_slot();
+  if TEXTURE = 1 then
+    cache_valid := true;
+    cache_header := mem_header;
+  endif;
   rebase_history();
   writes_done := 0;
   reads_done := 0;
@@ -689,7 +767,9 @@ endruleset;
 procedure lose_commit(c: commit_t);
 var t: token_t;
 begin
-  drop_cache();
+  if DROP_DISPLAY_ONLY = 0 | TEXTURE = 0 then
+    drop_cache();
+  endif;
   history[commit[c].version] := decoded();
   history_error[commit[c].version] := slverr();
   replay_history(commit[c].version);
@@ -740,7 +820,7 @@ begin
   -- The first write (poisoned header, body or first tile burst, or
   -- signatures of a solid SB) waits while a reader of X is registered.
   case C_WAIT_READER:
-    if reader_registered() then
+    if reader_blocks() then
       return;
     endif;
     if commit[c].poison then
@@ -1184,14 +1264,14 @@ begin
     if reader.fetch != S_PEND | reader.state != R_BODY then error "body beat with no fetch"; endif;
     h := reader.header;
     for t: tile_t do
-      if t = reader.run | (t > reader.run & single_run(h)) then
+      if t >= run_first(h, reader.mask, reader.run) & t <= run_last(h, reader.mask, reader.run) then
         reader.tiles[t] := tile_at(h, t);
         if h.page = active.page & !h.reused & reader.tiles[t] != h.digest[t] then
           error "reader saw a tile of another image";
         endif;
       endif;
     endfor;
-    if reader.run = 0 & !single_run(h) then
+    if reader.run = 0 & !masked_single_run(h, reader.mask) then
       reader.run := 1;
     else
       reader.fetch := S_OKAY;
@@ -1244,6 +1324,12 @@ end;
 function is_signature_write(q: request_t): boolean;
 begin
   return q = Q_SIG_WRITE_0 | q = Q_SIG_WRITE_1;
+end;
+
+function poisoned_signature_write(q: request_t): boolean;
+begin
+  return TEXTURE = 1
+       & ((q = Q_SIG_WRITE_0 & commit[0].poison) | (q = Q_SIG_WRITE_1 & commit[1].poison));
 end;
 
 function is_commit_write(q: request_t): boolean;
@@ -1347,6 +1433,9 @@ begin
       buffer[b].merged := false;
       buffer[b].older_write := older;
       buffer[b].prefetched := false;
+      if tex_slot.valid then
+        tex_slot.stale := true;
+      endif;
     endif;
   endfor;
 
@@ -1364,26 +1453,46 @@ end;
 function read_is_current(): boolean;
 begin
   return exists k: version_t do
-    k >= reader.oldest & k <= last_b & image_matches(k, reader.failed, reader.tiles)
+    k >= reader.oldest & k <= last_b
+    & (history_error[k] ? reader.failed
+                        : !reader.failed & matches_masked(history[k], reader.tiles, reader.mask))
   endexists;
 end;
 
-procedure reader_step(start: boolean);
+-- Start 1 is a display read, 2 and 3 a texture read of tile 0 or tile 1.
+-- A texture read takes its header from the texture cache when it holds X,
+-- and a fetched header fills the cache of its port in the next cycle.
+procedure reader_step(start: 0..3);
 var h: header_t;
 begin
   switch reader.state
   case R_IDLE:
-    if start & !hold & reads_done < READS then
-      register_reader();
+    if start != 0 & !hold & reads_done < READS then
+      register_reader((start = 1) ? 0 : 1, (start = 3) ? 1 : 0);
     endif;
   case R_HAZARD:
     if forall t: token_t do !reader.waits[t] endforall then
-      reader.fetch := S_PEND;
+      if reader.port = 1 then
+        tex_slot.valid := true;
+        tex_slot.stale := write_in_flight();
+        tex_slot.ready := false;
+        tex_slot.mask := reader.mask;
+        undefine tex_slot.data;
+      endif;
       reader.state := R_FETCH;
+      if reader.port = 1 & cache_valid then
+        reader.header := cache_header;
+        reader.fetch := S_OKAY;
+      else
+        reader.fetch := S_PEND;
+      endif;
     endif;
   case R_FETCH:
     if reader.fetch = S_OKAY then
       h := reader.header;
+      if h != mem_header then
+        error "header fill landed after a newer header";
+      endif;
       cache_valid := true;
       cache_header := h;
       reader.failed := faulty(h);
@@ -1407,6 +1516,18 @@ begin
     -- body fetch ended
     if !read_is_current() then
       error "read returned data older than the last B";
+    endif;
+    if reader.port = 1 then
+      if reader.failed then
+        drop_tex_slot();
+      else
+        tex_slot.ready := true;
+        for t: tile_t do
+          if reader.mask[t] then
+            tex_slot.data[t] := reader.tiles[t];
+          endif;
+        endfor;
+      endif;
     endif;
     clear_reader();
     reads_done := reads_done + 1;
@@ -1466,6 +1587,7 @@ begin
     undefine next_page;
     undefine next_move;
     drop_cache();
+    drop_tex_slot();
     hold := false;
     frames_done := frames_done + 1;
     rebase_history();
@@ -1480,8 +1602,9 @@ end;
 --
 -- Master errors and FRAME never meet in one run, nor write errors and reset.
 -- Both read errors hit one old header read, and a retry that succeeds is
--- followed by no write error. A signature write never fails, because its
--- error ends the commit as a body write error does.
+-- followed by no write error. A signature write fails only in a texture run
+-- and after the poisoned header, because elsewhere its error ends the commit
+-- as a body write error does.
 ruleset q: request_t; outcome: outcome_t do
 rule "memory completes a request"
   q != Q_NONE & pending(q)
@@ -1489,8 +1612,8 @@ rule "memory completes a request"
   & (outcome = O_ERROR
      -> (is_header_fetch(q) & read_errors_done < READ_ERRORS
          & (read_errors_done = 1 -> retrying(q)))
-      | (is_commit_write(q) & !is_signature_write(q) & write_errors_done < WRITE_ERRORS
-         & read_errors_done != 1 & resets_done = 0))
+      | (is_commit_write(q) & (!is_signature_write(q) | poisoned_signature_write(q))
+         & write_errors_done < WRITE_ERRORS & read_errors_done != 1 & resets_done = 0))
   & (outcome = O_STORED_ERROR
      -> is_header_write(q) & write_errors_done < WRITE_ERRORS & read_errors_done != 1
         & resets_done = 0)
@@ -1511,13 +1634,17 @@ endruleset;
 -- page (frame 2 to 4), so a read and FRAME never start in one cycle. Event 6
 -- writes FRAME with new header and signature buffers (frame 5). Event 2
 -- would write FRAME with no descriptor change, which changes no epoch.
-ruleset input: input_t; event: 0..6; go_full: boolean do
+-- Event 8 starts a texture read of tile 1. Event 7 would read tile 0, which
+-- the message model covers.
+ruleset input: input_t; event: 0..8; go_full: boolean do
 rule "cycle"
   input_enabled(input) & can_accept(input)
-  & (event = 1 -> reader.state = R_IDLE & reads_done < READS & !hold)
+  & ((event = 1 | event >= 7) -> reader.state = R_IDLE & reads_done < READS & !hold)
+  & (event = 1 -> TEXTURE = 0)
+  & (event >= 7 -> TEXTURE = 1 & event = 8)
   & event != 2
   & (event = 5 -> FRAME_BOTH = 1)
-  & (event >= 2 -> !hold & frames_done < FRAMES & read_errors_done = 0 & write_errors_done = 0
+  & ((event >= 2 & event <= 6) -> TEXTURE = 0 & !hold & frames_done < FRAMES & read_errors_done = 0 & write_errors_done = 0
                    & resets_done = 0 & start_layout != 3)
   & (go_full -> EITHER_COMMIT = 1
                 & exists b: buffer_t do buffer[b].state = A_DECIDE & partial_allowed(b) endexists)
@@ -1530,8 +1657,8 @@ begin
     buffer_step(b, go_full);
   endfor;
   accept(input);
-  reader_step(event = 1);
-  frame_step((event >= 2) ? event - 1 : 0);
+  reader_step((event = 1) ? 1 : ((event >= 7) ? event - 5 : 0));
+  frame_step((event >= 2 & event <= 6) ? event - 1 : 0);
 end;
 endruleset;
 
@@ -1554,6 +1681,7 @@ begin
   endfor;
   clear_reader();
   drop_cache();
+  drop_tex_slot();
   hold := false;
   undefine next_format;
   undefine next_page;
@@ -1579,6 +1707,11 @@ invariant "quiescent memory holds the last B"
 
 invariant "quiescent cache matches memory"
   (idle() & cache_valid) -> cache_header = mem_header;
+
+invariant "quiescent texture slot holds the last B"
+  (idle() & tex_slot.valid & !tex_slot.stale)
+  -> (tex_slot.ready & !history_error[last_b]
+      & matches_masked(history[last_b], tex_slot.data, tex_slot.mask));
 
 liveness "everything can drain"
   idle();
