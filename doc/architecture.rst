@@ -1272,14 +1272,14 @@ scan costs no throughput and the 14-cycle target applies to RGBA8.
 Protocol models
 ---------------
 
-Four Murphi models check the protocols of the write commit, the reads and the page pool. Two of them
-(``skf_commit`` and ``skf_wrpipe``) take a surface with tile_elim set, so three body regions, the delta mask and
-partial commits. Two more (``skf_commit_pool`` and ``skf_wrpipe_pool``) take a compacted surface and the pool.
-In each pair one is a message model, where memory serves every request in any order, and one models the
-pipeline a clock cycle at a time, with memory completing requests between cycles in any order. ``make model``
-builds them with rumur, compiles the verifier with ``-O2 -mcx16`` and runs each with two threads under a
-five-minute limit, outside CI. Each checks safety invariants and deadlock, in the sense that from every state a
-state with nothing in flight can be reached. No model finds an error.
+Four Murphi models check the protocols of the write commit, the reads and the page pool. Two of them (``skf_commit``
+and ``skf_wrpipe``) take a surface with tile_elim set, so three body regions, the delta mask and partial commits, and
+run a second time with the read on the texture path (see "Texture read path" below). Two more (``skf_commit_pool``
+and ``skf_wrpipe_pool``) take a compacted surface and the pool. In each pair one is a message model, where memory
+serves every request in any order, and one models the pipeline a clock cycle at a time, with memory completing
+requests between cycles in any order. ``make model`` builds them with rumur, compiles the verifier with ``-O2
+-mcx16`` and runs each with two threads under a five-minute limit, outside CI. Each checks safety invariants and
+deadlock, in the sense that from every state a state with nothing in flight can be reached. No model finds an error.
 
 .. list-table::
    :header-rows: 1
@@ -1288,23 +1288,31 @@ state with nothing in flight can be reached. No model finds an error.
      - states
      - run time
    * - ``skf_commit``
-     - 1,501,271
-     - 297 s
+     - 1,648,302
+     - 155 s
    * - ``skf_wrpipe``
      - 658,037
-     - 131 s
+     - 248 s
    * - ``skf_commit_pool``
-     - 288,550
-     - 94 s
+     - 306,953
+     - 46 s
    * - ``skf_wrpipe_pool``
      - 336,070
-     - 152 s
+     - 60 s
+   * - ``skf_commit_tex``
+     - 2,052,223
+     - 163 s
+   * - ``skf_wrpipe_tex``
+     - 511,029
+     - 213 s
 
-These run times were measured while the machine's load average stood between 20 and 28 on eight cores, and the
-liveness pass after the search slows most under load. At that load ``skf_commit`` is close to its limit, and
-in one run of ``make model`` the liveness pass of ``skf_wrpipe`` did not finish within 300 s, while a later run
-of the same verifier took the 131 s above. Building each model takes about 30 s more. Fields that no later step reads are undefined in every
-state, or the state space grows past the limit.
+These figures come from ``make -j2 model``. The two ``skf_wrpipe`` rows are from a later run than the others, at a
+load average of 22 to 28 on eight cores against 14 to 16. The liveness pass after the search slows most under load,
+and the run time of one model varies by a factor of two between runs. ``skf_wrpipe`` has the states of the model
+before the texture runs and, run side by side with it, the same run time (175 s and 176 s at a load of 21). It took
+between 139 s and 255 s in the runs at loads of 10 to 28, and one run of an earlier form of the texture change, at a
+load of 20, did not finish within 300 s. Building each model takes about 30 s more. Fields that no later step reads
+are undefined in every state, or the state space grows past the limit.
 
 Three-region surfaces
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1395,12 +1403,12 @@ and goes out once the FIFO has room for them, and the decoder returns a run's cr
 holds two beats, the longest run of the model (a whole region), so a header with two runs of one and two beats
 sends its second AR only after the first run has arrived, and no read ever stalls for good.
 
-It leaves out write errors, slot pressure, several IDs, pass-through, counters and corrupt headers other than the
-poisoned one. A run with a read error has no FRAME and only one read, and a run with a reset has no FRAME. A
-header fault on a read fills no slot. A reader registers in the same step that ends its wait, where the RTL takes
-up to two cycles. Steps that nothing else of X can overtake are taken together: the signature and header
-prefetch, a read's body run, the use of its data and the AR of the next run, the header write and its B, and the
-runs of a merge's body fetch.
+It leaves out write errors other than a signature write error after the poisoned header, slot pressure, several IDs,
+pass-through, counters and corrupt headers other than the poisoned one. A run with a read error has no FRAME and only
+one read, and a run with a reset has no FRAME. A header fault on a read fills no slot. A reader registers in the same
+step that ends its wait, where the RTL takes up to two cycles. Steps that nothing else of X can overtake are taken
+together: the signature and header prefetch, a read's body run, the use of its data and the AR of the next run, the
+header write and its B, and the runs of a merge's body fetch.
 
 ``dv/protocol/skf_wrpipe.m`` models the write pipeline, one rule per clock cycle. It starts from a solid SB, from
 one tile in the base and one in the delta region, or from the two-region header above, and has two writes, one
@@ -1414,12 +1422,62 @@ follows:
   changes either only in runs that start from one tile in the base and one in the delta region;
 * FRAME changes one of format, body page and header buffers, and a read and FRAME never start in the same cycle;
 * a run that starts from the two-region header has neither FRAME nor reset;
-* signature writes, signature prefetches, merge body reads and client reads never fail, and only header writes
-  can be stored in spite of an error B;
+* signature prefetches, merge body reads and client reads never fail, signature writes fail only in a texture
+  run and after the poisoned header, and only header writes can be stored in spite of an error B;
 * the client writes are the full writes (1,2), (0,2), (1,1) and (0,0) and the partial writes of tile 1 with 2
   and 1, in tile values as above;
 * the tile bursts of a commit are issued in one cycle, and the signature and header prefetch complete together;
 * the read path has no body FIFO credits, which ``skf_commit`` covers.
+
+Texture read path
+~~~~~~~~~~~~~~~~~
+
+``skf_commit`` and ``skf_wrpipe`` have a constant ``TEXTURE``. With it clear they run as described above, and with it
+set the read comes from the texture path instead. ``make model`` builds each source twice, the second time as
+``skf_commit_tex`` and ``skf_wrpipe_tex`` with ``TEXTURE`` set. A message model with reads on both ports in one run
+had passed 3.2 million states after two minutes with over 500,000 still queued, too many to finish with its liveness
+pass within five, so each source runs twice. A texture run adds:
+
+* a texture header cache that holds the header of X at the start, as an earlier texture read would leave it, while
+  the display cache is empty, so that X is cached on the texture path only;
+* texture reads of one tile (either tile in ``skf_commit``, tile 1 in ``skf_wrpipe``), whose body runs cover that
+  tile alone, so a read of tile 1 in a three-region header with both tiles in one region fetches only the beats of
+  tile 1;
+* a texture read that takes its header from the texture cache when the cache holds X, and otherwise fetches it
+  and fills the cache;
+* a texture slot with its tile mask, hit by a later read (``skf_commit``) only when its mask covers the read's;
+* the hazard wait and registration of display reads, and the write-after-read wait on the readers of both fronts;
+* a signature write error in a commit that wrote the poisoned header, which ends the commit without its header and
+  drops X from both caches, so the TX3 sequence is reachable: both old header reads fail, the poisoned header and
+  the body go into region 0, the signature write fails and the header is skipped, while only the texture cache
+  holds X.
+
+In ``skf_commit`` the header fetch and the fill of the cache are two steps, with memory free to move between them,
+as in ``skf_wrpipe``, and its display runs take the signature write error as well. Both settings of both models
+also check that:
+
+* no header fill of either cache lands after a newer header, that is the header fetched still equals the header in
+  memory when it fills the cache;
+* every cache that holds X when nothing is in flight holds the header in memory;
+* a texture slot that is not stale when nothing is in flight holds the last B in the tiles of its mask;
+* every texture read returns, in the tiles of its mask, an image posted since its acceptance, as a display read
+  does.
+
+No run finds an error on the intended protocol. A texture run leaves out:
+
+* display reads, so no run has reads on both ports and the two caches never both hold X from reads (in
+  ``skf_commit`` the display cache still takes every update and drop, and ``skf_wrpipe`` leaves it out);
+* FRAME, which drops both caches and slots in the same step as in the display runs;
+* texture reads of both tiles, which take the display path's run planning, and slot pressure, several windows and
+  texture pass-through;
+* signature write errors outside a poisoned commit, where the body went to a free region and no cached header can
+  go stale, and body write errors in ``skf_commit``.
+
+The models decide what the plan leaves open as follows:
+
+* a texture read that hits the texture cache still takes the hazard wait and registers, as a display read does;
+* a corrupt header fills neither the texture cache nor the texture slot;
+* a write allocation for X marks the texture slot of X stale, whatever its mask.
 
 Page pool
 ~~~~~~~~~
@@ -1482,12 +1540,18 @@ The models decide what the plan leaves open as follows:
   one allocation and one free a cycle, and answers an allocation in the cycle it can serve it; a refill issued in
   a cycle reads up to the tail of that cycle, after the B of that cycle has moved it.
 
-Both pool models leave out FRAME (and so reprogramming and the release of a held tail), refill read errors,
-signature write errors, a second class, elimination trust beyond the digest, partial client writes and merges,
-the header cache and slots, and the POOL_LOG register. A run has either a reset or master errors, a second
-error hits only the retry of a failed header read or free write, and a reset comes only while no read is in
-flight. The message model serves the body and signature writes of a commit in one step, and both issue a refill
-only for an allocation that waits, so the queue never holds more than one refill.
+In ``skf_commit_pool`` the read of SB 0 is a texture read. A texture header cache holds the header of SB 0 at the
+start and serves the read when it holds it, a miss fills it, the header B updates it in place, and a commit of SB 0
+that ends without its header or with a header error drops it. The model also checks that no block is handed out
+while the cached header names it, and that the cached header matches memory when nothing is in flight, so a block
+freed after a commit is never read through a stale texture header.
+
+Both pool models leave out FRAME (and so reprogramming and the release of a held tail), refill read errors, signature
+write errors, a second class, elimination trust beyond the digest, partial client writes and merges, the display
+header cache and the slots, and the POOL_LOG register. ``skf_wrpipe_pool`` has no header cache. A run has either a
+reset or master errors, a second error hits only the retry of a failed header read or free write, and a reset comes
+only while no read is in flight. The message model serves the body and signature writes of a commit in one step, and
+both issue a refill only for an allocation that waits, so the queue never holds more than one refill.
 
 Faults in copies
 ~~~~~~~~~~~~~~~~
@@ -1495,7 +1559,10 @@ Faults in copies
 ``make model-faults`` applies each deliberate fault of the table below to a copy of its model, outside the source
 tree, and runs the copy. It passes only when every copy reports the check given. The models themselves carry
 none of these faults, and ``dv/protocol/fault_copies.rst`` lists the same rows. The results below come from one
-run of every copy against the models above, taken in four batches at the load given for the run times. A
+run of every copy against the models above, taken in batches at a load average between 10 and 27. The rows of
+``skf_wrpipe_pool``, whose model the texture port left unchanged, are from the run before it. A copy of
+``skf_commit_tex`` or ``skf_wrpipe_tex`` is built from the source with ``TEXTURE`` set, as ``make model`` builds
+it. A
 discarded entry that leaves head in place shows up as a free block that a header names, because head then lags
 the queue and takes a handed-out entry back between head and tail.
 
@@ -1509,83 +1576,83 @@ the queue and takes a handed-out entry back between head and tail.
    * - ``skf_wrpipe.no_format_compare``
      - format compare removed from the trust of elimination
      - elimination dropped a needed write
-     - reported after 60,073 states (10 s)
+     - reported after 59,366 states (4 s)
    * - ``skf_wrpipe.no_layout_compare``
      - layout compare removed
      - elimination dropped a needed write
-     - reported after 36,898 states (3 s)
+     - reported after 39,494 states (2 s)
    * - ``skf_wrpipe.no_epoch_compare``
      - epoch compare removed
      - elimination dropped a needed write
-     - reported after 44,570 states (8 s)
+     - reported after 45,404 states (3 s)
    * - ``skf_wrpipe.no_page_compare``
      - body page compare removed
      - elimination dropped a needed write
-     - reported after 56,293 states (8 s)
+     - reported after 54,303 states (4 s)
    * - ``skf_wrpipe.no_digest_compare``
      - digest compare removed
      - elimination dropped a needed write
-     - reported after 176,247 states (35 s)
+     - reported after 186,363 states (21 s)
    * - ``skf_commit.no_epoch_compare``
      - epoch compare removed
      - elimination dropped a needed write
-     - reported after 37,414 states (2 s)
+     - reported after 37,345 states (1 s)
    * - ``skf_commit.body_fifo_below_run``
      - body FIFO of one beat, below the longest run
      - nothing can drain (deadlock or liveness)
-     - reported after 37,256 states (2 s)
+     - reported after 68,132 states (1 s)
    * - ``skf_commit.credit_for_all_runs``
      - the first run AR takes credit for every run of the body
      - nothing can drain (deadlock or liveness)
-     - reported after 16,773 states (0 s)
+     - reported after 38,240 states (1 s)
    * - ``skf_commit.register_at_accept``
      - reader registered at acceptance (the earlier rule)
      - nothing can drain (deadlock or liveness)
-     - reported after 58,950 states (2 s)
+     - reported after 61,820 states (1 s)
    * - ``skf_commit.surface_drain``
      - FRAME waits for the writes of the surface only
      - quiescent cache matches memory
-     - reported after 26,709 states (1 s)
+     - reported after 60,834 states (2 s)
    * - ``skf_commit.whole_beat_strobe``
      - WSTRB on whole beats of a tile burst
      - write touches a byte that the header in memory makes live
-     - reported after 30,807 states (1 s)
+     - reported after 30,564 states (1 s)
    * - ``skf_commit.unregister_per_run``
      - reader registration ends with its first body run
      - reader saw a tile of another image
-     - reported after 447,738 states (41 s)
+     - reported after 563,702 states (18 s)
    * - ``skf_wrpipe.register_at_accept``
      - reader registered at acceptance
      - nothing can drain (deadlock or liveness)
-     - reported after 597,724 states (205 s)
+     - reported after 597,724 states (218 s)
    * - ``skf_wrpipe.place_by_format``
      - body placed in region 0 under a header of another format
      - write touches a byte that the header in memory makes live
-     - reported after 117,443 states (15 s)
+     - reported after 117,924 states (15 s)
    * - ``skf_commit_pool.free_at_tail``
      - a free takes the tail instead of the issue pointer
      - free write to an entry between head and tail
-     - reported after 133,326 states (17 s)
+     - reported after 137,093 states (10 s)
    * - ``skf_commit_pool.tail_on_error``
      - tail advances over a free whose B is an error
      - no block is both free and named
-     - reported after 9,449 states (1 s)
+     - reported after 9,905 states (0 s)
    * - ``skf_commit_pool.discard_keeps_head``
      - a discarded bad entry leaves head in place
      - no block is both free and named
-     - reported after 268,705 states (36 s)
+     - reported after 286,216 states (18 s)
    * - ``skf_commit_pool.refill_to_issue``
      - refill reads up to the issue pointer instead of the tail
      - refill read an entry at or above the tail
-     - reported after 42,186 states (13 s)
+     - reported after 44,081 states (2 s)
    * - ``skf_commit_pool.no_reader_wait``
      - first data write ignores a registered reader
      - block written while a header in memory or a registered reader names it
-     - reported after 387,584 states (117 s)
+     - reported after 395,986 states (28 s)
    * - ``skf_commit_pool.free_on_header_error``
      - a header write error frees the old block
      - no block is both free and named
-     - reported after 9,325 states (1 s)
+     - reported after 9,471 states (1 s)
    * - ``skf_wrpipe_pool.free_at_tail``
      - a free takes the tail instead of the issue pointer
      - free write to an entry between head and tail
@@ -1602,6 +1669,42 @@ the queue and takes a handed-out entry back between head and tail.
      - first data write ignores a registered reader
      - block written while a header in memory or a registered reader names it
      - reported after 498,957 states (117 s)
+   * - ``skf_commit_tex.drop_display_only``
+     - a commit that ends without its header drops X from the display cache only
+     - quiescent cache matches memory
+     - reported after 181,658 states (5 s)
+   * - ``skf_commit_tex.war_display_only``
+     - the write-after-read wait ignores texture readers
+     - reader saw a tile of another image
+     - reported after 417,004 states (12 s)
+   * - ``skf_commit_tex.texture_fetch_unregistered``
+     - a texture reader is not waited for while its header fetch is in flight
+     - header fill landed after a newer header
+     - reported after 543,261 states (11 s)
+   * - ``skf_commit_tex.texture_slot_not_stale``
+     - a write allocation marks the display slot stale only
+     - quiescent slot holds the last B
+     - reported after 364,445 states (10 s)
+   * - ``skf_wrpipe_tex.drop_display_only``
+     - a commit that ends without its header drops X from the display cache only
+     - quiescent cache matches memory
+     - reported after 37,367 states (3 s)
+   * - ``skf_wrpipe_tex.war_display_only``
+     - the write-after-read wait ignores texture readers
+     - header fill landed after a newer header
+     - reported after 93,415 states (9 s)
+   * - ``skf_wrpipe_tex.texture_fetch_unregistered``
+     - a texture reader is not waited for while its header fetch is in flight
+     - header fill landed after a newer header
+     - reported after 88,912 states (7 s)
+   * - ``skf_wrpipe_tex.texture_slot_not_stale``
+     - a write allocation leaves the texture slot as it was
+     - quiescent texture slot holds the last B
+     - reported after 70,960 states (6 s)
+   * - ``skf_commit_pool.texture_cache_not_updated``
+     - the header B leaves the texture header cache as it was
+     - quiescent texture cache matches memory
+     - reported after 5,769 states (0 s)
 
 The wider settings below were run by hand with the release 1.2 models and pass. They were not run again with the
 changes above:

@@ -1459,16 +1459,16 @@ begin
   endexists;
 end;
 
--- Start 1 is a display read, 2 and 3 a texture read of tile 0 or tile 1.
--- A texture read takes its header from the texture cache when it holds X,
--- and a fetched header fills the cache of its port in the next cycle.
-procedure reader_step(start: 0..3);
+-- A read starts on the display port, or in a texture run on the texture
+-- port for tile 1. A texture read takes its header from the texture cache
+-- when it holds X, and a fetched header fills the cache in the next cycle.
+procedure reader_step(start: boolean);
 var h: header_t;
 begin
   switch reader.state
   case R_IDLE:
-    if start != 0 & !hold & reads_done < READS then
-      register_reader((start = 1) ? 0 : 1, (start = 3) ? 1 : 0);
+    if start & !hold & reads_done < READS then
+      register_reader(TEXTURE, 1);
     endif;
   case R_HAZARD:
     if forall t: token_t do !reader.waits[t] endforall then
@@ -1634,17 +1634,15 @@ endruleset;
 -- page (frame 2 to 4), so a read and FRAME never start in one cycle. Event 6
 -- writes FRAME with new header and signature buffers (frame 5). Event 2
 -- would write FRAME with no descriptor change, which changes no epoch.
--- Event 8 starts a texture read of tile 1. Event 7 would read tile 0, which
--- the message model covers.
-ruleset input: input_t; event: 0..8; go_full: boolean do
+-- In a texture run event 1 starts a texture read of tile 1, and a read of
+-- tile 0 is left to the message model.
+ruleset input: input_t; event: 0..6; go_full: boolean do
 rule "cycle"
   input_enabled(input) & can_accept(input)
-  & ((event = 1 | event >= 7) -> reader.state = R_IDLE & reads_done < READS & !hold)
-  & (event = 1 -> TEXTURE = 0)
-  & (event >= 7 -> TEXTURE = 1 & event = 8)
+  & (event = 1 -> reader.state = R_IDLE & reads_done < READS & !hold)
   & event != 2
   & (event = 5 -> FRAME_BOTH = 1)
-  & ((event >= 2 & event <= 6) -> TEXTURE = 0 & !hold & frames_done < FRAMES & read_errors_done = 0 & write_errors_done = 0
+  & (event >= 2 -> TEXTURE = 0 & !hold & frames_done < FRAMES & read_errors_done = 0 & write_errors_done = 0
                    & resets_done = 0 & start_layout != 3)
   & (go_full -> EITHER_COMMIT = 1
                 & exists b: buffer_t do buffer[b].state = A_DECIDE & partial_allowed(b) endexists)
@@ -1657,8 +1655,8 @@ begin
     buffer_step(b, go_full);
   endfor;
   accept(input);
-  reader_step((event = 1) ? 1 : ((event >= 7) ? event - 5 : 0));
-  frame_step((event >= 2 & event <= 6) ? event - 1 : 0);
+  reader_step(event = 1);
+  frame_step((event >= 2) ? event - 1 : 0);
 end;
 endruleset;
 
