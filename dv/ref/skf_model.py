@@ -553,6 +553,9 @@ CAUSE_EMPTY = 0
 CAUSE_OLD = 1
 
 REG_IRQ_STATUS = 0x010
+REG_ERR_LOG = 0x018
+ERR_LOG_TEXTURE = 1 << 28
+ERR_LOG_VALID = 1 << 31
 REG_POOL_BASE = 0x028
 REG_POOL_PAGES = 0x02C
 REG_POOL_LEAK = 0x030
@@ -1102,6 +1105,8 @@ class Fbc:
         self.cut_before_header = False  # a reset ends the next commit before its header
         self.cut_after = None  # a reset ends the next commit after this many of its writes
         self.pool = Pool()
+        self.err_log = 0
+        self.tex = TexturePath()
 
     # CONTROL
 
@@ -1115,6 +1120,8 @@ class Fbc:
         self.saved = [0] * 16
         self.tiles_kept = [0] * 16
         self.pool = Pool()
+        self.err_log = 0
+        self.tex = TexturePath()
 
     def program(self, surface, descriptor):
         self.shadow[surface] = descriptor
@@ -1131,6 +1138,7 @@ class Fbc:
             self.active[s] = self.shadow[s]
             if changed:
                 self.epoch[s] = (self.epoch[s] + 1) & 0xFF
+                self.tex.drop(s)
         self.pool_settle()
 
     # REGISTERS
@@ -1152,6 +1160,8 @@ class Fbc:
     def read_reg(self, offset):
         if offset == REG_IRQ_STATUS:
             return self.irq
+        if offset == REG_ERR_LOG:
+            return self.err_log
         if offset == REG_POOL_LEAK:
             return self.pool.leak & LEAK_MASK
         if offset == REG_POOL_LOG:
@@ -1168,6 +1178,8 @@ class Fbc:
     def clear_irq(self, mask):
         """Write 1 to clear. Clearing POOL_EMPTY or POOL_ERR also clears POOL_LOG."""
         self.irq &= ~mask
+        if mask & IRQ_RD_HDR_ERR:
+            self.err_log = 0
         if mask & (IRQ_POOL_EMPTY | IRQ_POOL_ERR):
             self.pool.log = 0
 
@@ -1365,7 +1377,9 @@ class Fbc:
         return self.commits[-1] if self.commits else None
 
     def invalidate(self, mask):
-        # Only cached copies are dropped, and the model holds none.
+        # Only cached copies are dropped: the texture path's headers and slots of the masked surfaces.
+        for surface in bits(mask):
+            self.tex.drop(surface)
         return mask
 
     def locate(self, addr):
@@ -1507,11 +1521,16 @@ class Fbc:
         full = mask is None or bool(np.all(mask))
         commit = Commit(s, j, merged=not full)
         self.commits.append(commit)
+        # The write allocation marks every texture slot of the SB stale.
+        self.tex.drop_slots(s, j)
         try:
             commit.result = self.commit(commit, data, mask)
         except Cut:
             commit.result = "cut"
             self.cut_after = None
+        if commit.result != "ok":
+            # A commit that ends without its header, or with a header error, drops the SB from both caches.
+            self.tex.headers.discard((s, j))
         if commit.result != "ok":
             return commit.result
         if commit.kind == "eliminated":
@@ -1757,12 +1776,235 @@ class Fbc:
         for s, j, offset, length in self.pieces(addr, size):
             data = self.load_sb(s, j)
             if data is None:
-                self.irq |= IRQ_RD_HDR_ERR
+                self.header_error(s, j, texture=False)
                 resp = 2
                 out += bytes(length)
             else:
                 out += data[offset:offset + length]
         return bytes(out), resp
+
+    def header_error(self, s, j, texture):
+        """RD_HDR_ERR, and ERR_LOG when it is the first since RD_HDR_ERR was cleared."""
+        self.irq |= IRQ_RD_HDR_ERR
+        if not self.err_log & ERR_LOG_VALID:
+            self.err_log = ERR_LOG_VALID | (ERR_LOG_TEXTURE if texture else 0) | s << 24 | j
+
+    # TEXTURE PORT
+
+    def tex_write(self):
+        """A write burst on the texture port: B SLVERR and ILLEGAL, nothing written."""
+        self.irq |= IRQ_ILLEGAL
+        return RESP_SLVERR
+
+    def tex_read(self, addr, length, size, burst):
+        """Rows and responses of a texture read burst, one (32-byte row, RRESP) per beat.
+
+        Surface beats return the decoded row of their SB, as a display read does, window piece by window piece.
+        A piece with a faulty header, or whose header fetch fails, gets SLVERR with zero data on every beat. A
+        failed body run zeroes the piece from the first masked tile that reads one of its beats. Pass-through
+        beats return memory. FIXED bursts and WRAP reads of other lengths than 2, 4, 8 or 16 beats to a surface
+        get SLVERR with zero data and raise ILLEGAL."""
+        addrs = axi_beat_addrs(addr, length, size, burst)
+        inside = self.surface_at(addr) is not None
+        if inside and (burst == BURST_FIXED or (burst == BURST_WRAP and length not in (2, 4, 8, 16))):
+            self.irq |= IRQ_ILLEGAL
+            return [(bytes(BEAT), RESP_SLVERR) for _ in addrs]
+        out = []
+        for piece in self.tex.pieces(self, addrs, size, burst):
+            out += self.tex_piece(piece)
+        return out
+
+    def surface_at(self, addr):
+        try:
+            return self.locate(addr)
+        except ValueError:
+            return None
+
+    def tex_piece(self, piece):
+        if piece.surface is None:
+            return [(self.dram.read(row, BEAT), RESP_OKAY) for row in piece.addrs]
+        s, j = piece.surface, piece.j
+        fmt = self.active[s].sb_format(j)
+        rows = piece.rows
+        error = bytes(BEAT), RESP_SLVERR
+        hit = self.tex.hit(piece)
+        if not hit and (s, j) not in self.tex.headers:
+            if self.master_read(self.header_addr(s, j), HEADER_BYTES) is None:
+                self.tex.stats["header_errors"] += 1
+                return [error] * len(rows)
+            self.tex.headers.add((s, j))
+            self.tex.stats["header_fetches"] += 1
+        data = self.load_sb(s, j)
+        if data is None:
+            self.header_error(s, j, texture=True)
+            self.tex.headers.discard((s, j))
+            return [error] * len(rows)
+        failed = 16
+        if not hit:
+            runs = self.tex_runs(s, j, piece.mask)
+            self.tex.stats["body_runs"] += len(runs)
+            for run_addr, beats, groups in runs:
+                self.tex.stats["body_beats"] += beats
+                if self.master_read(run_addr, BEAT * beats) is None:
+                    failed = min([failed] + groups)
+            if failed == 16:
+                self.tex.allocate(piece)
+        out = []
+        for row in rows:
+            if row_tiles(fmt, row)[1] >= failed:
+                out.append(error)
+            else:
+                out.append((bytes(data[BEAT * row:BEAT * (row + 1)]), RESP_OKAY))
+        return out
+
+    def tex_runs(self, s, j, mask):
+        """(address, beats, first tiles of the masked groups it feeds) of the body runs that a texture job of
+        mask issues, in tile order. Solid, faulty and zero-length jobs have none."""
+        d = self.active[s]
+        fmt = d.sb_format(j)
+        raw = self.dram.read(self.header_addr(s, j), HEADER_BYTES)
+        header = parse_header(raw)
+        if self.faults(s, j, raw) or header.mode == MODE_SOLID:
+            return []
+        offsets = tile_offsets(header.lens)
+        group = 2 if fmt.tile_bytes < BEAT else 1
+        tiles = bits(mask)
+        if d.compact:
+            spans = [(tiles[0], tiles[-1], self.pool.block_addr(header.block_offset))]
+        elif header.layout:
+            spans = []
+            for t in tiles:
+                bit = header.delta >> t & 1
+                if spans and spans[-1][1] == t - 1 and spans[-1][3] == bit:
+                    spans[-1] = (spans[-1][0], t, spans[-1][2], bit)
+                else:
+                    region = region_next(header.region) if bit else header.region
+                    spans.append((t, t, self.body_addr(s, j, region), bit))
+            spans = [span[:3] for span in spans]
+        else:
+            spans = [(tiles[0], tiles[-1], self.body_addr(s, j, header.half))]
+        runs = []
+        for first, last, base in spans:
+            lo, hi = offsets[first], offsets[last + 1]
+            if hi <= lo:
+                continue
+            beat_lo, beat_hi = lo // BEAT, -(-hi // BEAT)
+            # groups that read a beat of the run: every byte of their beats but the last, of which only the
+            # bytes below their end
+            groups = []
+            for g in range(first - first % group, last + 1, group):
+                start, end = offsets[g], offsets[min(g + group, 16)]
+                if end > start and start < BEAT * beat_hi and end > BEAT * beat_lo:
+                    groups.append(g)
+            runs.append((base + BEAT * beat_lo, beat_hi - beat_lo, groups))
+        return runs
+
+
+# TEXTURE PATH
+
+RESP_OKAY = 0
+RESP_SLVERR = 2
+BURST_FIXED = 0
+BURST_INCR = 1
+BURST_WRAP = 2
+WINDOW_BYTES = 256
+TEX_SLOTS = 32
+
+
+def axi_beat_addrs(addr, length, size, burst):
+    """Address of every beat of an AXI burst."""
+    step = 1 << size
+    if burst == BURST_FIXED:
+        return [addr] * length
+    if burst == BURST_WRAP:
+        total = step * length
+        low = addr & ~(total - 1)
+        return [low + ((addr - low + i * step) & (total - 1)) for i in range(length)]
+    return [addr] + [(addr & ~(step - 1)) + i * step for i in range(1, length)]
+
+
+def row_tiles(fmt, row):
+    """First and last tile of SB row (beat) row."""
+    return BEAT * row // fmt.tile_bytes, (BEAT * row + BEAT - 1) // fmt.tile_bytes
+
+
+def rows_mask(fmt, rows):
+    """Tile mask of a set of SB rows, whole beats."""
+    mask = 0
+    for row in rows:
+        first, last = row_tiles(fmt, row)
+        mask |= ((1 << (last + 1)) - 1) & ~((1 << first) - 1)
+    return mask
+
+
+class TexPiece:
+    def __init__(self, surface, j, window, addrs, rows, fmt=None):
+        self.surface = surface
+        self.j = j
+        self.window = window
+        self.addrs = addrs  # row address of every beat, in burst order
+        self.rows = rows  # row of every beat in its SB
+        self.mask = rows_mask(fmt, set(rows)) if fmt is not None else 0
+
+
+class TexturePath:
+    """What the model knows of the texture path's caches: the headers it holds and its window slots, least
+    recently used first. Slots are only modelled for traffic that leaves every slot free between batches."""
+
+    def __init__(self):
+        self.headers = set()
+        self.slots = []  # (surface, j, window, mask)
+        self.stats = {"header_fetches": 0, "header_errors": 0, "body_runs": 0, "body_beats": 0, "hits": 0,
+                      "pieces": 0}
+
+    def drop(self, surface):
+        self.headers = {h for h in self.headers if h[0] != surface}
+        self.slots = [slot for slot in self.slots if slot[0] != surface]
+
+    def drop_slots(self, surface, j):
+        self.slots = [slot for slot in self.slots if slot[:2] != (surface, j)]
+
+    def hit(self, piece):
+        self.stats["pieces"] += 1
+        for slot in self.slots:
+            if slot[:3] == (piece.surface, piece.j, piece.window) and slot[3] & piece.mask == piece.mask:
+                self.slots.remove(slot)
+                self.slots.append(slot)
+                self.stats["hits"] += 1
+                return True
+        return False
+
+    def allocate(self, piece):
+        if len(self.slots) == TEX_SLOTS:
+            self.slots.pop(0)
+        self.slots.append((piece.surface, piece.j, piece.window, piece.mask))
+
+    def pieces(self, fbc, addrs, size, burst):
+        """Window pieces of a burst: cut at SB and window boundaries, and at the wrap point of a WRAP burst
+        larger than a window. Pass-through beats form pieces of their own, surface None."""
+        total = len(addrs) << size
+        wraps_in_window = burst == BURST_WRAP and total <= WINDOW_BYTES
+        out = []
+        previous = None
+        for a in addrs:
+            found = fbc.surface_at(a)
+            row = None
+            this = (None, None, None)
+            if found is not None:
+                s, d = found
+                _, j, offset = d.resolve(a)
+                this = (s, j, offset // WINDOW_BYTES)
+                row = offset // BEAT
+            if not out or this != out[-1][0] or (burst == BURST_WRAP and not wraps_in_window and a < previous):
+                out.append((this, [], []))
+            out[-1][1].append(a & ~(BEAT - 1))
+            out[-1][2].append(row)
+            previous = a
+        pieces = []
+        for (s, j, window), row_addrs, rows in out:
+            fmt = fbc.active[s].sb_format(j) if s is not None else None
+            pieces.append(TexPiece(s, j, window, row_addrs, rows, fmt))
+        return pieces
 
 
 def frame_image(descriptor, client, surface=0):

@@ -2106,3 +2106,159 @@ def test_header_error_leak_needs_a_block():
     assert fbc.write(d.base, bytes([2]) * 1024) == ["error"] and fbc.pool.leak == 0
     fbc.write_errors.append([d.hdr_addr(0), d.hdr_addr(1), 1])
     assert fbc.write(d.base, smooth(model.BY_NAME["RGBA8"], 50)) == ["error"] and fbc.pool.leak == 1
+
+
+# TEXTURE PORT
+
+
+def tex_rows(fbc, addr, length, size, burst):
+    return fbc.tex_read(addr, length, size, burst)
+
+
+def display_rows(fbc, addr, length, size, burst):
+    """The rows a display read of the same beats returns, one read of the whole SB per beat."""
+    out = []
+    for beat in model.axi_beat_addrs(addr, length, size, burst):
+        row = beat & ~31
+        data, resp = fbc.read(row, 32)
+        out.append((data, resp))
+    return out
+
+
+@pytest.mark.parametrize("fmt", [f.name for f in model.FORMATS[:6]] + ["NV12", "P010"])
+def test_texture_reads_match_display_reads(fmt):
+    rng = np.random.default_rng(7)
+    fbc = model.Fbc()
+    if fmt in ("NV12", "P010"):
+        d = video(6 if fmt == "NV12" else 7, pages=4, plane=2)
+    else:
+        d = descriptor(fmt, pages=2)
+    fbc.program(0, d)
+    fbc.frame()
+    size = d.pages * 4096
+    data = bytes(rng.integers(0, 4, size, dtype=np.uint8))
+    fbc.write(SURFACE, data)
+    for _ in range(200):
+        kind = str(rng.choice(["full", "long", "narrow", "unaligned", "wrap"]))
+        addr, length, beat_size, burst = gen_case.random_burst(rng, SURFACE, SURFACE + size, kind)
+        assert tex_rows(fbc, addr, length, beat_size, burst) == display_rows(fbc, addr, length, beat_size, burst)
+    assert fbc.irq == 0
+
+
+def test_texture_pieces_and_masks():
+    fbc = make_fbc("RGBA8", pages=1)
+    pieces = fbc.tex.pieces(fbc, model.axi_beat_addrs(SURFACE + 0x1E0, 16, 5, model.BURST_INCR), 5, 1)
+    assert [(p.j, p.window, len(p.rows), p.mask) for p in pieces] == [(0, 1, 1, 0x80), (0, 2, 8, 0xF00),
+                                                                       (0, 3, 7, 0xF000)]
+    # a WRAP larger than a window that starts inside one makes two pieces of it
+    pieces = fbc.tex.pieces(fbc, model.axi_beat_addrs(SURFACE + 0x160, 16, 5, model.BURST_WRAP), 5, 2)
+    assert [(p.window, p.rows[0], len(p.rows)) for p in pieces] == [(1, 11, 5), (0, 0, 8), (1, 8, 3)]
+    # a WRAP inside one window is one piece over its aligned beats
+    pieces = fbc.tex.pieces(fbc, model.axi_beat_addrs(SURFACE + 0x160, 4, 5, model.BURST_WRAP), 5, 2)
+    assert [(p.window, p.rows, p.mask) for p in pieces] == [(1, [11, 8, 9, 10], 0x30)]
+    fbc = make_fbc("R8")
+    pieces = fbc.tex.pieces(fbc, model.axi_beat_addrs(SURFACE + 0x44, 1, 2, model.BURST_INCR), 2, 1)
+    assert pieces[0].mask == 0x30
+    fbc = make_fbc("RGBA16F", pages=1)
+    pieces = fbc.tex.pieces(fbc, model.axi_beat_addrs(SURFACE + 0x7E0, 1, 5, model.BURST_INCR), 5, 1)
+    assert (pieces[0].window, pieces[0].mask) == (7, 0x8000)
+
+
+def test_texture_header_fault_and_err_log():
+    fbc = make_fbc()
+    fbc.write(SURFACE, sb_data(20) + sb_data(21))
+    fbc.dram.write(fbc.header_addr(0, 1), bytes(31) + b"\x01", poke=True)
+    rows = fbc.tex_read(SURFACE + 0x3E0, 4, 5, model.BURST_INCR)
+    assert rows[0] == (sb_data(20)[0x3E0:], model.RESP_OKAY)
+    assert rows[1:] == [(bytes(32), model.RESP_SLVERR)] * 3
+    assert fbc.irq == model.IRQ_RD_HDR_ERR
+    assert fbc.read_reg(model.REG_ERR_LOG) == model.ERR_LOG_VALID | model.ERR_LOG_TEXTURE | 1
+    # the first error stays logged, a display error after it does not replace it
+    fbc.read(SURFACE + 1024, 64)
+    assert fbc.read_reg(model.REG_ERR_LOG) == model.ERR_LOG_VALID | model.ERR_LOG_TEXTURE | 1
+    fbc.clear_irq(model.IRQ_RD_HDR_ERR)
+    assert fbc.read_reg(model.REG_ERR_LOG) == 0
+    fbc.read(SURFACE + 1024, 64)
+    assert fbc.read_reg(model.REG_ERR_LOG) == model.ERR_LOG_VALID | 1
+    # a second texture read of the window looks the header up again
+    fbc.clear_irq(model.IRQ_RD_HDR_ERR)
+    fbc.tex_read(SURFACE + 0x400, 2, 5, model.BURST_INCR)
+    assert fbc.irq == model.IRQ_RD_HDR_ERR
+
+
+def test_texture_master_read_errors():
+    fbc = make_fbc()
+    data = sb_data(30)
+    fbc.write(SURFACE, data)
+    hdr = fbc.header_addr(0, 0)
+    fbc.read_errors.append([hdr, hdr + 32, 1])
+    assert fbc.tex_read(SURFACE, 2, 5, model.BURST_INCR) == [(bytes(32), model.RESP_SLVERR)] * 2
+    assert fbc.irq == model.IRQ_MST_RD_ERR and fbc.err_log == 0
+    # memory serves the header now
+    assert fbc.tex_read(SURFACE, 2, 5, model.BURST_INCR) == [(data[:32], 0), (data[32:64], 0)]
+
+    # a failed body run zeroes the window from the first masked tile that reads it
+    fbc = make_fbc()
+    fbc.write(SURFACE, data)
+    header = header_of(fbc)
+    body = fbc.body_addr(0, 0, header.half)
+    fbc.read_errors.append([body, body + 1024, 1])
+    rows = fbc.tex_read(SURFACE + 0x100, 8, 5, model.BURST_INCR)
+    assert rows == [(bytes(32), model.RESP_SLVERR)] * 8
+    assert fbc.irq == model.IRQ_MST_RD_ERR
+    # the window was not kept: the next read fetches it again
+    runs = fbc.tex.stats["body_runs"]
+    assert fbc.tex_read(SURFACE + 0x100, 8, 5, model.BURST_INCR) == [(data[0x100 + 32 * i:0x120 + 32 * i], 0)
+                                                                    for i in range(8)]
+    assert fbc.tex.stats["body_runs"] == runs + 1
+
+
+def test_texture_body_error_point():
+    """Errors only in a run of the second masked group keep the beats before it."""
+    fbc = model.Fbc()
+    d = replace(descriptor("RGBA8"), tile_elim=1)
+    fbc.program(0, d)
+    fbc.frame()
+    data = sb_data(40)
+    delta = 0b0000_0000_0010_0000  # tile 5 in the other region
+    fbc.craft_sb(0, 0, data, base=0, delta=delta)
+    runs = fbc.tex_runs(0, 0, 0xF0)
+    assert [groups for _, _, groups in runs] == [[4], [5], [6, 7]]
+    addr, beats, _ = runs[1]
+    fbc.read_errors.append([addr, addr + 32 * beats, 1])
+    rows = fbc.tex_read(SURFACE + 0x100, 8, 5, model.BURST_INCR)
+    assert rows[:2] == [(data[0x100:0x120], 0), (data[0x120:0x140], 0)]
+    assert rows[2:] == [(bytes(32), model.RESP_SLVERR)] * 6
+
+
+def test_texture_pass_through_writes_and_illegal():
+    fbc = make_fbc()
+    fbc.write(SURFACE, sb_data(50))
+    pt = 0x30_0000_0000
+    fbc.dram.write(pt, bytes(range(32)), poke=True)
+    assert fbc.tex_read(pt + 4, 2, 2, model.BURST_INCR) == [(bytes(range(32)), 0)] * 2
+    image = fbc.dram.image([(0x8000_0000, 0xA000_1000)])
+    assert fbc.tex_write() == model.RESP_SLVERR
+    assert fbc.irq == model.IRQ_ILLEGAL and fbc.dram.image([(0x8000_0000, 0xA000_1000)]) == image
+    fbc.clear_irq(model.IRQ_ILLEGAL)
+    assert fbc.tex_read(SURFACE, 4, 5, model.BURST_FIXED) == [(bytes(32), model.RESP_SLVERR)] * 4
+    assert fbc.tex_read(SURFACE, 3, 5, model.BURST_WRAP) == [(bytes(32), model.RESP_SLVERR)] * 3
+    assert fbc.irq == model.IRQ_ILLEGAL
+    fbc.clear_irq(model.IRQ_ILLEGAL)
+    assert fbc.tex_read(pt, 2, 5, model.BURST_FIXED)[0] == (bytes(range(32)), 0) and fbc.irq == 0
+
+
+def test_texture_slots():
+    fbc = make_fbc()
+    fbc.write(SURFACE, sb_data(60))
+    fbc.tex_read(SURFACE, 2, 5, model.BURST_INCR)
+    runs = fbc.tex.stats["body_runs"]
+    fbc.tex_read(SURFACE + 0x20, 1, 5, model.BURST_INCR)
+    assert fbc.tex.stats["body_runs"] == runs  # covered by the slot's mask
+    fbc.tex_read(SURFACE + 0x40, 1, 5, model.BURST_INCR)
+    assert fbc.tex.stats["body_runs"] == runs + 1  # same window, another tile
+    fbc.write(SURFACE, sb_data(61))
+    assert fbc.tex_read(SURFACE, 2, 5, model.BURST_INCR) == [(sb_data(61)[:32], 0), (sb_data(61)[32:64], 0)]
+    assert fbc.tex.stats["body_runs"] == runs + 2  # the write left the slot stale
+    fbc.invalidate(1)
+    assert not fbc.tex.slots and not fbc.tex.headers
