@@ -15,7 +15,7 @@
 SIM_BUILD ?= build/tb
 SIM_RTL_F ?= rtl/skf.f
 SIM_TB_F := dv/tb/tb.f
-SIM_SOURCES = $(shell cat $(SIM_RTL_F) $(SIM_TB_F)) $(SIM_RTL_F) $(SIM_TB_F) dv/tb/skf_tb_regs.svh
+SIM_SOURCES = $(shell cat $(SIM_RTL_F) $(SIM_TB_F)) $(SIM_RTL_F) $(SIM_TB_F) dv/tb/skf_tb_regs.svh dv/tb/skf_tb_tex_ops.svh
 CASE ?= frame_rgba8_testsrc2
 TEST ?= ops
 SEED ?= 1

@@ -1414,6 +1414,7 @@ module tb_top;
   localparam int OpBurst = 5;
   localparam int OpMemory = 6;
   localparam int OpCounter = 7;
+  localparam int OpTexture = 8;
 
   int op_group = OpNone;  // group working on op_line
   string op_line;
@@ -1470,6 +1471,7 @@ module tb_top;
     if (op == "unwatch") return OpCounter;
     if (op == "floor") return OpCounter;
     if (op == "scan_write") return OpCounter;
+    if (tex_op(op)) return OpTexture;
     return OpNone;
   endfunction
 
@@ -1495,7 +1497,7 @@ module tb_top;
       ops++;
       group = group_of(op);
       if (group == OpNone) fail({"unknown operation: ", line});
-      if (group != OpCounter &&
+      if (group != OpCounter && group != OpTexture &&
           !hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
                       (op == "aw" || op == "ar") ? 32'h40 : (op == "read_either" || op == "read_either_err") ? 32'h60 :
                       op == "pt_read_rates" ? 32'h8 : op == "pool_check" ? 32'h2 :
@@ -1513,6 +1515,7 @@ module tb_top;
     if (cut_armed) fail("ops.txt ends with a reset armed");
     if (frame_open) fail("ops.txt ends with a FRAME open");
     if (held_open || rp_count != 0 || wp_count != 0) fail("ops.txt ends with bursts open, sync missing");
+    if (tx_loaded != tx_retired || tw_count != 0) fail("ops.txt ends with texture bursts open, tex_sync missing");
     current_op = "end of ops.txt";
   endtask
 
@@ -1905,6 +1908,8 @@ module tb_top;
     ops_counter(op_line, op_name);
     op_group = OpNone;
   end
+
+  `include "dv/tb/skf_tb_tex_ops.svh"
 
   // MEASUREMENTS
   task automatic target(input string name, input real value, input real limit, input bit at_least);
