@@ -1817,10 +1817,12 @@ def main():
     # The edge cases import this module, so they join the table here rather than at import.
     from partial_cases import CASES as PARTIAL_CASES
     from pool_cases import CASES as POOL_CASES
+    from tex_cases import CASES as TEX_CASES
     from video_edge_cases import CASES as VIDEO_EDGE_CASES
     CASES.update(VIDEO_EDGE_CASES)
     CASES.update(PARTIAL_CASES)
     CASES.update(POOL_CASES)
+    CASES.update(TEX_CASES)
     parser = argparse.ArgumentParser(description="Write a top-level test case folder.")
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("outdir")

@@ -1102,6 +1102,7 @@ class Fbc:
         self.commits = []
         self.write_errors = []  # [lo, hi, bursts left, stored] of master writes answered with SLVERR
         self.read_errors = []  # [lo, hi, bursts left] of master reads answered with SLVERR
+        self.beat_errors = []  # [lo, hi] of memory whose read beats get SLVERR or DECERR, texture path only
         self.cut_before_header = False  # a reset ends the next commit before its header
         self.cut_after = None  # a reset ends the next commit after this many of its writes
         self.pool = Pool()
@@ -1829,7 +1830,10 @@ class Fbc:
         error = bytes(BEAT), RESP_SLVERR
         hit = self.tex.hit(piece)
         if not hit and (s, j) not in self.tex.headers:
-            if self.master_read(self.header_addr(s, j), HEADER_BYTES) is None:
+            hdr = self.header_addr(s, j)
+            beat_error = any(lo < hdr + HEADER_BYTES and hdr < hi for lo, hi in self.beat_errors)
+            if self.master_read(hdr, HEADER_BYTES) is None or beat_error:
+                self.irq |= IRQ_MST_RD_ERR
                 self.tex.stats["header_errors"] += 1
                 return [error] * len(rows)
             self.tex.headers.add((s, j))
@@ -1843,10 +1847,17 @@ class Fbc:
         if not hit:
             runs = self.tex_runs(s, j, piece.mask)
             self.tex.stats["body_runs"] += len(runs)
-            for run_addr, beats, groups in runs:
+            faults = {}
+            for run_addr, beats, lo, hi in runs:
                 self.tex.stats["body_beats"] += beats
-                if self.master_read(run_addr, BEAT * beats) is None:
-                    failed = min([failed] + groups)
+                whole = self.master_read(run_addr, BEAT * beats) is None
+                for k in range(beats):
+                    at = run_addr + BEAT * k
+                    if whole or any(e_lo < at + BEAT and at < e_hi for e_lo, e_hi in self.beat_errors):
+                        self.irq |= IRQ_MST_RD_ERR
+                        beat = lo // BEAT + k
+                        faults[beat] = min(faults.get(beat, BEAT * beat + BEAT), max(lo, BEAT * beat))
+            failed = self.tex_failed_group(s, j, piece.mask, faults)
             if failed == 16:
                 self.tex.allocate(piece)
         out = []
@@ -1857,9 +1868,29 @@ class Fbc:
                 out.append((bytes(data[BEAT * row:BEAT * (row + 1)]), RESP_OKAY))
         return out
 
+    def tex_failed_group(self, s, j, mask, faults):
+        """First tile of the first masked group that reads a failed byte, 16 for none. faults maps a body beat
+        to the lowest byte that a failed copy of it supplied. A group reads every byte of its beats but the last,
+        and of the last one the bytes below its end. Beats are numbered in the body, per region."""
+        if not faults:
+            return 16
+        fmt = self.active[s].sb_format(j)
+        header = parse_header(self.dram.read(self.header_addr(s, j), HEADER_BYTES))
+        offsets = tile_offsets(header.lens)
+        size = 2 if fmt.tile_bytes < BEAT else 1
+        for first in range(0, 16, size):
+            if not mask >> first & 1:
+                continue
+            start, end = offsets[first], offsets[first + size]
+            last = -(-end // BEAT) - 1
+            for beat in range(start // BEAT, last + 1):
+                if beat in faults and (beat < last or faults[beat] < end):
+                    return first
+        return 16
+
     def tex_runs(self, s, j, mask):
-        """(address, beats, first tiles of the masked groups it feeds) of the body runs that a texture job of
-        mask issues, in tile order. Solid, faulty and zero-length jobs have none."""
+        """(address, beats, first byte, end byte) of the body runs that a texture job of mask issues, in tile
+        order. Solid, faulty and zero-length jobs have none."""
         d = self.active[s]
         fmt = d.sb_format(j)
         raw = self.dram.read(self.header_addr(s, j), HEADER_BYTES)
@@ -1867,7 +1898,6 @@ class Fbc:
         if self.faults(s, j, raw) or header.mode == MODE_SOLID:
             return []
         offsets = tile_offsets(header.lens)
-        group = 2 if fmt.tile_bytes < BEAT else 1
         tiles = bits(mask)
         if d.compact:
             spans = [(tiles[0], tiles[-1], self.pool.block_addr(header.block_offset))]
@@ -1889,14 +1919,7 @@ class Fbc:
             if hi <= lo:
                 continue
             beat_lo, beat_hi = lo // BEAT, -(-hi // BEAT)
-            # groups that read a beat of the run: every byte of their beats but the last, of which only the
-            # bytes below their end
-            groups = []
-            for g in range(first - first % group, last + 1, group):
-                start, end = offsets[g], offsets[min(g + group, 16)]
-                if end > start and start < BEAT * beat_hi and end > BEAT * beat_lo:
-                    groups.append(g)
-            runs.append((base + BEAT * beat_lo, beat_hi - beat_lo, groups))
+            runs.append((base + BEAT * beat_lo, beat_hi - beat_lo, lo, hi))
         return runs
 
 

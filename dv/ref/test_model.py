@@ -2223,8 +2223,8 @@ def test_texture_body_error_point():
     delta = 0b0000_0000_0010_0000  # tile 5 in the other region
     fbc.craft_sb(0, 0, data, base=0, delta=delta)
     runs = fbc.tex_runs(0, 0, 0xF0)
-    assert [groups for _, _, groups in runs] == [[4], [5], [6, 7]]
-    addr, beats, _ = runs[1]
+    assert len(runs) == 3
+    addr, beats, _, _ = runs[1]
     fbc.read_errors.append([addr, addr + 32 * beats, 1])
     rows = fbc.tex_read(SURFACE + 0x100, 8, 5, model.BURST_INCR)
     assert rows[:2] == [(data[0x100:0x120], 0), (data[0x120:0x140], 0)]
@@ -2262,3 +2262,23 @@ def test_texture_slots():
     assert fbc.tex.stats["body_runs"] == runs + 2  # the write left the slot stale
     fbc.invalidate(1)
     assert not fbc.tex.slots and not fbc.tex.headers
+
+
+def test_texture_beat_error():
+    """A failed beat zeroes the window from the first masked tile that reads it, and memory serves it later."""
+    fbc = make_fbc()
+    data = sb_data(70)
+    fbc.write(SURFACE, data)
+    header = header_of(fbc)
+    offsets = model.tile_offsets(header.lens)
+    body = fbc.body_addr(0, 0, header.half)
+    beat = offsets[6] // 32
+    fbc.beat_errors.append([body + 32 * beat, body + 32 * beat + 32])
+    rows = fbc.tex_read(SURFACE + 0x100, 8, 5, model.BURST_INCR)
+    first = 5 if offsets[6] % 32 else 6
+    good = 2 * (first - 4)
+    assert rows[:good] == [(data[0x100 + 32 * i:0x120 + 32 * i], 0) for i in range(good)]
+    assert rows[good:] == [(bytes(32), model.RESP_SLVERR)] * (8 - good)
+    assert fbc.irq == model.IRQ_MST_RD_ERR
+    fbc.beat_errors.clear()
+    assert fbc.tex_read(SURFACE + 0x100, 8, 5, model.BURST_INCR)[7] == (data[0x1E0:0x200], 0)

@@ -19,6 +19,7 @@
   //   tex_clock_start | tex_clock_stop NAME PCT   display R beats a cycle between the two, PCT the target
   //   tex_hdr_wait ADDR CYCLES   the header beat at ADDR must change within CYCLES cycles
   //   tex_first_access ADDR      reset with a texture read of ADDR and a texture write waiting in reset
+  //   tex_error_range LO HI RESP   memory answers every read beat in [LO, HI) with RESP and noise, 0 clears
   //   tex_grant_runs LIMIT       longest run of display header and body AR grants between texture AR grants
   //                              while texture reads are open, since tex_count_reset, at most LIMIT
   localparam int TexRecords = 8192;
@@ -45,6 +46,7 @@
   int tx_lost = 0;
   int tx_checked_beats = 0;
   int tx_resets = 0;
+  int tx_drop_to = 0;  // reads loaded before a reset and not yet issued are dropped
   bit tx_serial = 1'b0;  // one read open at a time
 
   int tw_tag[0:TexWrites-1];
@@ -70,7 +72,7 @@
     return op == "tex_reads" || op == "tex_write" || op == "tex_sync" || op == "tex_backpressure" ||
         op == "tex_count_reset" || op == "tex_count_ar" || op == "tex_measure" || op == "tex_latency" ||
         op == "tex_clock_start" || op == "tex_clock_stop" || op == "tex_hdr_wait" || op == "tex_first_access" ||
-        op == "tex_grant_runs";
+        op == "tex_grant_runs" || op == "tex_error_range";
   endfunction
 
   function automatic bit tex_ar_texture(input logic [MST_ID_W-1:0] id);
@@ -102,7 +104,10 @@
     end
   end
 
-  always @(negedge rst_n) tx_resets++;
+  always @(negedge rst_n) begin
+    tx_resets++;
+    tx_drop_to = tx_loaded;
+  end
 
   function automatic void tex_count_clear();
     for (int i = 0; i < 64; i++) begin
@@ -175,6 +180,13 @@
     wait (tx_issued < tx_loaded && tx_issued - tx_retired < TexInFlight && !(tx_serial && tx_issued != tx_retired));
     index = tx_issued % TexRecords;
     tx_epoch[index] = tx_resets;
+    if (tx_issued < tx_drop_to) begin
+      tx_tag[index] = -1;
+      tx_epoch[index] = -1;
+      tx_issued++;
+      continue;
+    end
+    wait (rst_n);
     u_tex_client.read_burst(tx_id[index], tx_addr[index], tx_len[index], tx_size[index], tx_burst[index],
                             (tx_issued % 256) * 256, tag);
     tx_tag[index] = tag;
@@ -457,6 +469,12 @@
     end else if (op == "tex_first_access") begin
       if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
       if (!dry_run) tex_first(v[0][ADDR_W-1:0]);
+    end else if (op == "tex_error_range") begin
+      if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4 || v[2] > 3) begin
+        fail({"bad operation: ", line});
+      end
+      if (v[2] == 0) u_dram.clear_error();
+      else u_dram.set_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], v[2][1:0]);
     end else if (op == "tex_grant_runs") begin
       if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
       if (!dry_run) begin
