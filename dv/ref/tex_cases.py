@@ -13,14 +13,11 @@ from gen_case import (
     PT_BASE,
     RGBA8,
     WRAP,
-    client_bytes,
     frame_in,
     fresh_sb,
-    lavfi_frame,
     random_burst,
     sb_beats,
     video_frame,
-    write_frame,
 )
 from gen_vectors import beat_lines, smooth_sb
 from pool_cases import carve, class_counts, class_sb, solid_sb, write_pool_frame
@@ -729,11 +726,10 @@ def tex_pool_reuse(case, rng):
     counts = [0] * model.NUM_CLASSES
     counts[c] = 6
     counts[5] = 6
-    plan = carve(case, counts, logs={c: 3})
+    carve(case, counts, logs={c: 3})
     case.frame()
     sbs = [class_sb(RGBA8, rng, c) for _ in range(4)] + [solid_sb(RGBA8, 0x40 + j) for j in range(4, 16)]
     write_pool_frame(case, d, b"".join(sbs), 1024, 1024, check=False)
-    del plan
     for round_ in range(4):
         case.comment(f"round {round_}: texture reads of SBs 0 to 3 while their commits free the old blocks")
         reads = [(int(rng.integers(0, 16)), d.base + 1024 * j + 256 * w, 8, 5, INCR) for j in range(4)
@@ -864,7 +860,6 @@ def random_figure(case, rng, pages, surfaces, name):
     case.idle()
     tex_backpressure(case, 0, 0)
     case.backpressure(0, 0)
-    lo, hi = bases[0], bases[0] + pages * 4096
 
     def reads(count):
         out = []
@@ -880,7 +875,6 @@ def random_figure(case, rng, pages, surfaces, name):
     tex_reads(case, reads(3000))
     tex_sync(case)
     case.ops.append(f"tex_latency {name} {case.file('tex', lat_lines(case, reads(200)))}")
-    del lo, hi
 
 
 def lat_lines(case, reads):
