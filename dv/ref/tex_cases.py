@@ -434,9 +434,11 @@ def tex_read_during_write(case, rng):
         case.comment("read again once the B is given: the new image only")
         tex_reads(case, reads)
         tex_sync(case)
+    # A buffer closed for a read commits the beats it holds, so memory may hold the image in another layout
+    # than the model's. The image is compared through reads instead.
     case.frame()
     case.idle()
-    case.check()
+    case.read(d.base, len(data), 1024)
 
 
 def tex_merge_busy(case, rng):
@@ -461,7 +463,7 @@ def tex_merge_busy(case, rng):
     tex_sync(case)
     case.frame()
     case.idle()
-    case.check()
+    case.read(d.base, len(data), 1024)
     tex_reads(case, reads[:32])
     tex_sync(case)
 
@@ -630,7 +632,7 @@ def tex_age_floor(case, rng):
         j = 2 * k + 1
         sb = d.base + 1024 * j
         for n in range(48):
-            case.ar(n % 16, d.base + 2048 * (n % 32), 64, 5, INCR)
+            case.ar(n % 16, d.base + 2048 * (n % 8), 32, 5, INCR)
         reads = [(int(rng.integers(0, 16)), sb + 64 * t, 2, 5, INCR) for t in range(16)]
         old = model_rows(case, reads)
         fresh = fresh_sb(rng)
@@ -778,8 +780,11 @@ def tex_frame_invalidate(case, rng):
     case.expect_irq(model.IRQ_RD_HDR_ERR)
     case.comment("the header buffer of surface 0 zero-filled through pass-through, then FRAME")
     beats = [(0xFFFFFFFF, bytes(model.BEAT))] * (d.sb_count * 32 // model.BEAT)
+    # The memory model takes these writes for header writes without their bodies.
+    case.ops.append("tex_header_check 0")
     case.aw(2, d.hdr, 5, INCR, beats)
     case.sync()
+    case.ops.append("tex_header_check 1")
     case.inval(1)
     tex_reads(case, reads)
     tex_sync(case)
@@ -847,16 +852,15 @@ def tex_first_access(case, rng):
 
 
 def random_figure(case, rng, pages, surfaces, name):
-    for s in range(surfaces):
-        source = ("testsrc2", "smptebars", "rgbtestsrc", "testsrc")[s % 4]
-        d, data = surface_frame(case, s, RGBA8, pages, source=source)
-    case.frame()
+    """Random 64-byte lines over surfaces of smooth SBs, none solid, so every window has a body to fetch."""
     bases = []
     for s in range(surfaces):
-        d = case.fbc.shadow[s]
-        source = ("testsrc2", "smptebars", "rgbtestsrc", "testsrc")[s % 4]
-        case.write(d.base, frame_in(RGBA8, source)[:pages * 4096], 1024)
+        d = case.surface(s, RGBA8, pages)
         bases.append(d.base)
+    case.frame()
+    for base in bases:
+        data = b"".join(fresh_sb(rng) for _ in range(pages * 4))
+        case.write(base, data, 1024)
     case.idle()
     tex_backpressure(case, 0, 0)
     case.backpressure(0, 0)
@@ -872,8 +876,14 @@ def random_figure(case, rng, pages, surfaces, name):
     tex_reads(case, reads(200))
     tex_sync(case)
     case.ops.append(f"tex_measure {name}")
-    tex_reads(case, reads(3000))
+    since = dict(case.fbc.tex.stats)
+    measured = reads(3000)
+    tex_reads(case, measured)
     tex_sync(case)
+    stats = {k: case.fbc.tex.stats[k] - since[k] for k in since}
+    case.comment(f"model without cache evictions: {stats['header_fetches'] / len(measured):.2f} header fetches, "
+                 f"{stats['body_beats'] / len(measured):.2f} body beats and {stats['hits'] / len(measured):.2f} "
+                 "slot hits a read")
     case.ops.append(f"tex_latency {name} {case.file('tex', lat_lines(case, reads(200)))}")
 
 
@@ -885,10 +895,12 @@ def lat_lines(case, reads):
 
 
 def tex_random_hits(case, rng):
-    random_figure(case, rng, 4, 1, "random_hits")
+    # 32 SBs, whose headers fit the texture header cache, and 128 windows for its 32 slots
+    random_figure(case, rng, 8, 1, "random_hits")
 
 
 def tex_random_misses(case, rng):
+    # 1024 SBs for a cache of 32 headers
     random_figure(case, rng, 64, 4, "random_misses")
 
 

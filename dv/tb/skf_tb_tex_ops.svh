@@ -20,6 +20,7 @@
   //   tex_hdr_wait ADDR CYCLES   the header beat at ADDR must change within CYCLES cycles
   //   tex_first_access ADDR      reset with a texture read of ADDR and a texture write waiting in reset
   //   tex_error_range LO HI RESP   memory answers every read beat in [LO, HI) with RESP and noise, 0 clears
+  //   tex_header_check 0|1       the memory model's header-last check fails the run (1) or only reports
   //   tex_grant_runs LIMIT       longest run of display header and body AR grants between texture AR grants
   //                              while texture reads are open, since tex_count_reset, at most LIMIT
   localparam int TexRecords = 8192;
@@ -48,6 +49,7 @@
   int tx_resets = 0;
   int tx_drop_to = 0;  // reads loaded before a reset and not yet issued are dropped
   bit tx_serial = 1'b0;  // one read open at a time
+  bit tx_skip[0:TexRecords-1];  // issued across a reset, so its expected rows no longer hold
 
   int tw_tag[0:TexWrites-1];
   int tw_count = 0;
@@ -65,6 +67,8 @@
   int tx_measure_to = -1;
   longint unsigned tx_measure_start = 0;
   longint unsigned tx_measure_beats = 0;
+  longint unsigned tx_measure_headers = 0;
+  longint unsigned tx_measure_body = 0;
   longint unsigned tx_clock_from = 0;
   longint unsigned tx_clock_tex_reads = 0;
 
@@ -72,7 +76,7 @@
     return op == "tex_reads" || op == "tex_write" || op == "tex_sync" || op == "tex_backpressure" ||
         op == "tex_count_reset" || op == "tex_count_ar" || op == "tex_measure" || op == "tex_latency" ||
         op == "tex_clock_start" || op == "tex_clock_stop" || op == "tex_hdr_wait" || op == "tex_first_access" ||
-        op == "tex_grant_runs" || op == "tex_error_range";
+        op == "tex_grant_runs" || op == "tex_error_range" || op == "tex_header_check";
   endfunction
 
   function automatic bit tex_ar_texture(input logic [MST_ID_W-1:0] id);
@@ -120,6 +124,13 @@
   function automatic longint unsigned tex_master_beats();
     longint unsigned beats;
     beats = tx_r_count[6'h11] + tx_r_count[6'h31];
+    for (int i = 8; i < 16; i++) beats += tx_r_count[i];
+    return beats;
+  endfunction
+
+  function automatic longint unsigned tex_header_beats();
+    longint unsigned beats;
+    beats = 0;
     for (int i = 8; i < 16; i++) beats += tx_r_count[i];
     return beats;
   endfunction
@@ -187,8 +198,11 @@
       continue;
     end
     wait (rst_n);
+    tx_skip[index] = 1'b0;
     u_tex_client.read_burst(tx_id[index], tx_addr[index], tx_len[index], tx_size[index], tx_burst[index],
                             (tx_issued % 256) * 256, tag);
+    // A read that waited for room in the client across a reset goes out to the block after it.
+    if (tx_epoch[index] != tx_resets) tx_skip[index] = 1'b1;
     tx_tag[index] = tag;
     if (tx_measure_from == tx_issued) tx_measure_start = cycle;
     tx_issued++;
@@ -205,8 +219,8 @@
     int index;
     index = tx_retired % TexRecords;
     u_tex_client.wait_read(tx_tag[index], resp, abandoned);
-    if (abandoned) begin
-      if (tx_epoch[index] == tx_resets) fail("texture read abandoned without a reset");
+    if (abandoned || tx_skip[index]) begin
+      if (!tx_skip[index] && tx_epoch[index] == tx_resets) fail("texture read abandoned without a reset");
       tx_lost++;
     end else begin
       tex_check(index, (tx_retired % 256) * 256);
@@ -266,7 +280,7 @@
       end
       tx_checked_beats++;
       if (bad) begin
-        if (tx_mismatches < 8) begin
+        if (tx_mismatches < 32) begin
           $display("texture read mismatch: ID %h burst %h len %0d size %0d type %0d, beat %0d at %h, RRESP %0d, code %h",
                    tx_id[index], tx_addr[index], tx_len[index] + 1, tx_size[index], tx_burst[index], i, beat, resp,
                    code);
@@ -302,6 +316,10 @@
     $display("MEASURE tex_%s_reads %0d", tx_measure_name, tx_measure_to - tx_measure_from);
     $display("MEASURE tex_%s_reads_per_cycle %0.3f", tx_measure_name, reads / cycles);
     $display("MEASURE tex_%s_master_beats_per_read %0.2f", tx_measure_name, beats / reads);
+    $display("MEASURE tex_%s_header_beats_per_read %0.2f", tx_measure_name,
+             real'(tex_header_beats() - tx_measure_headers) / reads);
+    $display("MEASURE tex_%s_body_beats_per_read %0.2f", tx_measure_name,
+             real'(tx_r_count[6'h11] - tx_measure_body) / reads);
     $display("MEASURE tex_%s_bytes_per_cycle_pct %0.2f", tx_measure_name,
              100.0 * real'(u_tex_client.r_beats) / cycles);
     tx_measure_name = "";
@@ -389,6 +407,8 @@
       if (tx_measure_name != "" && tx_measure_from < 0) begin
         tx_measure_from = tx_loaded;
         tx_measure_beats = tex_master_beats();
+        tx_measure_headers = tex_header_beats();
+        tx_measure_body = tx_r_count[6'h11];
         u_tex_client.measure_reset();
       end
       if (!dry_run) tex_load(file);
@@ -429,7 +449,7 @@
         tex_wait_all();
         v[3] = 0;
         for (int i = int'(v[0]); i <= int'(v[1]); i++) v[3] += tx_ar_count[i];
-        $display("master ARs with IDs %h to %h: %0d, expected %0d", v[0], v[1], v[3], v[2]);
+        $display("master ARs with IDs %0h to %0h: %0d, expected %0h", v[0], v[1], v[3], v[2]);
         if (v[2] != 64'hFFFF && v[3] != v[2]) fail($sformatf("%0d master ARs with IDs %h to %h, expected %0d", v[3],
                                                          v[0], v[1], v[2]));
       end
@@ -475,6 +495,9 @@
       end
       if (v[2] == 0) u_dram.clear_error();
       else u_dram.set_error(v[0][ADDR_W-1:0], v[1][ADDR_W-1:0], v[2][1:0]);
+    end else if (op == "tex_header_check") begin
+      if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2 || v[0] > 1) fail({"bad operation: ", line});
+      u_dram.hl_fatal = v[0][0];
     end else if (op == "tex_grant_runs") begin
       if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});
       if (!dry_run) begin
