@@ -631,8 +631,9 @@ def tex_age_floor(case, rng):
     for k in range(6):
         j = 2 * k + 1
         sb = d.base + 1024 * j
-        for n in range(48):
-            case.ar(n % 16, d.base + 2048 * (n % 8), 32, 5, INCR)
+        # display reads of SBs 16 to 63, more than the display slots hold, so each fetches a body
+        for n in range(96):
+            case.ar(n % 16, d.base + 1024 * (16 + (7 * n + 5 * k) % 48), 32, 5, INCR)
         reads = [(int(rng.integers(0, 16)), sb + 64 * t, 2, 5, INCR) for t in range(16)]
         old = model_rows(case, reads)
         fresh = fresh_sb(rng)
