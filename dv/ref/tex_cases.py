@@ -95,8 +95,11 @@ def tex_count_reset(case):
 
 
 def tex_count_body(case, since):
+    """Texture body ARs and R beats since tex_count_reset against the model's runs."""
     runs = case.fbc.tex.stats["body_runs"] - since["body_runs"]
+    beats = case.fbc.tex.stats["body_beats"] - since["body_beats"]
     case.ops.append(f"tex_count_ar {TEX_BODY_ID:x} {TEX_BODY_ID:x} {runs:x}")
+    case.ops.append(f"tex_count_r {TEX_BODY_ID:x} {TEX_BODY_ID:x} {beats:x}")
     return runs
 
 

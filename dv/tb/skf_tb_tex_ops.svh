@@ -12,8 +12,8 @@
   //   tex_sync                   wait for every texture read and write and fail on any difference
   //   tex_backpressure PCT GAP   texture RREADY and BREADY low in PCT percent of cycles, AR, AW and W
   //                              withheld in GAP percent
-  //   tex_count_reset | tex_count_ar LO HI N   master ARs with an ID in [LO, HI] since tex_count_reset must
-  //                              number N (N ffff only reports them)
+  //   tex_count_reset | tex_count_ar LO HI N | tex_count_r LO HI N   master ARs or R beats with an ID in
+  //                              [LO, HI] since tex_count_reset must number N (N ffff only reports them)
   //   tex_measure NAME           the reads of the next tex_reads are measured at the following tex_sync
   //   tex_latency NAME FILE      the reads of FILE one at a time, each from its last body beat to its first R
   //   tex_clock_start | tex_clock_stop NAME PCT   display R beats a cycle between the two, PCT the target
@@ -74,9 +74,9 @@
 
   function automatic bit tex_op(input string op);
     return op == "tex_reads" || op == "tex_write" || op == "tex_sync" || op == "tex_backpressure" ||
-        op == "tex_count_reset" || op == "tex_count_ar" || op == "tex_measure" || op == "tex_latency" ||
-        op == "tex_clock_start" || op == "tex_clock_stop" || op == "tex_hdr_wait" || op == "tex_first_access" ||
-        op == "tex_grant_runs" || op == "tex_error_range" || op == "tex_header_check";
+        op == "tex_count_reset" || op == "tex_count_ar" || op == "tex_count_r" || op == "tex_measure" ||
+        op == "tex_latency" || op == "tex_clock_start" || op == "tex_clock_stop" || op == "tex_hdr_wait" ||
+        op == "tex_first_access" || op == "tex_grant_runs" || op == "tex_error_range" || op == "tex_header_check";
   endfunction
 
   function automatic bit tex_ar_texture(input logic [MST_ID_W-1:0] id);
@@ -273,7 +273,8 @@
       new_only[i] = resp == RESP_OKAY && is_new && !is_old;
       for (int j = 0; j < i; j++) begin
         if (rows[j] >> 3 != rows[i] >> 3) continue;
-        if ((new_only[i] && old_only[j] && rows[i] > rows[j]) || (old_only[i] && new_only[j] && rows[j] > rows[i])) begin
+        if ((new_only[i] && old_only[j] && rows[i] > rows[j]) ||
+            (old_only[i] && new_only[j] && rows[j] > rows[i])) begin
           $display("texture read shows new data above old data in one window, beats %0d and %0d", j, i);
           bad = 1'b1;
         end
@@ -281,9 +282,9 @@
       tx_checked_beats++;
       if (bad) begin
         if (tx_mismatches < 32) begin
-          $display("texture read mismatch: ID %h burst %h len %0d size %0d type %0d, beat %0d at %h, RRESP %0d, code %h",
+          $display("texture read mismatch: ID %h burst %h len %0d size %0d type %0d, beat %0d at %h, RRESP %0d, %s %h",
                    tx_id[index], tx_addr[index], tx_len[index] + 1, tx_size[index], tx_burst[index], i, beat, resp,
-                   code);
+                   "code", code);
           $display("  lanes %h", lanes);
           $display("  seen  %h", seen);
           $display("  old   %h", tx_old[row]);
@@ -441,17 +442,20 @@
     end else if (op == "tex_count_reset") begin
       if (tokens(line) != 1) fail({"bad operation: ", line});
       tex_count_clear();
-    end else if (op == "tex_count_ar") begin
-      if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4 || v[1] > 63 || v[0] > v[1]) begin
+    end else if (op == "tex_count_ar" || op == "tex_count_r") begin
+      if (tokens(line) != 4 || $sscanf(line, "%s %h %h %h", op, v[0], v[1], v[2]) != 4 || v[1] > 63 ||
+          v[0] > v[1]) begin
         fail({"bad operation: ", line});
       end
       if (!dry_run) begin
         tex_wait_all();
         v[3] = 0;
-        for (int i = int'(v[0]); i <= int'(v[1]); i++) v[3] += tx_ar_count[i];
-        $display("master ARs with IDs %0h to %0h: %0d, expected %0h", v[0], v[1], v[3], v[2]);
-        if (v[2] != 64'hFFFF && v[3] != v[2]) fail($sformatf("%0d master ARs with IDs %h to %h, expected %0d", v[3],
-                                                         v[0], v[1], v[2]));
+        for (int i = int'(v[0]); i <= int'(v[1]); i++) v[3] += op == "tex_count_ar" ? tx_ar_count[i] : tx_r_count[i];
+        name = op == "tex_count_ar" ? "ARs" : "R beats";
+        $display("master %s with IDs %0h to %0h: %0d, expected %0h", name, v[0], v[1], v[3], v[2]);
+        if (v[2] != 64'hFFFF && v[3] != v[2]) begin
+          fail($sformatf("%0d master %s with IDs %0h to %0h, expected %0d", v[3], name, v[0], v[1], v[2]));
+        end
       end
     end else if (op == "tex_measure") begin
       if (tokens(line) != 2 || $sscanf(line, "%s %s", op, name) != 2) fail({"bad operation: ", line});

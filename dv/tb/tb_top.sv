@@ -1420,6 +1420,8 @@ module tb_top;
   string op_line;
   string op_name;
 
+  `include "dv/tb/skf_tb_tex_ops.svh"
+
   // String compares rather than a case on the name, which Icarus Verilog does not match.
   function automatic int group_of(input string op);
     if (op == "desc") return OpControl;
@@ -1908,8 +1910,6 @@ module tb_top;
     ops_counter(op_line, op_name);
     op_group = OpNone;
   end
-
-  `include "dv/tb/skf_tb_tex_ops.svh"
 
   // MEASUREMENTS
   task automatic target(input string name, input real value, input real limit, input bit at_least);
