@@ -57,6 +57,9 @@
 #                              last W beat or the AR, 0 restores the default
 #   pool_check FILE            dump the registers and memory ranges that FILE lists, run its checker on the
 #                              dump (python3 SCRIPT FILE DUMP) and fail when it exits nonzero
+#
+#   tex_reads FILE | tex_write ... | tex_sync   texture port operations, listed with their files in
+#                              dv/tb/skf_tb_tex_ops.svh and written by tex_cases.py
 import argparse
 import shutil
 import subprocess
