@@ -452,7 +452,7 @@
         v[3] = 0;
         for (int i = int'(v[0]); i <= int'(v[1]); i++) v[3] += op == "tex_count_ar" ? tx_ar_count[i] : tx_r_count[i];
         name = op == "tex_count_ar" ? "ARs" : "R beats";
-        $display("master %s with IDs %0h to %0h: %0d, expected %0h", name, v[0], v[1], v[3], v[2]);
+        $display("master %s with IDs %0h to %0h: %0d, expected %0d", name, v[0], v[1], v[3], v[2]);
         if (v[2] != 64'hFFFF && v[3] != v[2]) begin
           fail($sformatf("%0d master %s with IDs %0h to %0h, expected %0d", v[3], name, v[0], v[1], v[2]));
         end
