@@ -495,6 +495,15 @@ def tex_corrupt_header(case, rng):
     case.poke(d.hdr_addr(zero_length), model.build_header(header))
     case.inval(1)
     faulty = sorted({bad_check, reserved_mode, bad_format, zero_length})
+    case.comment("a display read logs the slave port")
+    case.read(d.base + 1024 * faulty[0], 1024, 1024)
+    case.rreg(model.REG_ERR_LOG, 0xFFFFFFFF, model.ERR_LOG_VALID | faulty[0])
+    case.expect_irq(model.IRQ_RD_HDR_ERR)
+    case.comment("random reads over good and faulty SBs")
+    tex_reads(case, small_reads(rng, d.base, d.base + len(data), 80))
+    tex_sync(case)
+    case.expect_irq(model.IRQ_RD_HDR_ERR)
+    case.inval(1)
     for k in faulty:
         case.comment(f"SB {k}: one window read twice, each lookup raises RD_HDR_ERR and is logged with bit 28")
         tex_reads(case, [(3, d.base + 1024 * k + 256, 8, 5, INCR), (4, d.base + 1024 * k + 192, 4, 5, INCR)])
@@ -505,14 +514,6 @@ def tex_corrupt_header(case, rng):
         tex_reads(case, [(5, d.base + 1024 * k + 256, 8, 5, INCR)])
         tex_sync(case)
         case.expect_irq(model.IRQ_RD_HDR_ERR)
-    case.comment("a display read logs the slave port")
-    case.read(d.base + 1024 * faulty[0], 1024, 1024)
-    case.rreg(model.REG_ERR_LOG, 0xFFFFFFFF, model.ERR_LOG_VALID | faulty[0])
-    case.expect_irq(model.IRQ_RD_HDR_ERR)
-    case.comment("random reads over good and faulty SBs")
-    tex_reads(case, small_reads(rng, d.base, d.base + len(data), 80))
-    tex_sync(case)
-    case.expect_irq(model.IRQ_RD_HDR_ERR)
 
 
 def tex_read_error(case, rng):
@@ -520,24 +521,6 @@ def tex_read_error(case, rng):
     case.frame()
     case.write(d.base, data, 1024)
     case.idle()
-    case.comment("header fetches answered with SLVERR, then with DECERR")
-    for k, resp in ((1, 2), (2, 3)):
-        case.inval(1)
-        hdr = d.hdr_addr(k)
-        if resp == 2:
-            case.inject_read_error(hdr, hdr + 32, 1)
-        else:
-            case.ops.append(f"tex_error_range {hdr:x} {hdr + 32:x} 3")
-            case.fbc.beat_errors.append([hdr, hdr + 32])
-        tex_reads(case, [(1, d.base + 1024 * k, 8, 5, INCR)])
-        tex_sync(case)
-        if resp == 3:
-            case.ops.append("tex_error_range 0 0 0")
-            case.fbc.beat_errors.clear()
-        case.expect_irq(model.IRQ_MST_RD_ERR)
-        case.rreg(model.REG_ERR_LOG, 0xFFFFFFFF, 0)
-        tex_reads(case, [(2, d.base + 1024 * k, 8, 5, INCR)])
-        tex_sync(case)
     case.comment("body beats answered with SLVERR or DECERR, one beat of a run at a time")
     for k in range(4, 16):
         case.inval(1)
@@ -566,6 +549,24 @@ def tex_read_error(case, rng):
         case.rreg(model.REG_ERR_LOG, 0xFFFFFFFF, 0)
         if k > 8:
             break
+    case.comment("header fetches answered with SLVERR, then with DECERR")
+    for k, resp in ((1, 2), (2, 3)):
+        case.inval(1)
+        hdr = d.hdr_addr(k)
+        if resp == 2:
+            case.inject_read_error(hdr, hdr + 32, 1)
+        else:
+            case.ops.append(f"tex_error_range {hdr:x} {hdr + 32:x} 3")
+            case.fbc.beat_errors.append([hdr, hdr + 32])
+        tex_reads(case, [(1, d.base + 1024 * k, 8, 5, INCR)])
+        tex_sync(case)
+        if resp == 3:
+            case.ops.append("tex_error_range 0 0 0")
+            case.fbc.beat_errors.clear()
+        case.expect_irq(model.IRQ_MST_RD_ERR)
+        case.rreg(model.REG_ERR_LOG, 0xFFFFFFFF, 0)
+        tex_reads(case, [(2, d.base + 1024 * k, 8, 5, INCR)])
+        tex_sync(case)
 
 
 def tex_writes(case, rng):
