@@ -58,6 +58,7 @@
   longint unsigned tx_ar_count[0:63];
   longint unsigned tx_r_count[0:63];
   longint unsigned tx_last_body = 0;  // cycle of the last texture body beat
+  longint unsigned tx_ar_waits = 0;  // cycles a texture AR waited for ARREADY
   int tx_run = 0;
   int tx_run_max = 0;
 
@@ -69,6 +70,7 @@
   longint unsigned tx_measure_beats = 0;
   longint unsigned tx_measure_headers = 0;
   longint unsigned tx_measure_body = 0;
+  longint unsigned tx_measure_waits = 0;
   longint unsigned tx_clock_from = 0;
   longint unsigned tx_clock_tex_reads = 0;
 
@@ -101,6 +103,7 @@
           if (tx_run > tx_run_max) tx_run_max = tx_run;
         end
       end
+      if (tex_req.ar_valid && !tex_rsp.ar_ready) tx_ar_waits++;
       if (mst_rsp.r_valid && mst_req.r_ready) begin
         tx_r_count[int'(mst_rsp.r.id)]++;
         if (mst_rsp.r.id == 6'h11) tx_last_body = cycle;
@@ -321,6 +324,8 @@
              real'(tex_header_beats() - tx_measure_headers) / reads);
     $display("MEASURE tex_%s_body_beats_per_read %0.2f", tx_measure_name,
              real'(tx_r_count[6'h11] - tx_measure_body) / reads);
+    $display("MEASURE tex_%s_ar_wait_pct %0.2f", tx_measure_name,
+             100.0 * real'(tx_ar_waits - tx_measure_waits) / cycles);
     $display("MEASURE tex_%s_bytes_per_cycle_pct %0.2f", tx_measure_name,
              100.0 * real'(u_tex_client.r_beats) / cycles);
     tx_measure_name = "";
@@ -410,6 +415,7 @@
         tx_measure_beats = tex_master_beats();
         tx_measure_headers = tex_header_beats();
         tx_measure_body = tx_r_count[6'h11];
+        tx_measure_waits = tx_ar_waits;
         u_tex_client.measure_reset();
       end
       if (!dry_run) tex_load(file);
