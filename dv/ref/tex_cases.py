@@ -417,6 +417,9 @@ def tex_read_during_write(case, rng):
         case.comment(f"SB {k % 16}: texture reads while its write is {label}")
         reads = [(int(rng.integers(0, 16)), sb + 256 * w, 8, 5, INCR) for w in range(4)]
         reads += [(int(rng.integers(0, 16)), sb + 64 * int(rng.integers(0, 16)), 2, 5, INCR) for _ in range(4)]
+        # Without its header cached, a texture read ahead of the write still has its header fetch in flight
+        # when the write is accepted.
+        case.inval(1)
         old = model_rows(case, reads)
         fresh = fresh_sb(rng)
         offset = 0 if partial is None else int(rng.integers(0, 4)) * 256
@@ -424,11 +427,15 @@ def tex_read_during_write(case, rng):
         if offset + size > 1024:
             offset = 1024 - size
         beats = sb_beats(fresh[offset:offset + size])
+        ahead = len(case.ops)
         case.aw(k % 16, sb + offset, 5, INCR, beats, first=min(first, len(beats)))
         new = model_rows(case, reads)
         if label == "committing":
             case.sync()
-        tex_reads_either(case, reads, old, new)
+            tex_reads_either(case, reads, old, new)
+        else:
+            tex_reads_either(case, reads, old, new)
+            case.ops.insert(ahead, case.ops.pop())
         if case.held:
             case.wait(int(rng.integers(20, 200)))
             case.w_rest()
