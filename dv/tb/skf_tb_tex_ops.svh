@@ -2,27 +2,6 @@
   // Texture reads of a case are loaded from their files and issued by a process of their own on the texture
   // client, so they overlap the operations that follow, until tex_sync. A second process retires them in issue
   // order and compares every beat with the file.
-  //
-  //   tex_reads FILE             issue the reads of FILE, each a line "ID ADDR LEN SIZE BURST" and a line
-  //                              "CODE OLD [NEW]" per beat (CODE 0 OKAY with OLD or NEW, 2 SLVERR with zero
-  //                              data, a SLVERR and b DECERR with any data, e OKAY with OLD or NEW or SLVERR
-  //                              with zero data)
-  //   tex_write ID ADDR LEN SIZE BURST EARLY   texture write burst of noise, W beats ahead of AW when EARLY is
-  //                              set, B must be SLVERR
-  //   tex_sync                   wait for every texture read and write and fail on any difference
-  //   tex_backpressure PCT GAP   texture RREADY and BREADY low in PCT percent of cycles, AR, AW and W
-  //                              withheld in GAP percent
-  //   tex_count_reset | tex_count_ar LO HI N | tex_count_r LO HI N   master ARs or R beats with an ID in
-  //                              [LO, HI] since tex_count_reset must number N (N ffff only reports them)
-  //   tex_measure NAME           the reads of the next tex_reads are measured at the following tex_sync
-  //   tex_latency NAME FILE      the reads of FILE one at a time, each from its last body beat to its first R
-  //   tex_clock_start | tex_clock_stop NAME PCT   display R beats a cycle between the two, PCT the target
-  //   tex_hdr_wait ADDR CYCLES   the header beat at ADDR must change within CYCLES cycles
-  //   tex_first_access ADDR      reset with a texture read of ADDR and a texture write waiting in reset
-  //   tex_error_range LO HI RESP   memory answers every read beat in [LO, HI) with RESP and noise, 0 clears
-  //   tex_header_check 0|1       the memory model's header-last check fails the run (1) or only reports
-  //   tex_grant_runs LIMIT       longest run of display header and body AR grants between texture AR grants
-  //                              while texture reads are open, since tex_count_reset, at most LIMIT
   localparam int TexRecords = 8192;
   localparam int TexBeats = 65536;
   localparam int TexInFlight = 200;  // below the client's 256 read tags and buffer areas
