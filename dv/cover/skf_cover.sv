@@ -632,7 +632,7 @@ module skf_cover_rd_buf
 
 endmodule
 
-bind skf_rd_buf skf_cover_rd_buf #(
+bind skf_rd_return skf_cover_rd_buf #(
     .NumId (NumId),
     .CountW(CountW)
 ) u_cover (
