@@ -3,11 +3,12 @@
 #   make hazard-icarus TEST=read_during_write
 # TEST is one of read_during_write, partial_merge_busy, slot_pressure, mixed_id_bursts, frame_mid_traffic,
 # random_traffic, mshr_waiter, fault_traffic, video_traffic, video_plane_move, tile_traffic, tile_video,
-# tile_toggle, pool_traffic and pool_video. SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for the
-# random tests, +video10 to make the video surface of the video tests, tile_video and pool_video YUV420_10 instead
-# of YUV420_8, +tile_r8 to give surface 1 of tile_traffic tile_elim as well, +small_pool to give the pool tests
-# rings of 8 and 16 entries and fewer blocks than SBs, +fault_verbose to list the faults that fault_traffic, the
-# tile tests and the pool tests see on the master port).
+# tile_toggle, pool_traffic, pool_video, tex_traffic and tex_video (the pool tests with texture reads beside
+# them). SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for the random tests, +video10 to make the
+# video surface of the video tests, tile_video and pool_video YUV420_10 instead of YUV420_8, +tile_r8 to give
+# surface 1 of tile_traffic tile_elim as well, +small_pool to give the pool tests rings of 8 and 16 entries and fewer
+# blocks than SBs, +tex to run texture reads beside any random test, +fault_verbose to list the faults that
+# fault_traffic, the tile tests and the pool tests see on the master port).
 # HAZARD_JOBS sets the parallel jobs of the Verilator build, which under make -j takes its jobs from make instead.
 # The build carries line coverage and the cover points, so that make coverage runs the same binary (see
 # coverage.mk).
@@ -23,6 +24,7 @@ HAZARD_TB_F := dv/tb/hazard.f
 HAZARD_COVER := dv/cover/skf_cover.sv
 HAZARD_VLT := dv/tb/hazard.vlt
 HAZARD_SOURCES = $(shell cat $(SIM_RTL_F) $(HAZARD_TB_F)) $(SIM_RTL_F) $(HAZARD_TB_F) dv/tb/skf_tb_regs.svh \
+  dv/tb/tb_hazard_tex.svh \
   $(HAZARD_COVER) $(HAZARD_VLT)
 HAZARD_VERILATOR := $(abspath $(SIM_BUILD))/hazard_verilator/tb_hazard
 HAZARD_SHARED ?= $(HAZARD_VERILATOR)

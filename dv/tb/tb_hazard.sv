@@ -4,6 +4,7 @@ module tb_hazard;
 
   localparam longint unsigned WatchdogCycles = 20000;
   localparam int Slots = 128;  // monitor entries, more than the open bursts of any test
+  localparam int ReadSlots = 2 * Slots;  // display reads, then texture reads
   localparam int MaxBeats = 256;
   localparam int NumUnits = 200;
   localparam int UnitBeatsMax = 64;
@@ -69,13 +70,6 @@ module tb_hazard;
     .apb_rsp_o(apb_rsp),
     .irq_o    (irq)
   );
-
-  // The texture port stays idle: no requests, RREADY and BREADY high.
-  always_comb begin
-    tex_req = '0;
-    tex_req.r_ready = 1'b1;
-    tex_req.b_ready = 1'b1;
-  end
 
   // BUS MODELS
   skf_tb_axi_master #(
@@ -390,26 +384,26 @@ module tb_hazard;
   // reads by acceptance number
   int mr_next = 0;
   int mr_done_count = 0;
-  bit mr_open[0:Slots-1];
-  int mr_num[0:Slots-1];
-  logic [SLV_ID_W-1:0] mr_id[0:Slots-1];
-  logic [ADDR_W-1:0] mr_addr[0:Slots-1];
-  logic [7:0] mr_len[0:Slots-1];
-  logic [2:0] mr_size[0:Slots-1];
-  logic [1:0] mr_burst[0:Slots-1];
-  longint unsigned mr_accept[0:Slots-1];
-  int mr_beat[0:Slots-1];
-  int mr_pcount[0:Slots-1];
-  int mr_key[0:Slots*MaxBeats-1];
-  int mr_piece[0:Slots*MaxBeats-1];
-  bit [DATA_W-1:0] mr_data[0:Slots*MaxBeats-1];
-  int mr_pu[0:Slots*MaxBeats-1];
-  int mr_plo[0:Slots*MaxBeats-1];
-  int mr_phi[0:Slots*MaxBeats-1];
-  longint unsigned mr_pfirst[0:Slots*MaxBeats-1];
-  logic [1:0] mr_resp[0:Slots*MaxBeats-1];
-  bit mr_perr[0:Slots*MaxBeats-1];  // the piece may read as a poisoned header
-  int mr_pepoch[0:Slots*MaxBeats-1];
+  bit mr_open[0:ReadSlots-1];
+  int mr_num[0:ReadSlots-1];
+  logic [SLV_ID_W-1:0] mr_id[0:ReadSlots-1];
+  logic [ADDR_W-1:0] mr_addr[0:ReadSlots-1];
+  logic [7:0] mr_len[0:ReadSlots-1];
+  logic [2:0] mr_size[0:ReadSlots-1];
+  logic [1:0] mr_burst[0:ReadSlots-1];
+  longint unsigned mr_accept[0:ReadSlots-1];
+  int mr_beat[0:ReadSlots-1];
+  int mr_pcount[0:ReadSlots-1];
+  int mr_key[0:ReadSlots*MaxBeats-1];
+  int mr_piece[0:ReadSlots*MaxBeats-1];
+  bit [DATA_W-1:0] mr_data[0:ReadSlots*MaxBeats-1];
+  int mr_pu[0:ReadSlots*MaxBeats-1];
+  int mr_plo[0:ReadSlots*MaxBeats-1];
+  int mr_phi[0:ReadSlots*MaxBeats-1];
+  longint unsigned mr_pfirst[0:ReadSlots*MaxBeats-1];
+  logic [1:0] mr_resp[0:ReadSlots*MaxBeats-1];
+  bit mr_perr[0:ReadSlots*MaxBeats-1];  // the piece may read as a poisoned header
+  int mr_pepoch[0:ReadSlots*MaxBeats-1];
   int mr_fifo[0:16*Slots-1];
   int mr_fifo_head[0:15];
   int mr_fifo_count[0:15];
@@ -464,7 +458,7 @@ module tb_hazard;
   function automatic int open_floor(input int u, input int limit);
     int low;
     low = limit;
-    for (int r = 0; r < Slots; r++) begin
+    for (int r = 0; r < ReadSlots; r++) begin
       if (!mr_open[r]) continue;
       for (int p = 0; p < mr_pcount[r]; p++) begin
         if (mr_pu[r*MaxBeats+p] == u && mr_plo[r*MaxBeats+p] < low) low = mr_plo[r*MaxBeats+p];
@@ -1290,7 +1284,8 @@ module tb_hazard;
   end
 
   task automatic wait_all();
-    while (ch_pending != 0 || mw_done_count != wr_issued || mr_done_count != rd_issued || pw_count != 0) begin
+    while (ch_pending != 0 || mw_done_count != wr_issued || mr_done_count != rd_issued || pw_count != 0 ||
+           u_tex_client.reads_open != 0) begin
       @(posedge clk);
     end
   endtask
@@ -3996,6 +3991,8 @@ module tb_hazard;
     end
   endtask
 
+  `include "dv/tb/tb_hazard_tex.svh"
+
   // OPERATION PROCESSES
   // The simulator copies a task into every call site, and a test with all its operations inlined compiles for
   // minutes. So the long operations that the tests share run in processes of their own, each compiled once. The
@@ -4274,7 +4271,8 @@ module tb_hazard;
 
   initial begin : run_pool_traffic
     wait (test_go);
-    if (test_name == "pool_traffic" || test_name == "pool_video") begin
+    if (test_name == "pool_traffic" || test_name == "pool_video" || test_name == "tex_traffic" ||
+        test_name == "tex_video") begin
       test_started = 1'b1;
       test_pool_traffic();
       test_done = 1'b1;
@@ -4298,6 +4296,7 @@ module tb_hazard;
     end
     u_dram.set_backpressure(10);
     u_client.set_backpressure(rready_base, 5);
+    u_tex_client.set_backpressure(tex_rready_base, 5);
 
     current_op = "reset";
     repeat (10) @(posedge clk);
@@ -4308,7 +4307,7 @@ module tb_hazard;
     if ($test$plusargs("video10")) video_format = FMT_YUV420_10;
     if (test_name == "video_traffic" || test_name == "tile_video") video_setup(video_format, 2);
     if (test_name == "video_plane_move") video_setup(video_format, 3);
-    if (test_name == "pool_video") video_setup(video_format, 2);
+    if (test_name == "pool_video" || test_name == "tex_video") video_setup(video_format, 2);
     if (test_name == "tile_traffic" || test_name == "tile_video" || test_name == "tile_toggle") begin
       set_tile[0] = 1'b1;
       set_tile[2] = $test$plusargs("tile_r8");
@@ -4316,14 +4315,17 @@ module tb_hazard;
       for (int set = 0; set < 4; set++) set_tile_next[set] = set_tile[set];
     end
 
-    // Surface 0 of pool_video also has tile_elim written, which compact makes ineffective.
-    if (test_name == "pool_traffic" || test_name == "pool_video") begin
+    // The texture tests are the pool tests with the texture client running, and +tex runs it beside any other
+    // random test. Surface 0 of pool_video and tex_video also has tile_elim written, which compact makes ineffective.
+    tex_on = test_name == "tex_traffic" || test_name == "tex_video" || $test$plusargs("tex");
+    if (test_name == "pool_traffic" || test_name == "pool_video" || test_name == "tex_traffic" ||
+        test_name == "tex_video") begin
       pool_on = 1'b1;
       pool_small = $test$plusargs("small_pool");
       set_compact[0] = 1'b1;
       set_compact[2] = 1'b1;
       set_compact[3] = video_on;
-      set_tile[0] = test_name == "pool_video";
+      set_tile[0] = test_name == "pool_video" || test_name == "tex_video";
       set_tile_next[0] = set_tile[0];
       pool_carve();
     end
@@ -4342,6 +4344,7 @@ module tb_hazard;
     wait (test_done);
 
     final_check();
+    if (tex_on) tex_report();
     finished = 1'b1;
     $display("PASS %s", test_name);
     $finish;
