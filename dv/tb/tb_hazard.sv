@@ -4296,7 +4296,13 @@ module tb_hazard;
     end
     u_dram.set_backpressure(10);
     u_client.set_backpressure(rready_base, 5);
-    u_tex_client.set_backpressure(tex_rready_base, 5);
+
+    // The texture tests are the pool tests with the texture client running, and +tex runs it beside any other
+    // random test. An idle texture client draws no random numbers and does not reseed them, so the other tests
+    // see the same traffic as before the texture port had a client.
+    tex_on = test_name == "tex_traffic" || test_name == "tex_video" || $test$plusargs("tex");
+    if (tex_on) u_tex_client.set_backpressure(tex_rready_base, 5);
+    else u_tex_client.seeded = 1'b1;
 
     current_op = "reset";
     repeat (10) @(posedge clk);
@@ -4315,9 +4321,7 @@ module tb_hazard;
       for (int set = 0; set < 4; set++) set_tile_next[set] = set_tile[set];
     end
 
-    // The texture tests are the pool tests with the texture client running, and +tex runs it beside any other
-    // random test. Surface 0 of pool_video and tex_video also has tile_elim written, which compact makes ineffective.
-    tex_on = test_name == "tex_traffic" || test_name == "tex_video" || $test$plusargs("tex");
+    // Surface 0 of pool_video and tex_video also has tile_elim written, which compact makes ineffective.
     if (test_name == "pool_traffic" || test_name == "pool_video" || test_name == "tex_traffic" ||
         test_name == "tex_video") begin
       pool_on = 1'b1;

@@ -47,6 +47,7 @@
   // Address range of a texture read: one SB, or a run of SBs of its surface when the burst may cross.
   logic [ADDR_W-1:0] tex_lo;
   logic [ADDR_W-1:0] tex_hi;
+  skf_tb_burst_t tex_rb;
 
   function automatic void tex_range(input bit across);
     int u;
@@ -75,23 +76,23 @@
     tex_range(choice >= 55 && choice < 80);
     if (choice < 35) begin
       // one 64-byte line
-      rb.addr = tex_lo + ADDR_W'(64 * $urandom_range(int'((tex_hi - tex_lo) / 64) - 1, 0));
-      rb.len = 8'd1;
-      rb.size = 3'd5;
-      rb.burst = BURST_INCR;
+      tex_rb.addr = tex_lo + ADDR_W'(64 * $urandom_range(int'((tex_hi - tex_lo) / 64) - 1, 0));
+      tex_rb.len = 8'd1;
+      tex_rb.size = 3'd5;
+      tex_rb.burst = BURST_INCR;
       stat_tex_lines++;
     end else if (choice < 55) begin
-      rb = pick_burst(tex_lo, tex_hi, $urandom_range(2, 0), 1);
+      tex_rb = pick_burst(tex_lo, tex_hi, $urandom_range(2, 0), 1);
     end else if (choice < 80) begin
-      rb = pick_burst(tex_lo, tex_hi, $urandom_range(2, 0), 8);
+      tex_rb = pick_burst(tex_lo, tex_hi, $urandom_range(2, 0), 8);
     end else if (choice < 95) begin
-      rb = pick_burst(tex_lo, tex_hi, 3, 16);
+      tex_rb = pick_burst(tex_lo, tex_hi, 3, 16);
       stat_tex_wraps++;
     end else begin
-      rb = pick_burst(PtBase, PtBase + ADDR_W'(PtUnits * 32), $urandom_range(3, 0), 4);
+      tex_rb = pick_burst(PtBase, PtBase + ADDR_W'(PtUnits * 32), $urandom_range(3, 0), 4);
       stat_tex_pt++;
     end
-    u_tex_client.read_burst(id, rb.addr, rb.len, rb.size, rb.burst, (tex_issued % 200) * 256, tag);
+    u_tex_client.read_burst(id, tex_rb.addr, tex_rb.len, tex_rb.size, tex_rb.burst, (tex_issued % 200) * 256, tag);
     tex_issued++;
     if (tag >= 0) begin
       tex_tag_ring[(tex_tag_head+tex_tag_count)%256] = tag;
@@ -116,8 +117,12 @@
         u_tex_client.rready_low = 100;
         repeat ($urandom_range(300, 20)) @(posedge clk);
       end
-      u_tex_client.rready_low = tex_rready_base;
-      repeat ($urandom_range(200, 20)) @(posedge clk);
+      if (tex_on) begin
+        u_tex_client.rready_low = tex_rready_base;
+        repeat ($urandom_range(200, 20)) @(posedge clk);
+      end else begin
+        @(posedge clk);
+      end
     end
   end
 
