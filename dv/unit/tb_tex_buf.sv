@@ -813,6 +813,7 @@ module tb_tex_buf;
   // DIRECTED: STALE SLOTS
   task automatic test_stale();
     int x;
+    int lookups_before;
     x = key_index(2, 5);
     read_expect("X window 0", 1, 2, 5, 0, 2, 1);
     read_expect("X window 1", 2, 2, 5, 8, 2, 1);
@@ -838,6 +839,18 @@ module tb_tex_buf;
     repeat (2) @(posedge clk);
     read_expect("X window 2 after the write", 4, 2, 5, 16, 2, 1);
     read_expect("X window 2 hit after the write", 4, 2, 5, 16, 2, 0);
+
+    // a piece attached before the write allocation is still served by its slot
+    r_ready_pct = 0;
+    lookups_before = lookups_seen;
+    surface_burst(6, 2, 6, 0, 2, 0, 5);
+    repeat (20) @(posedge clk);
+    write_alloc(0, key_index(2, 6));
+    write_end(0);
+    r_ready_pct = 70;
+    settle();
+    if (lookups_seen != lookups_before) fail("attached piece of a slot made stale looked its window up again");
+    read_expect("Y window 0 after its write", 3, 2, 6, 0, 2, 1);
     $display("directed stale slots done, cycle %0d", cycle);
   endtask
 

@@ -1,9 +1,10 @@
 # Unit testbenches: make unit-NAME-verilator or unit-NAME-icarus (NAME: enc, dec, commit, sig_decide, rd_buf, tex_buf,
-# rd_front, rd_front_tex, wr_front). The sig_decide testbench drives the commit decision alone and computes its expected values
-# itself. The mst_arb, rr_arb and hdr_cache testbenches run in Verilator only, because Icarus does not elaborate the
-# first one's arrays of structs, stops with a segmentation fault on the second and has no unpacked structs for the
-# third. rd_front_tex and hdr_cache_display run the read front's testbench on the texture instance and the header
-# cache's on the display instance.
+# rd_front, rd_front_tex, wr_front). The sig_decide testbench drives the commit decision alone and computes its expected
+# values itself. The mst_arb, rr_arb, hdr_cache and tex_buf testbenches run in Verilator only, because Icarus does not
+# elaborate the first one's arrays of structs, stops with a segmentation fault on the second, has no unpacked structs
+# for the third and takes no variable index into the texture buffer's two-dimensional packed arrays. rd_front_tex and
+# hdr_cache_display run the read front's testbench on the texture instance and the header cache's on the display
+# instance.
 
 UNIT_DIR := $(BUILD)/unit
 UNIT_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(if $(JOBSERVER),,-j 4) rtl/lint.vlt

@@ -180,7 +180,7 @@ path failed after that, and no timing exception was added.
 
 ## Known issues
 
-Tests that fail today are listed in `dv/known_issues.txt`, each with its reason (the list is empty at present).
+Tests that fail today are listed in `dv/known_issues.txt`, each with its reason.
 A WRAP burst that starts inside an SB and wraps back to it makes two pieces of that
 SB, and the two may see different write prefixes, as the interface specification states.
 Open points and limits:
