@@ -33,13 +33,16 @@ UNIT_TESTS = {
     "skf_rd_buf": "unit_rd_buf",
     "skf_rd_buf_slot": "unit_rd_buf",
     "skf_rd_buf_pt": "unit_rd_buf",
+    "skf_rd_return": "unit_rd_buf",
+    "skf_tex_buf": "top_tex_smoke",
+    "skf_tex_wr_sink": "top_tex_smoke",
     "skf_mst_arb": "unit_mst_arb",
     "skf_rr_arb": "unit_rr_arb",
     "skf_regs": "unit_regs",
     "skf_pool": "unit_pool",
     "skf_pool_free": "unit_pool",
 }
-UNIT_PREFIXES = [("skf_dec", "unit_dec"), ("skf_wr_front", "unit_wr_front"),
+UNIT_PREFIXES = [("skf_hdr_cache", "unit_hdr_cache"), ("skf_dec", "unit_dec"), ("skf_wr_front", "unit_wr_front"),
                  ("skf_ab_", "unit_wr_front")]
 
 
@@ -313,6 +316,8 @@ def main():
     parser.add_argument("--check", action="store_true", help="check each row's line is still there")
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--since", help="draw only from lines added or changed since this revision")
+    parser.add_argument("--units", help="draw only from files whose names start with one of these "
+                        "comma-separated prefixes")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -330,9 +335,10 @@ def main():
     # pool of lines not yet in the table
     taken = {(row["file"], int(row["line"])) for row in existing}
     changed = changed_lines(args.since) if args.since else None
+    prefixes = tuple(args.units.split(",")) if args.units else ("skf_",)
     pool = {"control": [], "datapath": []}
     for path in sorted((ROOT / "rtl").glob("skf_*.sv")):
-        if path.name in EXCLUDED:
+        if path.name in EXCLUDED or not path.name.startswith(prefixes):
             continue
         name = path.relative_to(ROOT).as_posix()
         for number, old, new, kind in candidates(path):
