@@ -495,6 +495,7 @@ bind skf_wr_engine skf_cover_wr_engine #(
 module skf_cover_rd_front
   import skf_pkg::*;
 #(
+    parameter bit          Texture = 1'b0,
     parameter int unsigned CreditW = 8,
     parameter int unsigned PtDepth = 128
 ) (
@@ -532,6 +533,10 @@ module skf_cover_rd_front
   c_read_waits_for_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni) hazard_valid_q && hazard_surface && !hazard_clear);
 
+  c_tex_read_waits_for_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  Texture && hazard_valid_q && hazard_surface && !hazard_clear);
+
   // Credit below the depth means the return queue still holds or expects beats of earlier parts.
   c_pt_id_switch_queued :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -545,6 +550,7 @@ module skf_cover_rd_front
 endmodule
 
 bind skf_rd_front skf_cover_rd_front #(
+    .Texture(Texture),
     .CreditW(CreditW),
     .PtDepth(PtDepth)
 ) u_cover (
@@ -652,18 +658,127 @@ bind skf_rd_return skf_cover_rd_buf #(
     .selected_id_q   (selected_id_q)
 );
 
+// TEXTURE RETURN BUFFER
+module skf_cover_tex_buf
+  import skf_pkg::*;
+#(
+    parameter int unsigned NumSlot = 32,
+    localparam int unsigned TagW = $bits(skf_key_t) + WINDOW_IDX_W + NUM_TILES
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  slot_take,
+    input logic                                  slot_hit,
+    input logic                                  take_alloc,
+    input logic                                  write_in_flight,
+    input skf_key_t                              intake_key,
+    input logic     [WINDOW_IDX_W-1:0]           intake_window,
+    input logic     [   NUM_TILES-1:0]           intake_mask,
+    input logic     [     NumSlot-1:0]           slot_valid_q,
+    input logic     [     NumSlot-1:0]           slot_stale_q,
+    input logic     [     NumSlot-1:0]           slot_err_q,
+    input logic     [     NumSlot-1:0][TagW-1:0] slot_tag_q,
+    input logic                                  burst_end,
+    input logic                                  current_pt,
+    input logic     [    SLV_ID_W-1:0]           current_id_q,
+    input logic                                  selected_valid_q,
+    input logic                                  selected_pt,
+    input logic     [    SLV_ID_W-1:0]           selected_id_q
+);
+
+  // same layout as the buffer's slot tag
+  typedef struct packed {
+    skf_key_t key;
+    logic [WINDOW_IDX_W-1:0] window;
+    logic [NUM_TILES-1:0] mask;
+  } tag_t;
+
+  tag_t [NumSlot-1:0] slot_tag;
+  logic [NumSlot-1:0] window_slot;
+  logic [NumSlot-1:0] covering;
+  logic [NumSlot-1:0] lacking;
+
+  assign slot_tag = slot_tag_q;
+
+  // slots of the intake piece's window
+  always_comb begin
+    for (int s = 0; s < NumSlot; s++) begin
+      window_slot[s] = slot_valid_q[s] && (slot_tag[s].key == intake_key) &&
+          (slot_tag[s].window == intake_window);
+      covering[s] = window_slot[s] && ((intake_mask & ~slot_tag[s].mask) == '0);
+      lacking[s] = window_slot[s] && !slot_stale_q[s] && !slot_err_q[s] && !covering[s];
+    end
+  end
+
+  c_tex_slot_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  slot_take && slot_hit && (intake_mask != '1));
+
+  c_tex_slot_miss_mask :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_alloc && (lacking != '0));
+
+  c_tex_slot_miss_stale :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  take_alloc && ((covering & slot_stale_q) != '0));
+
+  c_tex_slot_miss_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  take_alloc && ((covering & slot_err_q) != '0));
+
+  c_tex_slot_starts_stale :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_alloc && write_in_flight);
+
+  c_tex_pt_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  burst_end && current_pt && selected_valid_q && !selected_pt &&
+                  (selected_id_q != current_id_q));
+
+endmodule
+
+bind skf_tex_buf skf_cover_tex_buf #(
+    .NumSlot(NumSlot)
+) u_cover (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .slot_take       (slot_take),
+    .slot_hit        (slot_pick.hit),
+    .take_alloc      (take_alloc),
+    .write_in_flight (write_in_flight),
+    .intake_key      (intake_tag.key),
+    .intake_window   (intake_tag.window),
+    .intake_mask     (intake_tag.mask),
+    .slot_valid_q    (slot_valid_q),
+    .slot_stale_q    (slot_stale_q),
+    .slot_err_q      (slot_err_q),
+    .slot_tag_q      (slot_tag_q),
+    .burst_end       (u_return.burst_end),
+    .current_pt      (u_return.current_piece_q.pt),
+    .current_id_q    (u_return.current_id_q),
+    .selected_valid_q(u_return.selected_valid_q),
+    .selected_pt     (u_return.selected_piece.pt),
+    .selected_id_q   (u_return.selected_id_q)
+);
+
 // WRITE FLOOR
 module skf_cover_mst_arb (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic window_last,
-    input logic under_floor,
-    input logic commit_aw_valid_i
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       window_last,
+    input logic       under_floor,
+    input logic       commit_aw_valid_i,
+    input logic       ar_fire,
+    input logic [2:0] tex_grant,
+    input logic [2:0] tex_aged_q,
+    input logic [1:0] display_request
 );
 
   c_floor_window_urgent :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   window_last && under_floor && commit_aw_valid_i);
+
+  c_tex_aged_grant :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  ar_fire && ((tex_grant & tex_aged_q) != '0) && (display_request != '0));
 
 endmodule
 
@@ -672,36 +787,71 @@ bind skf_mst_arb skf_cover_mst_arb u_cover (
     .rst_ni           (rst_ni),
     .window_last      (window_last),
     .under_floor      (under_floor),
-    .commit_aw_valid_i(commit_aw_valid_i)
+    .commit_aw_valid_i(commit_aw_valid_i),
+    .ar_fire          (ar_fire),
+    .tex_grant        (ar_grant[SourceTexHdr+:NumTex]),
+    .tex_aged_q       (tex_aged_q),
+    .display_request  (ar_request[SourceHdr+:2])
 );
 
 // HEADER CACHE AND BODY FETCH
-module skf_cover_hdr_cache_tags (
+module skf_cover_hdr_cache_tags #(
+    parameter bit Texture = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
-    input logic lookup_merge
+    input logic lookup_merge,
+    input logic update_valid,
+    input logic update_drop,
+    input logic update_hit
 );
 
   c_mshr_secondary :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lookup_merge);
 
+  // header updates from the write path
+  c_tex_hdr_update :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  Texture && update_valid && !update_drop && update_hit);
+
+  c_tex_hdr_drop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  Texture && update_valid && update_drop && update_hit);
+
 endmodule
 
-bind skf_hdr_cache_tags skf_cover_hdr_cache_tags u_cover (
+bind skf_hdr_cache_tags skf_cover_hdr_cache_tags #(
+    .Texture(Texture)
+) u_cover (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .lookup_merge(lookup_merge)
+    .lookup_merge(lookup_merge),
+    .update_valid(hdr_update_valid_i),
+    .update_drop (hdr_update_i.drop),
+    .update_hit  (update_hit != '0)
 );
 
 module skf_cover_hdr_cache
   import skf_pkg::*;
-(
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        check1_valid_q,
-    input skf_hdr_t    check_hdr,
-    input skf_sb_fmt_t check_sb_fmt
+#(
+    parameter bit Texture = 1'b0
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        check1_valid_q,
+    input skf_hdr_t                    check_hdr,
+    input skf_sb_fmt_t                 check_sb_fmt,
+    input logic                        job_planned,
+    input skf_sb_fmt_t                 job_sb_fmt,
+    input logic        [NUM_TILES-1:0] job_mask
 );
+
+  // A masked texture job reads some but not all tiles of its window.
+  logic masked_job;
+  skf_code_e job_code;
+
+  assign masked_job = Texture && job_planned && (job_mask != '0) && (job_mask != '1);
+  assign job_code   = sb_code(job_sb_fmt);
 
   // header fault 3 from the plane bit alone
   c_plane_fault_read :
@@ -711,14 +861,37 @@ module skf_cover_hdr_cache
   )) && (check_hdr.mode == MODE_COMP) && (check_hdr.format == check_sb_fmt.format) &&
       (check_hdr.plane != check_sb_fmt.plane));
 
+  // masked texture jobs
+  c_tex_mask_r8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_R8);
+  c_tex_mask_rg8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_RG8);
+  c_tex_mask_rgb565 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_RGB565);
+  c_tex_mask_rgba8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_RGBA8);
+  c_tex_mask_rgb10a2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_RGB10A2);
+  c_tex_mask_rgba16f :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_RGBA16F);
+  c_tex_mask_y10 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_Y10);
+  c_tex_mask_uv10 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_UV10);
+
 endmodule
 
-bind skf_hdr_cache skf_cover_hdr_cache u_cover (
+bind skf_hdr_cache skf_cover_hdr_cache #(
+    .Texture(Texture)
+) u_cover (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .check1_valid_q(check1_valid_q),
     .check_hdr     (check1_q.hdr),
-    .check_sb_fmt  (check1_q.sb_fmt)
+    .check_sb_fmt  (check1_q.sb_fmt),
+    .job_planned   (check3_valid_q && check3_ready),
+    .job_sb_fmt    (check3_job.sb_fmt),
+    .job_mask      (check3_job.tile_mask)
 );
 
 module skf_cover_hdr_cache_issue (
@@ -951,6 +1124,24 @@ bind skf_pool_free skf_cover_pool_free u_cover (
     .request_bad_class(request_bad_class),
     .request_full     (request_full),
     .request_held     (request_held)
+);
+
+// TEXTURE WRITES
+module skf_cover_tex_wr_sink (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic aw_fire
+);
+
+  c_tex_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) aw_fire);
+
+endmodule
+
+bind skf_tex_wr_sink skf_cover_tex_wr_sink u_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .aw_fire(aw_fire)
 );
 
 `default_nettype wire
