@@ -510,7 +510,11 @@ module skf_cover_rd_front
     input logic [         8:0] part_beats,
     input logic [ CreditW-1:0] credit_q,
     input logic                pt_ar_valid_q,
-    input logic                pt_ar_ready_i
+    input logic                pt_ar_ready_i,
+    input logic                walk_emit,
+    input logic                walk_first_q,
+    input logic                walk_contained_q,
+    input logic [SB_OFS_W-1:0] walk_offset_q
 );
 
   logic                last_valid_q;
@@ -530,12 +534,26 @@ module skf_cover_rd_front
 
   assign ar_free = !pt_ar_valid_q || pt_ar_ready_i;
 
+  // window of the first piece of the burst being walked
+  logic [WINDOW_IDX_W-1:0] start_window_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) start_window_q <= '0;
+    else if (walk_emit && walk_first_q) start_window_q <= walk_offset_q[SB_OFS_W-1:WINDOW_SHIFT];
+  end
+
   c_read_waits_for_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni) hazard_valid_q && hazard_surface && !hazard_clear);
 
   c_tex_read_waits_for_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   Texture && hazard_valid_q && hazard_surface && !hazard_clear);
+
+  // A WRAP walked inside its SB comes back to the window it started in.
+  c_tex_wrap_two_pieces :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  Texture && walk_emit && !walk_first_q && walk_contained_q &&
+                  (walk_offset_q[SB_OFS_W-1:WINDOW_SHIFT] == start_window_q));
 
   // Credit below the depth means the return queue still holds or expects beats of earlier parts.
   c_pt_id_switch_queued :
@@ -554,18 +572,22 @@ bind skf_rd_front skf_cover_rd_front #(
     .CreditW(CreditW),
     .PtDepth(PtDepth)
 ) u_cover (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .hazard_valid_q(hazard_valid_q),
-    .hazard_surface(hazard_surface),
-    .hazard_clear  (hazard_clear),
-    .part_active_q (part_active_q),
-    .part_issue    (part_issue),
-    .part_id       (part_q.id),
-    .part_beats    (part_beats),
-    .credit_q      (credit_q),
-    .pt_ar_valid_q (pt_ar_valid_q),
-    .pt_ar_ready_i (pt_ar_ready_i)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .hazard_valid_q  (hazard_valid_q),
+    .hazard_surface  (hazard_surface),
+    .hazard_clear    (hazard_clear),
+    .part_active_q   (part_active_q),
+    .part_issue      (part_issue),
+    .part_id         (part_q.id),
+    .part_beats      (part_beats),
+    .credit_q        (credit_q),
+    .pt_ar_valid_q   (pt_ar_valid_q),
+    .pt_ar_ready_i   (pt_ar_ready_i),
+    .walk_emit       (walk_emit),
+    .walk_first_q    (walk_first_q),
+    .walk_contained_q(walk_contained_q),
+    .walk_offset_q   (walk_offset_q)
 );
 
 // READ SLOTS
