@@ -43,6 +43,10 @@ PROOFS = [
     ("pool_two_d10", "pool.sby", "two_d10"),
     ("pool_reach_d15", "pool.sby", "reach_d15"),
     ("pool_reprogram_d18", "pool.sby", "reprogram_d18"),
+    ("mst_arb_routing_d10", "mst_arb.sby", "routing_d10"),
+    ("mst_arb_reach_d10", "mst_arb.sby", "routing_reach"),
+    ("tex_buf_order_d14", "tex_buf.sby", "order_d14"),
+    ("tex_buf_reach_d14", "tex_buf.sby", "order_reach"),
 ]
 
 
