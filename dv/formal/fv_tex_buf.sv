@@ -58,10 +58,13 @@ module fv_tex_buf #(
   // RESET AND FREE CHOICES
   choice_t choice;
 
+  logic [1:0] sb_high;  // more SBs in simulation, so that every slot is taken now and then
+
 `ifdef FORMAL
   localparam int unsigned ResetCycles = 1;
 
-  assign choice = choice_t'(choice_bits);
+  assign choice  = choice_t'(choice_bits);
+  assign sb_high = '0;
 `else
   localparam int unsigned ResetCycles = 4;
   localparam int unsigned RunCycles = 40000;
@@ -74,6 +77,7 @@ module fv_tex_buf #(
     if ($urandom % 16 != 0) choice.err <= 1'b0;  // mostly surface pieces
     if ($urandom % 16 != 0) choice.dec_err <= 1'b0;
     choice.dec_last <= 1'b0;  // every job writes its whole window, so no piece waits forever
+    sb_high <= 2'($urandom);
     if ($urandom % 32 != 0) choice.flush <= 1'b0;
     cycle <= cycle + 1;
     if (cycle == RunCycles) begin
@@ -108,7 +112,7 @@ module fv_tex_buf #(
   always_comb begin
     offer = '0;
     offer.id = SLV_ID_W'(choice.id);
-    offer.key.sb = SB_IDX_W'(choice.sb);
+    offer.key.sb = SB_IDX_W'({sb_high, choice.sb});
     offer.sb_fmt = Rgba8;
     offer.err = choice.err;
     offer.offset = SB_OFS_W'(choice.start) << BEAT_SHIFT;
