@@ -32,7 +32,7 @@ module fv_mst_arb #(
   } choice_t;
 
   // RESET AND FREE CHOICES
-  choice_t choice;
+  choice_t  choice;
   skf_qos_t qos_choice;
 
 `ifdef FORMAL
@@ -52,8 +52,9 @@ module fv_mst_arb #(
     qos_choice <= skf_qos_t'(48'({$urandom, $urandom}));
     cycle <= cycle + 1;
     if (cycle == RunCycles) begin
-      $display("PASS fv_mst_arb %0d cycles, R beats per source %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
-               beats[0], beats[1], beats[2], beats[3], beats[4], beats[5], beats[6], beats[7]);
+      $display("PASS fv_mst_arb %0d cycles, R beats per source %0d %0d %0d %0d %0d %0d %0d %0d",
+               cycle, beats[0], beats[1], beats[2], beats[3], beats[4], beats[5], beats[6],
+               beats[7]);
       $finish;
     end
   end

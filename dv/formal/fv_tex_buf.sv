@@ -165,8 +165,7 @@ module fv_tex_buf #(
     dec_write = '0;
     dec_write.dest = DEST_IDX_W'(job_slot_q[0]);
     dec_write.beat = BEAT_W'(choice.dec_row);
-    dec_write.last = choice.dec_last ||
-        ((written_q | (WINDOW_BEATS'(1) << choice.dec_row)) == '1);
+    dec_write.last = choice.dec_last || ((written_q | (WINDOW_BEATS'(1) << choice.dec_row)) == '1);
     dec_write.err = choice.dec_err;
   end
 
@@ -280,6 +279,7 @@ module fv_tex_buf #(
   logic [CountW-1:0] watched_beats_q;
   logic watched_err_q;
   logic [CountW-1:0] ahead_q;
+  logic watched_behind_q;  // another burst of the ID was ahead when watching began
   logic r_id;
   logic watched_end;
   logic [CountW-1:0] r_beats;
@@ -290,13 +290,14 @@ module fv_tex_buf #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q          <= '0;
-      beat_count_q    <= '0;
-      watching_q      <= 1'b0;
-      watched_id_q    <= 1'b0;
-      watched_beats_q <= '0;
-      watched_err_q   <= 1'b0;
-      ahead_q         <= '0;
+      open_q           <= '0;
+      beat_count_q     <= '0;
+      watching_q       <= 1'b0;
+      watched_id_q     <= 1'b0;
+      watched_beats_q  <= '0;
+      watched_err_q    <= 1'b0;
+      ahead_q          <= '0;
+      watched_behind_q <= 1'b0;
     end else begin
       for (int id = 0; id < 2; id++) begin
         open_q[id] <= open_q[id] + CountW'(piece_take && (piece.id[0] == id)) -
@@ -305,11 +306,13 @@ module fv_tex_buf #(
       if (r_fire) beat_count_q[r_id] <= r.last ? '0 : r_beats;
 
       if (!watching_q && piece_take && choice.watch) begin
-        watching_q      <= 1'b1;
-        watched_id_q    <= piece.id[0];
+        watching_q <= 1'b1;
+        watched_id_q <= piece.id[0];
         watched_beats_q <= CountW'(piece.beats);
-        watched_err_q   <= piece.err;
-        ahead_q         <= open_q[piece.id[0]] - CountW'(r_fire && r.last && (r_id == piece.id[0]));
+        watched_err_q <= piece.err;
+        ahead_q <= open_q[piece.id[0]] - CountW'(r_fire && r.last && (r_id == piece.id[0]));
+        watched_behind_q <= (open_q[piece.id[0]] -
+                             CountW'(r_fire && r.last && (r_id == piece.id[0]))) != '0;
       end else if (watching_q && r_fire && r.last && (r_id == watched_id_q)) begin
         if (ahead_q == '0) watching_q <= 1'b0;
         else ahead_q <= ahead_q - 1'b1;
@@ -338,8 +341,7 @@ module fv_tex_buf #(
 `ifdef FORMAL
   // REACH
   f_reach_behind_one :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  watched_end && $past(ahead_q == '0) && open_q[watched_id_q] == CountW'(1));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) watched_end && watched_behind_q);
   f_reach_error_slot :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   watched_end && !watched_err_q && r.resp == RESP_SLVERR);
@@ -364,6 +366,8 @@ module fv_tex_buf #(
   c_watched_behind_two :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   watching_q && ahead_q == CountW'(2) && open_q[!watched_id_q] != '0);
+  c_watched_behind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) watched_end && watched_behind_q);
 `endif
 
 `ifndef FORMAL
