@@ -70,7 +70,7 @@ It runs, in order:
 | `make test` | the list `dv/tests.txt`: the reference model's self-checks, the unit testbenches, the top-level and hazard testbenches in Verilator, and a part of them in Icarus Verilog and in the team's simulator; it ends with `N passed, N failed` |
 | `make elab` | the synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net, in both builds |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, four of them redrawn when their lines were rewritten, six more from the lines of video surfaces, six from those of partial elimination and eight from those of body compaction), each in a copy of the tree against its test |
+| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, four of them redrawn when their lines were rewritten, six more from the lines of video surfaces, six from those of partial elimination, eight from those of body compaction and eight from those of the texture read port), each in a copy of the tree against its test |
 | `make coverage` | line and branch coverage of the RTL over the Verilator runs, and the cover points of `doc/test_plan.rst`; exclusions with their reasons are in `dv/coverage_exclusions.txt` |
 
 `.ci/run` installs what CI needs (ffmpeg and pytest), makes the simulation builds side by side and runs `make ci`.
@@ -191,6 +191,11 @@ Open points and limits:
   m45, m54) or from the lines of body compaction (m55) took their place. Row m46 mutates an assignment inside a
   reset branch, which the draw script does not leave out, and m47, m50 and m53 are caught by RTL assertions in the
   unit builds, not by a testbench compare.
+- Three of the texture port's mutants survive their tests. Rows m58 and m60 break the restart of a texture AR's
+  age count at its grant, which `unit_mst_arb` does not see because it never checks that a texture AR presented
+  right after a grant of the same source waits TEX_AR_AGE cycles before it ranks with display reads. Row m62
+  changes the reset value of the texture slots' least recently used order, so slots are first taken from the top,
+  which `top_tex_smoke` cannot see.
 - Formal proofs: W order in the write engine reaches depth 18 and the proofs with partial commits depth 17 (W
   order, strobes inside the reservations) and 16 (header after every B). One further attempt at an unbounded
   header-last proof with partial commits (abc pdr) reached frame 10 in 540 s with no result, so that proof stays
@@ -201,6 +206,13 @@ Open points and limits:
   distinct free entries and port stability are proved to depth 14, and all of them to depth 10 with two classes.
   The single hand-out proof does not reach the second-lap case of CP3 (about 17 steps); the unbounded tail proof
   covers it. The 28 proofs of `make formal` take 1,452 s of proof time in all, the longest (`pool_tail_okay`) 282 s.
+- The texture proofs are bounded. In the arbiter, every master R beat reaches exactly one output, whose source has
+  a read outstanding, to depth 10 (195 s), with reads of all eight sources answered in any order. One attempt at
+  an unbounded proof (abc pdr) reached frame 8 in about 11 minutes with no result. The texture return buffer,
+  with two slots, a piece queue of four, two IDs and two SBs, holds one decoder job per slot and returns the
+  bursts of each ID in order with their own beats and responses to depth 14 (64 s), and a burst with another of
+  its ID ahead of it returns at step 9. That proof replaces the RAMs with a stand-in whose read data is free,
+  because no property looks at data. The four texture proofs add 279 s of proof time.
 - The Murphi protocol models (`make model`, outside CI) are four: `skf_commit` 1,501,271 states in 297 s,
   `skf_wrpipe` 658,037 in 131 s, `skf_commit_pool` 288,550 in 94 s and `skf_wrpipe_pool` 336,070 in 152 s, measured
   on a machine under heavy load, so `skf_commit` runs close to the five-minute limit there. Each model now changes
