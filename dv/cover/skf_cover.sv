@@ -491,6 +491,34 @@ bind skf_wr_engine skf_cover_wr_engine #(
     .b_err          (b_err)
 );
 
+// The write engine sees the readers' busy flags ORed, so the texture-only case is taken at the top.
+module skf_cover_top_war (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic war_key_valid,
+    input logic war_busy_front,
+    input logic war_busy_buf,
+    input logic war_busy_tex_front,
+    input logic war_busy_tex_buf
+);
+
+  c_tex_war_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  war_key_valid && (war_busy_tex_front || war_busy_tex_buf) &&
+                  !war_busy_front && !war_busy_buf);
+
+endmodule
+
+bind skf_top skf_cover_top_war u_cover_war (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .war_key_valid     (war_key_valid),
+    .war_busy_front    (war_busy_front),
+    .war_busy_buf      (war_busy_buf),
+    .war_busy_tex_front(war_busy_tex_front),
+    .war_busy_tex_buf  (war_busy_tex_buf)
+);
+
 // HAZARD CHECK AND PASS-THROUGH PARTS
 module skf_cover_rd_front
   import skf_pkg::*;
@@ -916,19 +944,38 @@ bind skf_hdr_cache skf_cover_hdr_cache #(
     .job_mask      (check3_job.tile_mask)
 );
 
-module skf_cover_hdr_cache_issue (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic head_valid,
-    input logic job_push_ready,
-    input logic head_needs_body,
-    input logic room_ok,
-    input logic lead_ok
+module skf_cover_hdr_cache_issue
+  import skf_pkg::*;
+#(
+    parameter bit Texture = 1'b0,
+    parameter int unsigned RankW = 4,
+    localparam int unsigned RunW = 1 + BEAT_W + BEATS_W
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           head_valid,
+    input logic                           job_push_ready,
+    input logic                           head_needs_body,
+    input logic                           room_ok,
+    input logic                           lead_ok,
+    input logic                           run_issue,
+    input logic                           run_first,
+    input logic [NUM_TILES-1:0][RunW-1:0] head_runs,
+    input logic [    RankW-1:0]           last_run
 );
 
   logic body_wait;
+  logic delta_run;  // a run of the head job lies in the delta region
 
   assign body_wait = head_valid && job_push_ready && head_needs_body;
+
+  // The delta flag is the top bit of each run.
+  always_comb begin
+    delta_run = 1'b0;
+    for (int run = 0; run < NUM_TILES; run++) begin
+      if ((RankW'(run) <= last_run) && head_runs[run][RunW-1]) delta_run = 1'b1;
+    end
+  end
 
   c_body_held_by_lead :
   cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && room_ok && !lead_ok);
@@ -936,16 +983,27 @@ module skf_cover_hdr_cache_issue (
   c_body_held_by_room :
   cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && !room_ok);
 
+  c_tex_runs_two :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  Texture && run_issue && !run_first && delta_run);
+
 endmodule
 
-bind skf_hdr_cache_issue skf_cover_hdr_cache_issue u_cover (
+bind skf_hdr_cache_issue skf_cover_hdr_cache_issue #(
+    .Texture(Texture),
+    .RankW  (RankW)
+) u_cover (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .head_valid     (head_valid),
     .job_push_ready (job_push_ready),
     .head_needs_body(head_needs_body),
     .room_ok        (room_ok),
-    .lead_ok        (lead_ok)
+    .lead_ok        (lead_ok),
+    .run_issue      (run_issue),
+    .run_first      (run_first),
+    .head_runs      (head_runs),
+    .last_run       (head.last_run)
 );
 
 // BODY GATHER
