@@ -209,11 +209,12 @@ Open points and limits:
   covers it. The 28 proofs of `make formal` take 1,452 s of proof time in all, the longest (`pool_tail_okay`) 282 s.
 - The texture proofs are bounded. In the arbiter, every master R beat reaches exactly one output, whose source has
   a read outstanding, to depth 10 (76 s), with reads of all eight sources answered in any order. One attempt at
-  an unbounded proof (abc pdr) reached frame 8 in about 11 minutes with no result. The texture return buffer,
-  with two slots, a piece queue of four, two IDs and two SBs, holds one decoder job per slot and returns the
-  bursts of each ID in order with their own beats and responses to depth 14 (64 s), and a burst with another of
-  its ID ahead of it returns at step 9. That proof replaces the RAMs with a stand-in whose read data is free,
-  because no property looks at data. The four texture proofs add 159 s of proof time.
+  an unbounded proof (abc pdr), with the QOS settings still free, reached frame 8 in about 11 minutes with no
+  result. The texture return buffer, with two slots, a piece queue of four, two IDs and two SBs, holds one
+  decoder job per slot and returns the bursts of each ID in order with their own beats and responses to depth 14
+  (64 s), and a burst with another of its ID ahead of it returns at step 9. That proof replaces the RAMs with a
+  stand-in whose read data is free, because no property looks at data. The four texture proofs add 159 s of proof
+  time.
 - The Murphi protocol models (`make model`, outside CI) are four: `skf_commit` 1,501,271 states in 297 s,
   `skf_wrpipe` 658,037 in 131 s, `skf_commit_pool` 288,550 in 94 s and `skf_wrpipe_pool` 336,070 in 152 s, measured
   on a machine under heavy load, so `skf_commit` runs close to the five-minute limit there. Each model now changes
