@@ -491,10 +491,39 @@ bind skf_wr_engine skf_cover_wr_engine #(
     .b_err          (b_err)
 );
 
+// The write engine sees the readers' busy flags ORed, so the texture-only case is taken at the top.
+module skf_cover_top_war (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic war_key_valid,
+    input logic war_busy_front,
+    input logic war_busy_buf,
+    input logic war_busy_tex_front,
+    input logic war_busy_tex_buf
+);
+
+  c_tex_war_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  war_key_valid && (war_busy_tex_front || war_busy_tex_buf) &&
+                  !war_busy_front && !war_busy_buf);
+
+endmodule
+
+bind skf_top skf_cover_top_war u_cover_war (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .war_key_valid     (war_key_valid),
+    .war_busy_front    (war_busy_front),
+    .war_busy_buf      (war_busy_buf),
+    .war_busy_tex_front(war_busy_tex_front),
+    .war_busy_tex_buf  (war_busy_tex_buf)
+);
+
 // HAZARD CHECK AND PASS-THROUGH PARTS
 module skf_cover_rd_front
   import skf_pkg::*;
 #(
+    parameter bit          Texture = 1'b0,
     parameter int unsigned CreditW = 8,
     parameter int unsigned PtDepth = 128
 ) (
@@ -509,7 +538,11 @@ module skf_cover_rd_front
     input logic [         8:0] part_beats,
     input logic [ CreditW-1:0] credit_q,
     input logic                pt_ar_valid_q,
-    input logic                pt_ar_ready_i
+    input logic                pt_ar_ready_i,
+    input logic                walk_emit,
+    input logic                walk_first_q,
+    input logic                walk_contained_q,
+    input logic [SB_OFS_W-1:0] walk_offset_q
 );
 
   logic                last_valid_q;
@@ -529,8 +562,26 @@ module skf_cover_rd_front
 
   assign ar_free = !pt_ar_valid_q || pt_ar_ready_i;
 
+  // window of the first piece of the burst being walked
+  logic [WINDOW_IDX_W-1:0] start_window_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) start_window_q <= '0;
+    else if (walk_emit && walk_first_q) start_window_q <= walk_offset_q[SB_OFS_W-1:WINDOW_SHIFT];
+  end
+
   c_read_waits_for_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni) hazard_valid_q && hazard_surface && !hazard_clear);
+
+  c_tex_read_waits_for_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  Texture && hazard_valid_q && hazard_surface && !hazard_clear);
+
+  // A WRAP walked inside its SB comes back to the window it started in.
+  c_tex_wrap_two_pieces :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  Texture && walk_emit && !walk_first_q && walk_contained_q &&
+                  (walk_offset_q[SB_OFS_W-1:WINDOW_SHIFT] == start_window_q));
 
   // Credit below the depth means the return queue still holds or expects beats of earlier parts.
   c_pt_id_switch_queued :
@@ -545,21 +596,26 @@ module skf_cover_rd_front
 endmodule
 
 bind skf_rd_front skf_cover_rd_front #(
+    .Texture(Texture),
     .CreditW(CreditW),
     .PtDepth(PtDepth)
 ) u_cover (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .hazard_valid_q(hazard_valid_q),
-    .hazard_surface(hazard_surface),
-    .hazard_clear  (hazard_clear),
-    .part_active_q (part_active_q),
-    .part_issue    (part_issue),
-    .part_id       (part_q.id),
-    .part_beats    (part_beats),
-    .credit_q      (credit_q),
-    .pt_ar_valid_q (pt_ar_valid_q),
-    .pt_ar_ready_i (pt_ar_ready_i)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .hazard_valid_q  (hazard_valid_q),
+    .hazard_surface  (hazard_surface),
+    .hazard_clear    (hazard_clear),
+    .part_active_q   (part_active_q),
+    .part_issue      (part_issue),
+    .part_id         (part_q.id),
+    .part_beats      (part_beats),
+    .credit_q        (credit_q),
+    .pt_ar_valid_q   (pt_ar_valid_q),
+    .pt_ar_ready_i   (pt_ar_ready_i),
+    .walk_emit       (walk_emit),
+    .walk_first_q    (walk_first_q),
+    .walk_contained_q(walk_contained_q),
+    .walk_offset_q   (walk_offset_q)
 );
 
 // READ SLOTS
@@ -652,18 +708,127 @@ bind skf_rd_return skf_cover_rd_buf #(
     .selected_id_q   (selected_id_q)
 );
 
+// TEXTURE RETURN BUFFER
+module skf_cover_tex_buf
+  import skf_pkg::*;
+#(
+    parameter int unsigned NumSlot = 32,
+    localparam int unsigned TagW = $bits(skf_key_t) + WINDOW_IDX_W + NUM_TILES
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  slot_take,
+    input logic                                  slot_hit,
+    input logic                                  take_alloc,
+    input logic                                  write_in_flight,
+    input skf_key_t                              intake_key,
+    input logic     [WINDOW_IDX_W-1:0]           intake_window,
+    input logic     [   NUM_TILES-1:0]           intake_mask,
+    input logic     [     NumSlot-1:0]           slot_valid_q,
+    input logic     [     NumSlot-1:0]           slot_stale_q,
+    input logic     [     NumSlot-1:0]           slot_err_q,
+    input logic     [     NumSlot-1:0][TagW-1:0] slot_tag_q,
+    input logic                                  burst_end,
+    input logic                                  current_pt,
+    input logic     [    SLV_ID_W-1:0]           current_id_q,
+    input logic                                  selected_valid_q,
+    input logic                                  selected_pt,
+    input logic     [    SLV_ID_W-1:0]           selected_id_q
+);
+
+  // same layout as the buffer's slot tag
+  typedef struct packed {
+    skf_key_t key;
+    logic [WINDOW_IDX_W-1:0] window;
+    logic [NUM_TILES-1:0] mask;
+  } tag_t;
+
+  tag_t [NumSlot-1:0] slot_tag;
+  logic [NumSlot-1:0] window_slot;
+  logic [NumSlot-1:0] covering;
+  logic [NumSlot-1:0] lacking;
+
+  assign slot_tag = slot_tag_q;
+
+  // slots of the intake piece's window
+  always_comb begin
+    for (int s = 0; s < NumSlot; s++) begin
+      window_slot[s] = slot_valid_q[s] && (slot_tag[s].key == intake_key) &&
+          (slot_tag[s].window == intake_window);
+      covering[s] = window_slot[s] && ((intake_mask & ~slot_tag[s].mask) == '0);
+      lacking[s] = window_slot[s] && !slot_stale_q[s] && !slot_err_q[s] && !covering[s];
+    end
+  end
+
+  c_tex_slot_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  slot_take && slot_hit && (intake_mask != '1));
+
+  c_tex_slot_miss_mask :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_alloc && (lacking != '0));
+
+  c_tex_slot_miss_stale :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  take_alloc && ((covering & slot_stale_q) != '0));
+
+  c_tex_slot_miss_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  take_alloc && ((covering & slot_err_q) != '0));
+
+  c_tex_slot_starts_stale :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take_alloc && write_in_flight);
+
+  c_tex_pt_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  burst_end && current_pt && selected_valid_q && !selected_pt &&
+                  (selected_id_q != current_id_q));
+
+endmodule
+
+bind skf_tex_buf skf_cover_tex_buf #(
+    .NumSlot(NumSlot)
+) u_cover (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .slot_take       (slot_take),
+    .slot_hit        (slot_pick.hit),
+    .take_alloc      (take_alloc),
+    .write_in_flight (write_in_flight),
+    .intake_key      (intake_tag.key),
+    .intake_window   (intake_tag.window),
+    .intake_mask     (intake_tag.mask),
+    .slot_valid_q    (slot_valid_q),
+    .slot_stale_q    (slot_stale_q),
+    .slot_err_q      (slot_err_q),
+    .slot_tag_q      (slot_tag_q),
+    .burst_end       (u_return.burst_end),
+    .current_pt      (u_return.current_piece_q.pt),
+    .current_id_q    (u_return.current_id_q),
+    .selected_valid_q(u_return.selected_valid_q),
+    .selected_pt     (u_return.selected_piece.pt),
+    .selected_id_q   (u_return.selected_id_q)
+);
+
 // WRITE FLOOR
 module skf_cover_mst_arb (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic window_last,
-    input logic under_floor,
-    input logic commit_aw_valid_i
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       window_last,
+    input logic       under_floor,
+    input logic       commit_aw_valid_i,
+    input logic       ar_fire,
+    input logic [2:0] tex_grant,
+    input logic [2:0] tex_aged_q,
+    input logic [1:0] display_request
 );
 
   c_floor_window_urgent :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   window_last && under_floor && commit_aw_valid_i);
+
+  c_tex_aged_grant :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  ar_fire && ((tex_grant & tex_aged_q) != '0) && (display_request != '0));
 
 endmodule
 
@@ -672,36 +837,71 @@ bind skf_mst_arb skf_cover_mst_arb u_cover (
     .rst_ni           (rst_ni),
     .window_last      (window_last),
     .under_floor      (under_floor),
-    .commit_aw_valid_i(commit_aw_valid_i)
+    .commit_aw_valid_i(commit_aw_valid_i),
+    .ar_fire          (ar_fire),
+    .tex_grant        (ar_grant[SourceTexHdr+:NumTex]),
+    .tex_aged_q       (tex_aged_q),
+    .display_request  (ar_request[SourceHdr+:2])
 );
 
 // HEADER CACHE AND BODY FETCH
-module skf_cover_hdr_cache_tags (
+module skf_cover_hdr_cache_tags #(
+    parameter bit Texture = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
-    input logic lookup_merge
+    input logic lookup_merge,
+    input logic update_valid,
+    input logic update_drop,
+    input logic update_hit
 );
 
   c_mshr_secondary :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lookup_merge);
 
+  // header updates from the write path
+  c_tex_hdr_update :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  Texture && update_valid && !update_drop && update_hit);
+
+  c_tex_hdr_drop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  Texture && update_valid && update_drop && update_hit);
+
 endmodule
 
-bind skf_hdr_cache_tags skf_cover_hdr_cache_tags u_cover (
+bind skf_hdr_cache_tags skf_cover_hdr_cache_tags #(
+    .Texture(Texture)
+) u_cover (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .lookup_merge(lookup_merge)
+    .lookup_merge(lookup_merge),
+    .update_valid(hdr_update_valid_i),
+    .update_drop (hdr_update_i.drop),
+    .update_hit  (update_hit != '0)
 );
 
 module skf_cover_hdr_cache
   import skf_pkg::*;
-(
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        check1_valid_q,
-    input skf_hdr_t    check_hdr,
-    input skf_sb_fmt_t check_sb_fmt
+#(
+    parameter bit Texture = 1'b0
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        check1_valid_q,
+    input skf_hdr_t                    check_hdr,
+    input skf_sb_fmt_t                 check_sb_fmt,
+    input logic                        job_planned,
+    input skf_sb_fmt_t                 job_sb_fmt,
+    input logic        [NUM_TILES-1:0] job_mask
 );
+
+  // A masked texture job reads some but not all tiles of its window.
+  logic masked_job;
+  skf_code_e job_code;
+
+  assign masked_job = Texture && job_planned && (job_mask != '0) && (job_mask != '1);
+  assign job_code   = sb_code(job_sb_fmt);
 
   // header fault 3 from the plane bit alone
   c_plane_fault_read :
@@ -711,29 +911,71 @@ module skf_cover_hdr_cache
   )) && (check_hdr.mode == MODE_COMP) && (check_hdr.format == check_sb_fmt.format) &&
       (check_hdr.plane != check_sb_fmt.plane));
 
+  // masked texture jobs
+  c_tex_mask_r8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_R8);
+  c_tex_mask_rg8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_RG8);
+  c_tex_mask_rgb565 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_RGB565);
+  c_tex_mask_rgba8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_RGBA8);
+  c_tex_mask_rgb10a2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_RGB10A2);
+  c_tex_mask_rgba16f :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_RGBA16F);
+  c_tex_mask_y10 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_Y10);
+  c_tex_mask_uv10 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) masked_job && job_code == CODE_UV10);
+
 endmodule
 
-bind skf_hdr_cache skf_cover_hdr_cache u_cover (
+bind skf_hdr_cache skf_cover_hdr_cache #(
+    .Texture(Texture)
+) u_cover (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .check1_valid_q(check1_valid_q),
     .check_hdr     (check1_q.hdr),
-    .check_sb_fmt  (check1_q.sb_fmt)
+    .check_sb_fmt  (check1_q.sb_fmt),
+    .job_planned   (check3_valid_q && check3_ready),
+    .job_sb_fmt    (check3_job.sb_fmt),
+    .job_mask      (check3_job.tile_mask)
 );
 
-module skf_cover_hdr_cache_issue (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic head_valid,
-    input logic job_push_ready,
-    input logic head_needs_body,
-    input logic room_ok,
-    input logic lead_ok
+module skf_cover_hdr_cache_issue
+  import skf_pkg::*;
+#(
+    parameter bit Texture = 1'b0,
+    parameter int unsigned RankW = 4,
+    localparam int unsigned RunW = 1 + BEAT_W + BEATS_W
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           head_valid,
+    input logic                           job_push_ready,
+    input logic                           head_needs_body,
+    input logic                           room_ok,
+    input logic                           lead_ok,
+    input logic                           run_issue,
+    input logic                           run_first,
+    input logic [NUM_TILES-1:0][RunW-1:0] head_runs,
+    input logic [    RankW-1:0]           last_run
 );
 
   logic body_wait;
+  logic delta_run;  // a run of the head job lies in the delta region
 
   assign body_wait = head_valid && job_push_ready && head_needs_body;
+
+  // The delta flag is the top bit of each run.
+  always_comb begin
+    delta_run = 1'b0;
+    for (int run = 0; run < NUM_TILES; run++) begin
+      if ((RankW'(run) <= last_run) && head_runs[run][RunW-1]) delta_run = 1'b1;
+    end
+  end
 
   c_body_held_by_lead :
   cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && room_ok && !lead_ok);
@@ -741,16 +983,27 @@ module skf_cover_hdr_cache_issue (
   c_body_held_by_room :
   cover property (@(posedge clk_i) disable iff (!rst_ni) body_wait && !room_ok);
 
+  c_tex_runs_two :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  Texture && run_issue && !run_first && delta_run);
+
 endmodule
 
-bind skf_hdr_cache_issue skf_cover_hdr_cache_issue u_cover (
+bind skf_hdr_cache_issue skf_cover_hdr_cache_issue #(
+    .Texture(Texture),
+    .RankW  (RankW)
+) u_cover (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .head_valid     (head_valid),
     .job_push_ready (job_push_ready),
     .head_needs_body(head_needs_body),
     .room_ok        (room_ok),
-    .lead_ok        (lead_ok)
+    .lead_ok        (lead_ok),
+    .run_issue      (run_issue),
+    .run_first      (run_first),
+    .head_runs      (head_runs),
+    .last_run       (head.last_run)
 );
 
 // BODY GATHER
@@ -951,6 +1204,24 @@ bind skf_pool_free skf_cover_pool_free u_cover (
     .request_bad_class(request_bad_class),
     .request_full     (request_full),
     .request_held     (request_held)
+);
+
+// TEXTURE WRITES
+module skf_cover_tex_wr_sink (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic aw_fire
+);
+
+  c_tex_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) aw_fire);
+
+endmodule
+
+bind skf_tex_wr_sink skf_cover_tex_wr_sink u_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .aw_fire(aw_fire)
 );
 
 `default_nettype wire
