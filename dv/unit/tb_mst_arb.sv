@@ -27,6 +27,7 @@ module tb_mst_arb;
   localparam int TexBody = 6;
   localparam int TexPt = 7;
   localparam int Display = 5;  // sources of the first release, Hdr to Refill
+  localparam int NumTex = 3;
 
   logic clk;
   logic rst_n;
@@ -324,6 +325,72 @@ module tb_mst_arb;
   always @(negedge clk) begin
     if (ar_every > 1) mst_rsp.ar_ready = (cycle % ar_every) == 0;
   end
+
+  // TEXTURE AGE MONITOR
+  // Follows every texture AR from the cycle it is presented to its grant. Once it has waited
+  // TEX_AR_AGE cycles, the grants of other sources are counted until its own.
+  logic age_watch;
+  logic [7:0] age_limit;
+  int age_every;
+  int tex_outstanding;
+  int age_waited[NumSource];
+  int age_display[NumSource];
+  int age_texture[NumSource];
+  int age_grants[NumSource];
+
+  always @(posedge clk) begin
+    int granted;
+    int delivered;
+    granted = 0;
+    for (int source = TexHdr; source <= TexPt; source++) begin
+      granted += int'(src_valid[source] && src_ready[source]);
+    end
+    delivered = int'(tex_hdr_r_valid) + int'(tex_body_r_valid) + int'(tex_pt_r_valid);
+    tex_outstanding <= rst_n ? tex_outstanding + granted - delivered : 0;
+
+    if (rst_n && age_watch) begin
+      if (!src_valid[Hdr] || !src_valid[Body]) fail("texture age: display reads not presented");
+      for (int source = TexHdr; source <= TexPt; source++) begin
+        if (src_valid[source] && src_ready[source]) begin
+          check_age_grant(source);
+          age_grants[source]++;
+          age_waited[source]  = 0;
+          age_display[source] = 0;
+          age_texture[source] = 0;
+        end else if (src_valid[source]) begin
+          if (tex_outstanding >= TexCredits) fail("texture age: no texture credit free");
+          if (age_waited[source] >= int'(age_limit)) begin
+            if ((src_valid[Hdr] && src_ready[Hdr]) || (src_valid[Body] && src_ready[Body])) begin
+              age_display[source]++;
+            end
+            for (int other = TexHdr; other <= TexPt; other++) begin
+              if (other != source && src_valid[other] && src_ready[other]) age_texture[source]++;
+            end
+          end
+          age_waited[source]++;
+        end
+      end
+    end
+  end
+
+  // A texture AR must not win over the display reads before it has waited TEX_AR_AGE cycles.
+  // After that the texture and display reads take turns, and the three texture sources take
+  // turns among themselves. Whether the display read after the age counts as the one before
+  // this AR's grant or before the next texture grant is left open, so every texture grant in
+  // the meantime allows one display read, and at most two other texture ARs may go first.
+  task automatic check_age_grant(input int source);
+    if (age_waited[source] < int'(age_limit)) begin
+      fail($sformatf("texture source %0d granted over display reads after %0d cycles", source,
+                     age_waited[source]));
+    end
+    if (age_texture[source] > NumTex - 1 || age_display[source] > age_texture[source] + 1) begin
+      fail($sformatf("texture source %0d aged, then waited for %0d display and %0d texture grants",
+                     source, age_display[source], age_texture[source]));
+    end
+    if (age_waited[source] > int'(age_limit) + 2 * NumTex * age_every + 2) begin
+      fail($sformatf("texture source %0d granted after %0d cycles", source, age_waited[source]));
+    end
+  endtask
 
   // R ROUTING MONITOR
   // Every R beat reaches exactly one sink, the one of its source.
@@ -721,12 +788,53 @@ module tb_mst_arb;
     check_routing();
   endtask
 
+  // Display reads wait in every cycle while each texture source offers its ARs back to back, so the
+  // wait count of a source must restart at every grant of that source. Every texture AR then
+  // waits its age behind the display reads before it ranks with them.
+  task automatic texture_restart(input int every);
+    start_case(16'd0, 16'h0400, 8'd16);
+    auto_return = 1'b1;
+    ar_every    = every;
+    age_limit   = 8'd16;
+    age_every   = every;
+    limit[Hdr]  = 100000;
+    limit[Body] = 100000;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    for (int source = TexHdr; source <= TexPt; source++) begin
+      age_waited[source]  = 0;
+      age_display[source] = 0;
+      age_texture[source] = 0;
+      age_grants[source]  = 0;
+      limit[source]       = 100000;
+    end
+    age_watch = 1'b1;
+    for (int step = 0; step < 100 * every + 400; step++) begin
+      @(negedge clk);
+      if (age_grants[TexHdr] >= 10 && age_grants[TexBody] >= 10 && age_grants[TexPt] >= 10) break;
+    end
+    age_watch = 1'b0;
+    $display("texture restart, one AR in %0d cycles: %0d, %0d and %0d texture grants", every,
+             age_grants[TexHdr], age_grants[TexBody], age_grants[TexPt]);
+    for (int source = TexHdr; source <= TexPt; source++) begin
+      if (age_grants[source] < 10) begin
+        fail($sformatf("texture source %0d granted %0d times", source, age_grants[source]));
+      end
+    end
+    stop_sources();
+    repeat (200) @(posedge clk);
+    if (total_returned() != total_issued()) fail("reads left outstanding");
+    if (!idle) fail("not idle with every read returned");
+    check_routing();
+  endtask
+
   initial begin
     failures = 0;
     cycle = 0;
     rst_n = 1'b0;
     mst_rsp = '0;
     qos = '0;
+    age_watch = 1'b0;
     display_priority();
     write_priority();
     floor_window();
@@ -739,6 +847,8 @@ module tb_mst_arb;
     texture_age(8'hff);
     texture_shares(8'd8);
     texture_shares(8'd0);
+    texture_restart(1);
+    texture_restart(4);
     if (failures != 0) $fatal(1, "FAIL tb_mst_arb %0d errors", failures);
     $display("PASS tb_mst_arb (%0d cycles)", cycle);
     $finish;
