@@ -380,12 +380,19 @@ module tb_mst_arb;
   // the meantime allows one display read, and at most two other texture ARs may go first.
   task automatic check_age_grant(input int source);
     if (age_waited[source] < int'(age_limit)) begin
-      fail($sformatf("texture source %0d granted over display reads after %0d cycles", source,
-                     age_waited[source]));
+      fail($sformatf(
+           "texture source %0d granted over display reads after %0d cycles",
+           source,
+           age_waited[source]
+           ));
     end
     if (age_texture[source] > NumTex - 1 || age_display[source] > age_texture[source] + 1) begin
-      fail($sformatf("texture source %0d aged, then waited for %0d display and %0d texture grants",
-                     source, age_display[source], age_texture[source]));
+      fail($sformatf(
+           "texture source %0d aged, then waited for %0d display and %0d texture grants",
+           source,
+           age_display[source],
+           age_texture[source]
+           ));
     end
     if (age_waited[source] > int'(age_limit) + 2 * NumTex * age_every + 2) begin
       fail($sformatf("texture source %0d granted after %0d cycles", source, age_waited[source]));
