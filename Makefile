@@ -41,7 +41,12 @@ TB_CASES += pool_frame_r8 pool_frame_rg8 pool_frame_rgb565 pool_frame_rgb10a2 po
   pool_fallback pool_exhaustion pool_ring_full pool_cp1_frees pool_cp2_bad_entries pool_cp3_free_error \
   pool_cp4_given_up pool_cp5_tile_elim pool_refill_error pool_write_errors pool_old_hdr_fail pool_hdr_faults \
   pool_compact_toggle pool_ring_grow pool_base_change pool_reset_cuts pool_reset_mid_traffic pool_first_access \
-  pool_registers pool_bad_front pool_reprogram_refill
+  pool_registers pool_bad_front pool_reprogram_refill pool_reuse
+
+TB_CASES += tex_formats tex_partial_regions tex_compacted tex_window_edges tex_bursts_across tex_wrap \
+  tex_slot_hits tex_stale_after_write tex_read_during_write tex_merge_busy tex_corrupt_header tex_read_error tex_writes \
+  tex_pt_both_ports tex_age_floor tex_tx3_two_region tex_tx3_three_region tex_tx3_compacted tex_pool_reuse tex_frame_invalidate \
+  tex_reset_mid_traffic tex_first_access tex_random_hits tex_random_misses tex_scan tex_display_scan
 
 test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \
   $(TB_CASES:%=build/tb/cases/%/ops.txt)
@@ -51,13 +56,26 @@ test: test-build
 	  --logs $(BUILD)/logs
 
 # PROTOCOL MODELS (outside CI)
-# Two verifier threads each, so make -j3 model stays within the machine's share.
+# Two verifier threads each, so make -j3 model stays within the machine's share. The texture
+# runs are the message and pipeline models with TEXTURE set.
 MODELS := skf_commit skf_wrpipe skf_commit_pool skf_wrpipe_pool
+TEX_MODELS := skf_commit_tex skf_wrpipe_tex
 
-model: $(MODELS:%=$(BUILD)/protocol/%.ok)
+model: $(MODELS:%=$(BUILD)/protocol/%.ok) $(TEX_MODELS:%=$(BUILD)/protocol/%.ok)
 
-$(BUILD)/protocol/%.ok: dv/protocol/%.m
+$(BUILD)/protocol/%_tex.m: dv/protocol/%.m
 	mkdir -p $(BUILD)/protocol
+	sed 's/^  TEXTURE: 0;$$/  TEXTURE: 1;/' $< > $@
+	grep -q '^  TEXTURE: 1;$$' $@
+
+$(MODELS:%=$(BUILD)/protocol/%.ok): $(BUILD)/protocol/%.ok: dv/protocol/%.m
+	mkdir -p $(BUILD)/protocol
+	rumur --threads 2 --deadlock-detection stuck $< --output $(BUILD)/protocol/$*.c
+	cc -O2 -mcx16 -o $(BUILD)/protocol/$* $(BUILD)/protocol/$*.c -lpthread
+	timeout 300 $(BUILD)/protocol/$* > $(BUILD)/protocol/$*.log
+	touch $@
+
+$(TEX_MODELS:%=$(BUILD)/protocol/%.ok): $(BUILD)/protocol/%.ok: $(BUILD)/protocol/%.m
 	rumur --threads 2 --deadlock-detection stuck $< --output $(BUILD)/protocol/$*.c
 	cc -O2 -mcx16 -o $(BUILD)/protocol/$* $(BUILD)/protocol/$*.c -lpthread
 	timeout 300 $(BUILD)/protocol/$* > $(BUILD)/protocol/$*.log

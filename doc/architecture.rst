@@ -1,9 +1,10 @@
 Microarchitecture
 =================
 
-Skimmia-FBC has one 256-bit AXI4 slave port, shared by the GPU's render writes and the display reader, and one
-256-bit AXI4 master port towards the interconnect. The block runs on one clock (``clk_i``, 333 MHz in ASAP7) with
-one active-low asynchronous reset (``rst_ni``), and the APB4 register port is on the same clock.
+Skimmia-FBC has one 256-bit AXI4 slave port, shared by the GPU's render writes and the display reader, a second,
+read-only one for the GPU's texture units, and one 256-bit AXI4 master port towards the interconnect. The block runs
+on one clock (``clk_i``, 333 MHz in ASAP7) with one active-low asynchronous reset (``rst_ni``), and the APB4 register
+port is on the same clock.
 
 Every superblock (SB) of a surface is stored as a header, a body slot and a signature slot, as "Compressed surface
 format" describes. Writes are gathered per SB in an assembly buffer, encoded in one pass and committed with the
@@ -32,6 +33,10 @@ Top level
      - in, out
      - AXI4 request and response structs
      - GPU writes and display reads, 40-bit address, 256-bit data, 4-bit ID
+   * - ``tex_req_i``, ``tex_rsp_o``
+     - in, out
+     - AXI4 request and response structs
+     - texture reads, same widths, writes refused
    * - ``mst_req_o``, ``mst_rsp_i``
      - out, in
      - AXI4 request and response structs
@@ -46,11 +51,12 @@ Top level
      - level interrupt
 
 ``skf_top`` takes the six struct types as type parameters and one ``skf_cfg_t`` configuration struct, whose fields
-are listed in "Interface specification", section "Parameters". The figures in this document are for its defaults:
-16 surfaces, 4 assembly buffers, 8 decompressed SB buffers (slots), a 64-entry header cache in 16 sets of 4 ways,
-8 MSHRs, 8 commit entries, 32 master read credits and 16 master write credits, and 128 beats each for the decoder
-body FIFO and the pass-through return queue. Bus widths are package parameters. Units talk through
-``valid``/``ready`` channels that carry packed structs from ``skf_pkg``.
+are listed in "Interface specification", section "Parameters". The figures in this document are for its defaults: 16
+surfaces, 4 assembly buffers, 8 decompressed SB buffers (slots), a 64-entry header cache in 16 sets of 4 ways, 8
+MSHRs, 8 commit entries, 32 master read credits and 16 master write credits, and 128 beats each for the decoder body
+FIFO and the pass-through return queue. The texture path adds a 32-entry header cache in 8 sets of 4 ways, 8 MSHRs,
+32 window slots, 16 read credits and 64 beats each for its body FIFO and pass-through return queue. Bus widths are
+package parameters. Units talk through ``valid``/``ready`` channels that carry packed structs from ``skf_pkg``.
 
 Units
 -----
@@ -111,6 +117,16 @@ Units
      - page pool of compacted surfaces: per-class prefetch of ring entries by refill reads, allocation with class
        fallback, bad entry discard, free ring writes with in-order tail advance and one retry, leak count
      - 10 prefetch queues of 16 entries, head, tail, issue and refill pointers per class, 8 frees in flight
+   * - ``skf_tex_buf``
+     - texture return buffer: 32 window slots with tags, masks, stale and error bits, hits by mask, per-ID reorder
+       and return, texture pass-through R
+     - slot RAM of 256 beats, per-ID queues, 64-beat pass-through return queue
+   * - ``skf_tex_wr_sink``
+     - texture port writes: AW accepted, W drained, B SLVERR, ILLEGAL
+     - one burst in flight
+
+``skf_rd_front``, ``skf_hdr_cache`` and ``skf_dec`` also serve the texture port as second instances (see "Texture
+read path").
 
 The larger units are split into sub-modules, each in its own file.
 
@@ -313,24 +329,25 @@ Read path
 FRAME and INVALIDATE
 --------------------
 
-A write of FRAME or INVALIDATE sets HOLD. Both slave fronts then drop AWREADY and ARREADY, while bursts already
+A write of FRAME or INVALIDATE sets HOLD. Both slave ports then drop AWREADY and ARREADY, while bursts already
 accepted continue and their W beats are still taken. Both commands pulse ``close_all``, which closes every FILL
 buffer. The close stays armed until the bursts accepted before the command have drained and no FILL buffer is left,
 so a buffer that those bursts open later is closed as well. When no assembly buffer, commit entry, read piece,
-decoder job, busy slot or master transaction remains, the changed shadow descriptors are copied to the active set
-and each changed surface's epoch increments. The header cache entries and slots of the affected surfaces (FRAME: the
-changed surfaces, INVALIDATE: INVAL_MASK) are dropped, HOLD falls and FRAME_DONE is set. The drain also waits for
-``skf_pool`` to go idle, and a FRAME applies the pool registers written since the last one in the cycle in which the
-descriptors are copied. One that applies POOL_BASE or POOL_PAGES changes the descriptor of every compacted surface,
-because their cached headers were checked against the old pool. Every request therefore
-sees one active descriptor from acceptance to completion, and units read descriptor fields from the active set by
-surface number.
+decoder job, busy slot or master transaction remains on either read path, the changed shadow descriptors are copied
+to the active set and each changed surface's epoch increments. The header cache entries, slots and texture slots of
+the affected surfaces (FRAME: the changed surfaces, INVALIDATE: INVAL_MASK) are dropped in both read paths, HOLD
+falls and FRAME_DONE is set. The drain also waits for ``skf_pool`` to go idle, and a FRAME applies the pool registers
+written since the last one in the cycle in which the descriptors are copied. One that applies POOL_BASE or POOL_PAGES
+changes the descriptor of every compacted surface, because their cached headers were checked against the old pool.
+Every request therefore sees one active descriptor from acceptance to completion, and units read descriptor fields
+from the active set by surface number.
 
 Software writes INVALIDATE after it changes a surface's header, body or signature memory by another path, for
 example after zero-filling a header buffer to clear the surface.
 
-IDLE covers the two ports, the assembly buffers and the commit entries. Posted data of a partial SB can sit in a
-FILL buffer indefinitely, so software writes FRAME and then waits for IDLE before it resets the block.
+IDLE covers the three AXI ports, both read paths, the assembly buffers and the commit entries. Posted data of a
+partial SB can sit in a FILL buffer indefinitely, so software writes FRAME and then waits for IDLE before it resets
+the block.
 
 Video surfaces
 --------------
@@ -636,6 +653,266 @@ its definition.
 The footprint of the compacted RGBA8 frames (headers, signatures, live blocks and the waste of the classes) is
 26.22% of the raw surface for testsrc2 and 18.8% for smptebars.
 
+Texture read path
+-----------------
+
+A second AXI4 slave port, ``tex_req_i`` and ``tex_rsp_o``, serves the GPU's texture units, which read rendered
+surfaces back as textures. Its reads run through a read path of their own, from the port through a second header
+cache and decoder to a texture return buffer, so texture reads and display reads never wait for each other inside
+the block. The two paths share the master port, the write front's hazard check and the header updates of the write
+path. The display figures of "Rates per format" hold with the texture port idle.
+
+Texture reads are small and scattered (one 64-byte line is one RGBA8 tile), so this path fetches and decodes only
+the tiles that a read touches. The unit of work is a 256-byte window of an SB (8 beats), not the SB.
+
+Units. The read units are instantiated a second time with ``tex_cfg(Cfg)`` and the parameter ``Texture`` set:
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - unit
+     - texture behaviour
+   * - ``u_tex_front``
+     - ``skf_rd_front``
+     - splits at every window inside an SB, sets the tile mask, pass-through reads on ID 0x31
+   * - ``u_tex_hdr_cache``
+     - ``skf_hdr_cache``
+     - 32 headers in 8 sets of 4 ways, 8 MSHRs on IDs 0x08 to 0x0F, body reads on ID 0x11, masked run planning,
+       no write-side lookups, ``hdr_err_o.texture`` set
+   * - ``u_tex_dec``
+     - ``skf_dec``
+     - 64-beat body FIFO paced by TEX_FETCH_LEAD, masked decode
+   * - ``u_tex_buf``
+     - ``skf_tex_buf``
+     - 32 slots of one window, hits by mask, texture pass-through return
+   * - ``u_tex_wr_sink``
+     - ``skf_tex_wr_sink``
+     - texture AW, W and B: writes drained with SLVERR and ILLEGAL
+
+The per-ID return and reorder logic of ``skf_rd_buf`` moves into one sub-module that both return buffers
+instantiate, and ``skf_rd_buf_pt`` serves the texture pass-through reads from a 64-beat return queue. The write
+path, merges and the pool use the display path's header cache and decoder only.
+
+Pieces and tile masks
+~~~~~~~~~~~~~~~~~~~~~
+
+The texture front cuts a burst into pieces at SB boundaries, as the display front does, and also at every window
+boundary inside an SB, so a piece lies inside one window. A WRAP burst that fits in one window is one piece with
+its wrap. A larger one walks its windows as plain runs and, when it starts inside a window, makes two pieces of
+that window. Each piece carries the tag (surface, header index j, window) and a 16-bit tile mask: the tiles that
+its beats touch, widened to whole beats. A piece always covers consecutive beats of its window, or every beat of an
+aligned wrap, so its mask is one range of consecutive tiles.
+
+.. list-table:: Tiles of window w, and the tiles of one beat
+   :header-rows: 1
+
+   * - coding format
+     - T
+     - windows per SB
+     - tiles of window w
+     - tiles of beat b of the window
+   * - R8, YUV420_8 Y
+     - 16
+     - 1
+     - 0 to 15
+     - 2b and 2b+1
+   * - RG8, RGB565, YUV420_8 UV, Y10
+     - 32
+     - 2
+     - 8w to 8w+7
+     - 8w+b
+   * - RGBA8, RGB10A2, UV10
+     - 64
+     - 4
+     - 4w to 4w+3
+     - 4w + floor(b/2)
+   * - RGBA16F
+     - 128
+     - 8
+     - 2w and 2w+1
+     - 2w + floor(b/4)
+
+The display front, the display buffer and merges set every mask bit, so the display path decodes whole SBs as
+before.
+
+Masked run planning
+~~~~~~~~~~~~~~~~~~~
+
+``skf_hdr_cache`` plans the body reads of a job over its masked tiles only, with the run planner of the
+three-region layout. Let ``O_t`` be the offset of tile t in the body, the sum of the length fields of the tiles
+before it, and let the masked tiles run from f to l.
+
+* Two-region layout: one run over the beats ``floor(O_f / 32)`` to ``ceil(O_(l+1) / 32) - 1`` of the live half.
+* Compacted layout: the same run in the SB's pool block.
+* Three-region layout: one run per group of consecutive masked tiles whose delta bits are equal, over the beats
+  ``floor(O_first / 32)`` to ``ceil(O_end / 32) - 1`` of the region that holds them, issued in tile order.
+* Solid, faulty and zero-length jobs have no run.
+
+A run reads at most 9 beats, because the masked records of one window hold at most 256 bytes. Each run takes body
+FIFO credit for its own beats and is issued once the 64-beat FIFO has room for it, and a job's first run only when
+the decode work queued ahead of it is within TEX_FETCH_LEAD cycles. A window's run may share its first or last beat
+with the run of the neighbouring window, so a sequential scan fetches at most three beats per RGBA8 SB more than a
+display scan.
+
+Masked decode. The decoder forms the length prefix sums over all sixteen tiles as before, so the record of a
+masked tile is found at its own offset, and the gather stage takes runs that start inside a body. It decodes and
+writes the masked tiles only, at the tile rate (two R8 tiles a cycle, one RG8 tile a cycle, one RGBA8 tile in two
+cycles, one RGBA16F tile in four), and starts the next job's first tile in the cycle after the previous job's last.
+A stream of one-tile RGBA8 jobs therefore decodes one tile every two cycles. The beats of the masked tiles are
+written in increasing beat order, to slot address ``8*slot + beat``, with ``last`` on the job's final written beat.
+A solid SB writes its colour into the masked tiles, and a raw tile is copied. A body error zeroes the job from the
+first masked tile that reads the failed beat, with the error flag on every beat written after it.
+
+Texture return buffer
+~~~~~~~~~~~~~~~~~~~~~
+
+``skf_tex_buf`` holds 32 slots of 8 beats in one 256 x 256-bit 1R1W RAM behind ``skf_ram_1r1w``. The decoder
+writes one beat a cycle and the return reads one. Each slot keeps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - use
+   * - valid
+     - 1
+     - the slot holds a window
+   * - tag
+     - 4 + 20 + 3
+     - surface, header index j, window
+   * - mask
+     - 16
+     - the tiles its job decodes
+   * - written
+     - 8
+     - beats the decoder has written
+   * - stale
+     - 1
+     - serves only the pieces already attached
+   * - error
+     - 1
+     - the lookup found a faulty header or a master error, or the decoder wrote an error beat
+   * - done
+     - 1
+     - its decoder job has finished
+   * - attached
+     - 6
+     - pieces attached and not yet returned
+   * - age
+     - 5
+     - least recently used order
+
+A piece hits a slot when the tag matches, the slot is neither stale nor in error and its mask covers the piece's
+mask. It then attaches, and its beats return as soon as the decoder has written them. When two slots hit, the
+lower-numbered one is taken. Otherwise the piece allocates the least recently used free slot with its own mask and
+sends one lookup, so a slot never takes a second job, and two slots can hold one window with different masks.
+These rules of ``skf_rd_buf`` hold unchanged:
+
+* slots are allocated in piece order, and the oldest waiting piece always holds a slot;
+* a slot allocated while a write of X is in flight starts stale, and a write allocation for X marks every texture
+  slot of X stale, whatever its window;
+* a slot is free when no piece is attached and its job has finished;
+* a burst starts returning when all its pieces hold slots or it is the oldest unreturned burst.
+
+A slot in error keeps returning SLVERR with zero data to the pieces attached to it, for the beats that the error
+reaches, and takes no new hits. A later read of the window allocates a new slot and a new lookup. Texture slots
+are long-lived, and a master error that memory no longer gives would otherwise be returned until the slot is
+evicted.
+
+Coherence between the paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Texture pieces take the same hazard check and reader registration as display pieces:
+
+* the write front answers one hazard query a cycle from each read front, and a hit on a FILL buffer asks it to
+  close (``close_req_i`` has one entry per front, 0 display and 1 texture);
+* a piece waits for the writes of X present at its check and is then a registered reader of X until its slot's job
+  has finished;
+* the first write of a commit (poisoned header, body, first tile burst, or the signatures of a solid SB) waits
+  while a registered reader of X exists on either front. ``war_busy`` of the write engine is the OR of the two
+  fronts' and the two buffers' flags.
+
+Every change that the write path makes to a header cache entry goes to both caches over ``hdr_update_i``:
+
+* the update in place when the header B returns OKAY;
+* the drop when a commit ends without its header after a body, tile or signature write error;
+* the drop when the poisoned header's B is SLVERR or DECERR, which retires its entry at once;
+* the drop when the header B is SLVERR or DECERR.
+
+A commit that wrote the poisoned header therefore ends with X either updated or dropped in both caches. Without the
+drops, a commit whose old header read failed twice could leave X in the texture cache
+only, with a good header naming half 0, while its body in half 0 has been rewritten (TX3). A header fill of
+either cache can't land after a newer header, because the fill serves a registered reader and the commit that
+writes the newer header waits for that reader before its first write. FRAME and INVALIDATE drop the entries, slots
+and jobs of the affected surfaces in both paths. A block freed to the pool after a header update is therefore never
+read through a stale texture header.
+
+Master port and credits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``skf_mst_arb`` takes three more AR sources (texture header, body and pass-through) and routes R beats of IDs 0x08
+to 0x0F, 0x11 and 0x31 to them. The texture path has 16 read credits of its own, shared by its three sources, so
+the master keeps 48 reads outstanding and the split of the first 32 is unchanged. An assertion checks that every
+master R beat routes to a source with a read outstanding on that ID.
+
+The grant order is the one of "Interface specification", section "QoS and the write floor": refill, write-side
+reads under the floor, display header and body reads, the other display-side reads, then texture reads, with the
+three texture sources taking turns. An age counter counts the cycles in which a texture AR is presented with a
+credit free and not granted. Once it reaches TEX_AR_AGE, the texture requests join the display header and body
+group, which then takes turns between display and texture, and the counter clears at the texture grant. Without
+the age, a texture piece registered on X could wait for good behind display reads on an interconnect that takes
+one AR in four cycles, and the writes of X with it, until every assembly buffer is held and slave W stops (TX2).
+
+The write-after-read wait is bounded as follows. A texture AR is granted within TEX_AR_AGE cycles plus one display
+grant once it is presented, about 24 cycles at the reset value with one AR accepted in four cycles. A registered
+piece waits for at most the jobs ahead of it in the texture header cache, that is up to 32 slots of up to two runs
+each, and for its own header fetch and runs. About 70 texture ARs at 24 cycles each plus a memory round trip give
+about 1,800 cycles. We take 4,000 cycles from a buffer's close to its header B as the bound that
+``top_tex_age_floor`` checks.
+
+Texture writes
+~~~~~~~~~~~~~~
+
+``skf_tex_wr_sink`` takes one texture write burst at a time. It accepts the AW, takes the W beats with WREADY high,
+returns SLVERR on B after the last beat and pulses ILLEGAL at the AW handshake. AWREADY is low from that handshake
+until the B handshake, during reset and while HOLD is set.
+
+Budgets
+~~~~~~~
+
+A random 64-byte RGBA8 texture read costs its header (a cache hit when its SB was read recently, else one 32-byte
+fetch), the beats of one coded tile and two decoder cycles. A coded tile of L bytes at offset O spans
+``ceil(((O mod 32) + L) / 32)`` beats, so a tile of about 32 bytes takes 2 beats and an unaligned raw tile 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - limit
+     - reads a cycle
+     - client bytes a cycle
+     - master R beats a read
+   * - header hits
+     - 16 credits held about 62 cycles each
+     - about 0.25
+     - 16
+     - about 2
+   * - header misses
+     - each read holds a credit twice, and the 8 MSHRs give the same bound
+     - about 0.13
+     - 8
+     - about 3
+
+The slots are not the limit: a slot lives about 90 cycles with a header hit and 150 with a miss, so 32 slots allow
+0.35 and 0.21 reads a cycle. Nor is the decoder, at two cycles a read. A sequential 1 KB-burst scan of a
+compressed RGBA8 surface runs as four window jobs per SB with the display path's decode rate, and it is paced by
+the 64-beat body FIFO and TEX_FETCH_LEAD. The requirements give the texture port no target. ``tex_random_hits``,
+``tex_random_misses``, ``tex_scan`` and ``tex_display_scan`` measure reads a cycle, master bytes per read, the
+latency from the last body beat to the first R beat, the scan's fraction of 32 B a cycle, and a display scan beside
+texture traffic, and the display targets still hold with the texture port idle.
+
 Pass-through
 ------------
 
@@ -672,11 +949,17 @@ The master ID is ``{class[1:0], index[3:0]}``.
      - traffic
      - index
    * - 0
-     - header fetch
-     - MSHR number
+     - header fetch, display path (the write path's reserved MSHR included)
+     - MSHR number, 0 to 7
+   * - 0
+     - header fetch, texture path
+     - 8 + MSHR number
    * - 1
      - body stream reads (display and merge)
      - 0
+   * - 1
+     - texture body stream reads
+     - 1
    * - 1
      - commit writes (poisoned header, body, signatures, header)
      - commit entry
@@ -690,13 +973,18 @@ The master ID is ``{class[1:0], index[3:0]}``.
      - ring refill reads
      - 8
    * - 3
-     - pass-through reads
+     - pass-through reads of the slave port
      - 0
+   * - 3
+     - pass-through reads of the texture port
+     - 1
    * - 3
      - pass-through writes
      - slave ID
 
-Read credits are 32. Header and body reads (for client reads and merges) have 16 reserved, the write-side prefetch 8
+Write IDs are a separate AXI space, so pass-through writes keep the slave ID while every pass-through read of one
+port shares one ID. Read credits are 32 for the display and write paths, and the texture path has 16 more (see
+"Texture read path"). Header and body reads (for client reads and merges) have 16 reserved, the write-side prefetch 8
 (two reads per assembly buffer), pass-through 4 and ring refills 1, and the other 3 are shared. A ring refill wins
 AR arbitration over every other source and carries the write-side ARQOS. Ring entry writes leave on the commit AW
 path, carry the commit AWQOS and count toward the write floor. Write credits are 16
@@ -758,19 +1046,40 @@ RAMs
      - 128 x 256, 1R1W
      - 8
      - 8
+   * - texture header cache data
+     - 1
+     - 32 x 256, 1R1W
+     - 4
+     - 4
+   * - texture return buffer
+     - 1
+     - 256 x 256, 1R1W
+     - 16
+     - 16
+   * - texture body FIFO
+     - 1
+     - 64 x 256, 1R1W
+     - 4
+     - 4
+   * - texture pass-through return queue
+     - 1
+     - 64 x 256, 1R1W
+     - 4
+     - 4
    * - total
-     - 15
+     - 19
      -
      -
-     - 68
+     - 96
 
-Every array is built from the ASAP7 register file ``fakeregfile_64x64`` (64 words of 64 bits), so a depth and a
-width must each be a multiple of 64. ``skf_ram_1r1w`` has a behavioural model for simulation and maps to the macros
-in synthesis, with one bank of macros per 64 words (four for 256 bits) and the read data of the addressed bank
-selected a cycle later. The byte write mask of an assembly buffer is expanded to the bit mask of the macros.
-Byte-valid masks, tags, MSHRs, the signature and header slots, the commit entries, the decoder's eight-beat window,
-the 16-beat pass-through W buffer, and the pool's prefetch queues (160 entries of 28 bits) and free trackers are
-flops.
+Every array is built from the ASAP7 register file ``fakeregfile_64x64`` (64 words of 64 bits), so a depth and a width
+must each be a multiple of 64. The texture header cache data is the exception. Its 8,192 bits are over the flow's
+limit for flops, so it takes four macros and uses half of the words of each. ``skf_ram_1r1w`` has a behavioural model
+for simulation and maps to the macros in synthesis, with one bank of macros per 64 words (four for 256 bits) and the
+read data of the addressed bank selected a cycle later. The byte write mask of an assembly buffer is expanded to the
+bit mask of the macros. Byte-valid masks, tags, MSHRs, the signature and header slots, the commit entries, the
+decoder's eight-beat window, the 16-beat pass-through W buffer, and the pool's prefetch queues (160 entries of 28
+bits) and free trackers are flops.
 
 Pipelines and budgets
 ---------------------
@@ -967,14 +1276,14 @@ scan costs no throughput and the 14-cycle target applies to RGBA8.
 Protocol models
 ---------------
 
-Four Murphi models check the protocols of the write commit, the reads and the page pool. Two of them
-(``skf_commit`` and ``skf_wrpipe``) take a surface with tile_elim set, so three body regions, the delta mask and
-partial commits. Two more (``skf_commit_pool`` and ``skf_wrpipe_pool``) take a compacted surface and the pool.
-In each pair one is a message model, where memory serves every request in any order, and one models the
-pipeline a clock cycle at a time, with memory completing requests between cycles in any order. ``make model``
-builds them with rumur, compiles the verifier with ``-O2 -mcx16`` and runs each with two threads under a
-five-minute limit, outside CI. Each checks safety invariants and deadlock, in the sense that from every state a
-state with nothing in flight can be reached. No model finds an error.
+Four Murphi models check the protocols of the write commit, the reads and the page pool. Two of them (``skf_commit``
+and ``skf_wrpipe``) take a surface with tile_elim set, so three body regions, the delta mask and partial commits, and
+run a second time with the read on the texture path (see "Texture read path" below). Two more (``skf_commit_pool``
+and ``skf_wrpipe_pool``) take a compacted surface and the pool. In each pair one is a message model, where memory
+serves every request in any order, and one models the pipeline a clock cycle at a time, with memory completing
+requests between cycles in any order. ``make model`` builds them with rumur, compiles the verifier with ``-O2
+-mcx16`` and runs each with two threads under a five-minute limit, outside CI. Each checks safety invariants and
+deadlock, in the sense that from every state a state with nothing in flight can be reached. No model finds an error.
 
 .. list-table::
    :header-rows: 1
@@ -983,23 +1292,31 @@ state with nothing in flight can be reached. No model finds an error.
      - states
      - run time
    * - ``skf_commit``
-     - 1,501,271
-     - 297 s
+     - 1,648,302
+     - 155 s
    * - ``skf_wrpipe``
      - 658,037
-     - 131 s
+     - 248 s
    * - ``skf_commit_pool``
-     - 288,550
-     - 94 s
+     - 306,953
+     - 46 s
    * - ``skf_wrpipe_pool``
      - 336,070
-     - 152 s
+     - 60 s
+   * - ``skf_commit_tex``
+     - 2,052,223
+     - 163 s
+   * - ``skf_wrpipe_tex``
+     - 511,029
+     - 213 s
 
-These run times were measured while the machine's load average stood between 20 and 28 on eight cores, and the
-liveness pass after the search slows most under load. At that load ``skf_commit`` is close to its limit, and
-in one run of ``make model`` the liveness pass of ``skf_wrpipe`` did not finish within 300 s, while a later run
-of the same verifier took the 131 s above. Building each model takes about 30 s more. Fields that no later step reads are undefined in every
-state, or the state space grows past the limit.
+These figures come from ``make -j2 model``. The two ``skf_wrpipe`` rows are from a later run than the others, at a
+load average of 22 to 28 on eight cores against 14 to 16. The liveness pass after the search slows most under load,
+and the run time of one model varies by a factor of two between runs. ``skf_wrpipe`` has the states of the model
+before the texture runs and, run side by side with it, the same run time (175 s and 176 s at a load of 21). It took
+between 139 s and 255 s in the runs at loads of 10 to 28, and one run of an earlier form of the texture change, at a
+load of 20, did not finish within 300 s. Building each model takes about 30 s more. Fields that no later step reads
+are undefined in every state, or the state space grows past the limit.
 
 Three-region surfaces
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1090,12 +1407,12 @@ and goes out once the FIFO has room for them, and the decoder returns a run's cr
 holds two beats, the longest run of the model (a whole region), so a header with two runs of one and two beats
 sends its second AR only after the first run has arrived, and no read ever stalls for good.
 
-It leaves out write errors, slot pressure, several IDs, pass-through, counters and corrupt headers other than the
-poisoned one. A run with a read error has no FRAME and only one read, and a run with a reset has no FRAME. A
-header fault on a read fills no slot. A reader registers in the same step that ends its wait, where the RTL takes
-up to two cycles. Steps that nothing else of X can overtake are taken together: the signature and header
-prefetch, a read's body run, the use of its data and the AR of the next run, the header write and its B, and the
-runs of a merge's body fetch.
+It leaves out write errors other than a signature write error after the poisoned header, slot pressure, several IDs,
+pass-through, counters and corrupt headers other than the poisoned one. A run with a read error has no FRAME and only
+one read, and a run with a reset has no FRAME. A header fault on a read fills no slot. A reader registers in the same
+step that ends its wait, where the RTL takes up to two cycles. Steps that nothing else of X can overtake are taken
+together: the signature and header prefetch, a read's body run, the use of its data and the AR of the next run, the
+header write and its B, and the runs of a merge's body fetch.
 
 ``dv/protocol/skf_wrpipe.m`` models the write pipeline, one rule per clock cycle. It starts from a solid SB, from
 one tile in the base and one in the delta region, or from the two-region header above, and has two writes, one
@@ -1109,12 +1426,62 @@ follows:
   changes either only in runs that start from one tile in the base and one in the delta region;
 * FRAME changes one of format, body page and header buffers, and a read and FRAME never start in the same cycle;
 * a run that starts from the two-region header has neither FRAME nor reset;
-* signature writes, signature prefetches, merge body reads and client reads never fail, and only header writes
-  can be stored in spite of an error B;
+* signature prefetches, merge body reads and client reads never fail, signature writes fail only in a texture
+  run and after the poisoned header, and only header writes can be stored in spite of an error B;
 * the client writes are the full writes (1,2), (0,2), (1,1) and (0,0) and the partial writes of tile 1 with 2
   and 1, in tile values as above;
 * the tile bursts of a commit are issued in one cycle, and the signature and header prefetch complete together;
 * the read path has no body FIFO credits, which ``skf_commit`` covers.
+
+Texture read path
+~~~~~~~~~~~~~~~~~
+
+``skf_commit`` and ``skf_wrpipe`` have a constant ``TEXTURE``. With it clear they run as described above, and with it
+set the read comes from the texture path instead. ``make model`` builds each source twice, the second time as
+``skf_commit_tex`` and ``skf_wrpipe_tex`` with ``TEXTURE`` set. A message model with reads on both ports in one run
+had passed 3.2 million states after two minutes with over 500,000 still queued, too many to finish with its liveness
+pass within five, so each source runs twice. A texture run adds:
+
+* a texture header cache that holds the header of X at the start, as an earlier texture read would leave it, while
+  the display cache is empty, so that X is cached on the texture path only;
+* texture reads of one tile (either tile in ``skf_commit``, tile 1 in ``skf_wrpipe``), whose body runs cover that
+  tile alone, so a read of tile 1 in a three-region header with both tiles in one region fetches only the beats of
+  tile 1;
+* a texture read that takes its header from the texture cache when the cache holds X, and otherwise fetches it
+  and fills the cache;
+* a texture slot with its tile mask, hit by a later read (``skf_commit``) only when its mask covers the read's;
+* the hazard wait and registration of display reads, and the write-after-read wait on the readers of both fronts;
+* a signature write error in a commit that wrote the poisoned header, which ends the commit without its header and
+  drops X from both caches, so the TX3 sequence is reachable: both old header reads fail, the poisoned header and
+  the body go into region 0, the signature write fails and the header is skipped, while only the texture cache
+  holds X.
+
+In ``skf_commit`` the header fetch and the fill of the cache are two steps, with memory free to move between them,
+as in ``skf_wrpipe``, and its display runs take the signature write error as well. Both settings of both models
+also check that:
+
+* no header fill of either cache lands after a newer header, that is the header fetched still equals the header in
+  memory when it fills the cache;
+* every cache that holds X when nothing is in flight holds the header in memory;
+* a texture slot that is not stale when nothing is in flight holds the last B in the tiles of its mask;
+* every texture read returns, in the tiles of its mask, an image posted since its acceptance, as a display read
+  does.
+
+No run finds an error on the intended protocol. A texture run leaves out:
+
+* display reads, so no run has reads on both ports and the two caches never both hold X from reads (in
+  ``skf_commit`` the display cache still takes every update and drop, and ``skf_wrpipe`` leaves it out);
+* FRAME, which drops both caches and slots in the same step as in the display runs;
+* texture reads of both tiles, which take the display path's run planning, and slot pressure, several windows and
+  texture pass-through;
+* signature write errors outside a poisoned commit, where the body went to a free region and no cached header can
+  go stale, and body write errors in ``skf_commit``.
+
+The models decide what the plan leaves open as follows:
+
+* a texture read that hits the texture cache still takes the hazard wait and registers, as a display read does;
+* a corrupt header fills neither the texture cache nor the texture slot;
+* a write allocation for X marks the texture slot of X stale, whatever its mask.
 
 Page pool
 ~~~~~~~~~
@@ -1177,12 +1544,18 @@ The models decide what the plan leaves open as follows:
   one allocation and one free a cycle, and answers an allocation in the cycle it can serve it; a refill issued in
   a cycle reads up to the tail of that cycle, after the B of that cycle has moved it.
 
-Both pool models leave out FRAME (and so reprogramming and the release of a held tail), refill read errors,
-signature write errors, a second class, elimination trust beyond the digest, partial client writes and merges,
-the header cache and slots, and the POOL_LOG register. A run has either a reset or master errors, a second
-error hits only the retry of a failed header read or free write, and a reset comes only while no read is in
-flight. The message model serves the body and signature writes of a commit in one step, and both issue a refill
-only for an allocation that waits, so the queue never holds more than one refill.
+In ``skf_commit_pool`` the read of SB 0 is a texture read. A texture header cache holds the header of SB 0 at the
+start and serves the read when it holds it, a miss fills it, the header B updates it in place, and a commit of SB 0
+that ends without its header or with a header error drops it. The model also checks that no block is handed out
+while the cached header names it, and that the cached header matches memory when nothing is in flight, so a block
+freed after a commit is never read through a stale texture header.
+
+Both pool models leave out FRAME (and so reprogramming and the release of a held tail), refill read errors, signature
+write errors, a second class, elimination trust beyond the digest, partial client writes and merges, the display
+header cache and the slots, and the POOL_LOG register. ``skf_wrpipe_pool`` has no header cache. A run has either a
+reset or master errors, a second error hits only the retry of a failed header read or free write, and a reset comes
+only while no read is in flight. The message model serves the body and signature writes of a commit in one step, and
+both issue a refill only for an allocation that waits, so the queue never holds more than one refill.
 
 Faults in copies
 ~~~~~~~~~~~~~~~~
@@ -1190,7 +1563,10 @@ Faults in copies
 ``make model-faults`` applies each deliberate fault of the table below to a copy of its model, outside the source
 tree, and runs the copy. It passes only when every copy reports the check given. The models themselves carry
 none of these faults, and ``dv/protocol/fault_copies.rst`` lists the same rows. The results below come from one
-run of every copy against the models above, taken in four batches at the load given for the run times. A
+run of every copy against the models above, taken in batches at a load average between 10 and 27. The rows of
+``skf_wrpipe_pool``, whose model the texture port left unchanged, are from the run before it. A copy of
+``skf_commit_tex`` or ``skf_wrpipe_tex`` is built from the source with ``TEXTURE`` set, as ``make model`` builds
+it. A
 discarded entry that leaves head in place shows up as a free block that a header names, because head then lags
 the queue and takes a handed-out entry back between head and tail.
 
@@ -1204,83 +1580,83 @@ the queue and takes a handed-out entry back between head and tail.
    * - ``skf_wrpipe.no_format_compare``
      - format compare removed from the trust of elimination
      - elimination dropped a needed write
-     - reported after 60,073 states (10 s)
+     - reported after 59,366 states (4 s)
    * - ``skf_wrpipe.no_layout_compare``
      - layout compare removed
      - elimination dropped a needed write
-     - reported after 36,898 states (3 s)
+     - reported after 39,494 states (2 s)
    * - ``skf_wrpipe.no_epoch_compare``
      - epoch compare removed
      - elimination dropped a needed write
-     - reported after 44,570 states (8 s)
+     - reported after 45,404 states (3 s)
    * - ``skf_wrpipe.no_page_compare``
      - body page compare removed
      - elimination dropped a needed write
-     - reported after 56,293 states (8 s)
+     - reported after 54,303 states (4 s)
    * - ``skf_wrpipe.no_digest_compare``
      - digest compare removed
      - elimination dropped a needed write
-     - reported after 176,247 states (35 s)
+     - reported after 186,363 states (21 s)
    * - ``skf_commit.no_epoch_compare``
      - epoch compare removed
      - elimination dropped a needed write
-     - reported after 37,414 states (2 s)
+     - reported after 37,345 states (1 s)
    * - ``skf_commit.body_fifo_below_run``
      - body FIFO of one beat, below the longest run
      - nothing can drain (deadlock or liveness)
-     - reported after 37,256 states (2 s)
+     - reported after 68,132 states (1 s)
    * - ``skf_commit.credit_for_all_runs``
      - the first run AR takes credit for every run of the body
      - nothing can drain (deadlock or liveness)
-     - reported after 16,773 states (0 s)
+     - reported after 38,240 states (1 s)
    * - ``skf_commit.register_at_accept``
      - reader registered at acceptance (the earlier rule)
      - nothing can drain (deadlock or liveness)
-     - reported after 58,950 states (2 s)
+     - reported after 61,820 states (1 s)
    * - ``skf_commit.surface_drain``
      - FRAME waits for the writes of the surface only
      - quiescent cache matches memory
-     - reported after 26,709 states (1 s)
+     - reported after 60,834 states (2 s)
    * - ``skf_commit.whole_beat_strobe``
      - WSTRB on whole beats of a tile burst
      - write touches a byte that the header in memory makes live
-     - reported after 30,807 states (1 s)
+     - reported after 30,564 states (1 s)
    * - ``skf_commit.unregister_per_run``
      - reader registration ends with its first body run
      - reader saw a tile of another image
-     - reported after 447,738 states (41 s)
+     - reported after 563,702 states (18 s)
    * - ``skf_wrpipe.register_at_accept``
      - reader registered at acceptance
      - nothing can drain (deadlock or liveness)
-     - reported after 597,724 states (205 s)
+     - reported after 597,724 states (218 s)
    * - ``skf_wrpipe.place_by_format``
      - body placed in region 0 under a header of another format
      - write touches a byte that the header in memory makes live
-     - reported after 117,443 states (15 s)
+     - reported after 117,924 states (15 s)
    * - ``skf_commit_pool.free_at_tail``
      - a free takes the tail instead of the issue pointer
      - free write to an entry between head and tail
-     - reported after 133,326 states (17 s)
+     - reported after 137,093 states (10 s)
    * - ``skf_commit_pool.tail_on_error``
      - tail advances over a free whose B is an error
      - no block is both free and named
-     - reported after 9,449 states (1 s)
+     - reported after 9,905 states (0 s)
    * - ``skf_commit_pool.discard_keeps_head``
      - a discarded bad entry leaves head in place
      - no block is both free and named
-     - reported after 268,705 states (36 s)
+     - reported after 286,216 states (18 s)
    * - ``skf_commit_pool.refill_to_issue``
      - refill reads up to the issue pointer instead of the tail
      - refill read an entry at or above the tail
-     - reported after 42,186 states (13 s)
+     - reported after 44,081 states (2 s)
    * - ``skf_commit_pool.no_reader_wait``
      - first data write ignores a registered reader
      - block written while a header in memory or a registered reader names it
-     - reported after 387,584 states (117 s)
+     - reported after 395,986 states (28 s)
    * - ``skf_commit_pool.free_on_header_error``
      - a header write error frees the old block
      - no block is both free and named
-     - reported after 9,325 states (1 s)
+     - reported after 9,471 states (1 s)
    * - ``skf_wrpipe_pool.free_at_tail``
      - a free takes the tail instead of the issue pointer
      - free write to an entry between head and tail
@@ -1297,6 +1673,42 @@ the queue and takes a handed-out entry back between head and tail.
      - first data write ignores a registered reader
      - block written while a header in memory or a registered reader names it
      - reported after 498,957 states (117 s)
+   * - ``skf_commit_tex.drop_display_only``
+     - a commit that ends without its header drops X from the display cache only
+     - quiescent cache matches memory
+     - reported after 181,658 states (5 s)
+   * - ``skf_commit_tex.war_display_only``
+     - the write-after-read wait ignores texture readers
+     - reader saw a tile of another image
+     - reported after 417,004 states (12 s)
+   * - ``skf_commit_tex.texture_fetch_unregistered``
+     - a texture reader is not waited for while its header fetch is in flight
+     - header fill landed after a newer header
+     - reported after 543,261 states (11 s)
+   * - ``skf_commit_tex.texture_slot_not_stale``
+     - a write allocation marks the display slot stale only
+     - quiescent slot holds the last B
+     - reported after 364,445 states (10 s)
+   * - ``skf_wrpipe_tex.drop_display_only``
+     - a commit that ends without its header drops X from the display cache only
+     - quiescent cache matches memory
+     - reported after 37,367 states (3 s)
+   * - ``skf_wrpipe_tex.war_display_only``
+     - the write-after-read wait ignores texture readers
+     - header fill landed after a newer header
+     - reported after 93,415 states (9 s)
+   * - ``skf_wrpipe_tex.texture_fetch_unregistered``
+     - a texture reader is not waited for while its header fetch is in flight
+     - header fill landed after a newer header
+     - reported after 88,912 states (7 s)
+   * - ``skf_wrpipe_tex.texture_slot_not_stale``
+     - a write allocation leaves the texture slot as it was
+     - quiescent texture slot holds the last B
+     - reported after 70,960 states (6 s)
+   * - ``skf_commit_pool.texture_cache_not_updated``
+     - the header B leaves the texture header cache as it was
+     - quiescent texture cache matches memory
+     - reported after 5,769 states (0 s)
 
 The wider settings below were run by hand with the release 1.2 models and pass. They were not run again with the
 changes above:

@@ -1738,12 +1738,49 @@ def test_frees_take_distinct_entries():
         bursts = free_block(fbc, block)
         assert len(bursts) == 1 and bursts[0].strobe.sum() == 4 and bursts[0].kind == "free"
     ring = fbc.pool.rings[3]
+    assert (ring.head, ring.tail, ring.issue) == (8, 8, 13)  # every B still outstanding
+    fbc.pool_quiet()
     assert (ring.head, ring.tail, ring.issue) == (8, 13, 13)
     assert ring_words(fbc, 3, 5, 8) == [o for _, o in blocks[:5]]
     assert ring_words(fbc, 3, 3, 5) == [o for _, o in blocks[5:]]  # the lap before is untouched
     assert fbc.allocate(3) == blocks[0]
     problems, missing = fbc.block_invariant(carved, held=blocks[5:])
     assert problems == [] and missing == [blocks[0]]
+
+
+def test_freed_entry_waits_for_its_b():
+    """A freed block is handed out only after its B has returned and the tail has passed its entry. An
+    allocation that would depend on when that happens is refused."""
+    fbc, carved = pool_fbc([0, 0, 0, 2], logs={3: 3})
+    first = fbc.allocate(3)
+    second = fbc.allocate(3)
+    free_block(fbc, first)
+    ring = fbc.pool.rings[3]
+    assert (ring.head, ring.tail, ring.issue) == (2, 2, 3)
+    with pytest.raises(model.Timing):
+        fbc.allocate(3)
+    fbc.pool_retire()
+    assert ring.tail == 3 and fbc.allocate(3) == first
+    free_block(fbc, second)
+    fbc.pool_quiet()
+    assert fbc.allocate(3) == second and fbc.allocate(3) is None
+
+
+def test_frees_in_flight_form_one_group():
+    """Entries written by frees between two quiet points share a group, whose order the design may choose."""
+    fbc, carved = pool_fbc([0, 0, 0, 8], logs={3: 3})
+    blocks = [fbc.allocate(3) for _ in range(8)]
+    for block in blocks[:3]:
+        free_block(fbc, block)
+    fbc.pool_quiet()
+    free_block(fbc, blocks[3])
+    fbc.pool_quiet()
+    image = model.ring_image(fbc.dram.read, fbc.pool.rings[3])
+    assert [word for _, word, _ in image] == [o for _, o in blocks[:4]]
+    groups = [group for _, _, group in image]
+    assert groups[0] == groups[1] == groups[2] != groups[3] != 0
+    assert fbc.allocate(3) == blocks[0]
+    assert [group for _, _, group in model.ring_image(fbc.dram.read, fbc.pool.rings[3])] == groups[1:]
 
 
 def test_ring_full_and_class_off():
@@ -1766,15 +1803,20 @@ def test_free_write_errors():
     fbc.write_errors.append([RING + 0x30000, RING + 0x30004, 1])
     bursts = free_block(fbc, blocks[0])
     assert [b.ok for b in bursts] == [False, True] and bursts[0].addr == bursts[1].addr
+    fbc.pool_quiet()
     assert ring.tail == 9 and fbc.irq == 0
     fbc.write_errors.append([RING + 0x30000, RING + 0x30020, 2])
     assert [b.ok for b in free_block(fbc, blocks[1])] == [False, False]
+    assert not ring.held and fbc.irq == 0
+    fbc.pool_quiet()
     assert fbc.irq == model.IRQ_MST_WR_ERR | model.IRQ_POOL_ERR and ring.held and ring.tail == 9
     assert free_block(fbc, blocks[2]) == [] and fbc.pool.leak == 2
     fbc.write_reg(model.ring_reg(3, model.RING_SIZE), 3)
     fbc.frame()
     assert not ring.held and ring.issue == ring.tail == 9
-    assert len(free_block(fbc, blocks[3])) == 1 and ring.tail == 10
+    assert len(free_block(fbc, blocks[3])) == 1
+    fbc.pool_quiet()
+    assert ring.tail == 10
     problems, missing = fbc.block_invariant(carved, held=blocks[4:])
     assert problems == [] and missing == sorted(blocks[1:3])
 
@@ -1880,6 +1922,7 @@ def test_compacted_commits():
     assert fbc.last_commit.old_block == block and fbc.last_commit.block is None
     header = model.parse_header(fbc.dram.read(d.hdr_addr(1), 32))
     assert header.mode == 0 and header.compact == 1 and header.body_page == POOL_PAGE and header.region == 0
+    fbc.pool_quiet()
     problems, missing = fbc.block_invariant(carved)
     assert problems == [] and missing == []
 
@@ -1897,6 +1940,7 @@ def test_compacted_failures():
     assert fbc.write(d.base, data[1]) == ["error"]
     assert [b.kind for b in fbc.last_commit.bursts] == ["body", "sig", "free"]
     assert fbc.pool.leak == 0 and fbc.load_sb(0, 0) == data[0]
+    fbc.pool_quiet()
     assert fbc.block_invariant(carved) == ([], [])
 
     # header error: one leak, no free
@@ -2062,3 +2106,179 @@ def test_header_error_leak_needs_a_block():
     assert fbc.write(d.base, bytes([2]) * 1024) == ["error"] and fbc.pool.leak == 0
     fbc.write_errors.append([d.hdr_addr(0), d.hdr_addr(1), 1])
     assert fbc.write(d.base, smooth(model.BY_NAME["RGBA8"], 50)) == ["error"] and fbc.pool.leak == 1
+
+
+# TEXTURE PORT
+
+
+def tex_rows(fbc, addr, length, size, burst):
+    return fbc.tex_read(addr, length, size, burst)
+
+
+def display_rows(fbc, addr, length, size, burst):
+    """The rows a display read of the same beats returns, one read of the whole SB per beat."""
+    out = []
+    for beat in model.axi_beat_addrs(addr, length, size, burst):
+        row = beat & ~31
+        data, resp = fbc.read(row, 32)
+        out.append((data, resp))
+    return out
+
+
+@pytest.mark.parametrize("fmt", [f.name for f in model.FORMATS[:6]] + ["NV12", "P010"])
+def test_texture_reads_match_display_reads(fmt):
+    rng = np.random.default_rng(7)
+    fbc = model.Fbc()
+    if fmt in ("NV12", "P010"):
+        d = video(6 if fmt == "NV12" else 7, pages=4, plane=2)
+    else:
+        d = descriptor(fmt, pages=2)
+    fbc.program(0, d)
+    fbc.frame()
+    size = d.pages * 4096
+    data = bytes(rng.integers(0, 4, size, dtype=np.uint8))
+    fbc.write(SURFACE, data)
+    for _ in range(200):
+        kind = str(rng.choice(["full", "long", "narrow", "unaligned", "wrap"]))
+        addr, length, beat_size, burst = gen_case.random_burst(rng, SURFACE, SURFACE + size, kind)
+        assert tex_rows(fbc, addr, length, beat_size, burst) == display_rows(fbc, addr, length, beat_size, burst)
+    assert fbc.irq == 0
+
+
+def test_texture_pieces_and_masks():
+    fbc = make_fbc("RGBA8", pages=1)
+    pieces = fbc.tex.pieces(fbc, model.axi_beat_addrs(SURFACE + 0x1E0, 16, 5, model.BURST_INCR), 5, 1)
+    assert [(p.j, p.window, len(p.rows), p.mask) for p in pieces] == [(0, 1, 1, 0x80), (0, 2, 8, 0xF00),
+                                                                       (0, 3, 7, 0xF000)]
+    # a WRAP larger than a window that starts inside one makes two pieces of it
+    pieces = fbc.tex.pieces(fbc, model.axi_beat_addrs(SURFACE + 0x160, 16, 5, model.BURST_WRAP), 5, 2)
+    assert [(p.window, p.rows[0], len(p.rows)) for p in pieces] == [(1, 11, 5), (0, 0, 8), (1, 8, 3)]
+    # a WRAP inside one window is one piece over its aligned beats
+    pieces = fbc.tex.pieces(fbc, model.axi_beat_addrs(SURFACE + 0x160, 4, 5, model.BURST_WRAP), 5, 2)
+    assert [(p.window, p.rows, p.mask) for p in pieces] == [(1, [11, 8, 9, 10], 0x30)]
+    fbc = make_fbc("R8")
+    pieces = fbc.tex.pieces(fbc, model.axi_beat_addrs(SURFACE + 0x44, 1, 2, model.BURST_INCR), 2, 1)
+    assert pieces[0].mask == 0x30
+    fbc = make_fbc("RGBA16F", pages=1)
+    pieces = fbc.tex.pieces(fbc, model.axi_beat_addrs(SURFACE + 0x7E0, 1, 5, model.BURST_INCR), 5, 1)
+    assert (pieces[0].window, pieces[0].mask) == (7, 0x8000)
+
+
+def test_texture_header_fault_and_err_log():
+    fbc = make_fbc()
+    fbc.write(SURFACE, sb_data(20) + sb_data(21))
+    fbc.dram.write(fbc.header_addr(0, 1), bytes(31) + b"\x01", poke=True)
+    rows = fbc.tex_read(SURFACE + 0x3E0, 4, 5, model.BURST_INCR)
+    assert rows[0] == (sb_data(20)[0x3E0:], model.RESP_OKAY)
+    assert rows[1:] == [(bytes(32), model.RESP_SLVERR)] * 3
+    assert fbc.irq == model.IRQ_RD_HDR_ERR
+    assert fbc.read_reg(model.REG_ERR_LOG) == model.ERR_LOG_VALID | model.ERR_LOG_TEXTURE | 1
+    # the first error stays logged, a display error after it does not replace it
+    fbc.read(SURFACE + 1024, 64)
+    assert fbc.read_reg(model.REG_ERR_LOG) == model.ERR_LOG_VALID | model.ERR_LOG_TEXTURE | 1
+    fbc.clear_irq(model.IRQ_RD_HDR_ERR)
+    assert fbc.read_reg(model.REG_ERR_LOG) == 0
+    fbc.read(SURFACE + 1024, 64)
+    assert fbc.read_reg(model.REG_ERR_LOG) == model.ERR_LOG_VALID | 1
+    # a second texture read of the window looks the header up again
+    fbc.clear_irq(model.IRQ_RD_HDR_ERR)
+    fbc.tex_read(SURFACE + 0x400, 2, 5, model.BURST_INCR)
+    assert fbc.irq == model.IRQ_RD_HDR_ERR
+
+
+def test_texture_master_read_errors():
+    fbc = make_fbc()
+    data = sb_data(30)
+    fbc.write(SURFACE, data)
+    hdr = fbc.header_addr(0, 0)
+    fbc.read_errors.append([hdr, hdr + 32, 1])
+    assert fbc.tex_read(SURFACE, 2, 5, model.BURST_INCR) == [(bytes(32), model.RESP_SLVERR)] * 2
+    assert fbc.irq == model.IRQ_MST_RD_ERR and fbc.err_log == 0
+    # memory serves the header now
+    assert fbc.tex_read(SURFACE, 2, 5, model.BURST_INCR) == [(data[:32], 0), (data[32:64], 0)]
+
+    # a failed body run zeroes the window from the first masked tile that reads it
+    fbc = make_fbc()
+    fbc.write(SURFACE, data)
+    header = header_of(fbc)
+    body = fbc.body_addr(0, 0, header.half)
+    fbc.read_errors.append([body, body + 1024, 1])
+    rows = fbc.tex_read(SURFACE + 0x100, 8, 5, model.BURST_INCR)
+    assert rows == [(bytes(32), model.RESP_SLVERR)] * 8
+    assert fbc.irq == model.IRQ_MST_RD_ERR
+    # the window was not kept: the next read fetches it again
+    runs = fbc.tex.stats["body_runs"]
+    assert fbc.tex_read(SURFACE + 0x100, 8, 5, model.BURST_INCR) == [(data[0x100 + 32 * i:0x120 + 32 * i], 0)
+                                                                    for i in range(8)]
+    assert fbc.tex.stats["body_runs"] == runs + 1
+
+
+def test_texture_body_error_point():
+    """Errors only in a run of the second masked group keep the beats before it."""
+    fbc = model.Fbc()
+    d = replace(descriptor("RGBA8"), tile_elim=1)
+    fbc.program(0, d)
+    fbc.frame()
+    data = sb_data(40)
+    delta = 0b0000_0000_0010_0000  # tile 5 in the other region
+    fbc.craft_sb(0, 0, data, base=0, delta=delta)
+    runs = fbc.tex_runs(0, 0, 0xF0)
+    assert len(runs) == 3
+    addr, beats, _, _ = runs[1]
+    fbc.read_errors.append([addr, addr + 32 * beats, 1])
+    rows = fbc.tex_read(SURFACE + 0x100, 8, 5, model.BURST_INCR)
+    assert rows[:2] == [(data[0x100:0x120], 0), (data[0x120:0x140], 0)]
+    assert rows[2:] == [(bytes(32), model.RESP_SLVERR)] * 6
+
+
+def test_texture_pass_through_writes_and_illegal():
+    fbc = make_fbc()
+    fbc.write(SURFACE, sb_data(50))
+    pt = 0x30_0000_0000
+    fbc.dram.write(pt, bytes(range(32)), poke=True)
+    assert fbc.tex_read(pt + 4, 2, 2, model.BURST_INCR) == [(bytes(range(32)), 0)] * 2
+    image = fbc.dram.image([(0x8000_0000, 0xA000_1000)])
+    assert fbc.tex_write() == model.RESP_SLVERR
+    assert fbc.irq == model.IRQ_ILLEGAL and fbc.dram.image([(0x8000_0000, 0xA000_1000)]) == image
+    fbc.clear_irq(model.IRQ_ILLEGAL)
+    assert fbc.tex_read(SURFACE, 4, 5, model.BURST_FIXED) == [(bytes(32), model.RESP_SLVERR)] * 4
+    assert fbc.tex_read(SURFACE, 3, 5, model.BURST_WRAP) == [(bytes(32), model.RESP_SLVERR)] * 3
+    assert fbc.irq == model.IRQ_ILLEGAL
+    fbc.clear_irq(model.IRQ_ILLEGAL)
+    assert fbc.tex_read(pt, 2, 5, model.BURST_FIXED)[0] == (bytes(range(32)), 0) and fbc.irq == 0
+
+
+def test_texture_slots():
+    fbc = make_fbc()
+    fbc.write(SURFACE, sb_data(60))
+    fbc.tex_read(SURFACE, 2, 5, model.BURST_INCR)
+    runs = fbc.tex.stats["body_runs"]
+    fbc.tex_read(SURFACE + 0x20, 1, 5, model.BURST_INCR)
+    assert fbc.tex.stats["body_runs"] == runs  # covered by the slot's mask
+    fbc.tex_read(SURFACE + 0x40, 1, 5, model.BURST_INCR)
+    assert fbc.tex.stats["body_runs"] == runs + 1  # same window, another tile
+    fbc.write(SURFACE, sb_data(61))
+    assert fbc.tex_read(SURFACE, 2, 5, model.BURST_INCR) == [(sb_data(61)[:32], 0), (sb_data(61)[32:64], 0)]
+    assert fbc.tex.stats["body_runs"] == runs + 2  # the write left the slot stale
+    fbc.invalidate(1)
+    assert not fbc.tex.slots and not fbc.tex.headers
+
+
+def test_texture_beat_error():
+    """A failed beat zeroes the window from the first masked tile that reads it, and memory serves it later."""
+    fbc = make_fbc()
+    data = sb_data(70)
+    fbc.write(SURFACE, data)
+    header = header_of(fbc)
+    offsets = model.tile_offsets(header.lens)
+    body = fbc.body_addr(0, 0, header.half)
+    beat = offsets[6] // 32
+    fbc.beat_errors.append([body + 32 * beat, body + 32 * beat + 32])
+    rows = fbc.tex_read(SURFACE + 0x100, 8, 5, model.BURST_INCR)
+    first = 5 if offsets[6] % 32 else 6
+    good = 2 * (first - 4)
+    assert rows[:good] == [(data[0x100 + 32 * i:0x120 + 32 * i], 0) for i in range(good)]
+    assert rows[good:] == [(bytes(32), model.RESP_SLVERR)] * (8 - good)
+    assert fbc.irq == model.IRQ_MST_RD_ERR
+    fbc.beat_errors.clear()
+    assert fbc.tex_read(SURFACE + 0x100, 8, 5, model.BURST_INCR)[7] == (data[0x1E0:0x200], 0)
