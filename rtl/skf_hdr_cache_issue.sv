@@ -71,15 +71,24 @@ module skf_hdr_cache_issue #(
   endfunction
 
   issue_t plan;
+  run_t [NUM_TILES-1:0] plan_runs;
+
+  // Icarus Verilog 13 takes no variable index into a struct member, so the runs are gathered in
+  // an array of their own before they go into the plan.
+  always_comb begin
+    run_t entry;
+    for (int unsigned run = 0; run < NUM_TILES; run++) begin
+      entry.delta = plan_run_delta_i[run];
+      entry.first_beat = plan_run_first_i[run];
+      entry.beats = plan_run_beats_i[run];
+      plan_runs[run] = entry;
+    end
+  end
 
   always_comb begin
     plan = '0;
     plan.job = plan_job_i;
-    for (int unsigned run = 0; run < NUM_TILES; run++) begin
-      plan.run[run].delta = plan_run_delta_i[run];
-      plan.run[run].first_beat = plan_run_first_i[run];
-      plan.run[run].beats = plan_run_beats_i[run];
-    end
+    plan.run = plan_runs;
     plan.last_run = plan_last_run_i;
     plan.region_addr = plan_region_addr_i;
   end
@@ -93,8 +102,9 @@ module skf_hdr_cache_issue #(
   logic   fetch_idle;
 
   if (Texture) begin : g_fetch_stage
-    logic   fetch_valid_q;
+    logic fetch_valid_q;
     issue_t fetch_q;
+    run_t [NUM_TILES-1:0] fetch_runs;
 
     assign plan_ready_o = !fetch_valid_q || queue_in_ready;
 
@@ -110,10 +120,12 @@ module skf_hdr_cache_issue #(
       if (plan_ready_o && plan_valid_i) fetch_q <= plan;
     end
 
+    assign fetch_runs = fetch_q.run;
+
     always_comb begin
       logic [BEATS_W-1:0] total;
       total = '0;
-      for (int unsigned run = 0; run < NUM_TILES; run++) total += fetch_q.run[run].beats;
+      for (int unsigned run = 0; run < NUM_TILES; run++) total += fetch_runs[run].beats;
       queue_in = fetch_q;
       if (fetch_q.job.body_beats != '0) queue_in.job.fetch_beats = total;
     end

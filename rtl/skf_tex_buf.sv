@@ -175,6 +175,7 @@ module skf_tex_buf #(
   logic [SLOT_IDX_W-1:0] detach_slot;
   logic [SLOT_IDX_W-1:0] beat_slot;
   logic [BEAT_W-1:0] beat_row;
+  logic [WINDOW_BEATS-1:0] beat_slot_written;
   logic beat_written;
   logic beat_err;
   skf_rd_slot_read_t slot_read;
@@ -212,7 +213,8 @@ module skf_tex_buf #(
       .r_ready_i         (r_ready_i)
   );
 
-  assign beat_written = slot_written_q[beat_slot[SlotW-1:0]][beat_row[RowW-1:0]];
+  assign beat_slot_written = slot_written_q[beat_slot[SlotW-1:0]];
+  assign beat_written = beat_slot_written[beat_row[RowW-1:0]];
   assign beat_err = slot_err_q[beat_slot[SlotW-1:0]];
 
   // HEADER LOOKUPS
@@ -261,10 +263,12 @@ module skf_tex_buf #(
   logic dec_slot_write;
   logic [SlotW-1:0] dec_slot;
   logic [RowW-1:0] dec_row;
+  logic [WINDOW_BEATS-1:0] dec_row_bit;
 
   assign dec_slot_write = dec_write_valid_i && !dec_write_i.to_ab;
   assign dec_slot = dec_write_i.dest[SlotW-1:0];
   assign dec_row = dec_write_i.beat[RowW-1:0];
+  assign dec_row_bit = WINDOW_BEATS'(1) << dec_row;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,7 +293,7 @@ module skf_tex_buf #(
         end
 
         if (dec_slot_write && (dec_slot == SlotW'(s))) begin
-          slot_written_q[s][dec_row] <= 1'b1;
+          slot_written_q[s] <= slot_written_q[s] | dec_row_bit;
           if (dec_write_i.err) slot_err_q[s] <= 1'b1;
           if (dec_write_i.last) slot_done_q[s] <= 1'b1;
         end
