@@ -462,7 +462,11 @@ module skf_hdr_cache #(
         if (check3_run_end_q[tile] && (check3_rank_q[tile] == RankW'(run))) begin
           stop = stop | check3_end_q[tile];
         end
-        if (check3_run_start_q[tile] && (check3_rank_q[tile] == RankW'(run + 1))) more = 1'b1;
+        // The rank compare alone would wrap from the sixteenth run to the first.
+        if ((run + 1 < NUM_TILES) && check3_run_start_q[tile] &&
+            (check3_rank_q[tile] == RankW'(run + 1))) begin
+          more = 1'b1;
+        end
       end
       check3_run_delta[run] = delta;
       check3_run_first[run] = BEAT_W'(start >> BEAT_SHIFT);
