@@ -188,11 +188,15 @@ module skf_hdr_cache_issue #(
       (!run_first || (job_push_ready && lead_ok));
   assign head_ready = head_needs_body ? (run_issue && run_last) : job_issue;
 
-  // The region base is aligned to S and the run's first byte lies below S, so the OR is the sum.
+  // The run's first beat is added, not ORed, because a compacted block starts at any beat of its
+  // page. Every run stays inside one 4 KB page, so the add is limited to the in-page bits.
   always_comb begin
+    logic [PAGE_SHIFT-1:0] in_page;
+    in_page = head_region_addr[run.delta][PAGE_SHIFT-1:0] +
+        PAGE_SHIFT'({run.first_beat, {BEAT_SHIFT{1'b0}}});
     body_ar = '0;
     body_ar.id = mst_id(ID_BODY, BodyIndex);
-    body_ar.addr = head_region_addr[run.delta] | ADDR_W'({run.first_beat, {BEAT_SHIFT{1'b0}}});
+    body_ar.addr = {head_region_addr[run.delta][ADDR_W-1:PAGE_SHIFT], in_page};
     body_ar.len = 8'(run.beats - 1'b1);
     body_ar.size = AxSizeBeat;
     body_ar.burst = BURST_INCR;
@@ -279,7 +283,8 @@ module skf_hdr_cache_issue #(
   // byte after the run inside its 4 KB page
   logic [PAGE_SHIFT:0] run_page_end;
 
-  assign run_page_end = {1'b0, body_ar.addr[PAGE_SHIFT-1:0]} +
+  assign run_page_end = {1'b0, head_region_addr[run.delta][PAGE_SHIFT-1:0]} +
+      (PAGE_SHIFT + 1)'({run.first_beat, {BEAT_SHIFT{1'b0}}}) +
       (PAGE_SHIFT + 1)'({run.beats, {BEAT_SHIFT{1'b0}}});
 
   // A mask with a gap can fetch fewer beats than the gathered body spans.
@@ -291,6 +296,10 @@ module skf_hdr_cache_issue #(
   a_run_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_issue |-> run_page_end <= (PAGE_SHIFT + 1)'(1 << PAGE_SHIFT));
+  a_run_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_issue |->
+                   body_ar.addr == head_region_addr[run.delta] +
+                   ADDR_W'({run.first_beat, {BEAT_SHIFT{1'b0}}}));
   a_credit_covers_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_issue |-> body_credit_q >= CreditW'(run.beats));
