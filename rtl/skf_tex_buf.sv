@@ -77,7 +77,8 @@ module skf_tex_buf #(
   // INTAKE
   // The tag compare over every slot runs as the piece enters a register of its own, so the slot
   // choice starts from flops. Tags change only when the registered piece allocates, and that
-  // slot's compare is taken against the new tag. Stale and flushed slots are masked out live.
+  // slot's compare is taken against the new tag. Stale, erroneous and flushed slots are masked
+  // out live.
   logic intake_valid_q;
   skf_piece_t intake_q;
   logic [NumSlot-1:0] intake_hit_q;
@@ -139,7 +140,7 @@ module skf_tex_buf #(
 
   always_comb begin
     for (int s = 0; s < NumSlot; s++) begin
-      slot_hit[s]  = intake_hit_q[s] && slot_valid_q[s] && !slot_stale_q[s];
+      slot_hit[s]  = intake_hit_q[s] && slot_valid_q[s] && !slot_stale_q[s] && !slot_err_q[s];
       slot_free[s] = (slot_attach_q[s] == '0) && slot_done_q[s];
     end
     for (int s = 0; s < NumSlot; s++) begin
@@ -371,7 +372,8 @@ module skf_tex_buf #(
   logic [NumSlot-1:0] live_cover;
   always_comb begin
     for (int s = 0; s < NumSlot; s++) begin
-      live_cover[s] = slot_valid_q[s] && !slot_stale_q[s] && covers(slot_tag_q[s], intake_tag);
+      live_cover[s] = slot_valid_q[s] && !slot_stale_q[s] && !slot_err_q[s] &&
+          covers(slot_tag_q[s], intake_tag);
     end
   end
 
@@ -403,7 +405,8 @@ module skf_tex_buf #(
   a_no_stale_attach :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    slot_take && slot_pick.hit |-> slot_valid_q[slot_pick.slot[SlotW-1:0]] &&
-                   !slot_stale_q[slot_pick.slot[SlotW-1:0]]);
+                   !slot_stale_q[slot_pick.slot[SlotW-1:0]] &&
+                   !slot_err_q[slot_pick.slot[SlotW-1:0]]);
   a_one_job_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    take_alloc |-> (slot_attach_q[lru_slot[SlotW-1:0]] == '0) &&
