@@ -120,7 +120,7 @@ Units
    * - ``skf_tex_buf``
      - texture return buffer: 32 window slots with tags, masks, stale and error bits, hits by mask, per-ID reorder
        and return, texture pass-through R
-     - slot RAM of 256 beats, per-ID queues, 64-beat pass-through return queue
+     - slot RAM of 256 beats, 32-entry piece table with per-ID queues, 64-beat pass-through return queue
    * - ``skf_tex_wr_sink``
      - texture port writes: AW accepted, W drained, B SLVERR, ILLEGAL
      - one burst in flight
@@ -771,7 +771,9 @@ Texture return buffer
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``skf_tex_buf`` holds 32 slots of 8 beats in one 256 x 256-bit 1R1W RAM behind ``skf_ram_1r1w``. The decoder
-writes one beat a cycle and the return reads one. Each slot keeps:
+writes one beat a cycle and the return reads one. A texture piece lies inside one window and keeps its piece table
+entry until its last beat is returned, so the table holds ``tex_piece_queue`` (32) pieces, at least one per slot.
+With fewer entries, reads stalled on R would leave slots unused. Each slot keeps:
 
 .. list-table::
    :header-rows: 1

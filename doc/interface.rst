@@ -94,8 +94,9 @@ Bus widths are package constants, not parameters.
      - 64
      - body beats buffered in front of the texture decoder (a power of two, at least 64)
    * - ``tex_piece_queue``
-     - 16
-     - window pieces of accepted texture reads queued ahead of the texture return buffer
+     - 32
+     - window pieces of accepted texture reads queued ahead of the texture return buffer (at least
+       ``tex_num_slot``)
    * - ``tex_pt_ret_beats``
      - 64
      - texture pass-through read beats buffered for return (a power of two, at least 16)

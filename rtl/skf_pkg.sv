@@ -177,7 +177,7 @@ package skf_pkg;
       32'd32,  // tex_num_slot: texture return slots of one window each
       32'd16,  // tex_rd_credits: master reads of the texture path
       32'd64,  // tex_body_fifo_beats
-      32'd16,  // tex_piece_queue
+      32'd32,  // tex_piece_queue: at least tex_num_slot
       32'd64  // tex_pt_ret_beats
   };
 

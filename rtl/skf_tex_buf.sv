@@ -442,6 +442,8 @@ module skf_tex_buf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> idle_o);
   a_slot_count :
   assert property (@(posedge clk_i) (NumSlot == 2 ** SlotW) && (SlotW <= SLOT_IDX_W));
+  a_piece_table :
+  assert property (@(posedge clk_i) NumEntry >= NumSlot);
 `endif
 
 endmodule
