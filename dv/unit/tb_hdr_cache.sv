@@ -133,14 +133,16 @@ module tb_hdr_cache #(
   int region_mem[NumSurfUsed][SbsPerSurf];
   logic [NUM_TILES-1:0] delta_mem[NumSurfUsed][SbsPerSurf];
   int kind_mem[NumSurfUsed][SbsPerSurf];  // 0 compressed, 1 solid, 2 corrupt
+  int block_mem[NumSurfUsed][SbsPerSurf];  // pool block offset in beats
 
   localparam int KindComp = 0;
   localparam int KindSolid = 1;
   localparam int KindCorrupt = 2;
 
+  localparam int ClassBeats[10] = '{2, 4, 6, 8, 12, 16, 24, 32, 48, 64};
+
   function automatic int class_of(input int beats);
-    int sizes[10] = '{2, 4, 6, 8, 12, 16, 24, 32, 48, 64};
-    for (int index = 0; index < 10; index++) if (beats <= sizes[index]) return index;
+    for (int index = 0; index < 10; index++) if (beats <= ClassBeats[index]) return index;
     return 9;
   endfunction
 
@@ -184,9 +186,14 @@ module tb_hdr_cache #(
       hdr.colour[CRC_W+NUM_TILES+:NUM_TILES] = raw;
     end
     hdr.body_page = PAGE_W'(body_page(surf));
+    // Blocks start at any beat of their page, so a masked run's address needs a real add.
+    block_mem[surf][sb] = 0;
     if (surf == 5) begin
+      int block_class;
+      block_class = class_of((total + 31) / 32);
+      block_mem[surf][sb] = sb * 128 + rnd(128 - ClassBeats[block_class] + 1);
       hdr.body_page = PAGE_W'(PoolPage);
-      hdr.colour[CRC_W+:32] = {CLASS_W'(class_of((total + 31) / 32)), BLOCK_OFS_W'(sb * 128)};
+      hdr.colour[CRC_W+:32] = {CLASS_W'(block_class), BLOCK_OFS_W'(block_mem[surf][sb])};
     end
     hdr.check = hdr_check_code(hdr);
     if (kind == KindCorrupt) hdr.check = hdr.check ^ 16'h0001;
@@ -257,7 +264,7 @@ module tb_hdr_cache #(
         start = tile;
       end
       if (closes) begin
-        if (surf == 5) base = longint'(PoolPage) * 4096 + longint'(sb) * 128 * 32;
+        if (surf == 5) base = longint'(PoolPage) * 4096 + longint'(block_mem[surf][sb]) * 32;
         else if (three_regions(surf))
           base = longint'(body_page(surf)) * 4096 + longint'(3 * sb + region[tile]) * sb_bytes;
         else base = longint'(body_page(surf)) * 4096 + longint'(2 * sb + region[tile]) * sb_bytes;
