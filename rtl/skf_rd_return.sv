@@ -83,6 +83,7 @@ module skf_rd_return #(
   logic [SB_OFS_W-1:0] current_offset_q;
   logic [8:0] current_left_q;
   logic current_last_q;  // current_left_q is one
+  logic [SLOT_IDX_W-1:0] ram_slot_q;  // slot RAM read slot
   logic [BEAT_W-1:0] ram_row_q;  // slot RAM read row
   logic selected_valid_q;
   logic [SLV_ID_W-1:0] selected_id_q;
@@ -314,6 +315,7 @@ module skf_rd_return #(
       current_offset_q <= '0;
       current_left_q   <= '0;
       current_last_q   <= 1'b0;
+      ram_slot_q       <= '0;
       ram_row_q        <= '0;
       selected_valid_q <= 1'b0;
       selected_id_q    <= '0;
@@ -357,11 +359,13 @@ module skf_rd_return #(
         current_last_q   <= (load_piece.beats == 9'd1);
       end
 
-      // The slot RAM row is a register of its own, so the read addresses of the 32 slot macros do
-      // not load the issue logic. Pass-through pieces leave it alone, which also keeps synthesis
-      // from merging it with current_offset_q.
+      // The slot RAM address has registers of its own, so the read address pins of the slot
+      // macros do not load the written-row lookup and the issue logic behind it. Pass-through
+      // pieces leave them alone, which also keeps synthesis from merging them with
+      // current_piece_q and current_offset_q.
       if (current_load && !load_piece.pt) begin
-        ram_row_q <= load_piece.offset[SB_OFS_W-1:BEAT_SHIFT];
+        ram_slot_q <= load_piece.slot;
+        ram_row_q  <= load_piece.offset[SB_OFS_W-1:BEAT_SHIFT];
       end else if (issue && !current_piece_q.pt) begin
         ram_row_q <= next_offset[SB_OFS_W-1:BEAT_SHIFT];
       end
@@ -427,7 +431,7 @@ module skf_rd_return #(
   assign detach_o = detach;
   assign detach_slot_o = current_piece_q.slot;
   assign slot_read_valid_o = issue && (issue_source == SourceSlot);
-  assign slot_read_o.slot = current_piece_q.slot;
+  assign slot_read_o.slot = ram_slot_q;
   assign slot_read_o.row = ram_row_q;
 
   // PASS-THROUGH QUEUE
@@ -569,7 +573,8 @@ module skf_rd_return #(
                    (current_last_q == (current_left_q == 9'd1)));
   a_ram_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue && (issue_source == SourceSlot) |-> ram_row_q == beat_row);
+                   issue && (issue_source == SourceSlot) |-> ram_slot_q == current_piece_q.slot &&
+                   ram_row_q == beat_row);
 `endif
 
 endmodule
