@@ -25,7 +25,9 @@ COVERAGE ?= 0
 
 SIM_NO_CASE := apb_regs bfm_selftest
 SIM_CASE_DIR = $(SIM_BUILD)/cases/$(CASE)
-SIM_NAME = $(if $(filter $(TEST),$(SIM_NO_CASE)),$(TEST),$(TEST).$(CASE))
+# Runs of one case with another seed or other plusargs get folders of their own, so the list can run them side by side.
+SIM_VARIANT = $(if $(or $(filter-out 1,$(SEED)),$(SIM_ARGS)),.$(SEED)$(if $(SIM_ARGS),.$(shell printf '%s' '$(SIM_ARGS)' | md5sum | cut -c1-8)))
+SIM_NAME = $(if $(filter $(TEST),$(SIM_NO_CASE)),$(TEST),$(TEST).$(CASE))$(SIM_VARIANT)
 SIM_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(if $(filter $(TEST),$(SIM_NO_CASE)),,+case=$(abspath $(SIM_CASE_DIR))) \
 	$(SIM_TARGET_$(CASE)) $(SIM_ARGS)
 
