@@ -30,6 +30,8 @@
 #   pt_read_rates ADDR BYTES FILE   pass-through reads of 16-beat bursts on one ID, then on four IDs in
 #                              turn, against FILE; the four-ID rate must be within 3 points of the other
 #   read_either ADDR BYTES BURST SB OLD NEW   every SB of SB bytes reads wholly as OLD or as NEW
+#   read_either_prefix ADDR BYTES BURST SB OLD NEW MASK   as read_either, and an SB whose bit is set in MASK
+#                              may also read as NEW up to some beat and as OLD from there on
 #   aw ID ADDR LEN SIZE BURST FILE FIRST   open a write burst, FILE lines "STRB DATA", the first
 #                              FIRST beats go out now and the rest at w_rest
 #   w_rest                     send the held beats of the last aw
@@ -372,6 +374,14 @@ class Case:
         old_file = self.file("hex", beat_lines(old))
         new_file = self.file("hex", beat_lines(new))
         self.ops.append(f"read_either {addr:x} {len(new):x} {burst:x} {sb_bytes:x} {old_file} {new_file}")
+
+    def read_either_prefix(self, addr, old, new, sb_bytes, prefix_sbs, burst=1024):
+        """As read_either, and the SBs of prefix_sbs (indexes from addr) may read as any prefix of their write."""
+        assert len(old) == len(new) and all(0 <= k < min(64, len(new) // sb_bytes) for k in prefix_sbs)
+        old_file = self.file("hex", beat_lines(old))
+        new_file = self.file("hex", beat_lines(new))
+        mask = sum(1 << k for k in set(prefix_sbs))
+        self.ops.append(f"read_either_prefix {addr:x} {len(new):x} {burst:x} {sb_bytes:x} {old_file} {new_file} {mask:x}")
 
     def read_either_err(self, addr, old, new, sb_bytes, burst=1024):
         assert len(old) == len(new)

@@ -13,6 +13,7 @@ from gen_case import (
     PT_BASE,
     RGBA8,
     WRAP,
+    beat_addrs,
     frame_in,
     fresh_sb,
     random_burst,
@@ -829,7 +830,11 @@ def tex_reset_mid_traffic(case, rng):
         tex_sync(case)
         case.program(0, d)
         case.frame()
-        case.read_either(d.base, old, new, 1024)
+        # A texture read of a written SB closes the buffer that holds the first W beats, and that prefix can be
+        # committed before the reset cuts the rest.
+        touched = {(beat - d.base) // 1024 for read in reads for beat in beat_addrs(*read[1:])}
+        split = sorted(touched & set(range(first, first + 8)))
+        case.read_either_prefix(d.base, old, new, 1024, split)
         tex_reads_either(case, reads, old_rows, new_rows)
         tex_sync(case)
         case.comment("the new image written in full, so that the model knows memory again")

@@ -1451,6 +1451,7 @@ module tb_top;
     if (op == "read") return OpTraffic;
     if (op == "read_either") return OpEither;
     if (op == "read_either_err") return OpEither;
+    if (op == "read_either_prefix") return OpEither;
     if (op == "pt_read_rates") return OpEither;
     if (op == "aw") return OpBurst;
     if (op == "w_rest") return OpBurst;
@@ -1501,7 +1502,7 @@ module tb_top;
       if (group == OpNone) fail({"unknown operation: ", line});
       if (group != OpCounter && group != OpTexture &&
           !hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
-                      (op == "aw" || op == "ar") ? 32'h40 : (op == "read_either" || op == "read_either_err") ? 32'h60 :
+                      (op == "aw" || op == "ar") ? 32'h40 : (op == "read_either" || op == "read_either_err" || op == "read_either_prefix") ? 32'h60 :
                       op == "pt_read_rates" ? 32'h8 : op == "pool_check" ? 32'h2 :
                       (op == "measure_write" || op == "measure_scan" || op == "measure_bytes") ? 32'h2 : 32'h0)) begin
         fail({"bad number in operation: ", line});
@@ -1702,9 +1703,19 @@ module tb_top;
     string file;
     string token;
     logic [63:0] v[0:8];
-    if (op == "read_either" || op == "read_either_err") begin
-      if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %s %s", op, v[0], v[1], v[2], v[3], file, token) != 7 ||
-          v[0][4:0] != 0 || v[1] == 0 || v[1] % v[3] != 0 || v[3] % BEAT_BYTES != 0 || v[2] % BEAT_BYTES != 0) begin
+    if (op == "read_either" || op == "read_either_err" || op == "read_either_prefix") begin
+      v[4] = '0;
+      if (op == "read_either_prefix") begin
+        if (tokens(line) != 8 ||
+            $sscanf(line, "%s %h %h %h %h %s %s %h", op, v[0], v[1], v[2], v[3], file, token, v[4]) != 8) begin
+          fail({"bad operation: ", line});
+        end
+      end else if (tokens(line) != 7 ||
+                   $sscanf(line, "%s %h %h %h %h %s %s", op, v[0], v[1], v[2], v[3], file, token) != 7) begin
+        fail({"bad operation: ", line});
+      end
+      if (v[0][4:0] != 0 || v[1] == 0 || v[3] == 0 || v[1] % v[3] != 0 || v[3] % BEAT_BYTES != 0 ||
+          v[2] % BEAT_BYTES != 0 || v[1] / v[3] < 64 && v[4] >> (v[1] / v[3]) != 0) begin
         fail({"bad operation: ", line});
       end
       load_hex(file, int'(v[1]) / BEAT_BYTES, 0);
@@ -1713,7 +1724,7 @@ module tb_top;
         rp_compare = 1'b0;
         client_read(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]));
         rp_compare = 1'b1;
-        if (op == "read_either") check_either(int'(v[1]), int'(v[3]));
+        if (op != "read_either_err") check_either(int'(v[1]), int'(v[3]), v[4]);
         else check_either_err(int'(v[1]), int'(v[3]));
       end
     end else if (op == "pt_read_rates") begin
@@ -2071,29 +2082,56 @@ module tb_top;
     end
   end
 
-  // Every SB of the last read must be wholly old (data_buf) or wholly new (expect_buf).
-  function automatic void check_either(input int nbytes, input int sb_bytes);
+  // Every SB of the last read must be wholly old (data_buf) or wholly new (expect_buf). An SB whose bit is set
+  // in prefix_mask may also read new up to some beat and old from there on, as a commit of a prefix of its W beats
+  // leaves it.
+  function automatic void check_either(input int nbytes, input int sb_bytes, input logic [63:0] prefix_mask);
     int sb_beats;
     int old_count;
     int new_count;
+    int prefix_count;
+    int split;
     bit is_old;
     bit is_new;
+    bit is_prefix;
     sb_beats = sb_bytes / BEAT_BYTES;
     old_count = 0;
     new_count = 0;
+    prefix_count = 0;
     for (int k = 0; k < nbytes / sb_bytes; k++) begin
       is_old = 1'b1;
       is_new = 1'b1;
+      split = -1;
       for (int b = k * sb_beats; b < (k + 1) * sb_beats; b++) begin
         if (u_client.rresp[b] != RESP_OKAY) fail($sformatf("SB %0d read with RRESP %0d", k, u_client.rresp[b]));
         if (u_client.rdata[b] != data_buf[b]) is_old = 1'b0;
-        if (u_client.rdata[b] != expect_buf[b]) is_new = 1'b0;
+        if (u_client.rdata[b] != expect_buf[b]) begin
+          is_new = 1'b0;
+          if (split < 0) split = b;
+        end
       end
+
+      // longest new prefix, then old to the end
+      is_prefix = prefix_mask[k];
+      if (split >= 0) begin
+        for (int b = split; b < (k + 1) * sb_beats; b++) begin
+          if (u_client.rdata[b] != data_buf[b]) is_prefix = 1'b0;
+        end
+      end
+
       if (is_new) new_count++;
       else if (is_old) old_count++;
-      else fail($sformatf("SB %0d reads back neither the old nor the new image", k));
+      else if (is_prefix) begin
+        prefix_count++;
+        $display("SB %0d reads new in beats 0 to %0d and old from there on", k, split - k * sb_beats - 1);
+      end else if (prefix_mask[k]) begin
+        fail($sformatf("SB %0d reads back neither the old nor the new image nor a prefix of the write", k));
+      end else begin
+        fail($sformatf("SB %0d reads back neither the old nor the new image", k));
+      end
     end
-    $display("read_either: %0d SBs old, %0d SBs new", old_count, new_count);
+    $display("read_either: %0d SBs old, %0d SBs new, %0d SBs a prefix of the write", old_count, new_count,
+             prefix_count);
   endfunction
 
   // Every SB of the last read must be wholly old (data_buf), wholly new (expect_buf), or SLVERR with zero data
