@@ -381,7 +381,8 @@ class Case:
         old_file = self.file("hex", beat_lines(old))
         new_file = self.file("hex", beat_lines(new))
         mask = sum(1 << k for k in set(prefix_sbs))
-        self.ops.append(f"read_either_prefix {addr:x} {len(new):x} {burst:x} {sb_bytes:x} {old_file} {new_file} {mask:x}")
+        self.ops.append(f"read_either_prefix {addr:x} {len(new):x} {burst:x} {sb_bytes:x} {old_file} {new_file} "
+                        f"{mask:x}")
 
     def read_either_err(self, addr, old, new, sb_bytes, burst=1024):
         assert len(old) == len(new)

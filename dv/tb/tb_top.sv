@@ -1502,7 +1502,8 @@ module tb_top;
       if (group == OpNone) fail({"unknown operation: ", line});
       if (group != OpCounter && group != OpTexture &&
           !hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
-                      (op == "aw" || op == "ar") ? 32'h40 : (op == "read_either" || op == "read_either_err" || op == "read_either_prefix") ? 32'h60 :
+                      (op == "aw" || op == "ar") ? 32'h40 :
+                      (op == "read_either" || op == "read_either_err" || op == "read_either_prefix") ? 32'h60 :
                       op == "pt_read_rates" ? 32'h8 : op == "pool_check" ? 32'h2 :
                       (op == "measure_write" || op == "measure_scan" || op == "measure_bytes") ? 32'h2 : 32'h0)) begin
         fail({"bad number in operation: ", line});
