@@ -155,6 +155,7 @@ module skf_hdr_cache_issue #(
   logic [BEATS_W-1:0] head_work;  // beats the decoder will write
   run_t [NUM_TILES-1:0] head_runs;
   logic [1:0][ADDR_W-1:0] head_region_addr;
+  logic [ADDR_W-1:0] run_region_addr;  // region of the run at the head
   run_t run;
   logic run_first;
   logic run_last;
@@ -188,6 +189,7 @@ module skf_hdr_cache_issue #(
 
   assign head_runs = head.run;
   assign head_region_addr = head.region_addr;
+  assign run_region_addr = run.delta ? head_region_addr[1] : head_region_addr[0];
   assign run = head_runs[run_q];
   assign run_first = (run_q == '0);
   assign run_last = (run_q == head.last_run);
@@ -204,11 +206,11 @@ module skf_hdr_cache_issue #(
   // page. Every run stays inside one 4 KB page, so the add is limited to the in-page bits.
   always_comb begin
     logic [PAGE_SHIFT-1:0] in_page;
-    in_page = head_region_addr[run.delta][PAGE_SHIFT-1:0] +
+    in_page = run_region_addr[PAGE_SHIFT-1:0] +
         PAGE_SHIFT'({run.first_beat, {BEAT_SHIFT{1'b0}}});
     body_ar = '0;
     body_ar.id = mst_id(ID_BODY, BodyIndex);
-    body_ar.addr = {head_region_addr[run.delta][ADDR_W-1:PAGE_SHIFT], in_page};
+    body_ar.addr = {run_region_addr[ADDR_W-1:PAGE_SHIFT], in_page};
     body_ar.len = 8'(run.beats - 1'b1);
     body_ar.size = AxSizeBeat;
     body_ar.burst = BURST_INCR;
@@ -295,7 +297,7 @@ module skf_hdr_cache_issue #(
   // byte after the run inside its 4 KB page
   logic [PAGE_SHIFT:0] run_page_end;
 
-  assign run_page_end = {1'b0, head_region_addr[run.delta][PAGE_SHIFT-1:0]} +
+  assign run_page_end = {1'b0, run_region_addr[PAGE_SHIFT-1:0]} +
       (PAGE_SHIFT + 1)'({run.first_beat, {BEAT_SHIFT{1'b0}}}) +
       (PAGE_SHIFT + 1)'({run.beats, {BEAT_SHIFT{1'b0}}});
 
@@ -310,7 +312,7 @@ module skf_hdr_cache_issue #(
                    run_issue |-> run_page_end <= (PAGE_SHIFT + 1)'(1 << PAGE_SHIFT));
   a_run_addr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_issue |->
-                   body_ar.addr == head_region_addr[run.delta] +
+                   body_ar.addr == run_region_addr +
                    ADDR_W'({run.first_beat, {BEAT_SHIFT{1'b0}}}));
   a_credit_covers_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
