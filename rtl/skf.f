@@ -21,6 +21,7 @@ rtl/skf_wr_engine_issue.sv
 rtl/skf_wr_engine.sv
 rtl/skf_rd_front.sv
 rtl/skf_hdr_cache_tags.sv
+rtl/skf_hdr_cache_issue.sv
 rtl/skf_hdr_cache.sv
 rtl/skf_dec_body.sv
 rtl/skf_dec_gather.sv
@@ -30,8 +31,11 @@ rtl/skf_dec_pack.sv
 rtl/skf_dec.sv
 rtl/skf_rd_buf_slot.sv
 rtl/skf_rd_buf_pt.sv
+rtl/skf_rd_return.sv
 rtl/skf_rd_buf.sv
+rtl/skf_tex_buf.sv
 rtl/skf_pool_free.sv
 rtl/skf_pool.sv
+rtl/skf_tex_wr_sink.sv
 rtl/skf_mst_arb.sv
 rtl/skf_top.sv

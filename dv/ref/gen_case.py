@@ -30,6 +30,8 @@
 #   pt_read_rates ADDR BYTES FILE   pass-through reads of 16-beat bursts on one ID, then on four IDs in
 #                              turn, against FILE; the four-ID rate must be within 3 points of the other
 #   read_either ADDR BYTES BURST SB OLD NEW   every SB of SB bytes reads wholly as OLD or as NEW
+#   read_either_prefix ADDR BYTES BURST SB OLD NEW MASK   as read_either, and an SB whose bit is set in MASK
+#                              may also read as NEW up to some beat and as OLD from there on
 #   aw ID ADDR LEN SIZE BURST FILE FIRST   open a write burst, FILE lines "STRB DATA", the first
 #                              FIRST beats go out now and the rest at w_rest
 #   w_rest                     send the held beats of the last aw
@@ -57,6 +59,28 @@
 #                              last W beat or the AR, 0 restores the default
 #   pool_check FILE            dump the registers and memory ranges that FILE lists, run its checker on the
 #                              dump (python3 SCRIPT FILE DUMP) and fail when it exits nonzero
+#
+#   texture port operations (tex_cases.py), whose reads overlap the operations that follow until tex_sync:
+#   tex_reads FILE             issue the reads of FILE, each a line "ID ADDR LEN SIZE BURST" and a line
+#                              "CODE OLD [NEW]" per beat (CODE 0 OKAY with OLD or NEW, 2 SLVERR with zero
+#                              data, a SLVERR and b DECERR with any data, e OKAY with OLD or NEW or SLVERR
+#                              with zero data)
+#   tex_write ID ADDR LEN SIZE BURST EARLY   texture write burst of noise, W beats ahead of AW when EARLY is
+#                              set, B must be SLVERR
+#   tex_sync                   wait for every texture read and write and fail on any difference
+#   tex_backpressure PCT GAP   texture RREADY and BREADY low in PCT percent of cycles, AR, AW and W
+#                              withheld in GAP percent
+#   tex_count_reset | tex_count_ar LO HI N | tex_count_r LO HI N   master ARs or R beats with an ID in
+#                              [LO, HI] since tex_count_reset must number N (N ffff only reports them)
+#   tex_measure NAME           the reads of the next tex_reads are measured at the following tex_sync
+#   tex_latency NAME FILE      the reads of FILE one at a time, each from its last body beat to its first R
+#   tex_clock_start | tex_clock_stop NAME PCT   display R beats a cycle between the two, PCT the target
+#   tex_hdr_wait ADDR CYCLES   the header beat at ADDR must change within CYCLES cycles
+#   tex_first_access ADDR      reset with a texture read of ADDR and a texture write waiting in reset
+#   tex_error_range LO HI RESP   memory answers every read beat in [LO, HI) with RESP and noise, 0 clears
+#   tex_header_check 0|1       the memory model's header-last check fails the run (1) or only reports
+#   tex_grant_runs LIMIT       longest run of display header and body AR grants between texture AR grants
+#                              while texture reads are open, since tex_count_reset, at most LIMIT
 import argparse
 import shutil
 import subprocess
@@ -350,6 +374,15 @@ class Case:
         old_file = self.file("hex", beat_lines(old))
         new_file = self.file("hex", beat_lines(new))
         self.ops.append(f"read_either {addr:x} {len(new):x} {burst:x} {sb_bytes:x} {old_file} {new_file}")
+
+    def read_either_prefix(self, addr, old, new, sb_bytes, prefix_sbs, burst=1024):
+        """As read_either, and the SBs of prefix_sbs (indexes from addr) may read as any prefix of their write."""
+        assert len(old) == len(new) and all(0 <= k < min(64, len(new) // sb_bytes) for k in prefix_sbs)
+        old_file = self.file("hex", beat_lines(old))
+        new_file = self.file("hex", beat_lines(new))
+        mask = sum(1 << k for k in set(prefix_sbs))
+        self.ops.append(f"read_either_prefix {addr:x} {len(new):x} {burst:x} {sb_bytes:x} {old_file} {new_file} "
+                        f"{mask:x}")
 
     def read_either_err(self, addr, old, new, sb_bytes, burst=1024):
         assert len(old) == len(new)
@@ -1817,10 +1850,12 @@ def main():
     # The edge cases import this module, so they join the table here rather than at import.
     from partial_cases import CASES as PARTIAL_CASES
     from pool_cases import CASES as POOL_CASES
+    from tex_cases import CASES as TEX_CASES
     from video_edge_cases import CASES as VIDEO_EDGE_CASES
     CASES.update(VIDEO_EDGE_CASES)
     CASES.update(PARTIAL_CASES)
     CASES.update(POOL_CASES)
+    CASES.update(TEX_CASES)
     parser = argparse.ArgumentParser(description="Write a top-level test case folder.")
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("outdir")

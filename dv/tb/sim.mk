@@ -2,7 +2,7 @@
 #   make sim-verilator CASE=frame_rgba8_testsrc2      plays the case's ops.txt (TEST=ops)
 #   make sim-icarus TEST=bfm_selftest                 bus models looped into the memory model
 # TEST is one of ops, split_strobe, burst4k, random_reads, reset_mid_traffic, apb_regs, scan_throughput,
-# write_throughput and bfm_selftest. CASE names a case of the reference model, generated into
+# write_throughput, tex_smoke and bfm_selftest. CASE names a case of the reference model, generated into
 # build/tb/cases. SEED seeds all randomness, SIM_ARGS adds plusargs (+dram_bp=N, +client_bp=N,
 # +dram_latency=N, +dram_jitter=N, +dry_run, +targets_advisory, +image_errors=N to list N memory mismatches,
 # +watch_beat=ADDR to list every memory write of one beat)
@@ -15,7 +15,7 @@
 SIM_BUILD ?= build/tb
 SIM_RTL_F ?= rtl/skf.f
 SIM_TB_F := dv/tb/tb.f
-SIM_SOURCES = $(shell cat $(SIM_RTL_F) $(SIM_TB_F)) $(SIM_RTL_F) $(SIM_TB_F) dv/tb/skf_tb_regs.svh
+SIM_SOURCES = $(shell cat $(SIM_RTL_F) $(SIM_TB_F)) $(SIM_RTL_F) $(SIM_TB_F) dv/tb/skf_tb_regs.svh dv/tb/skf_tb_tex_ops.svh
 CASE ?= frame_rgba8_testsrc2
 TEST ?= ops
 SEED ?= 1
@@ -25,7 +25,9 @@ COVERAGE ?= 0
 
 SIM_NO_CASE := apb_regs bfm_selftest
 SIM_CASE_DIR = $(SIM_BUILD)/cases/$(CASE)
-SIM_NAME = $(if $(filter $(TEST),$(SIM_NO_CASE)),$(TEST),$(TEST).$(CASE))
+# Runs of one case with another seed or other plusargs get folders of their own, so the list can run them side by side.
+SIM_VARIANT = $(if $(or $(filter-out 1,$(SEED)),$(SIM_ARGS)),.$(SEED)$(if $(SIM_ARGS),.$(shell printf '%s' '$(SIM_ARGS)' | md5sum | cut -c1-8)))
+SIM_NAME = $(if $(filter $(TEST),$(SIM_NO_CASE)),$(TEST),$(TEST).$(CASE))$(SIM_VARIANT)
 SIM_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(if $(filter $(TEST),$(SIM_NO_CASE)),,+case=$(abspath $(SIM_CASE_DIR))) \
 	$(SIM_TARGET_$(CASE)) $(SIM_ARGS)
 
@@ -56,7 +58,7 @@ $(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)
 	iverilog -g2012 -DSKF_NO_ASSERT -s tb_top -o $@ -f $(SIM_RTL_F) -f $(SIM_TB_F)
 
 $(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/ref/partial_cases.py dv/ref/pool_cases.py \
-  dv/ref/skf_model.py dv/ref/gen_vectors.py
+  dv/ref/tex_cases.py dv/ref/skf_model.py dv/ref/gen_vectors.py
 	rm -rf $(@D)
 	python3 dv/ref/gen_case.py $* $(@D)
 

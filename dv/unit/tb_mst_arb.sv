@@ -1,4 +1,4 @@
-// Unit testbench of skf_mst_arb: AR priority, AWQOS under the write floor, credits, ring refills.
+// Unit testbench of skf_mst_arb: AR priority, AWQOS under the write floor, credits, ring refills, texture reads.
 `timescale 1ns / 1ps
 module tb_mst_arb;
   import skf_pkg::*;
@@ -10,7 +10,8 @@ module tb_mst_arb;
   localparam int PoolPt = cfg_field(Cfg, CfgRdPoolPt);
   localparam int PoolRefill = cfg_field(Cfg, CfgRdPoolRefill);
   localparam int PoolShared = RdCredits - PoolRead - PoolWrite - PoolPt - PoolRefill;
-  localparam int NumSource = 5;
+  localparam int TexCredits = cfg_field(Cfg, CfgTexRdCredits);
+  localparam int NumSource = 8;
   localparam int Watchdog = 20000;
   localparam logic [3:0] ClientQos = 4'hd;
   localparam int FloorWindow = 16;
@@ -22,6 +23,11 @@ module tb_mst_arb;
   localparam int Wrp = 2;
   localparam int Pt = 3;
   localparam int Refill = 4;
+  localparam int TexHdr = 5;
+  localparam int TexBody = 6;
+  localparam int TexPt = 7;
+  localparam int Display = 5;  // sources of the first release, Hdr to Refill
+  localparam int NumTex = 3;
 
   logic clk;
   logic rst_n;
@@ -45,6 +51,12 @@ module tb_mst_arb;
   logic pt_r_valid;
   skf_axi_mst_r_t refill_r;
   logic refill_r_valid;
+  skf_axi_mst_r_t tex_hdr_r;
+  logic tex_hdr_r_valid;
+  skf_body_beat_t tex_body_r;
+  logic tex_body_r_valid;
+  skf_axi_mst_r_t tex_pt_r;
+  logic tex_pt_r_valid;
   skf_axi_mst_ax_t commit_aw;
   logic commit_aw_valid;
   logic commit_aw_ready;
@@ -83,6 +95,15 @@ module tb_mst_arb;
       .refill_ar_i        (src_ar[Refill]),
       .refill_ar_valid_i  (src_valid[Refill]),
       .refill_ar_ready_o  (src_ready[Refill]),
+      .tex_hdr_ar_i       (src_ar[TexHdr]),
+      .tex_hdr_ar_valid_i (src_valid[TexHdr]),
+      .tex_hdr_ar_ready_o (src_ready[TexHdr]),
+      .tex_body_ar_i      (src_ar[TexBody]),
+      .tex_body_ar_valid_i(src_valid[TexBody]),
+      .tex_body_ar_ready_o(src_ready[TexBody]),
+      .tex_pt_ar_i        (src_ar[TexPt]),
+      .tex_pt_ar_valid_i  (src_valid[TexPt]),
+      .tex_pt_ar_ready_o  (src_ready[TexPt]),
       .hdr_r_o            (hdr_r),
       .hdr_r_valid_o      (hdr_r_valid),
       .body_o             (body_r),
@@ -93,6 +114,12 @@ module tb_mst_arb;
       .pt_r_valid_o       (pt_r_valid),
       .refill_r_o         (refill_r),
       .refill_r_valid_o   (refill_r_valid),
+      .tex_hdr_r_o        (tex_hdr_r),
+      .tex_hdr_r_valid_o  (tex_hdr_r_valid),
+      .tex_body_o         (tex_body_r),
+      .tex_body_valid_o   (tex_body_r_valid),
+      .tex_pt_r_o         (tex_pt_r),
+      .tex_pt_r_valid_o   (tex_pt_r_valid),
       .commit_aw_i        (commit_aw),
       .commit_aw_valid_i  (commit_aw_valid),
       .commit_aw_ready_o  (commit_aw_ready),
@@ -134,27 +161,31 @@ module tb_mst_arb;
   int limit[NumSource];
   int sent [NumSource];
 
-  function automatic skf_id_class_e source_class(input int source);
-    case (source)
-      Hdr: return ID_HDR;
-      Body: return ID_BODY;
-      Wrp, Refill: return ID_WRP;
-      default: return ID_PT;
-    endcase
-  endfunction
-
-  // Write-side prefetch indices keep bit 3 clear, as {0, kind, buffer} does.
+  // The read ID map: display MSHRs 0 to 7 and texture MSHRs 8 to 15 in the header class, one body
+  // stream and one pass-through ID per path. Write-side prefetch indices keep bit 3 clear, as
+  // {0, kind, buffer} does.
   function automatic logic [MST_ID_W-1:0] source_id(input int source, input int count);
     case (source)
-      Refill: return mst_id(ID_WRP, REFILL_READ_INDEX);
+      Hdr: return mst_id(ID_HDR, ID_INDEX_W'(count % 8));
+      Body: return mst_id(ID_BODY, 4'd0);
       Wrp: return mst_id(ID_WRP, ID_INDEX_W'(count % 8));
-      default: return mst_id(source_class(source), ID_INDEX_W'(count));
+      Pt: return mst_id(ID_PT, 4'd0);
+      Refill: return mst_id(ID_WRP, 4'd8);
+      TexHdr: return mst_id(ID_HDR, ID_INDEX_W'(8 + count % 8));
+      TexBody: return mst_id(ID_BODY, 4'd1);
+      default: return mst_id(ID_PT, 4'd1);
     endcase
   endfunction
 
   function automatic int id_source(input logic [MST_ID_W-1:0] id);
-    if (id == mst_id(ID_WRP, REFILL_READ_INDEX)) return Refill;
-    return int'(id[MST_ID_W-1-:ID_CLASS_W]);
+    for (int source = 0; source < NumSource; source++) begin
+      if (source_id(source, int'(id[2:0])) == id) return source;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic texture_source(input int source);
+    return source >= TexHdr;
   endfunction
 
   always_comb begin
@@ -165,7 +196,7 @@ module tb_mst_arb;
       src_ar[source].size  = 3'(BEAT_SHIFT);
       src_ar[source].burst = BURST_INCR;
       src_ar[source].cache = 4'h3;
-      src_ar[source].qos   = (source == Pt) ? ClientQos : 4'h0;
+      src_ar[source].qos   = (source == Pt || source == TexPt) ? ClientQos : 4'h0;
       src_valid[source]    = rst_n && (sent[source] < limit[source]);
     end
   end
@@ -221,19 +252,27 @@ module tb_mst_arb;
   end
 
   // MASTER AR MONITOR
+  // Each accepted AR is also queued for the memory model when it answers by itself.
   int issued[NumSource];
   int order[$];
+  int ar_queue[$];
 
   always @(posedge clk) begin
     if (rst_n && mst_req.ar_valid && mst_rsp.ar_ready) begin
       int source;
       logic [3:0] want_qos;
       source = id_source(mst_req.ar.id);
+      if (source < 0) begin
+        fail($sformatf("AR with ID %h from no source", mst_req.ar.id));
+        source = Pt;
+      end
       order.push_back(source);
+      ar_queue.push_back(source);
       issued[source]++;
       case (source)
         Hdr, Body: want_qos = qos.ar_display;
         Wrp, Refill: want_qos = qos.ar_write;
+        TexHdr, TexBody: want_qos = qos.ar_texture;
         default: want_qos = ClientQos;
       endcase
       if (mst_req.ar.qos != want_qos) begin
@@ -246,8 +285,10 @@ module tb_mst_arb;
   end
 
   // MEMORY
-  // R beats are returned only when a case asks for them, so the outstanding reads are known.
+  // R beats are returned only when a case asks for them, so the outstanding reads are known, or,
+  // with auto_return set, one a cycle in AR order.
   int returned[NumSource];
+  logic auto_return;
 
   task automatic return_read(input int source);
     returned[source]++;
@@ -261,6 +302,103 @@ module tb_mst_arb;
     mst_rsp.r_valid = 1'b0;
   endtask
 
+  always @(negedge clk) begin
+    if (auto_return) begin
+      mst_rsp.r_valid = 1'b0;
+      if (ar_queue.size() != 0) begin
+        int source;
+        source = ar_queue.pop_front();
+        returned[source]++;
+        mst_rsp.r_valid = 1'b1;
+        mst_rsp.r.id    = source_id(source, 0);
+        mst_rsp.r.data  = '0;
+        mst_rsp.r.resp  = RESP_OKAY;
+        mst_rsp.r.last  = 1'b1;
+      end
+    end
+  end
+
+  // AR ACCEPTANCE PATTERN
+  // With ar_every above 1, memory takes one AR in that many cycles.
+  int ar_every;
+
+  always @(negedge clk) begin
+    if (ar_every > 1) mst_rsp.ar_ready = (cycle % ar_every) == 0;
+  end
+
+  // TEXTURE AGE MONITOR
+  // Follows every texture AR from the cycle it is presented to its grant. Once it has waited
+  // TEX_AR_AGE cycles, the grants of other sources are counted until its own.
+  logic age_watch;
+  logic [7:0] age_limit;
+  int age_every;
+  int tex_outstanding;
+  int age_waited[NumSource];
+  int age_display[NumSource];
+  int age_texture[NumSource];
+  int age_grants[NumSource];
+
+  always @(posedge clk) begin
+    int granted;
+    int delivered;
+    granted = 0;
+    for (int source = TexHdr; source <= TexPt; source++) begin
+      granted += int'(src_valid[source] && src_ready[source]);
+    end
+    delivered = int'(tex_hdr_r_valid) + int'(tex_body_r_valid) + int'(tex_pt_r_valid);
+    tex_outstanding <= rst_n ? tex_outstanding + granted - delivered : 0;
+
+    if (rst_n && age_watch) begin
+      if (!src_valid[Hdr] || !src_valid[Body]) fail("texture age: display reads not presented");
+      for (int source = TexHdr; source <= TexPt; source++) begin
+        if (src_valid[source] && src_ready[source]) begin
+          check_age_grant(source);
+          age_grants[source]++;
+          age_waited[source]  = 0;
+          age_display[source] = 0;
+          age_texture[source] = 0;
+        end else if (src_valid[source]) begin
+          if (tex_outstanding >= TexCredits) fail("texture age: no texture credit free");
+          if (age_waited[source] >= int'(age_limit)) begin
+            if ((src_valid[Hdr] && src_ready[Hdr]) || (src_valid[Body] && src_ready[Body])) begin
+              age_display[source]++;
+            end
+            for (int other = TexHdr; other <= TexPt; other++) begin
+              if (other != source && src_valid[other] && src_ready[other]) age_texture[source]++;
+            end
+          end
+          age_waited[source]++;
+        end
+      end
+    end
+  end
+
+  // A texture AR must not win over the display reads before it has waited TEX_AR_AGE cycles.
+  // After that the texture and display reads take turns, and the three texture sources take
+  // turns among themselves. Whether the display read after the age counts as the one before
+  // this AR's grant or before the next texture grant is left open, so every texture grant in
+  // the meantime allows one display read, and at most two other texture ARs may go first.
+  task automatic check_age_grant(input int source);
+    if (age_waited[source] < int'(age_limit)) begin
+      fail($sformatf(
+           "texture source %0d granted over display reads after %0d cycles",
+           source,
+           age_waited[source]
+           ));
+    end
+    if (age_texture[source] > NumTex - 1 || age_display[source] > age_texture[source] + 1) begin
+      fail($sformatf(
+           "texture source %0d aged, then waited for %0d display and %0d texture grants",
+           source,
+           age_display[source],
+           age_texture[source]
+           ));
+    end
+    if (age_waited[source] > int'(age_limit) + 2 * NumTex * age_every + 2) begin
+      fail($sformatf("texture source %0d granted after %0d cycles", source, age_waited[source]));
+    end
+  endtask
+
   // R ROUTING MONITOR
   // Every R beat reaches exactly one sink, the one of its source.
   int routed[NumSource];
@@ -268,9 +406,13 @@ module tb_mst_arb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (int'(hdr_r_valid) + int'(body_r_valid) + int'(prefetch_r_valid) + int'(pt_r_valid) +
-          int'(refill_r_valid) > 1) begin
+          int'(refill_r_valid) + int'(tex_hdr_r_valid) + int'(tex_body_r_valid) +
+          int'(tex_pt_r_valid) > 1) begin
         fail("R beat routed to several sinks");
       end
+      if (tex_hdr_r_valid) routed[TexHdr]++;
+      if (tex_body_r_valid) routed[TexBody]++;
+      if (tex_pt_r_valid) routed[TexPt]++;
       if (hdr_r_valid) routed[Hdr]++;
       if (body_r_valid) routed[Body]++;
       if (prefetch_r_valid) routed[Wrp]++;
@@ -296,7 +438,8 @@ module tb_mst_arb;
   endtask
 
   task automatic start_case(input logic [15:0] floor_beats,
-                            input logic [15:0] floor_window = 16'h0400);
+                            input logic [15:0] floor_window = 16'h0400,
+                            input logic [7:0] tex_ar_age = 8'hff);
     rst_n = 1'b0;
     for (int source = 0; source < NumSource; source++) begin
       limit[source] = 0;
@@ -306,11 +449,14 @@ module tb_mst_arb;
       routed[source] = 0;
     end
     order.delete();
-    aw_limit   = 0;
-    aw_granted = 0;
-    w_sent     = 0;
-    w_enable   = 1'b0;
-    aw_seen    = 0;
+    ar_queue.delete();
+    auto_return = 1'b0;
+    ar_every    = 1;
+    aw_limit    = 0;
+    aw_granted  = 0;
+    w_sent      = 0;
+    w_enable    = 1'b0;
+    aw_seen     = 0;
     urgent_cycle.delete();
     qos              = '0;
     qos.floor_beats  = floor_beats;
@@ -319,6 +465,8 @@ module tb_mst_arb;
     qos.aw_urgent    = 4'hc;
     qos.aw_commit    = 4'h3;
     qos.ar_display   = 4'h8;
+    qos.ar_texture   = 4'h6;
+    qos.tex_ar_age   = tex_ar_age;
     mst_rsp          = '0;
     mst_rsp.ar_ready = 1'b1;
     mst_rsp.aw_ready = 1'b1;
@@ -334,15 +482,25 @@ module tb_mst_arb;
   endtask
 
   function automatic int total_issued();
-    return issued[Hdr] + issued[Body] + issued[Wrp] + issued[Pt] + issued[Refill];
+    int total = 0;
+    foreach (issued[source]) total += issued[source];
+    return total;
   endfunction
 
   function automatic int total_returned();
-    return returned[Hdr] + returned[Body] + returned[Wrp] + returned[Pt] + returned[Refill];
+    int total = 0;
+    foreach (returned[source]) total += returned[source];
+    return total;
   endfunction
 
   function automatic int total_limit();
-    return limit[Hdr] + limit[Body] + limit[Wrp] + limit[Pt] + limit[Refill];
+    int total = 0;
+    foreach (limit[source]) total += limit[source];
+    return total;
+  endfunction
+
+  function automatic int texture_issued();
+    return issued[TexHdr] + issued[TexBody] + issued[TexPt];
   endfunction
 
   // CASES
@@ -508,17 +666,196 @@ module tb_mst_arb;
     drain();
   endtask
 
+  // Texture reads rank below every source of the first release while they are young, and carry
+  // the texture ARQOS (pass-through keeps the client's).
+  task automatic texture_priority();
+    int seen_texture;
+    start_case(16'd0);
+    for (int source = 0; source < NumSource; source++) limit[source] = (source == Refill) ? 0 : 4;
+    settle();
+    if (total_issued() != 28)
+      fail($sformatf("texture ranks: %0d of 28 ARs issued", total_issued()));
+    seen_texture = 0;
+    foreach (order[index]) begin
+      if (texture_source(order[index])) seen_texture = 1;
+      else if (seen_texture != 0) fail("a first-release read waited behind a young texture read");
+    end
+    drain();
+  endtask
+
+  // The texture path holds at most its own 16 reads, and takes none of the first 32.
+  task automatic texture_credits();
+    start_case(16'd0);
+    limit[TexHdr]  = TexCredits;
+    limit[TexBody] = 4;
+    limit[TexPt]   = 4;
+    settle();
+    if (texture_issued() != TexCredits) begin
+      fail($sformatf("%0d texture reads outstanding, expected %0d", texture_issued(), TexCredits));
+    end
+    limit[Hdr]    = RdCredits;
+    limit[Wrp]    = PoolWrite;
+    limit[Pt]     = PoolPt;
+    limit[Refill] = PoolRefill;
+    settle();
+    if (total_issued() != RdCredits + TexCredits) begin
+      fail($sformatf("%0d reads outstanding, expected %0d", total_issued(), RdCredits + TexCredits
+           ));
+    end
+
+    // a returned texture read frees a texture credit only
+    return_read(TexBody);
+    settle();
+    if (texture_issued() != TexCredits + 1) fail("texture credit not returned");
+    if (total_issued() - total_returned() != RdCredits + TexCredits) fail("credit count off");
+    return_read(Hdr);
+    settle();
+    if (texture_issued() != TexCredits + 1) fail("texture read took a display credit");
+    drain();
+  endtask
+
+  // A source that offers a read keeps it until it is granted.
+  task automatic stop_sources();
+    @(negedge clk);
+    for (int source = 0; source < NumSource; source++) begin
+      limit[source] = sent[source] + int'(src_valid[source]);
+    end
+  endtask
+
+  // Memory takes one AR in four cycles and display reads wait in every cycle. A texture read
+  // must still be granted within TEX_AR_AGE cycles and a few grants, and with the age at its
+  // maximum it waits behind the display reads instead.
+  task automatic texture_age(input logic [7:0] age);
+    int start_cycle;
+    int waited;
+    int worst;
+    int grants;
+    start_case(16'd0, 16'h0400, age);
+    auto_return = 1'b1;
+    ar_every = 4;
+    limit[Hdr] = 100000;
+    limit[Body] = 100000;
+    repeat (20) @(posedge clk);
+    worst  = 0;
+    grants = 0;
+    for (int read = 0; read < 12; read++) begin
+      @(negedge clk);
+      start_cycle   = cycle;
+      limit[TexHdr] = limit[TexHdr] + 1;
+      while (sent[TexHdr] < limit[TexHdr] && cycle - start_cycle < 4 * 255) @(negedge clk);
+      waited = cycle - start_cycle;
+      if (sent[TexHdr] == limit[TexHdr]) grants++;
+      if (waited > worst) worst = waited;
+    end
+    $display("texture AR age %0d: %0d of 12 granted, longest wait %0d cycles", age, grants, worst);
+    if (age != 8'hff && (grants != 12 || worst > int'(age) + 2 * ar_every + 2)) begin
+      fail($sformatf("texture AR aged %0d waited %0d cycles", age, worst));
+    end
+    if (age == 8'hff && worst < 255) fail("a young texture AR won over waiting display reads");
+    stop_sources();
+    repeat (200) @(posedge clk);
+    if (total_returned() != total_issued()) fail("reads left outstanding");
+    if (!idle) fail("not idle with every read returned");
+    check_routing();
+  endtask
+
+  // An aged texture read and the display reads share a rank and take turns, so display reads
+  // keep flowing while texture ARs wait in every cycle too. With an age of 0 every grant
+  // alternates.
+  task automatic texture_shares(input logic [7:0] age);
+    int display_before;
+    int texture_before;
+    int first;
+    int repeats;
+    start_case(16'd0, 16'h0400, age);
+    auto_return = 1'b1;
+    ar_every = 4;
+    limit[Hdr]    = 100000;
+    limit[Body]   = 100000;
+    limit[TexHdr] = 100000;
+    repeat (400) @(posedge clk);
+    display_before = issued[Hdr] + issued[Body];
+    texture_before = issued[TexHdr];
+    first = order.size();
+    repeat (400) @(posedge clk);
+    $display("shared rank, age %0d: %0d display and %0d texture ARs", age,
+             issued[Hdr] + issued[Body] - display_before, issued[TexHdr] - texture_before);
+    if (issued[Hdr] + issued[Body] - display_before < 20) fail("display reads starved");
+    if (issued[TexHdr] - texture_before < 20) fail("texture reads starved");
+    // at most one display read between two texture reads, and with age 0 exactly one
+    repeats = 0;
+    for (int index = first + 1; index < order.size(); index++) begin
+      if (!texture_source(order[index]) && !texture_source(order[index-1])) repeats++;
+    end
+    if (age == 8'd0 && repeats != 0)
+      fail($sformatf("%0d display reads in a row at age 0", repeats));
+    stop_sources();
+    repeat (200) @(posedge clk);
+    if (!idle) fail("not idle with every read returned");
+    check_routing();
+  endtask
+
+  // Display reads wait in every cycle while each texture source offers its ARs back to back, so the
+  // wait count of a source must restart at every grant of that source. Every texture AR then
+  // waits its age behind the display reads before it ranks with them.
+  task automatic texture_restart(input int every);
+    start_case(16'd0, 16'h0400, 8'd16);
+    auto_return = 1'b1;
+    ar_every    = every;
+    age_limit   = 8'd16;
+    age_every   = every;
+    limit[Hdr]  = 100000;
+    limit[Body] = 100000;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    for (int source = TexHdr; source <= TexPt; source++) begin
+      age_waited[source]  = 0;
+      age_display[source] = 0;
+      age_texture[source] = 0;
+      age_grants[source]  = 0;
+      limit[source]       = 100000;
+    end
+    age_watch = 1'b1;
+    for (int step = 0; step < 100 * every + 400; step++) begin
+      @(negedge clk);
+      if (age_grants[TexHdr] >= 10 && age_grants[TexBody] >= 10 && age_grants[TexPt] >= 10) break;
+    end
+    age_watch = 1'b0;
+    $display("texture restart, one AR in %0d cycles: %0d, %0d and %0d texture grants", every,
+             age_grants[TexHdr], age_grants[TexBody], age_grants[TexPt]);
+    for (int source = TexHdr; source <= TexPt; source++) begin
+      if (age_grants[source] < 10) begin
+        fail($sformatf("texture source %0d granted %0d times", source, age_grants[source]));
+      end
+    end
+    stop_sources();
+    repeat (200) @(posedge clk);
+    if (total_returned() != total_issued()) fail("reads left outstanding");
+    if (!idle) fail("not idle with every read returned");
+    check_routing();
+  endtask
+
   initial begin
     failures = 0;
     cycle = 0;
     rst_n = 1'b0;
     mst_rsp = '0;
     qos = '0;
+    age_watch = 1'b0;
     display_priority();
     write_priority();
     floor_window();
     credit_pools();
     refill_source();
+    texture_priority();
+    texture_credits();
+    texture_age(8'd16);
+    texture_age(8'd0);
+    texture_age(8'hff);
+    texture_shares(8'd8);
+    texture_shares(8'd0);
+    texture_restart(1);
+    texture_restart(4);
     if (failures != 0) $fatal(1, "FAIL tb_mst_arb %0d errors", failures);
     $display("PASS tb_mst_arb (%0d cycles)", cycle);
     $finish;
