@@ -1,5 +1,7 @@
 # Sign-off checks outside CI: equivalence of a netlist to the RTL, and the top-level testbench on the netlist.
 #   make eq [EQ_TOP=unit] [NETLIST=file]    without NETLIST, the unit is synthesized anew with its stages
+#   make eq-layout [PNR_TOP=unit]           the routed netlist against the netlist that the flow took in
+#   make eq-routed [PNR_TOP=unit]           both steps: RTL to synthesized netlist, then to the routed one
 #   make gate-sim [NETLIST=file] [GATE_CASE=name]
 
 EQCHECK ?= eqcheck
@@ -22,7 +24,7 @@ MACRO_LIB := $(filter %/fakeregfile_64x64.lib,$(SYNTH_LIBS))
 EQ_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R \
   DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
 
-.PHONY: eq gate-sim
+.PHONY: eq eq-layout eq-routed gate-sim
 
 # The stages guide the proof and leave the netlist as make synth writes it.
 $(EQ_SYNTH_DIR)/$(EQ_TOP).v: $(MACRO_SOURCES) $(SYNTH_SDC) tools/synth.tcl
@@ -75,6 +77,51 @@ eq: $(EQ_NETLIST) $(EQ_SYNTH_DIR)/$(EQ_TOP).v
 	  test $$status -eq 0 || { echo "equivalence of $(EQ_NETLIST) not proved"; exit 1; }; \
 	  grep -q '"verdict":"EQUIVALENT"' report.json || { echo "report.json holds no EQUIVALENT verdict"; exit 1; }
 	@echo "equivalent: $(EQ_NETLIST) and $(EQ_TOP)"
+
+# ROUTED AGAINST SYNTHESIZED
+# The flow buffers, resizes, builds the clock tree and fills, but keeps every register and its name, so the
+# routed netlist is proved against the flow's copy of the synthesized one with registers paired by name. With
+# make eq on that copy, the two verdicts make the routed netlist equal to the RTL.
+EQ_LAYOUT_GOLDEN ?= $(PNR_RESULTS)/1_2_yosys.v
+EQ_LAYOUT_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQ_LAYOUT_DIR := $(BUILD)/eq/$(PNR_TOP)/layout
+
+eq-layout:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -s $(EQ_LAYOUT_GOLDEN) || { echo "missing $(EQ_LAYOUT_GOLDEN)"; exit 1; }
+	@test -s $(EQ_LAYOUT_NETLIST) || { echo "missing $(EQ_LAYOUT_NETLIST)"; exit 1; }
+	rm -rf $(EQ_LAYOUT_DIR) && mkdir -p $(EQ_LAYOUT_DIR)/in/lib
+	cp $(EQ_LAYOUT_GOLDEN) $(EQ_LAYOUT_DIR)/in/golden.v
+	cp $(EQ_LAYOUT_NETLIST) $(EQ_LAYOUT_DIR)/in/netlist.v
+	for lib in $(EQ_LIBS); do \
+	  case $$lib in *.gz) zcat $$lib > $(EQ_LAYOUT_DIR)/in/lib/$$(basename $$lib .gz) ;; \
+	  *) cp $$lib $(EQ_LAYOUT_DIR)/in/lib/ ;; esac; done
+	cd $(EQ_LAYOUT_DIR) && { \
+	  echo "input_paths: ['in/golden.v', 'in/netlist.v']"; \
+	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	  echo "liberty_files: [$$(ls in/lib/* | sed "s/.*/'&'/" | paste -sd, | sed 's/,/, /g')]"; \
+	  echo "registers: paired"; \
+	  echo "clock: ['clk_i']"; \
+	  physical=$$(for cell in $(EQ_PHYSICAL_CELLS); do \
+	    grep -qE "^ *$$cell " in/netlist.v && echo "'$$cell'"; done | paste -sd, | sed 's/,/, /g'); \
+	  if test -n "$$physical"; then echo "ignored_cells: [$$physical]"; fi; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "budget_rss_gb: $(EQ_MEMORY_GB)"; \
+	} > job.yaml
+	cd $$(realpath $(EQ_LAYOUT_DIR)) && start=$$(date +%s); $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; \
+	  status=$$?; tail -n 15 eqcheck.out; echo "eqcheck: exit $$status after $$(( $$(date +%s) - start )) s"; \
+	  test $$status -eq 0 || { echo "equivalence of $(EQ_LAYOUT_NETLIST) not proved"; exit 1; }; \
+	  grep -q '"verdict":"EQUIVALENT"' report.json || { echo "report.json holds no EQUIVALENT verdict"; exit 1; }
+	@echo "equivalent: $(EQ_LAYOUT_NETLIST) and $(EQ_LAYOUT_GOLDEN)"
+
+# The first step proves the flow's own copy of the synthesized netlist, so both steps share one netlist.
+eq-routed:
+	$(MAKE) --no-print-directory eq EQ_TOP=$(PNR_TOP) NETLIST=$(EQ_LAYOUT_GOLDEN)
+	$(MAKE) --no-print-directory eq-layout
 
 # GATE-LEVEL SIMULATION
 # The netlist of make synth runs from X in the simulator, with the PDK's cell models without timing and the
