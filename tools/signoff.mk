@@ -17,6 +17,7 @@ EQ_RUN_DIR := $(EQ_DIR)/$(basename $(notdir $(EQ_NETLIST)))
 EQ_THREADS ?= 4
 EQ_WALL_S ?= 3600
 EQ_MEMORY_GB ?= 12
+EQ_RESET ?= rst_ni
 EQ_LIBS := $(SYNTH_LIBS)
 MACRO_LIB := $(filter %/fakeregfile_64x64.lib,$(SYNTH_LIBS))
 
@@ -59,8 +60,7 @@ eq: $(EQ_NETLIST) $(EQ_SYNTH_DIR)/$(EQ_TOP).v
 	    echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
-	  echo "reset: {rst_ni: 0}"; \
-	  echo "reset_cycles: 2"; \
+	  if test -n "$(EQ_RESET)"; then echo "reset: {$(EQ_RESET): 0}"; echo "reset_cycles: 2"; fi; \
 	  echo "hints: ['in/stages']"; \
 	  physical=$$(for cell in $(EQ_PHYSICAL_CELLS); do \
 	    grep -qE "^ *$$cell " in/netlist.v && echo "'$$cell'"; done | paste -sd, | sed 's/,/, /g'); \
