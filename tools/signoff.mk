@@ -1,7 +1,7 @@
 # Sign-off checks outside CI: equivalence of a netlist to the RTL, and the top-level testbench on the netlist.
-#   make eq [EQ_TOP=unit] [NETLIST=file]    without NETLIST, the unit is synthesized anew with its stages
-#   make eq-layout [PNR_TOP=unit]           the routed netlist against the netlist that the flow took in
-#   make eq-routed [PNR_TOP=unit]           both steps: RTL to synthesized netlist, then to the routed one
+#   make eq [EQ_TOP=unit] [NETLIST=file] [EQ_RESET=]   without NETLIST, the unit is synthesized anew with its stages
+#   make eq-layout [PNR_TOP=unit]                        the routed netlist against the one the flow took in
+#   make eq-routed [PNR_TOP=unit]                        both steps, from the RTL to the routed netlist
 #   make gate-sim [NETLIST=file] [GATE_CASE=name]
 
 EQCHECK ?= eqcheck
