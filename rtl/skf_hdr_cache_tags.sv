@@ -227,7 +227,11 @@ module skf_hdr_cache_tags #(
   // MSHR FILL AND WAITER RELEASE
   logic [MshrW-1:0] fill_index;
   logic [NumMshr-1:0] wake_ready;
+  logic [NumMshr-1:0] wake_first;  // lowest ready MSHR
+  logic [NumMshr-1:0] wake_select;  // as wake_index, one-hot
   logic [MshrW-1:0] wake_index;
+  logic [NumSlot-1:0] first_waiter[NumMshr];
+  logic [NumMshr-1:0] single_waiter;
   logic wake_valid;
   logic [NumSlot-1:0] wake_waiter;
   logic [SLOT_IDX_W-1:0] wake_slot;
@@ -238,17 +242,34 @@ module skf_hdr_cache_tags #(
 
   assign fill_index = MshrW'(hdr_r_i.id[MshrW-1:0]);
 
+  // Form the first waiter and the last-waiter test in every MSHR and select them by a one-hot, to
+  // keep the carry chain of the waiter set off the path through the check arbiter to fill_ready_i.
   always_comb begin
-    wake_index = '0;
     for (int entry = 0; entry < NumMshr; entry++) begin
-      wake_ready[entry] = mshr_valid_q[entry] && mshr_filled_q[entry];
+      wake_ready[entry]    = mshr_valid_q[entry] && mshr_filled_q[entry];
+      first_waiter[entry]  = mshr_waiters_q[entry] & (~mshr_waiters_q[entry] + 1'b1);
+      single_waiter[entry] = (mshr_waiters_q[entry] == first_waiter[entry]);
     end
+
+    wake_index = '0;
     for (int entry = NumMshr - 1; entry >= 0; entry--) begin
       if (wake_ready[entry]) wake_index = MshrW'(entry);
     end
-    wake_valid  = (wake_ready != '0);
-    wake_waiter = mshr_waiters_q[wake_index] & (~mshr_waiters_q[wake_index] + 1'b1);
-    wake_slot   = '0;
+    wake_valid = (wake_ready != '0);
+    wake_first = wake_ready & (~wake_ready + 1'b1);
+    wake_select = wake_first;
+    wake_select[0] = wake_first[0] || !wake_valid;
+
+    wake_waiter = '0;
+    wake_last = 1'b0;
+    for (int entry = 0; entry < NumMshr; entry++) begin
+      if (wake_select[entry]) begin
+        wake_waiter = wake_waiter | first_waiter[entry];
+        wake_last   = wake_last | single_waiter[entry];
+      end
+    end
+
+    wake_slot = '0;
     for (int slot = 0; slot < NumSlot; slot++) begin
       if (wake_waiter[slot]) wake_slot = SLOT_IDX_W'(slot);
     end
@@ -317,9 +338,11 @@ module skf_hdr_cache_tags #(
         mshr_filled_q[fill_index] <= 1'b1;
         mshr_err_q[fill_index]    <= hdr_r_i.resp[1];
       end
-      if (wake_valid && fill_ready_i) begin
-        mshr_waiters_q[wake_index] <= mshr_waiters_q[wake_index] & ~wake_waiter;
-        if (wake_last) mshr_valid_q[wake_index] <= 1'b0;
+      for (int entry = 0; entry < NumMshr; entry++) begin
+        if (wake_first[entry] && fill_ready_i) begin
+          mshr_waiters_q[entry] <= mshr_waiters_q[entry] & ~first_waiter[entry];
+          if (single_waiter[entry]) mshr_valid_q[entry] <= 1'b0;
+        end
       end
     end
   end
