@@ -95,8 +95,9 @@ module skf_hdr_cache_tags #(
   logic [NumMshr-1:0] mshr_match;
   logic [NumMshr-1:0] mshr_waking;  // filled MSHR of the key, waiters not all released
   logic mshr_hit;
-  logic [MshrW-1:0] mshr_hit_index;
+  logic [NumMshr-1:0] mshr_hit_first;  // lowest matching MSHR
   logic [NumMshr-1:0] mshr_free;
+  logic [NumMshr-1:0] mshr_alloc_first;  // lowest free MSHR
   logic [MshrW-1:0] mshr_alloc_index;
   logic mshr_available;
   logic lookup_done;
@@ -105,6 +106,7 @@ module skf_hdr_cache_tags #(
   logic lookup_read;
   logic hit_ready;
   logic hdr_ar_push_ready;
+  logic [NumSlot-1:0] lookup_slot;  // waiter bit of the lookup
 
   // MSHR state
   logic [NumMshr-1:0] mshr_valid_q;
@@ -115,7 +117,8 @@ module skf_hdr_cache_tags #(
   logic [NumSlot-1:0] mshr_waiters_q[NumMshr];
   skf_hdr_t mshr_hdr_q[NumMshr];
 
-  assign lookup_set = set_of(lookup_q.key);
+  assign lookup_set  = set_of(lookup_q.key);
+  assign lookup_slot = NumSlot'(1) << lookup_q.slot;
 
   always_comb begin
     way_hit = '0;
@@ -128,7 +131,6 @@ module skf_hdr_cache_tags #(
     end
     tag_hit = (way_hit != '0);
 
-    mshr_hit_index = '0;
     mshr_alloc_index = '0;
     for (int entry = 0; entry < NumMshr; entry++) begin
       mshr_match[entry] = mshr_valid_q[entry] && !mshr_filled_q[entry] &&
@@ -138,9 +140,10 @@ module skf_hdr_cache_tags #(
       mshr_free[entry] = !mshr_valid_q[entry];
     end
     for (int entry = NumMshr - 1; entry >= 0; entry--) begin
-      if (mshr_match[entry]) mshr_hit_index = MshrW'(entry);
       if (mshr_free[entry]) mshr_alloc_index = MshrW'(entry);
     end
+    mshr_hit_first = mshr_match & (~mshr_match + 1'b1);
+    mshr_alloc_first = mshr_free & (~mshr_free + 1'b1);
     mshr_hit = (mshr_match != '0);
     mshr_available = (mshr_free != '0);
   end
@@ -322,17 +325,18 @@ module skf_hdr_cache_tags #(
         mshr_sb_fmt_q[entry]  <= '0;
       end
     end else begin
-      if (lookup_alloc) begin
-        mshr_valid_q[mshr_alloc_index]   <= 1'b1;
-        mshr_filled_q[mshr_alloc_index]  <= 1'b0;
-        mshr_err_q[mshr_alloc_index]     <= 1'b0;
-        mshr_key_q[mshr_alloc_index]     <= lookup_q.key;
-        mshr_sb_fmt_q[mshr_alloc_index]  <= lookup_q.sb_fmt;
-        mshr_waiters_q[mshr_alloc_index] <= NumSlot'(1) << lookup_q.slot;
-      end
-      if (lookup_merge) begin
-        mshr_waiters_q[mshr_hit_index] <= mshr_waiters_q[mshr_hit_index] |
-            (NumSlot'(1) << lookup_q.slot);
+      for (int entry = 0; entry < NumMshr; entry++) begin
+        if (lookup_alloc && mshr_alloc_first[entry]) begin
+          mshr_valid_q[entry]   <= 1'b1;
+          mshr_filled_q[entry]  <= 1'b0;
+          mshr_err_q[entry]     <= 1'b0;
+          mshr_key_q[entry]     <= lookup_q.key;
+          mshr_sb_fmt_q[entry]  <= lookup_q.sb_fmt;
+          mshr_waiters_q[entry] <= lookup_slot;
+        end
+        if (lookup_merge && mshr_hit_first[entry]) begin
+          mshr_waiters_q[entry] <= mshr_waiters_q[entry] | lookup_slot;
+        end
       end
       if (hdr_r_valid_i) begin
         mshr_filled_q[fill_index] <= 1'b1;
