@@ -46,6 +46,7 @@ module skf_hdr_cache_tags #(
   localparam int unsigned WayW = $clog2(NumWays);
   localparam int unsigned MshrW = $clog2(NumMshr);
   localparam int unsigned LineW = SetW + WayW;
+  localparam int unsigned SlotSpan = 2 ** $clog2(NumSlot);
   // The register files come 64 lines deep, so a smaller cache (8 x 4 on the texture path) takes
   // a whole one and leaves the upper lines unused.
   localparam int unsigned RamDepth = (NumSets * NumWays + 63) / 64 * 64;
@@ -56,6 +57,22 @@ module skf_hdr_cache_tags #(
 
   function automatic logic [SetW-1:0] set_of(skf_key_t key);
     return key.sb[SetW-1:0] ^ SetW'(key.surf);
+  endfunction
+
+  // Pairwise tree over the slots, because the waiter carry chain is too slow for the last-waiter
+  // test that feeds the check arbiter.
+  function automatic logic at_most_one(logic [NumSlot-1:0] bits);
+    logic [SlotSpan-1:0] any;
+    logic [SlotSpan-1:0] many;
+    any  = SlotSpan'(bits);
+    many = '0;
+    for (int span = 1; span < SlotSpan; span = span * 2) begin
+      for (int base = 0; base < SlotSpan; base = base + 2 * span) begin
+        many[base] = many[base] || many[base+span] || (any[base] && any[base+span]);
+        any[base]  = any[base] || any[base+span];
+      end
+    end
+    return !many[0];
   endfunction
 
   // TAGS
@@ -251,7 +268,7 @@ module skf_hdr_cache_tags #(
     for (int entry = 0; entry < NumMshr; entry++) begin
       wake_ready[entry]    = mshr_valid_q[entry] && mshr_filled_q[entry];
       first_waiter[entry]  = mshr_waiters_q[entry] & (~mshr_waiters_q[entry] + 1'b1);
-      single_waiter[entry] = (mshr_waiters_q[entry] == first_waiter[entry]);
+      single_waiter[entry] = at_most_one(mshr_waiters_q[entry]);
     end
 
     wake_index = '0;
