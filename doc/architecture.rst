@@ -160,6 +160,9 @@ The larger units are split into sub-modules, each in its own file.
    * - ``skf_wr_engine_bus``
      - ``skf_wr_engine``
      - commit AW register, W beats in AW order from the buffers and the entries, buffer release
+   * - ``skf_wr_engine_pool``
+     - ``skf_wr_engine``
+     - pool frees and the pool log of retired compacted commits, and the responses of ring entry writes
    * - ``skf_wr_engine_issue``
      - ``skf_wr_engine``
      - entry queue in allocation order, write-after-read wait, header arbitration and the choice of the next AW
@@ -191,8 +194,12 @@ The larger units are split into sub-modules, each in its own file.
    * - ``skf_rd_buf_slot``
      - ``skf_rd_buf``
      - slot tags, stale marking, LRU choice, header lookups and slot RAMs
+   * - ``skf_rd_return``
+     - ``skf_rd_buf``, ``skf_tex_buf``
+     - piece table, per-ID lists, burst selection, beat issue from the slots and the output skid, shared by the
+       display and texture buffers
    * - ``skf_rd_buf_pt``
-     - ``skf_rd_buf``
+     - ``skf_rd_return``
      - pass-through return queue and the order of the pass-through bursts
    * - ``skf_pool_free``
      - ``skf_pool``
