@@ -1,8 +1,9 @@
 # Skimmia-FBC
 
 Skimmia-FBC is a lossless framebuffer compression controller for a mobile GPU and its display pipeline. It sits
-between the GPU writer and the display reader (one 256-bit AXI4 slave port) and the interconnect (one 256-bit AXI4
-master port), with an APB4 register port, on one clock at 333 MHz in ASAP7. Surfaces are compressed in 16x16-pixel
+between the GPU writer and the display reader (one 256-bit AXI4 slave port), the GPU's texture units (a second,
+read-only slave port) and the interconnect (one 256-bit AXI4 master port), with an APB4 register port, on one clock
+at 333 MHz in ASAP7. Surfaces are compressed in 16x16-pixel
 superblocks (SBs) of sixteen 4x4 tiles, each tile delta-coded per channel, and each SB is stored as a header, a body
 slot and sixteen tile CRC-32 signatures that let an unchanged SB skip its writes.
 
@@ -18,8 +19,12 @@ slot and sixteen tile CRC-32 signatures that let an unchanged SB skip its writes
                  |  skf_rd_front --> skf_rd_buf <-- skf_dec <-- skf_hdr_cache (headers, --->|--+--> skf_mst_arb --> AXI4
                  |   (split,          (8 SB slots,   (32 B a      MSHRs, body fetch)        |  |    master
                  |    hazards)         per-ID return) cycle)                                |  |
-                 |  skf_pool (free rings of the page pool: blocks to the commit decision, ---->|--+
-                 |            frees from the write engine, ring refills)                    |
+                 |  skf_pool (free rings of the page pool: blocks to the commit decision, ->|--+
+                 |            frees from the write engine, ring refills)                    |  |
+  AXI4 slave     |  skf_rd_front --> skf_tex_buf <-- skf_dec <-- skf_hdr_cache (texture --->|--+
+  (texture  ---->|   (windows,        (32 window     (masked     instance, 32 headers,      |
+   reads)        |    tile masks)      slots)         tiles)     masked runs)               |
+                 |  skf_tex_wr_sink (texture port writes: W drained, B SLVERR)              |
   APB4 --------->|  skf_regs (16 descriptors with shadows, FRAME, counters, interrupt) ----> irq_o
                  +--------------------------------------------------------------------------+
 ```
@@ -46,6 +51,10 @@ slot and sixteen tile CRC-32 signatures that let an unchanged SB skip its writes
   landed. The surface's footprint is its headers, its signatures and its live blocks.
 - Partial writes merged through the decoder, reads ordered against writes in flight, pass-through of addresses
   outside every surface with whole-part write buffering.
+- A texture read port: a second, read-only AXI4 slave with a read path of its own (read front, 32-header cache,
+  decoder and a return buffer of 32 window slots). It splits reads at every 256-byte window, fetches and decodes
+  only the tiles a read touches, keeps the no-stale-read rule of the display port, and shares only the master port,
+  where an aged texture read ranks with display reads (TEX_AR_AGE).
 - 16 surface descriptors with shadow copies applied by FRAME, INVALIDATE, per-surface counters and an interrupt.
 
 The bit-level format is in `doc/format.rst`, the ports and registers in `doc/interface.rst`, the
@@ -62,7 +71,8 @@ The test command is:
 make ci
 ```
 
-It runs, in order:
+`.ci/run` calls it as `make -k -j$(nproc) --output-sync=target ci`, so its stages run side by side and share the
+make jobserver (the test, mutant and proof scripts take one slot a job). It runs:
 
 | target | what it runs |
 |---|---|
@@ -75,7 +85,7 @@ It runs, in order:
 
 `.ci/run` installs what CI needs (ffmpeg and pytest), makes the simulation builds side by side and runs `make ci`.
 The hazard testbench is built once, with line coverage and the cover points, for both `make test` and `make
-coverage`. Outside CI, `make model` runs the four Murphi protocol models (Debian package rumur), `make
+coverage`. Outside CI, `make model` runs the Murphi protocol models (Debian package rumur) in six runs, `make
 model-faults` runs them on copies with one deliberate fault each (`dv/protocol/fault_copies.rst`), and `make
 formal-sva` runs the formal properties as assertions in the team's simulator. The sign-off targets also run outside
 CI:
@@ -90,16 +100,23 @@ CI:
 Everything that names the team's own synthesis, layout, simulation and equivalence tools is in `tools/`, with its
 own README.
 
-## Release 1.3
+## Release 1.4 in progress
 
-This is release 1.3, release 1.2 with body compaction into a page pool. The feature is specified, its commit and
-free protocol is model-checked, it is built in every unit it touches with the new unit `skf_pool`, tested at the
-unit and top level and in the hazard testbench, and the whole block is laid out again at 333 MHz (see
-"Sign-off"). The requirements' targets are those of RGBA8, and they are measured on compacted surfaces as well.
-The figures of the other formats, of video surfaces, of partially rewritten surfaces and the footprint of
-compacted surfaces are reported beside them. With `compact` clear a surface behaves exactly as in release 1.2,
-and every release 1.2 case passes unchanged, apart from one crafted header of the partial elimination faults that
-set bit 238, which is now the compacted bit (it sets the one reserved bit left, 239, instead).
+This tree is release 1.3 with the texture read port added, and it is not yet a release. The port is specified,
+the message and pipeline protocol models take a second header cache and a texture reader, and it is built in
+every unit the plan names: the texture instances of `skf_rd_front`, `skf_hdr_cache` and `skf_dec`, the new units
+`skf_tex_buf` and `skf_tex_wr_sink`, the per-ID return logic moved into `skf_rd_return` for both buffers, and the
+arbiter, register, write front and top changes. It is tested by a texture client in the top-level testbench (30
+list entries), texture reads beside the random hazard tests, and unit testbenches of the texture buffer and the
+header cache. With the texture port idle the requirements' RGBA8 targets were measured again on this tree and are
+unchanged (99.98% write accept, 92.41% scan, 12 cycles first data, 24.04% DRAM bytes). Its closure is not done:
+synthesis at 3.0 ns misses by 41.1 ps in the texture header cache, and the texture design has not been laid out,
+proved equivalent or run at gate level (see the known issues). The sign-off table below is that of release 1.3.
+
+Release 1.3 is release 1.2 with body compaction into a page pool (`skf_pool`). With `compact` clear a surface
+behaves exactly as in release 1.2, and every release 1.2 case passes unchanged, apart from one crafted header of
+the partial elimination faults that set bit 238, which is now the compacted bit (it sets the one reserved bit
+left, 239, instead).
 
 ## Measured results
 
@@ -148,6 +165,11 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | footprint of a compacted surface against the raw 262,144 bytes: headers, signatures and live blocks (reported, no target) | | testsrc2 26.22% (8,192 + 16,384 + 44,160 bytes in 118 blocks, 5,728 of them class waste), smptebars 18.85% (8,192 + 16,384 + 24,832 bytes in 100 blocks, 3,392 of them class waste) | same as above |
 | identical second frame on a compacted surface | no header or body bytes | 0 header, body, signature and free beats | `make sim-verilator CASE=pool_second_frame` |
 | write path accepts full-SB R8 writes on a compacted surface, refills included (reported, no target) | | 36.89% (37.43% with compact clear) | `make sim-verilator TEST=write_throughput CASE=pool_frame_r8 SIM_ARGS=+targets_advisory` |
+| random 64-byte RGBA8 texture reads from 16 IDs on 32 SBs, header hits (reported, no target) | | 0.110 reads a cycle, 1.96 master R beats a read (all body), 14 cycles from the last body beat to the first R beat | `make sim-verilator CASE=tex_random_hits` |
+| the same on 1,024 SBs, header misses (reported, no target) | | 0.101 reads a cycle, 3.05 master R beats a read (0.96 header, 2.09 body), 14 cycles | `make sim-verilator CASE=tex_random_misses` |
+| sequential texture scan of RGBA8 in 1 KB bursts (reported, no target) | | 80.8% of 32 B a cycle, 6.92 master beats per SB (1 header, 5.92 body) against 4.69 body beats per SB in the display scan | `make sim-verilator CASE=tex_scan` |
+| linear display scan of RGBA8 beside texture reads at 0.066 a cycle (reported, no target) | | 92.39% of 32 B a cycle (92.41% with the texture port idle) | `make sim-verilator CASE=tex_display_scan SIM_ARGS=+targets_advisory` |
+| write commits under continuous display reads and texture reads of the same SBs, memory taking one AR in four cycles (reported, no target; the test fails a write whose header lands more than 4,000 cycles after it) | | 202 to 265 cycles from the write to its header, at most 6 display grants in a row while a texture read waits | `make sim-verilator CASE=tex_age_floor` |
 | line and branch coverage of the RTL | at least 90% | 97.4% lines (3,915 of 4,020), 95.9% branches (1,587 of 1,654), 82 of 82 cover points hit, over 178 Verilator tests | `make coverage` |
 
 Sign-off of release 1.3, on the RTL of commit 4f4bd24 (later commits change tests and documents only) with the
@@ -159,7 +181,7 @@ constraints of `syn/skf_top.sdc`:
 | layout of `skf_top` whole, 410 x 410 um die | every net routed, no router DRC violation | 572,042 of 572,042 nets routed, 0 DRC, 0 slew or capacitance violations, 581,681 cells (14,943 of them hold buffers), 68 macros placed, 48.0% utilization | `make pnr` |
 | setup at the WC corner after routing | WNS at least 0 | +661.5 ps, TNS 0 | `make pnr` |
 | hold at the BC corner after routing | WNS at least 0 | +13.5 ps | `make pnr` |
-| equivalence of the routed netlist to the RTL | proved | not proved: no verdict. A first run gave INCONCLUSIVE after 2,760 s (no relation found between the registers); a second run with the reset named was still searching after 2,820 s of its 3,600 s budget when the work had to stop | `make eq NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
+| equivalence of the routed netlist to the RTL | proved | not proved. The routed netlist is proved equal to the synthesized one (EQUIVALENT in 119 s, 275,163 points), but the synthesized netlist against the RTL gave INCONCLUSIVE in three runs: 3,601 s with the reset named (budget used up), 5,646 s (no relation found between the registers) and 4,706 s with the reset left out | `make eq-routed` (its two steps: `make eq NETLIST=...1_2_yosys.v`, then `make eq-layout`) |
 | synthesized netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs` | `make gate-sim` |
 | routed netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs` | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
 
@@ -194,9 +216,7 @@ Open points and limits:
   sub-module that both read buffers share. Row m46 mutates an assignment inside a reset branch, which the draw
   script does not leave out, and m47, m50 and m53 are caught by RTL assertions in the unit builds, not by a
   testbench compare.
-- Two of the texture port's mutants survive their test. Rows m58 and m60 break the restart of a texture AR's age
-  count at its grant, which `unit_mst_arb` does not see because it never checks that a texture AR presented right
-  after a grant of the same source waits TEX_AR_AGE cycles before it ranks with display reads.
+
 - Formal proofs: W order in the write engine reaches depth 18 and the proofs with partial commits depth 17 (W
   order, strobes inside the reservations) and 16 (header after every B). One further attempt at an unbounded
   header-last proof with partial commits (abc pdr) reached frame 10 in 540 s with no result, so that proof stays
@@ -215,25 +235,34 @@ Open points and limits:
   (64 s), and a burst with another of its ID ahead of it returns at step 9. That proof replaces the RAMs with a
   stand-in whose read data is free, because no property looks at data. The four texture proofs add 159 s of proof
   time.
-- The Murphi protocol models (`make model`, outside CI) are four: `skf_commit` 1,501,271 states in 297 s,
-  `skf_wrpipe` 658,037 in 131 s, `skf_commit_pool` 288,550 in 94 s and `skf_wrpipe_pool` 336,070 in 152 s, measured
-  on a machine under heavy load, so `skf_commit` runs close to the five-minute limit there. Each model now changes
-  exactly one of the format, epoch, body page and layout compares in some runs, and `skf_commit` takes the body FIFO
-  credits of PE1. The pool models take one class, three blocks and two SBs, with no regions, partial commits or
-  merges, and count a leak on every header write error where the specification counts one only when the commit
-  held a block, so their accounting check is a lower bound. "Microarchitecture", section "Protocol models", lists
-  what each model leaves out, and `make model-faults` shows all 24 deliberate fault copies reported. The two pool
-  models repeat about 190 lines of declarations and message rules (the duplicates tool's largest pair), because
-  each model is one file for rumur.
+- The Murphi protocol models (`make model`, outside CI) run six verifiers: `skf_commit` 1,648,302 states in 155 s,
+  `skf_commit_tex` 2,052,223 in 163 s, `skf_commit_pool` 306,953 in 46 s, `skf_wrpipe_pool` 336,070 in 60 s,
+  `skf_wrpipe` 658,037 in 248 s and `skf_wrpipe_tex` 511,029 in 213 s, measured at a load average of 14 to 28, so
+  `skf_wrpipe` runs close to the five-minute limit there (one fault copy of it took 282 s). The message and
+  pipeline models are each built a second time with their texture constant set, because reads on both ports in one
+  run passed 3.2 million states with over 500,000 still queued. The texture runs read one tile through a texture
+  header cache and slot, and leave out display reads, FRAME, slot pressure, several windows and texture
+  pass-through. Each model changes exactly one of the format, epoch, body page and layout compares in some runs,
+  and `skf_commit` takes the body FIFO credits of PE1. The pool models take one class, three blocks and two SBs,
+  with no regions, partial commits or merges, and count a leak on every header write error where the
+  specification counts one only when the commit held a block, so their accounting check is a lower bound.
+  "Microarchitecture", section "Protocol models", lists what each model leaves out, and `make model-faults` shows
+  all 33 deliberate fault copies reported. The two pool models repeat about 190 lines of declarations and message
+  rules (the duplicates tool's largest pair), because each model is one file for rumur.
 - The hazard testbench runs in Verilator only in CI, because Icarus Verilog takes 9 to 16 minutes a test. Its pool
-  tests reach class fallback, exhaustion and discards mostly in their small-pool variants (`hazard_pool_video_small`
-  saw 152 POOL_EMPTY events and 299 blocks of a larger class than the body needed). When POOL_EMPTY rises, the
-  checker accepts any bytes for the compacted SBs written since the block was last idle, because the block does not
-  say which SB lost its write. The top-level testbench runs in all three simulators, but most cases run in
-  Verilator only. Icarus Verilog also runs `solid_sbs`, `pt_mixed_reads`, `hdr_read_error_reset`, `yuv_solid_raw`,
-  `yuv_empty_planes`, three tile cases and `pool_exhaustion`, `pool_cp2_bad_entries` and `pool_write_errors`, and
-  the team's simulator `frame_rgba8_testsrc2`, `corrupt_header`, `frame_nv12_testsrc2` and `yuv_corrupt_header`
-  (no compacted case).
+  tests reach class fallback, exhaustion and discards mostly in their small-pool variants. When POOL_EMPTY rises,
+  each compacted SB written since the last quiet point may read back with some of those writes' beats lost, each
+  beat whole and never other bytes (a row with more than 256 possible images is checked byte by byte), and every
+  such SB is read back whole at the next quiet point (`hazard_pool_small` saw 172 POOL_EMPTY events and 457 loss
+  windows, `hazard_pool_video_small` 84 and 475). A lost write can lose part of an INCR burst, because only WRAP
+  bursts pin their buffers. The texture client runs beside the pool tests (`hazard_tex_traffic`,
+  `hazard_tex_small`, `hazard_tex_video`) and the random and tile tests (`+tex`); it issues no texture writes. The
+  top-level testbench runs in all three simulators, but most cases run in Verilator only. Icarus Verilog also runs
+  `solid_sbs`, `pt_mixed_reads`, `hdr_read_error_reset`, `yuv_solid_raw`, `yuv_empty_planes`, three tile cases and
+  `pool_exhaustion`, `pool_cp2_bad_entries` and `pool_write_errors`, and the team's simulator
+  `frame_rgba8_testsrc2`, `corrupt_header`, `frame_nv12_testsrc2`, `yuv_corrupt_header`, `pool_exhaustion` and
+  `pool_cp1_frees`. No texture case runs in Icarus Verilog or the team's simulator, and the texture buffer's unit
+  testbench runs in Verilator only, because Icarus Verilog does not elaborate it.
 - POOL_LEAK counts one block for a header write error of a commit that held a block. When the commit held one block
   only and the header did land, that block is also freed by the next commit of the SB, so the count is one too
   high, as the interface specification states. A failed allocation loses its write although the client got OKAY,
@@ -243,9 +272,12 @@ Open points and limits:
   reads. They are bounded by one refill in flight per class and their credits (1 reserved, 3 shared). A refill that
   stops short of its ring beat is prefetched only when the queue is down to 4 entries or an allocation waits, so a
   nearly empty ring can read one beat more than once.
-- The reference model runs commits one at a time and frees at once, so the top-level pool cases never reuse a
-  freed block within one write, and ring memory is checked as a set of entries between head and tail
-  (`pool_check`), not as an image. `pool_reset_mid_traffic` zero-fills the headers and carves the pool again after
+- The reference model runs commits one at a time. A free writes its ring entry at the issue pointer and the tail
+  passes it at the next quiet point, and the model refuses a case whose allocation would depend on when a free's B
+  returns. `pool_reuse` hands a block freed by one commit to a later SB of the same write and reads it back.
+  `pool_check` compares ring memory between head and tail entry by entry with the model's image, except that the
+  entries of frees in flight together may be in any order, because the order of commits of different SBs is free
+  and memory jitter reorders them. `pool_reset_mid_traffic` zero-fills the headers and carves the pool again after
   its reset; rebuilding the rings from the headers is tested by `pool_reset_cuts` and the hazard pool tests. The
   testbench's block invariant counts only blocks it has seen in a ring or a header, and its pool checks track at
   most 512 pages. The memory model's read and write sides are separate processes, so a read and a write of one
@@ -268,15 +300,16 @@ Open points and limits:
   refill-order FIFO of `skf_pool`, which wrap at the depth, and the region index of `skf_sig_decide`, which stays
   below 3 for every decision that is not partial. None of them can pass the end. The assertions `a_ring_index`,
   `a_pointer_range` and `a_region_index` check this in every run with assertions.
-- In `qos_floor` the testbench counts 226,784 DRAM bytes written where the case generator gives 224,736. The case
-  passes its checks and the figure is no README target, but the difference is not explained.
+
 - The R8, RG8, RGB565, NV12, P010 Y and noise rate figures of the last two READMEs were those of release 1.1. They
   were measured again on the release 1.3 RTL and on release 1.2's tree, which give the same figures.
-- The routed netlist of this release is not proved equivalent to the RTL (`make eq NETLIST=...6_final.v`): the
-  first run ended INCONCLUSIVE after 2,760 s because the tool found no relation between the registers, and a second
-  run with the reset named (`tools/signoff.mk`) had no verdict after 2,820 s of its 3,600 s budget when the work
-  stopped. Release 1.2's routed netlist proved in 587 s. The netlist passes the four-state run from X, and the split
-  of the write engine was proved on its own.
+- Release 1.3's routed netlist is not proved equivalent to the RTL. The check was taken in two steps: the routed
+  netlist against the flow's copy of the synthesized one proved in 119 s (`make eq-layout`, registers paired by
+  name; a copy with one NAND2 turned into a NOR2 gave NOT-EQUIVALENT), but the synthesized netlist against the RTL
+  gave INCONCLUSIVE in three more runs of 60 to 95 minutes, as in the two runs before, on a machine under load.
+  Release 1.2's routed netlist proved in 587 s. A layout that keeps the unit hierarchy, so that each unit is proved
+  alone, was not tried for time, and the equivalence tool offers no hierarchical mode. The netlist passes the
+  four-state run from X, and both splits of the write engine were proved on their own.
 - CI (`bash .ci/run` on a clean clone with an empty HOME) took 60 minutes for this release, against 40 minutes
   for release 1.2 and the requirements' aim of half an hour, with an equivalence run sharing the machine. The
   top-level testbench now compiles its tests, operation groups and memory model sides as separate processes (its
@@ -285,8 +318,8 @@ Open points and limits:
   rebuild the hazard testbench add more than that saves. No test, mutant or proof left CI for time.
 - The per-surface counter test cannot reach a carry into SAVED's high word (2^32 saved bytes), so a torn 48-bit
   read across that carry is not exercised at the top level.
-- Pass-through reads of all slave IDs share one master ID, so one slow target delays the pass-through reads of
-  every ID issued after it.
+- Pass-through reads of all slave IDs of one port share one master ID (0x30 on the display port, 0x31 on the
+  texture port), so one slow target delays the pass-through reads of every ID of that port issued after it.
 - The port delays count from the SoC registers' clock, modelled as two virtual clocks whose source latency is the
   early end of the release 1.1 layout's tree, 423 ps at WC for the -max delays and 246 ps at BC for the -min
   delays. The figures are not taken anew from each layout (`make pnr` prints the ranges of the current one), and a
@@ -302,8 +335,10 @@ Open points and limits:
   RGBA8.
 - Verilator counts no `case` arm whose statement is a `return`, so the package and unit functions written that way
   show as missed lines and branches in `make coverage` although the unit tests reach them.
-- RD_HDR_ERR is raised by the header check of a read. A later read that attaches to a decompressed SB buffer still
-  holding the faulty SB returns the same SLVERR without raising it again, as the interface specification states.
+- RD_HDR_ERR is raised by the header check of a read. A later display read that attaches to a decompressed SB
+  buffer still holding the faulty SB returns the same SLVERR without raising it again, as the interface
+  specification states. A texture slot in error takes no new hits, so a later texture read of the window looks the
+  header up again and raises RD_HDR_ERR again.
 - A partial write whose old header is corrupt, or cannot be read on either attempt, fills its holes with zeros and
   raises MERGE_HDR_ERR or MST_RD_ERR. Reads then return OKAY with zeros in those bytes, as the interface
   specification states, because the old bytes are unknown.
@@ -319,3 +354,30 @@ Open points and limits:
   are covered by `top_tile_reset_cuts`, and resets under random partial traffic by the hazard testbench.
 - The header cache and the decoder's gather now share one package function for the run start offsets
   (`run_spans`). The duplicates tool still pairs the four-group length prefix sums of `skf_dec` and `skf_hdr_cache`.
+- The texture port is built and tested, but its closure is not done. `make synth` of this tree at 3.0 ns gives
+  -41.1 ps worst slack and -781 ps TNS, all on the MSHR waiter update of the texture header cache
+  (`u_tex_hdr_cache.u_tags.mshr_waiters_q`, from the MSHR match through fan-outs of 51, 45 and 33), with 665,832
+  cells, 138,625 flops and 96 register-file macros. An earlier miss of -158.3 ps in the texture instance of the
+  return sub-module was fixed in RTL (a register of its own for the slot RAM's read address). The texture design
+  has not been laid out (`make pnr`), proved equivalent (`make eq-routed`) or run at gate level (`make gate-sim`).
+- Random 64-byte texture reads run below the plan's budget: 0.110 reads a cycle with header hits against about
+  0.25, and 0.101 with misses against about 0.13, at the budgeted R beats a read (1.96 and 3.05). The texture AR
+  waits for ARREADY in 88 to 89% of cycles in those runs, so the limit is inside the block, not in the memory
+  model. The requirements give the texture port no target.
+- `unit_tex_buf` fails one check, listed in `dv/known_issues.txt`: with RREADY low, 32 one-window bursts of two
+  beats see a lookup for a 33rd window, because the first burst's two beats leave their slot for the three-beat
+  output stage and the slot is then free by the freeing rule. The check, not the design, is believed wrong.
+  `top_tex_pool_reuse` fails its memory image check after the compacted commits that free and reuse a block read
+  by the texture port (89 beats of the pool differ from the model's image), while its texture reads return the
+  expected data; the cause is not yet known.
+- The TX2 rule (at most one display header or body grant between the cycle a texture AR reaches TEX_AR_AGE and
+  its grant) is checked exactly only when one texture source is aged. With several aged texture sources taking
+  turns, `unit_mst_arb` checks a looser bound that every reading of the rule allows, and `tex_age_floor` checks
+  runs of display grants (at most 8) and the commit bound.
+- `tex_read_during_write` and `tex_merge_busy` compare memory through reads, not as an image, because a texture
+  read that closes a FILL buffer commits its beats early and memory can then hold the same image in another
+  layout than the model's. A texture burst across surfaces is not tested, because the 4 KB rule of AXI and
+  page-sized surfaces rule it out.
+- The coverage build warns of circular logic (UNOPTFLAT) on `slot_pick` of both read buffers, `id_request` of
+  `skf_rd_return` and `wake_tiles` of the texture header cache's tags. The synthesis tool's lint finds no loop, so
+  these are taken as bit-level false loops, which nothing proves.
