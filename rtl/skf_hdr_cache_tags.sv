@@ -46,6 +46,7 @@ module skf_hdr_cache_tags #(
   localparam int unsigned WayW = $clog2(NumWays);
   localparam int unsigned MshrW = $clog2(NumMshr);
   localparam int unsigned LineW = SetW + WayW;
+  localparam int unsigned SlotSpan = 2 ** $clog2(NumSlot);
   // The register files come 64 lines deep, so a smaller cache (8 x 4 on the texture path) takes
   // a whole one and leaves the upper lines unused.
   localparam int unsigned RamDepth = (NumSets * NumWays + 63) / 64 * 64;
@@ -56,6 +57,22 @@ module skf_hdr_cache_tags #(
 
   function automatic logic [SetW-1:0] set_of(skf_key_t key);
     return key.sb[SetW-1:0] ^ SetW'(key.surf);
+  endfunction
+
+  // Pairwise tree over the slots, because the waiter carry chain is too slow for the last-waiter
+  // test that feeds the check arbiter.
+  function automatic logic at_most_one(logic [NumSlot-1:0] bits);
+    logic [SlotSpan-1:0] any;
+    logic [SlotSpan-1:0] many;
+    any  = SlotSpan'(bits);
+    many = '0;
+    for (int span = 1; span < SlotSpan; span = span * 2) begin
+      for (int base = 0; base < SlotSpan; base = base + 2 * span) begin
+        many[base] = many[base] || many[base+span] || (any[base] && any[base+span]);
+        any[base]  = any[base] || any[base+span];
+      end
+    end
+    return !many[0];
   endfunction
 
   // TAGS
@@ -95,8 +112,9 @@ module skf_hdr_cache_tags #(
   logic [NumMshr-1:0] mshr_match;
   logic [NumMshr-1:0] mshr_waking;  // filled MSHR of the key, waiters not all released
   logic mshr_hit;
-  logic [MshrW-1:0] mshr_hit_index;
+  logic [NumMshr-1:0] mshr_hit_first;  // lowest matching MSHR
   logic [NumMshr-1:0] mshr_free;
+  logic [NumMshr-1:0] mshr_alloc_first;  // lowest free MSHR
   logic [MshrW-1:0] mshr_alloc_index;
   logic mshr_available;
   logic lookup_done;
@@ -105,6 +123,7 @@ module skf_hdr_cache_tags #(
   logic lookup_read;
   logic hit_ready;
   logic hdr_ar_push_ready;
+  logic [NumSlot-1:0] lookup_slot;  // waiter bit of the lookup
 
   // MSHR state
   logic [NumMshr-1:0] mshr_valid_q;
@@ -115,7 +134,8 @@ module skf_hdr_cache_tags #(
   logic [NumSlot-1:0] mshr_waiters_q[NumMshr];
   skf_hdr_t mshr_hdr_q[NumMshr];
 
-  assign lookup_set = set_of(lookup_q.key);
+  assign lookup_set  = set_of(lookup_q.key);
+  assign lookup_slot = NumSlot'(1) << lookup_q.slot;
 
   always_comb begin
     way_hit = '0;
@@ -128,7 +148,6 @@ module skf_hdr_cache_tags #(
     end
     tag_hit = (way_hit != '0);
 
-    mshr_hit_index = '0;
     mshr_alloc_index = '0;
     for (int entry = 0; entry < NumMshr; entry++) begin
       mshr_match[entry] = mshr_valid_q[entry] && !mshr_filled_q[entry] &&
@@ -138,9 +157,10 @@ module skf_hdr_cache_tags #(
       mshr_free[entry] = !mshr_valid_q[entry];
     end
     for (int entry = NumMshr - 1; entry >= 0; entry--) begin
-      if (mshr_match[entry]) mshr_hit_index = MshrW'(entry);
       if (mshr_free[entry]) mshr_alloc_index = MshrW'(entry);
     end
+    mshr_hit_first = mshr_match & (~mshr_match + 1'b1);
+    mshr_alloc_first = mshr_free & (~mshr_free + 1'b1);
     mshr_hit = (mshr_match != '0);
     mshr_available = (mshr_free != '0);
   end
@@ -227,7 +247,11 @@ module skf_hdr_cache_tags #(
   // MSHR FILL AND WAITER RELEASE
   logic [MshrW-1:0] fill_index;
   logic [NumMshr-1:0] wake_ready;
+  logic [NumMshr-1:0] wake_first;  // lowest ready MSHR
+  logic [NumMshr-1:0] wake_select;  // as wake_index, one-hot
   logic [MshrW-1:0] wake_index;
+  logic [NumSlot-1:0] first_waiter[NumMshr];
+  logic [NumMshr-1:0] single_waiter;
   logic wake_valid;
   logic [NumSlot-1:0] wake_waiter;
   logic [SLOT_IDX_W-1:0] wake_slot;
@@ -238,17 +262,34 @@ module skf_hdr_cache_tags #(
 
   assign fill_index = MshrW'(hdr_r_i.id[MshrW-1:0]);
 
+  // Form the first waiter and the last-waiter test in every MSHR and select them by a one-hot, to
+  // keep the carry chain of the waiter set off the path through the check arbiter to fill_ready_i.
   always_comb begin
-    wake_index = '0;
     for (int entry = 0; entry < NumMshr; entry++) begin
-      wake_ready[entry] = mshr_valid_q[entry] && mshr_filled_q[entry];
+      wake_ready[entry]    = mshr_valid_q[entry] && mshr_filled_q[entry];
+      first_waiter[entry]  = mshr_waiters_q[entry] & (~mshr_waiters_q[entry] + 1'b1);
+      single_waiter[entry] = at_most_one(mshr_waiters_q[entry]);
     end
+
+    wake_index = '0;
     for (int entry = NumMshr - 1; entry >= 0; entry--) begin
       if (wake_ready[entry]) wake_index = MshrW'(entry);
     end
-    wake_valid  = (wake_ready != '0);
-    wake_waiter = mshr_waiters_q[wake_index] & (~mshr_waiters_q[wake_index] + 1'b1);
-    wake_slot   = '0;
+    wake_valid = (wake_ready != '0);
+    wake_first = wake_ready & (~wake_ready + 1'b1);
+    wake_select = wake_first;
+    wake_select[0] = wake_first[0] || !wake_valid;
+
+    wake_waiter = '0;
+    wake_last = 1'b0;
+    for (int entry = 0; entry < NumMshr; entry++) begin
+      if (wake_select[entry]) begin
+        wake_waiter = wake_waiter | first_waiter[entry];
+        wake_last   = wake_last | single_waiter[entry];
+      end
+    end
+
+    wake_slot = '0;
     for (int slot = 0; slot < NumSlot; slot++) begin
       if (wake_waiter[slot]) wake_slot = SLOT_IDX_W'(slot);
     end
@@ -301,25 +342,28 @@ module skf_hdr_cache_tags #(
         mshr_sb_fmt_q[entry]  <= '0;
       end
     end else begin
-      if (lookup_alloc) begin
-        mshr_valid_q[mshr_alloc_index]   <= 1'b1;
-        mshr_filled_q[mshr_alloc_index]  <= 1'b0;
-        mshr_err_q[mshr_alloc_index]     <= 1'b0;
-        mshr_key_q[mshr_alloc_index]     <= lookup_q.key;
-        mshr_sb_fmt_q[mshr_alloc_index]  <= lookup_q.sb_fmt;
-        mshr_waiters_q[mshr_alloc_index] <= NumSlot'(1) << lookup_q.slot;
-      end
-      if (lookup_merge) begin
-        mshr_waiters_q[mshr_hit_index] <= mshr_waiters_q[mshr_hit_index] |
-            (NumSlot'(1) << lookup_q.slot);
+      for (int entry = 0; entry < NumMshr; entry++) begin
+        if (lookup_alloc && mshr_alloc_first[entry]) begin
+          mshr_valid_q[entry]   <= 1'b1;
+          mshr_filled_q[entry]  <= 1'b0;
+          mshr_err_q[entry]     <= 1'b0;
+          mshr_key_q[entry]     <= lookup_q.key;
+          mshr_sb_fmt_q[entry]  <= lookup_q.sb_fmt;
+          mshr_waiters_q[entry] <= lookup_slot;
+        end
+        if (lookup_merge && mshr_hit_first[entry]) begin
+          mshr_waiters_q[entry] <= mshr_waiters_q[entry] | lookup_slot;
+        end
       end
       if (hdr_r_valid_i) begin
         mshr_filled_q[fill_index] <= 1'b1;
         mshr_err_q[fill_index]    <= hdr_r_i.resp[1];
       end
-      if (wake_valid && fill_ready_i) begin
-        mshr_waiters_q[wake_index] <= mshr_waiters_q[wake_index] & ~wake_waiter;
-        if (wake_last) mshr_valid_q[wake_index] <= 1'b0;
+      for (int entry = 0; entry < NumMshr; entry++) begin
+        if (wake_first[entry] && fill_ready_i) begin
+          mshr_waiters_q[entry] <= mshr_waiters_q[entry] & ~first_waiter[entry];
+          if (single_waiter[entry]) mshr_valid_q[entry] <= 1'b0;
+        end
       end
     end
   end
