@@ -241,9 +241,15 @@ def report(args):
             failures.append(f"{source} changed after {build} was built")
 
     # collect and merge
+    # A listed failing test may stop before it writes its coverage, so it is left out and named.
+    known = {line.split(" ", 1)[0] for line in (ROOT / args.known).read_text().splitlines()
+             if line.strip() and not line.startswith("#")}
     data = []
     for name in names:
         found = sorted((pathlib.Path(args.run_dir) / name).rglob("coverage.dat"))
+        if not found and name in known:
+            print(f"coverage: {name}: no coverage file, left out (listed in {args.known})")
+            continue
         if len(found) != 1:
             failures.append(f"{name}: {len(found)} coverage files")
         data += found
@@ -361,6 +367,7 @@ def main():
     reporting.add_argument("--merged", required=True)
     reporting.add_argument("--sources", default="rtl/skf.f")
     reporting.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
+    reporting.add_argument("--known", default="dv/known_issues.txt", help="tests that fail today")
     reporting.add_argument("--annotate", default="")
     reporting.add_argument("--uncovered", default="")
 
