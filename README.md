@@ -170,7 +170,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | sequential texture scan of RGBA8 in 1 KB bursts (reported, no target) | | 80.8% of 32 B a cycle, 6.92 master beats per SB (1 header, 5.92 body) against 4.69 body beats per SB in the display scan | `make sim-verilator CASE=tex_scan` |
 | linear display scan of RGBA8 beside texture reads at 0.066 a cycle (reported, no target) | | 92.39% of 32 B a cycle (92.41% with the texture port idle) | `make sim-verilator CASE=tex_display_scan SIM_ARGS=+targets_advisory` |
 | write commits under continuous display reads and texture reads of the same SBs, memory taking one AR in four cycles (reported, no target; the test fails a write whose header lands more than 4,000 cycles after it) | | 202 to 265 cycles from the write to its header, at most 6 display grants in a row while a texture read waits | `make sim-verilator CASE=tex_age_floor` |
-| line and branch coverage of the RTL | at least 90% | 97.4% lines (3,915 of 4,020), 95.9% branches (1,587 of 1,654), 82 of 82 cover points hit, over 178 Verilator tests | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 97.3% lines (4,300 of 4,420), 96.3% branches (1,727 of 1,794), 104 of 104 cover points hit, over 216 Verilator tests | `make coverage` |
 
 Sign-off of release 1.3, on the RTL of commit 4f4bd24 (later commits change tests and documents only) with the
 constraints of `syn/skf_top.sdc`:
@@ -310,12 +310,20 @@ Open points and limits:
   Release 1.2's routed netlist proved in 587 s. A layout that keeps the unit hierarchy, so that each unit is proved
   alone, was not tried for time, and the equivalence tool offers no hierarchical mode. The netlist passes the
   four-state run from X, and both splits of the write engine were proved on their own.
-- CI (`bash .ci/run` on a clean clone with an empty HOME) took 60 minutes for this release, against 40 minutes
-  for release 1.2 and the requirements' aim of half an hour, with an equivalence run sharing the machine. The
-  top-level testbench now compiles its tests, operation groups and memory model sides as separate processes (its
-  build took 100 s instead of 182 s on an idle machine, 97 s instead of 201 s for the random-start build), but
-  the pool cases, the hazard pool tests (the hazard build grew with them), the pool proofs and the mutants that
-  rebuild the hazard testbench add more than that saves. No test, mutant or proof left CI for time.
+- CI time. A clean-clone run of `bash .ci/run` with an empty HOME took 60 minutes for release 1.3 on 8 cores
+  with an equivalence run beside it. The hazard testbench build was its long pole: two of its processes became
+  coroutines of about 20 MB of C++ each. Its shared long operations now run in processes of their own, and its
+  build at `-j2` took 6 min 36 s instead of 30 min 23 s (largest generated file 4.0 MB instead of 21.6 MB, peak
+  memory 0.5 GB instead of 2.2 GB), on a machine under load. The CI stages now share one make jobserver and run
+  side by side, longest first. On this tree with the texture port (commit 2443935, before the last header cache
+  change), a clean-clone run took 56.7 minutes on 6 of the 8 cores (`taskset -c 2-7`), with a two-thread
+  synthesis and other simulations on the machine; all stages passed but `make coverage`, whose report then
+  failed on the two listed failing tests for want of their coverage files (it now leaves a listed failing test
+  without a coverage file out and names it). A run restricted to 2 cores (`taskset -c 0,1`, JOBS=2) was started
+  on the tree before the texture merge and stopped unfinished after 31 minutes, still in its builds, so the 2-core
+  time is not measured. The sum of the stages' CPU times gives about 105 minutes on 2 cores for that tree, inside
+  the 120-minute limit by about 15 minutes, and the texture tests add to it. No test, mutant or proof left CI for
+  time.
 - The per-surface counter test cannot reach a carry into SAVED's high word (2^32 saved bytes), so a torn 48-bit
   read across that carry is not exercised at the top level.
 - Pass-through reads of all slave IDs of one port share one master ID (0x30 on the display port, 0x31 on the
@@ -354,12 +362,19 @@ Open points and limits:
   are covered by `top_tile_reset_cuts`, and resets under random partial traffic by the hazard testbench.
 - The header cache and the decoder's gather now share one package function for the run start offsets
   (`run_spans`). The duplicates tool still pairs the four-group length prefix sums of `skf_dec` and `skf_hdr_cache`.
-- The texture port is built and tested, but its closure is not done. `make synth` of this tree at 3.0 ns gives
-  -41.1 ps worst slack and -781 ps TNS, all on the MSHR waiter update of the texture header cache
-  (`u_tex_hdr_cache.u_tags.mshr_waiters_q`, from the MSHR match through fan-outs of 51, 45 and 33), with 665,832
-  cells, 138,625 flops and 96 register-file macros. An earlier miss of -158.3 ps in the texture instance of the
-  return sub-module was fixed in RTL (a register of its own for the slot RAM's read address). The texture design
-  has not been laid out (`make pnr`), proved equivalent (`make eq-routed`) or run at gate level (`make gate-sim`).
+- The texture port is built and tested, but its closure is not done. `make synth` at 3.0 ns gave -41.1 ps worst
+  slack on the texture header cache's MSHR waiter update (`u_tex_hdr_cache.u_tags.mshr_waiters_q`, through the
+  check arbiter and back to every waiter bit). That update is now formed per MSHR and picked by a one-hot, which
+  gives the texture header cache +241.1 ps, but the same run misses by -46.6 ps (TNS -76.3 ps) on two paths that
+  were above +74 ps before: the pass-through order count of the texture return buffer
+  (`u_tex_buf.u_return.u_pt.u_order`) and the pool's queue count from the arbiter's write count
+  (`u_mst_arb.out_write_q` to `u_pool.count_q`). They move by more than 100 ps between runs whose source differs
+  elsewhere, and need registers ahead of those counter adds. The block has about 666,000 cells, 138,600 flops
+  and 96 register-file macros. An earlier miss of -158.3 ps in the texture instance of the return sub-module was
+  fixed in RTL (a register of its own for the slot RAM's read address). The header cache change was tested by
+  its unit testbenches, hazard and top-level cases, not proved equivalent (an open-tool attempt gave no verdict
+  in its time). The texture design has not been laid out (`make pnr`), proved equivalent (`make eq-routed`) or run
+  at gate level (`make gate-sim`).
 - Random 64-byte texture reads run below the plan's budget: 0.110 reads a cycle with header hits against about
   0.25, and 0.101 with misses against about 0.13, at the budgeted R beats a read (1.96 and 3.05). The texture AR
   waits for ARREADY in 88 to 89% of cycles in those runs, so the limit is inside the block, not in the memory
@@ -381,3 +396,5 @@ Open points and limits:
 - The coverage build warns of circular logic (UNOPTFLAT) on `slot_pick` of both read buffers, `id_request` of
   `skf_rd_return` and `wake_tiles` of the texture header cache's tags. The synthesis tool's lint finds no loop, so
   these are taken as bit-level false loops, which nothing proves.
+- `skf_tex_buf` repeats the slot hit, LRU and write-in-flight logic of `skf_rd_buf_slot` (the duplicates tool's
+  largest RTL pair of this change); one slot sub-module for both buffers is left to do.
