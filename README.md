@@ -110,8 +110,9 @@ arbiter, register, write front and top changes. It is tested by a texture client
 list entries), texture reads beside the random hazard tests, and unit testbenches of the texture buffer and the
 header cache. With the texture port idle the requirements' RGBA8 targets were measured again on this tree and are
 unchanged (99.98% write accept, 92.41% scan, 12 cycles first data, 24.04% DRAM bytes). Its closure is not done:
-synthesis at 3.0 ns misses by 41.1 ps in the texture header cache, and the texture design has not been laid out,
-proved equivalent or run at gate level (see the known issues). The sign-off table below is that of release 1.3.
+synthesis at 3.0 ns misses by 46.6 ps on two counter paths of the texture buffer and the pool, and the texture
+design has not been laid out, proved equivalent or run at gate level (see the known issues). The sign-off table
+below is that of release 1.3.
 
 Release 1.3 is release 1.2 with body compaction into a page pool (`skf_pool`). With `compact` clear a surface
 behaves exactly as in release 1.2, and every release 1.2 case passes unchanged, apart from one crafted header of
