@@ -21,7 +21,7 @@ from gen_case import (
     video_frame,
 )
 from gen_vectors import beat_lines, smooth_sb
-from pool_cases import carve, class_counts, class_sb, solid_sb, write_pool_frame
+from pool_cases import IRQ_POOL, carve, class_counts, class_sb, solid_sb, write_pool_frame
 
 import skf_model as model
 
@@ -736,12 +736,17 @@ def tex_tx3_compacted(case, rng):
 
 
 def tex_pool_reuse(case, rng):
+    # A texture read that meets a buffer while it fills closes it, so a write can commit in parts, and commits of
+    # different SBs retire in either order. Which block an SB ends in is therefore left open, and the case checks
+    # the data, the block invariant and the signatures rather than the pool's image. A part merged with the old
+    # image can outgrow class 5, so class 7, which holds a whole SB, is carved too.
     d = case.surface(0, RGBA8, 4, compact=1)
     c = 4
     counts = [0] * model.NUM_CLASSES
     counts[c] = 6
     counts[5] = 6
-    carve(case, counts, logs={c: 3})
+    counts[7] = 8
+    plan = carve(case, counts, logs={c: 3})
     case.frame()
     sbs = [class_sb(RGBA8, rng, c) for _ in range(4)] + [solid_sb(RGBA8, 0x40 + j) for j in range(4, 16)]
     write_pool_frame(case, d, b"".join(sbs), 1024, 1024, check=False)
@@ -755,14 +760,19 @@ def tex_pool_reuse(case, rng):
         for j in range(4):
             new = solid_sb(RGBA8, 0x10 + round_) if (j + round_) % 3 == 0 else class_sb(RGBA8, rng, c)
             case.aw(j, d.base + 1024 * j, 5, INCR, sb_beats(new))
-            case.fbc.pool_retire()
         tex_reads_either(case, reads, old, model_rows(case, reads))
         case.sync()
         tex_sync(case)
         case.idle()
         tex_reads(case, reads)
         tex_sync(case)
-    case.check()
+        problems, _ = case.fbc.block_invariant(plan.carved, plan.held)
+        assert not problems, problems
+        case.ops.append("pool_invariant")
+    case.read(d.base, d.pages * 4096, 1024)
+    case.rreg(model.REG_POOL_LEAK, expected=0)
+    case.rreg(model.REG_IRQ_STATUS, IRQ_POOL, 0)
+    case.check(only=[(d.sig, d.sig + 64 * 16), (d.hdr + 32 * 4, d.hdr + 32 * 16)])
 
 
 def tex_frame_invalidate(case, rng):
