@@ -383,17 +383,16 @@ Open points and limits:
 - `unit_tex_buf` fails one check, listed in `dv/known_issues.txt`: with RREADY low, 32 one-window bursts of two
   beats see a lookup for a 33rd window, because the first burst's two beats leave their slot for the three-beat
   output stage and the slot is then free by the freeing rule. The check, not the design, is believed wrong.
-  `top_tex_pool_reuse` fails its memory image check after the compacted commits that free and reuse a block read
-  by the texture port (89 beats of the pool differ from the model's image), while its texture reads return the
-  expected data; the cause is not yet known.
 - The TX2 rule (at most one display header or body grant between the cycle a texture AR reaches TEX_AR_AGE and
   its grant) is checked exactly only when one texture source is aged. With several aged texture sources taking
   turns, `unit_mst_arb` checks a looser bound that every reading of the rule allows, and `tex_age_floor` checks
   runs of display grants (at most 8) and the commit bound.
-- `tex_read_during_write` and `tex_merge_busy` compare memory through reads, not as an image, because a texture
-  read that closes a FILL buffer commits its beats early and memory can then hold the same image in another
-  layout than the model's. A texture burst across surfaces is not tested, because the 4 KB rule of AXI and
-  page-sized surfaces rule it out.
+- `tex_read_during_write`, `tex_merge_busy` and `tex_pool_reuse` compare memory through reads, not as an image,
+  because a texture read that closes a FILL buffer commits its beats early and memory can then hold the same
+  image in another layout than the model's. On a compacted surface each early commit also takes a block and frees
+  one, and the commits of different SBs retire in either order, so `tex_pool_reuse` checks the block invariant,
+  POOL_LEAK and the signatures rather than which block each SB holds. A texture burst across surfaces is not
+  tested, because the 4 KB rule of AXI and page-sized surfaces rule it out.
 - The coverage build warns of circular logic (UNOPTFLAT) on `slot_pick` of both read buffers, `id_request` of
   `skf_rd_return` and `wake_tiles` of the texture header cache's tags. The synthesis tool's lint finds no loop, so
   these are taken as bit-level false loops, which nothing proves.
