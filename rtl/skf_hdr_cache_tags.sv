@@ -293,13 +293,7 @@ module skf_hdr_cache_tags #(
     for (int slot = 0; slot < NumSlot; slot++) begin
       if (wake_waiter[slot]) wake_slot = SLOT_IDX_W'(slot);
     end
-    wake_last        = (mshr_waiters_q[wake_index] == wake_waiter);
-    fill_o.slot      = wake_slot;
-    fill_o.key       = mshr_key_q[wake_index];
-    fill_o.sb_fmt    = mshr_sb_fmt_q[wake_index];
-    fill_o.tile_mask = wake_tiles;
-    fill_hdr_o       = mshr_hdr_q[wake_index];
-    fill_err_o       = mshr_err_q[wake_index];
+    wake_last = (mshr_waiters_q[wake_index] == wake_waiter);
   end
 
   // WAITER TILE MASKS
@@ -324,6 +318,18 @@ module skf_hdr_cache_tags #(
     end
   end else begin : g_whole_tiles
     assign wake_tiles = '1;
+  end
+
+  // FILL OUTPUT
+  // The fill is formed apart from the waiter pick, because the tile mask is read through the
+  // picked waiter and one process for both would look circular to the simulator.
+  always_comb begin
+    fill_o.slot      = wake_slot;
+    fill_o.key       = mshr_key_q[wake_index];
+    fill_o.sb_fmt    = mshr_sb_fmt_q[wake_index];
+    fill_o.tile_mask = wake_tiles;
+    fill_hdr_o       = mshr_hdr_q[wake_index];
+    fill_err_o       = mshr_err_q[wake_index];
   end
 
   // The last waiter's grant installs a good line, and a commit update on the write port defers it.
