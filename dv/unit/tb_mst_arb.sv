@@ -337,6 +337,8 @@ module tb_mst_arb;
   int age_display[NumSource];
   int age_texture[NumSource];
   int age_grants[NumSource];
+  logic age_exact;  // at most one display grant from the age to the grant
+  int aged_at_once;
 
   always @(posedge clk) begin
     int granted;
@@ -349,7 +351,13 @@ module tb_mst_arb;
     tex_outstanding <= rst_n ? tex_outstanding + granted - delivered : 0;
 
     if (rst_n && age_watch) begin
+      int aged;
       if (!src_valid[Hdr] || !src_valid[Body]) fail("texture age: display reads not presented");
+      aged = 0;
+      for (int source = TexHdr; source <= TexPt; source++) begin
+        aged += int'(src_valid[source] && age_waited[source] >= int'(age_limit));
+      end
+      if (aged > aged_at_once) aged_at_once = aged;
       for (int source = TexHdr; source <= TexPt; source++) begin
         if (src_valid[source] && src_ready[source]) begin
           check_age_grant(source);
@@ -396,6 +404,14 @@ module tb_mst_arb;
     end
     if (age_waited[source] > int'(age_limit) + 2 * NumTex * age_every + 2) begin
       fail($sformatf("texture source %0d granted after %0d cycles", source, age_waited[source]));
+    end
+    if (age_exact && age_display[source] > 1) begin
+      fail($sformatf(
+           "texture source %0d aged, then waited for %0d display grants (%0d texture grants)",
+           source,
+           age_display[source],
+           age_texture[source]
+           ));
     end
   endtask
 
@@ -501,6 +517,14 @@ module tb_mst_arb;
 
   function automatic int texture_issued();
     return issued[TexHdr] + issued[TexBody] + issued[TexPt];
+  endfunction
+
+  function automatic int texture_waiting();
+    int waiting = 0;
+    for (int source = TexHdr; source <= TexPt; source++) begin
+      waiting += int'(sent[source] < limit[source]);
+    end
+    return waiting;
   endfunction
 
   // CASES
@@ -835,6 +859,59 @@ module tb_mst_arb;
     check_routing();
   endtask
 
+  // Several texture sources offer one AR each in the same cycle while display reads wait in every
+  // cycle, so they all reach the age together. Each of them must then see at most one display
+  // header or body grant between the cycle its age is reached and its own grant, as the interface
+  // specification states the rule, whatever the other aged texture ARs do.
+  task automatic texture_aged_together(input int sources, input int every);
+    int rounds;
+    start_case(16'd0, 16'h0400, 8'd16);
+    auto_return  = 1'b1;
+    ar_every     = every;
+    age_limit    = 8'd16;
+    age_every    = every;
+    age_exact    = 1'b1;
+    aged_at_once = 0;
+    limit[Hdr]   = 100000;
+    limit[Body]  = 100000;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    for (int source = TexHdr; source <= TexPt; source++) begin
+      age_waited[source]  = 0;
+      age_display[source] = 0;
+      age_texture[source] = 0;
+      age_grants[source]  = 0;
+    end
+    age_watch = 1'b1;
+
+    rounds = 0;
+    for (int round = 0; round < 8; round++) begin
+      for (int source = TexHdr; source < TexHdr + sources; source++) begin
+        limit[source] = sent[source] + 1;
+      end
+      for (int step = 0; step < 400; step++) begin
+        @(negedge clk);
+        if (texture_waiting() == 0) break;
+      end
+      if (texture_waiting() == 0) rounds++;
+      repeat (8) @(negedge clk);
+    end
+    age_watch = 1'b0;
+    age_exact = 1'b0;
+
+    $display("%0d texture sources aged together, one AR in %0d cycles: %0d of 8 rounds granted",
+             sources, every, rounds);
+    if (rounds != 8) fail($sformatf("%0d of 8 rounds of aged texture ARs granted", rounds));
+    if (aged_at_once < sources) begin
+      fail($sformatf("at most %0d texture ARs aged at once, expected %0d", aged_at_once, sources));
+    end
+    stop_sources();
+    repeat (200) @(posedge clk);
+    if (total_returned() != total_issued()) fail("reads left outstanding");
+    if (!idle) fail("not idle with every read returned");
+    check_routing();
+  endtask
+
   initial begin
     failures = 0;
     cycle = 0;
@@ -842,6 +919,15 @@ module tb_mst_arb;
     mst_rsp = '0;
     qos = '0;
     age_watch = 1'b0;
+    age_exact = 1'b0;
+    // The three-source case runs alone, as a test of its own in the list.
+    if ($test$plusargs("aged_three")) begin
+      texture_aged_together(3, 4);
+      texture_aged_together(3, 1);
+      if (failures != 0) $fatal(1, "FAIL tb_mst_arb %0d errors", failures);
+      $display("PASS tb_mst_arb (%0d cycles)", cycle);
+      $finish;
+    end
     display_priority();
     write_priority();
     floor_window();
@@ -856,6 +942,8 @@ module tb_mst_arb;
     texture_shares(8'd0);
     texture_restart(1);
     texture_restart(4);
+    texture_aged_together(2, 4);
+    texture_aged_together(2, 1);
     if (failures != 0) $fatal(1, "FAIL tb_mst_arb %0d errors", failures);
     $display("PASS tb_mst_arb (%0d cycles)", cycle);
     $finish;

@@ -4,7 +4,7 @@
 # elaborate the first one's arrays of structs, stops with a segmentation fault on the second, has no unpacked structs
 # for the third and takes no variable index into the texture buffer's two-dimensional packed arrays. rd_front_tex and
 # hdr_cache_display run the read front's testbench on the texture instance and the header cache's on the display
-# instance.
+# instance. mst_arb_aged_three runs only the arbiter testbench's case of three texture ARs aged at once.
 
 UNIT_DIR := $(BUILD)/unit
 UNIT_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(if $(JOBSERVER),,-j 4) rtl/lint.vlt
@@ -41,6 +41,8 @@ UNIT_PARAMS_rd_front_tex := -GTexture=1
 UNIT_IV_PARAMS_rd_front_tex := -Ptb_rd_front.Texture=1
 UNIT_TB_hdr_cache_display := hdr_cache
 UNIT_PARAMS_hdr_cache_display := -GTexture=0
+UNIT_TB_mst_arb_aged_three := mst_arb
+UNIT_ARGS_mst_arb_aged_three := +aged_three
 
 unit_tb = $(or $(UNIT_TB_$(1)),$(1))
 

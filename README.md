@@ -387,9 +387,13 @@ Open points and limits:
   by the texture port (89 beats of the pool differ from the model's image), while its texture reads return the
   expected data; the cause is not yet known.
 - The TX2 rule (at most one display header or body grant between the cycle a texture AR reaches TEX_AR_AGE and
-  its grant) is checked exactly only when one texture source is aged. With several aged texture sources taking
-  turns, `unit_mst_arb` checks a looser bound that every reading of the rule allows, and `tex_age_floor` checks
-  runs of display grants (at most 8) and the commit bound.
+  its grant) is checked exactly with one aged texture source and with two texture ARs aged in the same cycle. With
+  three aged together it does not hold (`unit_mst_arb_aged_three`, listed as a known issue): a display grant
+  follows each aged texture grant, so the third texture AR sees two. The interface specification's statement that
+  an age of 0 makes texture and display reads take turns at every grant gives the same count with three texture
+  sources, so either the rule or the arbiter must change. With texture sources aged at different times,
+  `unit_mst_arb` checks a looser bound that every reading of the rule allows, and `tex_age_floor` checks runs of
+  display grants (at most 8) and the commit bound.
 - `tex_read_during_write` and `tex_merge_busy` compare memory through reads, not as an image, because a texture
   read that closes a FILL buffer commits its beats early and memory can then hold the same image in another
   layout than the model's. A texture burst across surfaces is not tested, because the 4 KB rule of AXI and
