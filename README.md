@@ -398,8 +398,10 @@ Open points and limits:
   read that closes a FILL buffer commits its beats early and memory can then hold the same image in another
   layout than the model's. A texture burst across surfaces is not tested, because the 4 KB rule of AXI and
   page-sized surfaces rule it out.
-- The coverage build warns of circular logic (UNOPTFLAT) on `slot_pick` of both read buffers, `id_request` of
-  `skf_rd_return` and `wake_tiles` of the texture header cache's tags. The synthesis tool's lint finds no loop, so
-  these are taken as bit-level false loops, which nothing proves.
+- The coverage build warns of circular logic (UNOPTFLAT) on `slot_pick` of both read buffers and `id_request` of
+  `skf_rd_return`. Neither is a real loop. The slot field of `slot_pick` is picked by its own hit field, and
+  `id_request` is formed in the process that also decodes the arbiter's grant of it. The same warning on
+  `wake_tiles` of the texture header cache's tags went away once the fill output was formed in a process of its
+  own, a change that Yosys's equivalence checks of the old RTL against the new proved for both instances.
 - `skf_tex_buf` repeats the slot hit, LRU and write-in-flight logic of `skf_rd_buf_slot` (the duplicates tool's
   largest RTL pair of this change); one slot sub-module for both buffers is left to do.
