@@ -384,17 +384,23 @@ Open points and limits:
   beats see a lookup for a 33rd window, because the first burst's two beats leave their slot for the three-beat
   output stage and the slot is then free by the freeing rule. The check, not the design, is believed wrong.
 - The TX2 rule (at most one display header or body grant between the cycle a texture AR reaches TEX_AR_AGE and
-  its grant) is checked exactly only when one texture source is aged. With several aged texture sources taking
-  turns, `unit_mst_arb` checks a looser bound that every reading of the rule allows, and `tex_age_floor` checks
-  runs of display grants (at most 8) and the commit bound.
+  its grant) is checked exactly with one aged texture source and with two texture ARs aged in the same cycle. With
+  three aged together it does not hold (`unit_mst_arb_aged_three`, listed as a known issue): a display grant
+  follows each aged texture grant, so the third texture AR sees two. The interface specification's statement that
+  an age of 0 makes texture and display reads take turns at every grant gives the same count with three texture
+  sources, so either the rule or the arbiter must change. With texture sources aged at different times,
+  `unit_mst_arb` checks a looser bound that every reading of the rule allows, and `tex_age_floor` checks runs of
+  display grants (at most 8) and the commit bound.
 - `tex_read_during_write`, `tex_merge_busy` and `tex_pool_reuse` compare memory through reads, not as an image,
   because a texture read that closes a FILL buffer commits its beats early and memory can then hold the same
   image in another layout than the model's. On a compacted surface each early commit also takes a block and frees
   one, and the commits of different SBs retire in either order, so `tex_pool_reuse` checks the block invariant,
   POOL_LEAK and the signatures rather than which block each SB holds. A texture burst across surfaces is not
   tested, because the 4 KB rule of AXI and page-sized surfaces rule it out.
-- The coverage build warns of circular logic (UNOPTFLAT) on `slot_pick` of both read buffers, `id_request` of
-  `skf_rd_return` and `wake_tiles` of the texture header cache's tags. The synthesis tool's lint finds no loop, so
-  these are taken as bit-level false loops, which nothing proves.
+- The coverage build warns of circular logic (UNOPTFLAT) on `slot_pick` of both read buffers and `id_request` of
+  `skf_rd_return`. Neither is a real loop. The slot field of `slot_pick` is picked by its own hit field, and
+  `id_request` is formed in the process that also decodes the arbiter's grant of it. The same warning on
+  `wake_tiles` of the texture header cache's tags went away once the fill output was formed in a process of its
+  own, a change that Yosys's equivalence checks of the old RTL against the new proved for both instances.
 - `skf_tex_buf` repeats the slot hit, LRU and write-in-flight logic of `skf_rd_buf_slot` (the duplicates tool's
   largest RTL pair of this change); one slot sub-module for both buffers is left to do.
