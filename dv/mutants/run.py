@@ -132,18 +132,23 @@ def classify(code, log_path):
 
 
 def run_row(row, command, out, timeout, make_vars):
+    # Only the log outlives a run. Each copy's build takes a few hundred MB, so it is removed as soon as
+    # the verdict is known, and no more copies than jobs are on disk at once.
     folder = out / row["id"]
-    copy_tree(folder, out)
     log_path = out / f"{row['id']}.log"
     moved = ""
-    if row.get("new") is not None:
-        line = plant(folder, row)
-        if line is None:
-            return row, "line gone", 0.0, log_path, moved
-        if line != int(row["line"]):
-            moved = f"  (now line {line})"
-    code, seconds = run_command(command, folder, log_path, timeout, make_vars)
-    return row, classify(code, log_path), seconds, log_path, moved
+    try:
+        copy_tree(folder, out)
+        if row.get("new") is not None:
+            line = plant(folder, row)
+            if line is None:
+                return row, "line gone", 0.0, log_path, moved
+            if line != int(row["line"]):
+                moved = f"  (now line {line})"
+        code, seconds = run_command(command, folder, log_path, timeout, make_vars)
+        return row, classify(code, log_path), seconds, log_path, moved
+    finally:
+        shutil.rmtree(folder, ignore_errors=True)
 
 
 def weight(test, rows):
