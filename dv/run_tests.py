@@ -9,6 +9,7 @@ import subprocess
 import sys
 import time
 
+from failure_cause import note_cause
 from job_slots import JobSlots
 
 
@@ -46,13 +47,19 @@ def weight(name):
 def run_one(name, command, log_dir, timeout):
     log_path = log_dir / f"{name}.log"
     start = time.monotonic()
+    code = None
     try:
         with open(log_path, "w") as log:
-            result = subprocess.run(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-        status = "pass" if result.returncode == 0 else f"exit {result.returncode}"
+            code = subprocess.run(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        status = "pass" if code == 0 else f"exit {code}"
     except subprocess.TimeoutExpired:
         status = f"timeout after {timeout} s"
+    except OSError as error:
+        status = f"not started, {error.strerror}"
+    if status != "pass":
+        cause = note_cause(log_path, code)
+        status += f", {cause}" if cause else ""
     return name, status, time.monotonic() - start, log_path
 
 

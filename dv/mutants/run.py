@@ -14,6 +14,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
+from failure_cause import note_cause  # noqa: E402
 from job_slots import JobSlots  # noqa: E402
 
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "status"]
@@ -136,17 +137,23 @@ def run_row(row, command, out, timeout, make_vars):
     # the verdict is known, and no more copies than jobs are on disk at once.
     folder = out / row["id"]
     log_path = out / f"{row['id']}.log"
-    moved = ""
+    remark = ""
     try:
         copy_tree(folder, out)
         if row.get("new") is not None:
             line = plant(folder, row)
             if line is None:
-                return row, "line gone", 0.0, log_path, moved
+                return row, "line gone", 0.0, log_path, remark
             if line != int(row["line"]):
-                moved = f"  (now line {line})"
+                remark = f"  (now line {line})"
         code, seconds = run_command(command, folder, log_path, timeout, make_vars)
-        return row, classify(code, log_path), seconds, log_path, moved
+        status = classify(code, log_path)
+        if status not in ("killed", "survived"):
+            cause = note_cause(log_path, code)
+            remark += f"  ({cause})" if cause else ""
+        return row, status, seconds, log_path, remark
+    except OSError as error:
+        return row, "error", 0.0, log_path, f"  ({error.filename}: {error.strerror})"
     finally:
         shutil.rmtree(folder, ignore_errors=True)
 
@@ -216,15 +223,15 @@ def main():
                    for row in queued]
         clean = set()
         for name, future in baselines.items():
-            row, status, seconds, log_path, _ = future.result()
+            row, status, seconds, log_path, remark = future.result()
             print(f"{'BASE' if status == 'survived' else 'BROKEN'}  {name}  {seconds:.0f} s  "
-                  f"log {log_path}", flush=True)
+                  f"log {log_path}{remark}", flush=True)
             if status == "survived":
                 clean.add(name)
         for future in concurrent.futures.as_completed(futures):
-            row, status, seconds, log_path, moved = future.result()
+            row, status, seconds, log_path, remark = future.result()
             if row["test"] in clean:
-                results[row["id"]] = (status, f"{seconds:.0f} s  log {log_path}{moved}")
+                results[row["id"]] = (status, f"{seconds:.0f} s  log {log_path}{remark}")
             else:
                 results[row["id"]] = ("error", f"{row['test']} fails without the mutant")
 
