@@ -16,6 +16,15 @@ all: ci
 # The stages are independent, so make -jN ci runs them side by side within N jobs (see .ci/run).
 ci: lint test elab formal mutants coverage
 
+# Under make ci every Verilator build keeps only its binary and its record of the sources, which the
+# coverage report reads. Its precompiled headers, generated C++ and objects are dropped once it is linked,
+# because they are at least 97 % of its size (150 MB for a unit testbench, 300 MB for the top-level one). A later
+# run of such a build starts from scratch.
+DROP_OBJECTS ?= 0
+ci: export DROP_OBJECTS = 1
+drop_objects = $(if $(filter 1,$(DROP_OBJECTS)),find $(1) -maxdepth 1 -type f \( -name '*.o' -o -name '*.a' \
+  -o -name '*.cpp' -o -name '*.h' -o -name '*.gch' -o -name '*.d' \) -delete)
+
 # LINT
 # Both shipped builds: behavioural RAMs for simulation, PDK register-file macros for synthesis.
 lint:

@@ -55,6 +55,7 @@ unit-%-coverage: $$(UNIT_VEC_$$*)
 	$(UNIT_VERILATOR) --coverage-line --coverage-user $(UNIT_PARAMS_$*) -f $(RTL_F) $(COV_COVER) \
 	  dv/unit/tb_$(call unit_tb,$*).sv --top-module tb_$(call unit_tb,$*) \
 	  -Mdir $(or $(COV_UNIT_MDIR),$(UNIT_DIR)/vl_$*_cov) -o tb
+	$(call drop_objects,$(or $(COV_UNIT_MDIR),$(UNIT_DIR)/vl_$*_cov))
 	cd $(UNIT_DIR) && $(abspath $(or $(COV_UNIT_MDIR),$(UNIT_DIR)/vl_$*_cov))/tb $(UNIT_ARGS_$*) +seed=1 \
 	  +verilator+coverage+file+coverage.dat
 

@@ -42,6 +42,7 @@ $(sort $(HAZARD_VERILATOR) $(HAZARD_SHARED)): $(HAZARD_SOURCES)
 	flock $(@D).lock verilator --binary --timing --assert -Wno-fatal --top-module tb_hazard $(HAZARD_BUILD_JOBS) \
 	  --output-groups 0 --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 --coverage-line --coverage-user \
 	  $(HAZARD_VLT) -f $(SIM_RTL_F) -f $(HAZARD_TB_F) $(HAZARD_COVER) --Mdir $(@D) -o tb_hazard
+	$(if $(drop_objects),flock $(@D).lock $(call drop_objects,$(@D)))
 
 $(HAZARD_ICARUS): $(HAZARD_SOURCES)
 	@mkdir -p $(@D)

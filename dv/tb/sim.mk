@@ -46,12 +46,14 @@ endif
 $(SIM_BUILD)/verilator/tb_top: $(SIM_SOURCES)
 	@mkdir -p $(@D)
 	verilator $(VERILATOR_FLAGS) -f $(SIM_RTL_F) -f $(SIM_TB_F) --Mdir $(SIM_BUILD)/verilator -o tb_top
+	$(call drop_objects,$(@D))
 
 # Every flop without a reset starts from a random value, drawn from SEED at run time.
 $(SIM_BUILD)/verilator_xinit/tb_top: $(SIM_SOURCES)
 	@mkdir -p $(@D)
 	verilator $(VERILATOR_FLAGS) --x-assign unique --x-initial unique -f $(SIM_RTL_F) -f $(SIM_TB_F) \
 	  --Mdir $(SIM_BUILD)/verilator_xinit -o tb_top
+	$(call drop_objects,$(@D))
 
 $(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)
 	@mkdir -p $(@D)

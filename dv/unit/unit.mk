@@ -49,6 +49,7 @@ unit-%-verilator: $$(UNIT_VEC_$$*)
 	mkdir -p $(UNIT_DIR)
 	$(UNIT_VERILATOR) $(UNIT_PARAMS_$*) -f $(RTL_F) dv/unit/tb_$(call unit_tb,$*).sv \
 	  --top-module tb_$(call unit_tb,$*) -Mdir $(UNIT_DIR)/vl_$* -o tb
+	$(call drop_objects,$(UNIT_DIR)/vl_$*)
 	cd $(UNIT_DIR) && ./vl_$*/tb $(UNIT_ARGS_$*) +seed=1
 
 unit-%-icarus: $$(UNIT_VEC_$$*)
