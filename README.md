@@ -83,9 +83,13 @@ make jobserver (the test, mutant and proof scripts take one slot a job). It runs
 | `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, four of them redrawn when their lines were rewritten, six more from the lines of video surfaces, six from those of partial elimination, eight from those of body compaction and eight from those of the texture read port), each in a copy of the tree against its test |
 | `make coverage` | line and branch coverage of the RTL over the Verilator runs, and the cover points of `doc/test_plan.rst`; exclusions with their reasons are in `dv/coverage_exclusions.txt` |
 
-`.ci/run` installs what CI needs (ffmpeg and pytest), makes the simulation builds side by side and runs `make ci`.
-The hazard testbench is built once, with line coverage and the cover points, for both `make test` and `make
-coverage`. Outside CI, `make model` runs the Murphi protocol models (Debian package rumur) in six runs, `make
+`.ci/run` installs what CI needs (ffmpeg and pytest), makes the simulation builds side by side and runs `make ci`. The
+hazard testbench is built once, with line coverage and the cover points, for both `make test` and `make coverage`.
+Under `make ci` every Verilator build keeps only its binary and its record of the sources once it is linked, and `make
+mutants` removes each copy of the tree as soon as its verdict is known. `.ci/run` prints the free space of the disk
+first and the size of `build/` last, and stops before building anything when less than 2 GB plus 0.6 GB a core is
+free. A test or mutant that fails because the disk filled up or a process was killed says so on its FAIL line and at
+the end of its log. Outside CI, `make model` runs the Murphi protocol models (Debian package rumur) in six runs, `make
 model-faults` runs them on copies with one deliberate fault each (`dv/protocol/fault_copies.rst`), and `make
 formal-sva` runs the formal properties as assertions in the team's simulator. The sign-off targets also run outside
 CI:
@@ -325,6 +329,16 @@ Open points and limits:
   time is not measured. The sum of the stages' CPU times gives about 105 minutes on 2 cores for that tree, inside
   the 120-minute limit by about 15 minutes, and the texture tests add to it. No test, mutant or proof left CI for
   time.
+- CI disk. A clean-clone run of `bash .ci/run` on the tree before the copies were removed and the builds thinned left
+  19 GB in `build/`, 12 GB of it mutant copies, 3.5 GB in `build/cov`, 2.3 GB in `build/t` and 0.9 GB in `build/tb`,
+  and on a machine with little disk left many tests failed at once after 25 minutes. A Verilator build is mostly its
+  precompiled headers, which it no longer keeps under `make ci`. Measured on this tree at JOBS=2, `make mutants
+  MUTANT_TESTS=unit_rr_arb,top_tex_smoke` left 540 MB of copies before and 0.3 MB of logs after, with a peak of 500 MB
+  (two copies of the top-level testbench in flight). Seven tests of the list (four Verilator unit testbenches, two
+  Icarus ones and a four-state run) left 660 MB in `build/t` before and 12 MB after. The top-level coverage build fell
+  from 301 MB to 9 MB, the hazard build from about 290 MB to 8 MB, and a top-level coverage run keeps 0.8 MB. From
+  these, a full run should keep about 1 GB and peak at about 0.3 GB a core above that, because every job can hold one
+  build in flight. The full CI was not run on this tree, so neither figure is measured.
 - The per-surface counter test cannot reach a carry into SAVED's high word (2^32 saved bytes), so a torn 48-bit
   read across that carry is not exercised at the top level.
 - Pass-through reads of all slave IDs of one port share one master ID (0x30 on the display port, 0x31 on the
