@@ -22,7 +22,7 @@ def failure_cause(log_path, code):
     if code is not None and code < 0:
         causes.append(f"the test was killed by signal {-code}")
     elif KILLED.search(text):
-        causes.append("a build or simulation process was killed, most often by the kernel when memory ran out")
+        causes.append("a build or simulation process was killed, most often by the kernel for want of memory")
     return " and ".join(causes)
 
 
