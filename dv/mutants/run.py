@@ -150,7 +150,7 @@ def run_row(row, command, out, timeout, make_vars):
         status = classify(code, log_path)
         if status not in ("killed", "survived"):
             cause = note_cause(log_path, code)
-            remark += f"  ({cause})" if cause else ""
+            remark += f"  {cause}" if cause else ""
         return row, status, seconds, log_path, remark
     except OSError as error:
         return row, "error", 0.0, log_path, f"  ({error.filename}: {error.strerror})"
