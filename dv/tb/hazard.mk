@@ -35,6 +35,8 @@ HAZARD_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(SIM_ARGS)
 # sources it names, and the cover file imports the testbench package, so it follows the testbench list.
 # HAZARD_SHARED is the build of the tests when the coverage builds are made under another SIM_BUILD.
 # Every generated file is compiled on its own, because grouping them by job count made units that took minutes.
+# Under make ci the objects are dropped under the same lock, so that they are never deleted while another run
+# of the list is building.
 HAZARD_BUILD_JOBS = $(if $(JOBSERVER),,-j $(HAZARD_JOBS))
 
 $(sort $(HAZARD_VERILATOR) $(HAZARD_SHARED)): $(HAZARD_SOURCES)
