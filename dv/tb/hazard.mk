@@ -35,6 +35,8 @@ HAZARD_PLUSARGS = +test=$(TEST) +seed=$(SEED) $(SIM_ARGS)
 # sources it names, and the cover file imports the testbench package, so it follows the testbench list.
 # HAZARD_SHARED is the build of the tests when the coverage builds are made under another SIM_BUILD.
 # Every generated file is compiled on its own, because grouping them by job count made units that took minutes.
+# Under make ci the objects are dropped under the same lock, so that they are never deleted while another run
+# of the list is building.
 HAZARD_BUILD_JOBS = $(if $(JOBSERVER),,-j $(HAZARD_JOBS))
 
 $(sort $(HAZARD_VERILATOR) $(HAZARD_SHARED)): $(HAZARD_SOURCES)
@@ -42,6 +44,7 @@ $(sort $(HAZARD_VERILATOR) $(HAZARD_SHARED)): $(HAZARD_SOURCES)
 	flock $(@D).lock verilator --binary --timing --assert -Wno-fatal --top-module tb_hazard $(HAZARD_BUILD_JOBS) \
 	  --output-groups 0 --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 --coverage-line --coverage-user \
 	  $(HAZARD_VLT) -f $(SIM_RTL_F) -f $(HAZARD_TB_F) $(HAZARD_COVER) --Mdir $(@D) -o tb_hazard
+	$(if $(drop_objects),flock $(@D).lock $(call drop_objects,$(@D)))
 
 $(HAZARD_ICARUS): $(HAZARD_SOURCES)
 	@mkdir -p $(@D)
