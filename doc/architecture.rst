@@ -869,20 +869,27 @@ to 0x0F, 0x11 and 0x31 to them. The texture path has 16 read credits of its own,
 the master keeps 48 reads outstanding and the split of the first 32 is unchanged. An assertion checks that every
 master R beat routes to a source with a read outstanding on that ID.
 
-The grant order is the one of "Interface specification", section "QoS and the write floor": refill, write-side
-reads under the floor, display header and body reads, the other display-side reads, then texture reads, with the
-three texture sources taking turns. An age counter counts the cycles in which a texture AR is presented with a
-credit free and not granted. Once it reaches TEX_AR_AGE, the texture requests join the display header and body
-group, which then takes turns between display and texture, and the counter clears at the texture grant. Without
-the age, a texture piece registered on X could wait for good behind display reads on an interconnect that takes
-one AR in four cycles, and the writes of X with it, until every assembly buffer is held and slave W stops (TX2).
+The grant order is the one of "Interface specification", section "QoS and the write floor": refill, write-side reads
+under the floor, display header and body reads, the other display-side reads, then texture reads, which take turns
+among themselves in that last group. Each texture source has an age counter, which counts the cycles in which its AR
+is presented with a credit free and not granted, and clears when the AR is granted or none is presented. A
+registered flag per source adds the source to the display header and body group once its count reaches TEX_AR_AGE.
+Within that group a turn flag, set by a display grant and cleared by a texture grant, picks display or texture, so
+the two take turns. The group shares the round-robin pointer with the other sources, and after a display grant the
+pointer sits below the texture sources, so aged texture ARs are taken in index order (header, body, pass-through)
+and not in turn. Without the age, a texture piece registered on X could wait for good behind display reads on an
+interconnect that takes one AR in four cycles, and the writes of X with it, until every assembly buffer is held and
+slave W stops (TX2).
 
-The write-after-read wait is bounded as follows. A texture AR is granted within TEX_AR_AGE cycles plus one display
-grant once it is presented, about 24 cycles at the reset value with one AR accepted in four cycles. A registered
-piece waits for at most the jobs ahead of it in the texture header cache, that is up to 32 slots of up to two runs
-each, and for its own header fetch and runs. About 70 texture ARs at 24 cycles each plus a memory round trip give
-about 1,800 cycles. We take 4,000 cycles from a buffer's close to its header B as the bound that
-``top_tex_age_floor`` checks.
+The write-after-read wait is bounded as follows. While a texture AR waits with a credit free, a texture grant comes
+within TEX_AR_AGE cycles plus one display grant, about 24 cycles at the reset value with one AR accepted in four
+cycles. At that value and rate a source's next AR ages only after the next two texture grants, so each of the three
+sources is served within three texture grants. A registered piece waits for at most the jobs ahead of it in the
+texture header cache, that is up to 32 slots of up to two runs each, and for its own header fetch and runs. About
+70 texture ARs at 24 cycles each plus a memory round trip give about 1,800 cycles. We take 4,000 cycles from a
+buffer's close to its header B as the bound that ``top_tex_age_floor`` checks. With a smaller TEX_AR_AGE or a slower
+interconnect, header fetches can take the texture grants ahead of body reads more than once, and the bound then
+depends on how many header fetches the texture header cache can issue, not on the arbiter alone.
 
 Texture writes
 ~~~~~~~~~~~~~~

@@ -505,14 +505,27 @@ AR arbitration grants the first of these groups that has a request, and the requ
 #. the other requests of the slave port's side, that is display pass-through reads and write-side reads;
 #. texture header, body and pass-through reads.
 
-Texture reads therefore give way to every other read, except that a texture AR which has been presented for
-``TEX_AR_AGE`` cycles without a grant ranks with the display header and body reads for its next grant. The two then
-take turns, so at most one display header or body read is granted between the cycle in which the age is reached and
-the texture grant. A cycle counts when a texture AR is presented with a credit free and another source is granted or
-the master AR channel is busy. The count is cleared at every texture grant and saturates at 255. A value of 0 makes
-texture and display reads take turns at every grant. The age lets a write of an SB that a texture read has registered
-on go ahead within a bound while display reads wait in every cycle. Texture ARs carry ``QOS.ar_texture`` as ARQOS,
-except pass-through reads, which keep the client's AxQOS.
+Texture reads therefore give way to every other read until they have aged. A texture AR has aged once it has been
+presented for ``TEX_AR_AGE`` counted cycles without a grant. A cycle counts when the AR is presented with a texture
+credit free and another source is granted or the master AR channel is busy. Each texture source counts for its own
+AR only, from 0 again for its next AR, and the count saturates at 255. An aged texture AR ranks with the display
+header and body reads until its grant, and the two take turns by these rules:
+
+* Once an aged texture AR is presented with a texture credit free, at most one display header or body read is
+  granted before the next texture grant. Only a texture grant takes a texture credit, so that condition holds
+  until then.
+* A texture AR granted while a display header or body read is presented with a credit free is the aged AR of the
+  first source in the order header fetch, body read, pass-through read.
+
+Consider an aged texture AR, and let k texture sources, its own included, each present one AR that ages before it
+is granted. The AR is then granted after at most k - 1 texture grants and k display header or body grants made while
+a texture credit is free, counted from the first cycle in which it is aged. A source ahead in the order that presents
+a new AR, and has it aged in that time, is granted first again. With a small ``TEX_AR_AGE`` or an interconnect that
+takes ARs slowly, a steady run of texture header fetches can therefore hold back body and pass-through reads. A value
+of 0 ages every texture AR as soon as it is presented, so texture and display header and body reads then take turns
+at every grant. The age lets a write of an SB that a texture read has registered on go ahead within a bound while
+display reads wait in every cycle. Texture ARs carry ``QOS.ar_texture`` as ARQOS, except pass-through reads, which
+keep the client's AxQOS.
 
 Registers
 ---------
