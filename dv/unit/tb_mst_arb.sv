@@ -327,52 +327,107 @@ module tb_mst_arb;
   end
 
   // TEXTURE AGE MONITOR
-  // Follows every texture AR from the cycle it is presented to its grant. Once it has waited
-  // TEX_AR_AGE cycles, the grants of other sources are counted until its own.
+  // Follows every texture AR from the cycle it is presented to its grant, and checks each grant
+  // against the QoS rules of the interface specification. The cases keep texture and display
+  // credits free, so a cycle counts whenever the AR is presented and not granted.
   logic age_watch;
   logic [7:0] age_limit;
   int age_every;
   int tex_outstanding;
+  int display_outstanding;
   int age_waited[NumSource];
   int age_display[NumSource];
   int age_texture[NumSource];
   int age_grants[NumSource];
-  logic age_exact;  // at most one display grant from the age to the grant
+  int age_passed[NumSource][NumSource];  // grants of another source since this AR aged
+  logic [NumSource-1:0] age_peers[NumSource];  // sources seen aged since this AR aged
   int aged_at_once;
+  logic class_open;  // an aged texture AR has waited since the last texture grant
+  int class_display;
+  int order_checked;
+  int order_passed;  // grants to a source that aged after another aged AR still waiting
 
   always @(posedge clk) begin
     int granted;
     int delivered;
+    int display_granted;
+    int display_delivered;
     granted = 0;
     for (int source = TexHdr; source <= TexPt; source++) begin
       granted += int'(src_valid[source] && src_ready[source]);
     end
     delivered = int'(tex_hdr_r_valid) + int'(tex_body_r_valid) + int'(tex_pt_r_valid);
     tex_outstanding <= rst_n ? tex_outstanding + granted - delivered : 0;
+    display_granted = int'(src_valid[Hdr] && src_ready[Hdr]) +
+        int'(src_valid[Body] && src_ready[Body]);
+    display_delivered = int'(hdr_r_valid) + int'(body_r_valid);
+    display_outstanding <= rst_n ? display_outstanding + display_granted - display_delivered : 0;
 
     if (rst_n && age_watch) begin
-      int aged;
+      logic [NumSource-1:0] aged;
+      logic [NumSource-1:0] tex_grant;
+      int first;
+      aged = '0;
+      tex_grant = '0;
       if (!src_valid[Hdr] || !src_valid[Body]) fail("texture age: display reads not presented");
-      aged = 0;
+      if (display_outstanding >= PoolRead) fail("texture age: display credits may be taken");
       for (int source = TexHdr; source <= TexPt; source++) begin
-        aged += int'(src_valid[source] && age_waited[source] >= int'(age_limit));
+        aged[source] = src_valid[source] && age_waited[source] >= int'(age_limit);
+        tex_grant[source] = src_valid[source] && src_ready[source];
+        if (src_valid[source] && tex_outstanding >= TexCredits) begin
+          fail("texture age: no texture credit free");
+        end
       end
-      if (aged > aged_at_once) aged_at_once = aged;
+      if ($countones(aged) > aged_at_once) aged_at_once = $countones(aged);
+
+      // one display grant at most between an aged AR and the next texture grant
+      if (!class_open && aged != '0) begin
+        class_open = 1'b1;
+        class_display = 0;
+      end
+      if (class_open && display_granted != 0) begin
+        class_display++;
+        if (class_display == 2) fail("a second display grant while an aged texture AR waits");
+      end
+      if (class_open && tex_grant != '0) class_open = 1'b0;
+
+      // a texture grant beside display reads goes to the first aged source
+      if (tex_grant != '0) begin
+        first = -1;
+        for (int source = TexPt; source >= TexHdr; source--) begin
+          if (aged[source]) first = source;
+        end
+        order_checked++;
+        for (int source = TexHdr; source <= TexPt; source++) begin
+          if (aged[source] && !tex_grant[source] && first >= 0 &&
+              age_waited[source] > age_waited[first]) begin
+            order_passed++;
+            break;
+          end
+        end
+        if (first < 0 || !tex_grant[first]) begin
+          fail($sformatf("texture grant %b, first aged source %0d", tex_grant, first));
+        end
+      end
+
       for (int source = TexHdr; source <= TexPt; source++) begin
-        if (src_valid[source] && src_ready[source]) begin
+        if (tex_grant[source]) begin
           check_age_grant(source);
           age_grants[source]++;
           age_waited[source]  = 0;
           age_display[source] = 0;
           age_texture[source] = 0;
+          age_peers[source]   = '0;
+          for (int other = 0; other < NumSource; other++) age_passed[source][other] = 0;
         end else if (src_valid[source]) begin
-          if (tex_outstanding >= TexCredits) fail("texture age: no texture credit free");
-          if (age_waited[source] >= int'(age_limit)) begin
-            if ((src_valid[Hdr] && src_ready[Hdr]) || (src_valid[Body] && src_ready[Body])) begin
-              age_display[source]++;
-            end
+          if (aged[source]) begin
+            age_peers[source] |= aged;
+            age_display[source] += display_granted;
             for (int other = TexHdr; other <= TexPt; other++) begin
-              if (other != source && src_valid[other] && src_ready[other]) age_texture[source]++;
+              if (tex_grant[other]) begin
+                age_texture[source]++;
+                age_passed[source][other]++;
+              end
             end
           end
           age_waited[source]++;
@@ -381,12 +436,11 @@ module tb_mst_arb;
     end
   end
 
-  // A texture AR must not win over the display reads before it has waited TEX_AR_AGE cycles.
-  // After that the texture and display reads take turns, and the three texture sources take
-  // turns among themselves. Whether the display read after the age counts as the one before
-  // this AR's grant or before the next texture grant is left open, so every texture grant in
-  // the meantime allows one display read, and at most two other texture ARs may go first.
+  // The bound in grants holds when no other source has been granted twice since this AR aged,
+  // as each source then presented one AR in that time.
   task automatic check_age_grant(input int source);
+    int   peers;
+    logic once;
     if (age_waited[source] < int'(age_limit)) begin
       fail($sformatf(
            "texture source %0d granted over display reads after %0d cycles",
@@ -394,24 +448,22 @@ module tb_mst_arb;
            age_waited[source]
            ));
     end
-    if (age_texture[source] > NumTex - 1 || age_display[source] > age_texture[source] + 1) begin
+    peers = $countones(age_peers[source] | (NumSource'(1) << source));
+    once  = 1'b1;
+    for (int other = TexHdr; other <= TexPt; other++) begin
+      if (age_passed[source][other] > 1) once = 1'b0;
+    end
+    if (once && (age_texture[source] > peers - 1 || age_display[source] > peers)) begin
       fail($sformatf(
-           "texture source %0d aged, then waited for %0d display and %0d texture grants",
+           "texture source %0d, %0d sources aged: %0d display and %0d texture grants after its age",
            source,
+           peers,
            age_display[source],
            age_texture[source]
            ));
     end
-    if (age_waited[source] > int'(age_limit) + 2 * NumTex * age_every + 2) begin
+    if (once && age_waited[source] > int'(age_limit) + 2 * NumTex * age_every + 2) begin
       fail($sformatf("texture source %0d granted after %0d cycles", source, age_waited[source]));
-    end
-    if (age_exact && age_display[source] > 1) begin
-      fail($sformatf(
-           "texture source %0d aged, then waited for %0d display grants (%0d texture grants)",
-           source,
-           age_display[source],
-           age_texture[source]
-           ));
     end
   endtask
 
@@ -821,7 +873,9 @@ module tb_mst_arb;
 
   // Display reads wait in every cycle while each texture source offers its ARs back to back, so the
   // wait count of a source must restart at every grant of that source. Every texture AR then
-  // waits its age behind the display reads before it ranks with them.
+  // waits its age behind the display reads before it ranks with them. At TEX_AR_AGE 16 with one AR
+  // in one or four cycles, a source's next AR ages only after the other two sources have had their
+  // turns, so all three keep being granted.
   task automatic texture_restart(input int every);
     start_case(16'd0, 16'h0400, 8'd16);
     auto_return = 1'b1;
@@ -832,14 +886,8 @@ module tb_mst_arb;
     limit[Body] = 100000;
     repeat (20) @(posedge clk);
     @(negedge clk);
-    for (int source = TexHdr; source <= TexPt; source++) begin
-      age_waited[source]  = 0;
-      age_display[source] = 0;
-      age_texture[source] = 0;
-      age_grants[source]  = 0;
-      limit[source]       = 100000;
-    end
-    age_watch = 1'b1;
+    watch_ages();
+    for (int source = TexHdr; source <= TexPt; source++) limit[source] = 100000;
     for (int step = 0; step < 100 * every + 400; step++) begin
       @(negedge clk);
       if (age_grants[TexHdr] >= 10 && age_grants[TexBody] >= 10 && age_grants[TexPt] >= 10) break;
@@ -859,52 +907,125 @@ module tb_mst_arb;
     check_routing();
   endtask
 
-  // Several texture sources offer one AR each in the same cycle while display reads wait in every
-  // cycle, so they all reach the age together. Each of them must then see at most one display
-  // header or body grant between the cycle its age is reached and its own grant, as the interface
-  // specification states the rule, whatever the other aged texture ARs do.
-  task automatic texture_aged_together(input int sources, input int every);
-    int rounds;
-    start_case(16'd0, 16'h0400, 8'd16);
-    auto_return  = 1'b1;
-    ar_every     = every;
-    age_limit    = 8'd16;
-    age_every    = every;
-    age_exact    = 1'b1;
-    aged_at_once = 0;
-    limit[Hdr]   = 100000;
-    limit[Body]  = 100000;
-    repeat (20) @(posedge clk);
-    @(negedge clk);
+  task automatic watch_ages();
     for (int source = TexHdr; source <= TexPt; source++) begin
       age_waited[source]  = 0;
       age_display[source] = 0;
       age_texture[source] = 0;
       age_grants[source]  = 0;
+      age_peers[source]   = '0;
+      for (int other = 0; other < NumSource; other++) age_passed[source][other] = 0;
     end
-    age_watch = 1'b1;
+    aged_at_once  = 0;
+    class_open    = 1'b0;
+    class_display = 0;
+    order_checked = 0;
+    order_passed  = 0;
+    age_watch     = 1'b1;
+  endtask
+
+  // Rounds of one AR from each of several texture sources while display reads wait in every cycle.
+  // A source offers its AR the given number of cycles into the round, and the round ends when all
+  // of them are granted. The age monitor checks every grant against the specification's rules.
+  task automatic texture_rounds(input string name, input int every, input int offsets[$][NumTex],
+                                input int sources);
+    int rounds;
+    start_case(16'd0, 16'h0400, 8'd16);
+    auto_return = 1'b1;
+    ar_every    = every;
+    age_limit   = 8'd16;
+    age_every   = every;
+    limit[Hdr]  = 100000;
+    limit[Body] = 100000;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    watch_ages();
 
     rounds = 0;
-    for (int round = 0; round < 8; round++) begin
-      for (int source = TexHdr; source < TexHdr + sources; source++) begin
-        limit[source] = sent[source] + 1;
+    foreach (offsets[round]) begin
+      int last;
+      last = 0;
+      for (int index = 0; index < sources; index++) begin
+        if (offsets[round][index] > last) last = offsets[round][index];
       end
       for (int step = 0; step < 400; step++) begin
+        for (int index = 0; index < sources; index++) begin
+          if (offsets[round][index] == step) limit[TexHdr+index] = sent[TexHdr+index] + 1;
+        end
         @(negedge clk);
-        if (texture_waiting() == 0) break;
+        if (step >= last && texture_waiting() == 0) break;
       end
       if (texture_waiting() == 0) rounds++;
       repeat (8) @(negedge clk);
     end
     age_watch = 1'b0;
-    age_exact = 1'b0;
 
-    $display("%0d texture sources aged together, one AR in %0d cycles: %0d of 8 rounds granted",
-             sources, every, rounds);
-    if (rounds != 8) fail($sformatf("%0d of 8 rounds of aged texture ARs granted", rounds));
+    $display("%s, one AR in %0d cycles: %0d of %0d rounds, %0d aged at once, %0d passed", name,
+             every, rounds, offsets.size(), aged_at_once, order_passed);
+    if (rounds != offsets.size()) begin
+      fail($sformatf("%0d of %0d rounds of texture ARs granted", rounds, offsets.size()));
+    end
+    if (order_checked != sources * offsets.size()) begin
+      fail($sformatf(
+           "%0d texture grants checked, expected %0d", order_checked, sources * offsets.size()));
+    end
+    stop_sources();
+    repeat (200) @(posedge clk);
+    if (total_returned() != total_issued()) fail("reads left outstanding");
+    if (!idle) fail("not idle with every read returned");
+    check_routing();
+  endtask
+
+  // Several texture sources offer one AR each in the same cycle, so they all reach the age
+  // together and every one of them must be seen aged at once.
+  task automatic texture_aged_together(input int sources, input int every);
+    int offsets[$][NumTex];
+    for (int round = 0; round < 8; round++) offsets.push_back('{0, 0, 0});
+    texture_rounds($sformatf("%0d texture sources aged together", sources), every, offsets,
+                   sources);
     if (aged_at_once < sources) begin
       fail($sformatf("at most %0d texture ARs aged at once, expected %0d", aged_at_once, sources));
     end
+  endtask
+
+  // The three texture sources offer their ARs a few cycles apart, in changing order, so an AR ages
+  // while others wait for their turn and a source ahead in the order can reach the age after one
+  // behind it.
+  task automatic texture_aged_apart(input int every);
+    int offsets[$][NumTex];
+    offsets.push_back('{4, 2, 0});
+    offsets.push_back('{0, 2, 4});
+    offsets.push_back('{2, 0, 4});
+    offsets.push_back('{6, 3, 0});
+    offsets.push_back('{0, 5, 1});
+    offsets.push_back('{1, 0, 6});
+    offsets.push_back('{3, 6, 0});
+    offsets.push_back('{8, 4, 0});
+    offsets.push_back('{0, 1, 2});
+    offsets.push_back('{5, 0, 9});
+    texture_rounds("texture sources aged apart", every, offsets, NumTex);
+  endtask
+
+  // The three texture sources offer ARs back to back at a small age or with slow AR acceptance. A
+  // source ahead in the order whose next AR ages in time is granted first again, so the grants of
+  // the later sources are only reported, and the monitor checks the rules.
+  task automatic texture_held_back(input logic [7:0] age, input int every);
+    start_case(16'd0, 16'h0400, age);
+    auto_return = 1'b1;
+    ar_every    = every;
+    age_limit   = age;
+    age_every   = every;
+    limit[Hdr]  = 100000;
+    limit[Body] = 100000;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    watch_ages();
+    for (int source = TexHdr; source <= TexPt; source++) limit[source] = 100000;
+    repeat (2000) @(negedge clk);
+    age_watch = 1'b0;
+    $display("texture ARs back to back, age %0d, one AR in %0d cycles: %0d, %0d and %0d grants",
+             age, every, age_grants[TexHdr], age_grants[TexBody], age_grants[TexPt]);
+    if (age_grants[TexHdr] == 0) fail("texture header fetches not granted");
     stop_sources();
     repeat (200) @(posedge clk);
     if (total_returned() != total_issued()) fail("reads left outstanding");
@@ -919,7 +1040,6 @@ module tb_mst_arb;
     mst_rsp = '0;
     qos = '0;
     age_watch = 1'b0;
-    age_exact = 1'b0;
     // The three-source case runs alone, as a test of its own in the list.
     if ($test$plusargs("aged_three")) begin
       texture_aged_together(3, 4);
@@ -944,6 +1064,10 @@ module tb_mst_arb;
     texture_restart(4);
     texture_aged_together(2, 4);
     texture_aged_together(2, 1);
+    texture_aged_apart(4);
+    texture_aged_apart(1);
+    texture_held_back(8'd16, 5);
+    texture_held_back(8'd4, 4);
     if (failures != 0) $fatal(1, "FAIL tb_mst_arb %0d errors", failures);
     $display("PASS tb_mst_arb (%0d cycles)", cycle);
     $finish;
