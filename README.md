@@ -383,14 +383,22 @@ Open points and limits:
 - `unit_tex_buf` fails one check, listed in `dv/known_issues.txt`: with RREADY low, 32 one-window bursts of two
   beats see a lookup for a 33rd window, because the first burst's two beats leave their slot for the three-beat
   output stage and the slot is then free by the freeing rule. The check, not the design, is believed wrong.
-- The TX2 rule (at most one display header or body grant between the cycle a texture AR reaches TEX_AR_AGE and
-  its grant) is checked exactly with one aged texture source and with two texture ARs aged in the same cycle. With
-  three aged together it does not hold (`unit_mst_arb_aged_three`, listed as a known issue): a display grant
-  follows each aged texture grant, so the third texture AR sees two. The interface specification's statement that
-  an age of 0 makes texture and display reads take turns at every grant gives the same count with three texture
-  sources, so either the rule or the arbiter must change. With texture sources aged at different times,
-  `unit_mst_arb` checks a looser bound that every reading of the rule allows, and `tex_age_floor` checks runs of
-  display grants (at most 8) and the commit bound.
+- The TX2 rule as first written in the interface specification, at most one display header or body grant between
+  the cycle a texture AR reaches TEX_AR_AGE and its own grant, did not hold when read per AR with three texture
+  sources. Three ARs aged in the same cycle take turns with display reads, so the third sees two display grants
+  (`unit_mst_arb_aged_three` failed). The specification now states the rule exactly. At most one display grant
+  comes between an aged texture AR and the next texture grant of any source, and aged texture ARs are granted in
+  the order header fetch, body read, pass-through read. With k sources presenting one AR each, an aged AR therefore
+  waits for at most k display and k - 1 texture grants. `unit_mst_arb` and `unit_mst_arb_aged_three` check every
+  texture grant in their age cases against these rules, with ARs aged together and a few cycles apart, and pass.
+  The order is not a turn among the sources, because the arbiter's round-robin pointer is shared with the display
+  sources. At a small TEX_AR_AGE or with slow AR acceptance, a source ahead whose next AR ages in time goes first
+  again. With the three texture sources presenting ARs back to back and display reads in every cycle,
+  `unit_mst_arb` reports no pass-through grant in 2,000 cycles at TEX_AR_AGE 16 with one AR accepted in five
+  cycles, and no body or pass-through grant at TEX_AR_AGE 4 with one in four. The architecture's bound of 4,000
+  cycles on the write-after-read wait assumes the reset value and one AR in four cycles, where each source is
+  served within three texture grants. `tex_age_floor` checks runs of display grants (at most 8) and that bound, not
+  the per-AR rule.
 - `tex_read_during_write`, `tex_merge_busy` and `tex_pool_reuse` compare memory through reads, not as an image,
   because a texture read that closes a FILL buffer commits its beats early and memory can then hold the same
   image in another layout than the model's. On a compacted surface each early commit also takes a block and frees
