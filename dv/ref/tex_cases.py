@@ -21,7 +21,7 @@ from gen_case import (
     video_frame,
 )
 from gen_vectors import beat_lines, smooth_sb
-from pool_cases import IRQ_POOL, carve, class_counts, class_sb, solid_sb, write_pool_frame
+from pool_cases import IRQ_POOL, carve, class_counts, class_sb, pool_check, poke_words, solid_sb, write_pool_frame
 
 import skf_model as model
 
@@ -775,6 +775,111 @@ def tex_pool_reuse(case, rng):
     case.check(only=[(d.sig, d.sig + 64 * 16), (d.hdr + 32 * 4, d.hdr + 32 * 16)])
 
 
+def tiled_sb(rng, noisy):
+    """An RGBA8 SB of flat tiles in colours of their own, with the tiles in noisy filled with noise."""
+    tiles = []
+    for t in range(16):
+        if t in noisy:
+            tiles.append(rng.integers(0, 256, 64, dtype=np.uint8).tobytes())
+        else:
+            tiles.append(rng.integers(0, 256, 4, dtype=np.uint8).tobytes() * 16)
+    return b"".join(tiles)
+
+
+def body_class(data):
+    code = model.encode_sb(RGBA8, data)
+    assert code.mode == model.MODE_COMPRESSED
+    return model.beats_class(code.body_beats)
+
+
+def give_blocks(case, c, count):
+    """Software appends count of its own blocks of class c to the ring at rest, FRAME applies the tail."""
+    plan = case.plan
+    ring = case.fbc.pool.rings[c]
+    mine = sorted(o for k, o in plan.held if k == c)[:count]
+    assert len(mine) == count
+    tail = case.rreg(model.ring_reg(c, model.RING_TAIL))
+    for k, offset in enumerate(mine):
+        poke_words(case, ring.base + 4 * ((tail + k) % ring.entries), [offset])
+    case.wreg(model.ring_reg(c, model.RING_TAIL), (tail + count) % (2 * ring.entries))
+    plan.held -= {(c, o) for o in mine}
+    case.frame()
+
+
+def split_write(case, d, j, fresh, first):
+    """A write of SB j whose W beats stop after first beats, while texture reads of the SB close its buffer.
+    The rest follows once they have returned, so the write reaches memory as two parts, and the model takes
+    them as two writes in W order."""
+    sb = d.base + 1024 * j
+    reads = [(1, sb, 8, 5, INCR), (2, sb + 192, 2, 5, INCR), (3, sb + 768, 8, 5, INCR)]
+    old = model_rows(case, reads)
+    beats = sb_beats(fresh)
+    name = case.file("hex", [f"{strb:08x} {data[::-1].hex()}" for strb, data in beats])
+    case.ops.append(f"aw {j:x} {sb:x} {len(beats) - 1:x} 5 {INCR:x} {name} {first:x}")
+    case.held = True
+    case.wait(200)
+    head = case.fbc.write(sb, fresh[:32 * first])
+    tex_reads_either(case, reads, old, model_rows(case, reads))
+    tex_sync(case)
+    case.w_rest()
+    tail = case.fbc.write(sb + 32 * first, fresh[32 * first:])
+    case.sync()
+    # FRAME closes the buffer of the second part.
+    case.frame()
+    case.idle()
+    return head + tail
+
+
+def split_read_back(case, d, j):
+    sb = d.base + 1024 * j
+    case.read(sb, 1024, 1024)
+    tex_reads(case, [(4, sb + 256 * w, 8, 5, INCR) for w in range(4)] + [(5, sb, 32, 5, INCR)])
+    tex_sync(case)
+
+
+def tex_pool_split_empty(case, rng):
+    # Each SB starts as flat tiles in a class 1 block. Its write puts noise into tiles 0 to 3 and stops after
+    # beat 6, inside tile 3, so the first part takes class 4 and the second part class 4 after it or class 2
+    # alone. Software gives each step exactly the blocks it needs, so the part that finds none is known.
+    d = case.surface(0, RGBA8, 4, compact=1)
+    first = 7
+    counts = [0] * model.NUM_CLASSES
+    counts[1] = 4
+    counts[2] = 2
+    counts[4] = 6
+    plan = carve(case, counts, logs={1: 3, 2: 3, 4: 3}, ring_blocks={2: 0, 4: 0})
+    case.frame()
+    olds = [tiled_sb(rng, ()) for _ in range(4)]
+    fresh = [tiled_sb(rng, range(4)) for _ in range(4)]
+    for j in range(4):
+        assert body_class(olds[j]) == 1 and body_class(fresh[j]) == 4
+        assert body_class(fresh[j][:32 * first] + olds[j][32 * first:]) == 4
+        assert body_class(olds[j][:32 * first] + fresh[j][32 * first:]) == 2
+    write_pool_frame(case, d, b"".join(olds) + b"".join(solid_sb(RGBA8, 0x30 + j) for j in range(4, 16)),
+                     1024, 1024, check=False)
+    case.rreg(model.REG_IRQ_STATUS, IRQ_POOL, 0)
+
+    steps = [
+        ("a class 4 block for the first part only: the second part is lost", 1, {4: 1}, ["merged", "pool_empty"]),
+        ("a class 2 block only: the first part is lost, the second commits", 2, {2: 1}, ["pool_empty", "merged"]),
+        ("no block of class 2 or above: both parts are lost", 3, {}, ["pool_empty", "pool_empty"]),
+        ("three class 4 blocks: both parts commit", 0, {4: 3}, ["merged", "merged"]),
+    ]
+    for label, j, blocks, outcome in steps:
+        case.comment(f"SB {j}, {label}")
+        for c, count in blocks.items():
+            give_blocks(case, c, count)
+        assert split_write(case, d, j, fresh[j], first) == outcome
+        case.rreg(model.REG_IRQ_STATUS, IRQ_POOL)
+        case.rreg(model.REG_POOL_LOG)
+        if "pool_empty" in outcome:
+            case.expect_irq(model.IRQ_POOL_EMPTY)
+        split_read_back(case, d, j)
+        case.rreg(model.REG_POOL_LEAK, expected=0)
+        pool_check(case)
+    case.read(d.base, d.pages * 4096, 1024)
+
+
 def tex_frame_invalidate(case, rng):
     d, data = surface_frame(case, 0, RGBA8, 4)
     e, other = surface_frame(case, 1, "R8", 1)
@@ -987,6 +1092,7 @@ CASES = {
     "tex_tx3_three_region": tex_tx3_three_region,
     "tex_tx3_compacted": tex_tx3_compacted,
     "tex_pool_reuse": tex_pool_reuse,
+    "tex_pool_split_empty": tex_pool_split_empty,
     "tex_frame_invalidate": tex_frame_invalidate,
     "tex_reset_mid_traffic": tex_reset_mid_traffic,
     "tex_first_access": tex_first_access,
