@@ -1452,6 +1452,7 @@ module tb_top;
     if (op == "read_either") return OpEither;
     if (op == "read_either_err") return OpEither;
     if (op == "read_either_prefix") return OpEither;
+    if (op == "read_lost") return OpEither;
     if (op == "pt_read_rates") return OpEither;
     if (op == "aw") return OpBurst;
     if (op == "w_rest") return OpBurst;
@@ -1503,7 +1504,8 @@ module tb_top;
       if (group != OpCounter && group != OpTexture &&
           !hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
                       (op == "aw" || op == "ar") ? 32'h40 :
-                      (op == "read_either" || op == "read_either_err" || op == "read_either_prefix") ? 32'h60 :
+                      (op == "read_either" || op == "read_either_err" || op == "read_either_prefix" ||
+                       op == "read_lost") ? 32'h60 :
                       op == "pt_read_rates" ? 32'h8 : op == "pool_check" ? 32'h2 :
                       (op == "measure_write" || op == "measure_scan" || op == "measure_bytes") ? 32'h2 : 32'h0)) begin
         fail({"bad number in operation: ", line});
@@ -1704,9 +1706,9 @@ module tb_top;
     string file;
     string token;
     logic [63:0] v[0:8];
-    if (op == "read_either" || op == "read_either_err" || op == "read_either_prefix") begin
+    if (op == "read_either" || op == "read_either_err" || op == "read_either_prefix" || op == "read_lost") begin
       v[4] = '0;
-      if (op == "read_either_prefix") begin
+      if (op == "read_either_prefix" || op == "read_lost") begin
         if (tokens(line) != 8 ||
             $sscanf(line, "%s %h %h %h %h %s %s %h", op, v[0], v[1], v[2], v[3], file, token, v[4]) != 8) begin
           fail({"bad operation: ", line});
@@ -1716,7 +1718,8 @@ module tb_top;
         fail({"bad operation: ", line});
       end
       if (v[0][4:0] != 0 || v[1] == 0 || v[3] == 0 || v[1] % v[3] != 0 || v[3] % BEAT_BYTES != 0 ||
-          v[2] % BEAT_BYTES != 0 || v[1] / v[3] < 64 && v[4] >> (v[1] / v[3]) != 0) begin
+          v[2] % BEAT_BYTES != 0 || op != "read_lost" && v[1] / v[3] < 64 && v[4] >> (v[1] / v[3]) != 0 ||
+          op == "read_lost" && (v[1] / v[3] > 64 || v[4] >> 20 != 0)) begin
         fail({"bad operation: ", line});
       end
       load_hex(file, int'(v[1]) / BEAT_BYTES, 0);
@@ -1725,7 +1728,8 @@ module tb_top;
         rp_compare = 1'b0;
         client_read(v[0][ADDR_W-1:0], int'(v[1]), int'(v[2]));
         rp_compare = 1'b1;
-        if (op != "read_either_err") check_either(int'(v[1]), int'(v[3]), v[4]);
+        if (op == "read_lost") check_lost(int'(v[1]), int'(v[3]), v[4][19:0]);
+        else if (op != "read_either_err") check_either(int'(v[1]), int'(v[3]), v[4]);
         else check_either_err(int'(v[1]), int'(v[3]));
       end
     end else if (op == "pt_read_rates") begin
@@ -2134,6 +2138,61 @@ module tb_top;
     $display("read_either: %0d SBs old, %0d SBs new, %0d SBs a prefix of the write", old_count, new_count,
              prefix_count);
   endfunction
+
+  // Every beat of the last read must hold its new row (expect_buf) or its old row (data_buf), and the case makes
+  // the two differ. An old row is a beat of a write part that was lost, which only a failed allocation may do, so
+  // POOL_EMPTY must be set and POOL_LOG must name one of the SBs with old rows, cause 0. first_j is the header
+  // index of the first SB read. Without an old row POOL_EMPTY must be clear.
+  task automatic check_lost(input int nbytes, input int sb_bytes, input logic [19:0] first_j);
+    int sb_beats;
+    int lost_sbs;
+    int lost_beats;
+    int old_rows;
+    int first_old;
+    int last_old;
+    bit lost_sb[0:63];
+    logic [31:0] status;
+    logic [31:0] pool_log;
+    sb_beats = sb_bytes / BEAT_BYTES;
+    lost_sbs = 0;
+    lost_beats = 0;
+    for (int k = 0; k < nbytes / sb_bytes; k++) begin
+      old_rows = 0;
+      first_old = -1;
+      last_old = -1;
+      for (int b = k * sb_beats; b < (k + 1) * sb_beats; b++) begin
+        if (u_client.rresp[b] != RESP_OKAY) fail($sformatf("SB %0d read with RRESP %0d", k, u_client.rresp[b]));
+        if (u_client.rdata[b] == expect_buf[b]) continue;
+        if (u_client.rdata[b] != data_buf[b]) begin
+          fail($sformatf("SB %0d beat %0d holds neither its old nor its new row", k, b - k * sb_beats));
+        end
+        if (first_old < 0) first_old = b - k * sb_beats;
+        last_old = b - k * sb_beats;
+        old_rows++;
+      end
+      lost_sb[k] = old_rows != 0;
+      if (old_rows != 0) begin
+        $display("SB %0d keeps %0d old beats, from beat %0d to %0d", int'(first_j) + k, old_rows, first_old,
+                 last_old);
+        lost_sbs++;
+        lost_beats += old_rows;
+      end
+    end
+    reg_read(RegIrqStatus, status);
+    reg_read(RegPoolLog, pool_log);
+    $display("read_lost: %0d SBs with %0d old beats, IRQ_STATUS %h, POOL_LOG %h", lost_sbs, lost_beats, status,
+             pool_log);
+    if (lost_sbs != 0) begin
+      if (!status[6]) fail($sformatf("%0d beats of %0d SBs lost without POOL_EMPTY", lost_beats, lost_sbs));
+      if (!pool_log[31] || pool_log[29:28] != 2'd0 || pool_log[19:0] < first_j ||
+          pool_log[19:0] - first_j >= 20'(nbytes / sb_bytes) || !lost_sb[pool_log[19:0] - first_j]) begin
+        fail($sformatf("beats lost, POOL_LOG %h names no SB that lost them", pool_log));
+      end
+      reg_write(RegIrqStatus, 32'h40);
+    end else if (status[6]) begin
+      fail("POOL_EMPTY set while every beat reads new");
+    end
+  endtask
 
   // Every SB of the last read must be wholly old (data_buf), wholly new (expect_buf), or SLVERR with zero data
   // on all its beats, in which case RD_HDR_ERR must be set.
