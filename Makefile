@@ -46,10 +46,11 @@ TB_CASES += pool_frame_r8 pool_frame_rg8 pool_frame_rgb565 pool_frame_rgb10a2 po
   pool_compact_toggle pool_ring_grow pool_base_change pool_reset_cuts pool_reset_mid_traffic pool_first_access \
   pool_registers pool_bad_front pool_reprogram_refill pool_reuse
 
-TB_CASES += tex_formats tex_partial_regions tex_compacted tex_window_edges tex_bursts_across tex_wrap \
-  tex_slot_hits tex_stale_after_write tex_read_during_write tex_merge_busy tex_corrupt_header tex_read_error tex_writes \
-  tex_pt_both_ports tex_age_floor tex_tx3_two_region tex_tx3_three_region tex_tx3_compacted tex_pool_reuse tex_pool_split_empty \
-  tex_frame_invalidate tex_reset_mid_traffic tex_first_access tex_random_hits tex_random_misses tex_scan tex_display_scan
+TB_CASES += tex_formats tex_partial_regions tex_compacted tex_window_edges tex_bursts_across tex_wrap tex_slot_hits \
+  tex_stale_after_write tex_read_during_write tex_merge_busy tex_corrupt_header tex_read_error tex_writes \
+  tex_pt_both_ports tex_age_floor tex_tx3_two_region tex_tx3_three_region tex_tx3_compacted tex_pool_reuse \
+  tex_pool_split_empty tex_pool_split_race tex_frame_invalidate tex_reset_mid_traffic tex_first_access \
+  tex_random_hits tex_random_misses tex_scan tex_display_scan
 
 test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \
   $(TB_CASES:%=build/tb/cases/%/ops.txt)

@@ -880,6 +880,60 @@ def tex_pool_split_empty(case, rng):
     case.read(d.base, d.pages * 4096, 1024)
 
 
+def read_lost(case, addr, first_j, old, new, sb_bytes, burst=1024):
+    """Display read of SBs from header index first_j on, whose beats may keep old rows. The testbench then
+    requires POOL_EMPTY and a POOL_LOG entry that names one of the SBs that kept them."""
+    assert all(old[k:k + model.BEAT] != new[k:k + model.BEAT] for k in range(0, len(new), model.BEAT))
+    old_file = case.file("hex", beat_lines(old))
+    new_file = case.file("hex", beat_lines(new))
+    case.ops.append(f"read_lost {addr:x} {len(new):x} {burst:x} {sb_bytes:x} {old_file} {new_file} {first_j:x}")
+
+
+def beat_reads(case, d, olds, news, picks):
+    """Single-beat texture reads of (SB, beat), each allowed the old or the new row. A single beat keeps the
+    testbench's window order check out, because a lost first part leaves old rows under new ones."""
+    reads = [(k % 16, d.base + 1024 * j + 32 * b, 1, 5, INCR) for k, (j, b) in enumerate(picks)]
+    old_rows = [[(olds[j][32 * b:32 * b + 32], 0)] for j, b in picks]
+    new_rows = [[(news[j][32 * b:32 * b + 32], 0)] for j, b in picks]
+    tex_reads_either(case, reads, old_rows, new_rows)
+
+
+def tex_pool_split_race(case, rng):
+    # Four writes at a time over two free blocks, with texture reads of the same SBs that split them at
+    # points of their own. Which part finds no block is left to the race, so the model gives the old and the new
+    # rows and the testbench matches every lost beat with POOL_EMPTY. The model does not follow these writes, and
+    # each round writes SBs that no earlier round wrote.
+    rounds = 4
+    d = case.surface(0, RGBA8, rounds, compact=1)
+    c = 4
+    counts = [0] * model.NUM_CLASSES
+    counts[c] = 4 * rounds + 2
+    carve(case, counts)
+    case.frame()
+    olds = [class_sb(RGBA8, rng, c) for _ in range(4 * rounds)]
+    write_pool_frame(case, d, b"".join(olds), 1024, 1024, check=False)
+    case.rreg(model.REG_IRQ_STATUS, IRQ_POOL, 0)
+    for round_ in range(rounds):
+        js = range(4 * round_, 4 * round_ + 4)
+        news = {j: class_sb(RGBA8, rng, c) for j in js}
+        case.comment(f"round {round_}: SBs {js[0]} to {js[-1]} written beside single-beat texture reads")
+        picks = [(j, int(b)) for _ in range(6) for j in js for b in rng.integers(0, 32, 2)]
+        for j in js:
+            name = case.file("hex", [f"{strb:08x} {data[::-1].hex()}" for strb, data in sb_beats(news[j])])
+            case.ops.append(f"aw {j % 16:x} {d.base + 1024 * j:x} 1f 5 {INCR:x} {name} 20")
+        beat_reads(case, d, olds, news, picks)
+        case.sync()
+        tex_sync(case)
+        case.frame()
+        case.idle()
+        lo = d.base + 1024 * js[0]
+        read_lost(case, lo, js[0], b"".join(olds[j] for j in js), b"".join(news[j] for j in js), 1024)
+        beat_reads(case, d, olds, news, [(j, b) for j in js for b in range(32)])
+        tex_sync(case)
+    case.rreg(model.REG_POOL_LEAK, expected=0)
+    case.rreg(model.REG_IRQ_STATUS, IRQ_POOL, 0)
+
+
 def tex_frame_invalidate(case, rng):
     d, data = surface_frame(case, 0, RGBA8, 4)
     e, other = surface_frame(case, 1, "R8", 1)
@@ -1093,6 +1147,7 @@ CASES = {
     "tex_tx3_compacted": tex_tx3_compacted,
     "tex_pool_reuse": tex_pool_reuse,
     "tex_pool_split_empty": tex_pool_split_empty,
+    "tex_pool_split_race": tex_pool_split_race,
     "tex_frame_invalidate": tex_frame_invalidate,
     "tex_reset_mid_traffic": tex_reset_mid_traffic,
     "tex_first_access": tex_first_access,
