@@ -233,6 +233,42 @@ module skf_hdr_cache_issue #(
       .count_o    ()
   );
 
+  // JOB LEAD (TEXTURE PATH)
+  // A one-tile job decodes in two cycles, far less than its body read takes to return, so the
+  // texture path queues a job for every read credit ahead of the decoder. The decoder's own
+  // queue alone would hold the body reads in flight to about seven.
+  skf_dec_job_t lead_job;
+  logic lead_valid;
+  logic lead_ready;
+  logic lead_idle;
+
+  if (Texture) begin : g_job_lead
+    localparam int unsigned LeadJobs = cfg_field(Cfg, CfgRdCredits);
+
+    skf_fifo #(
+        .data_t(skf_dec_job_t),
+        .Depth (LeadJobs)
+    ) u_job_lead (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_data_i  (head.job),
+        .in_valid_i (job_issue),
+        .in_ready_o (job_push_ready),
+        .out_data_o (lead_job),
+        .out_valid_o(lead_valid),
+        .out_ready_i(lead_ready),
+        .count_o    ()
+    );
+
+    assign lead_idle = !lead_valid;
+  end else begin : g_no_job_lead
+    assign lead_job = head.job;
+    assign lead_valid = job_issue;
+    assign job_push_ready = lead_ready;
+    assign lead_idle = 1'b1;
+  end
+
   skf_fifo #(
       .data_t(skf_dec_job_t),
       .Depth (2)
@@ -240,9 +276,9 @@ module skf_hdr_cache_issue #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (head.job),
-      .in_valid_i (job_issue),
-      .in_ready_o (job_push_ready),
+      .in_data_i  (lead_job),
+      .in_valid_i (lead_valid),
+      .in_ready_o (lead_ready),
       .out_data_o (job_o),
       .out_valid_o(job_valid_o),
       .out_ready_i(job_ready_i),
@@ -264,7 +300,7 @@ module skf_hdr_cache_issue #(
   end
 
   // STATUS
-  assign idle_o = fetch_idle && !head_valid && !job_valid_o && !body_ar_valid_o &&
+  assign idle_o = fetch_idle && lead_idle && !head_valid && !job_valid_o && !body_ar_valid_o &&
       (queued_work_q == '0) && (body_credit_q == CreditW'(BodyFifoBeats));
 
 `ifndef SKF_NO_ASSERT
