@@ -173,7 +173,8 @@ The larger units are split into sub-modules, each in its own file.
    * - ``skf_hdr_cache_issue``
      - ``skf_hdr_cache``
      - job queue, one body AR per run under the body FIFO credit and the fetch lead, and the decoder job push. On
-       the texture path a stage in front of the queue sums the run lengths into the fetched beats
+       the texture path a stage in front of the queue sums the run lengths into the fetched beats, and pushed jobs
+       wait in a lead queue with one entry per read credit
    * - ``skf_dec_body``
      - ``skf_dec``
      - body FIFO and the eight-beat window that the record aligner reads, with fetched beats merged into it by
@@ -918,12 +919,39 @@ fetch), the beats of one coded tile and two decoder cycles. A coded tile of L by
      - about 3
 
 The slots are not the limit: a slot lives about 90 cycles with a header hit and 150 with a miss, so 32 slots allow
-0.35 and 0.21 reads a cycle. Nor is the decoder, at two cycles a read. A sequential 1 KB-burst scan of a
-compressed RGBA8 surface runs as four window jobs per SB with the display path's decode rate, and it is paced by
-the 64-beat body FIFO and TEX_FETCH_LEAD. The requirements give the texture port no target. ``tex_random_hits``,
-``tex_random_misses``, ``tex_scan`` and ``tex_display_scan`` measure reads a cycle, master bytes per read, the
-latency from the last body beat to the first R beat, the scan's fraction of 32 B a cycle, and a display scan beside
-texture traffic, and the display targets still hold with the texture port idle.
+0.35 and 0.21 reads a cycle. Nor is the decoder, at two cycles a read.
+
+A job is pushed to the decoder together with its first body AR, so every body read in flight stands for a job
+that the decoder has taken or that waits for it. The decoder queues four jobs, which is plenty for whole SBs but
+covers only about eight cycles of one-tile jobs. The texture path therefore holds pushed jobs in a lead queue of
+``tex_rd_credits`` (16) entries in ``skf_hdr_cache_issue``. Without it, about seven body reads were in flight and
+random reads with header hits ran at 0.110 a cycle. With it, the figures below reach the budget:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - reads a cycle
+     - texture reads outstanding (of 16)
+     - what stops the slave AR
+   * - header hits
+     - 0.262
+     - 15.7
+     - the 16 texture credits
+   * - header misses
+     - 0.124
+     - 15.4
+     - the 8 MSHRs (7.8 busy on average) and the credits
+
+In both cases the piece table of the texture return buffer is full whenever the slave AR waits (in 73% of cycles
+with hits and 87% with misses), because the pieces queue there for the credits and MSHRs ahead of them. A slot then
+lives about 120 cycles with a header hit and 250 with a miss, most of it waiting.
+
+A sequential 1 KB-burst scan of a compressed RGBA8 surface runs as four window jobs per SB with the display path's
+decode rate, and it is paced by the 64-beat body FIFO and TEX_FETCH_LEAD. The requirements give the texture port no
+target. ``tex_random_hits``, ``tex_random_misses``, ``tex_scan`` and ``tex_display_scan`` measure reads a cycle,
+master bytes per read, the latency from the last body beat to the first R beat, the scan's fraction of 32 B a cycle,
+and a display scan beside texture traffic, and the display targets still hold with the texture port idle.
 
 Pass-through
 ------------
