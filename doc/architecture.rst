@@ -945,7 +945,9 @@ random reads with header hits ran at 0.110 a cycle. With it, the figures below r
 
 In both cases the piece table of the texture return buffer is full whenever the slave AR waits (in 73% of cycles
 with hits and 87% with misses), because the pieces queue there for the credits and MSHRs ahead of them. A slot then
-lives about 120 cycles with a header hit and 250 with a miss, most of it waiting.
+lives about 120 cycles with a header hit and 250 with a miss, most of it waiting. A simulation with 32 texture
+credits gave 0.367 reads a cycle with hits, with 22 reads outstanding and the piece table still full, and 0.125
+with misses, so the piece table is the next limit with hits and the MSHRs stay the limit with misses.
 
 A sequential 1 KB-burst scan of a compressed RGBA8 surface runs as four window jobs per SB with the display path's
 decode rate, and it is paced by the 64-beat body FIFO and TEX_FETCH_LEAD. The requirements give the texture port no
