@@ -382,7 +382,7 @@ Open points and limits:
   jobs ahead of the decoder, one per texture read credit, and the credits (and with misses the 8 MSHRs) are the
   limit. The texture AR still waits in 73% and 86% of cycles, with the texture return buffer's piece table full.
   The queue is 4,256 bits of flops. Synthesized alone at 3.0 ns, the texture issue unit grows from 1,870 to
-  4,099 um2 and keeps +562.7 ps slack (+908.9 ps before). The whole block was not synthesized again.
+  4,099 µm² and keeps +562.7 ps slack (+908.9 ps before). The whole block was not synthesized again.
 - `unit_tex_buf` fails one check, listed in `dv/known_issues.txt`: with RREADY low, 32 one-window bursts of two
   beats see a lookup for a 33rd window, because the first burst's two beats leave their slot for the three-beat
   output stage and the slot is then free by the freeing rule. The check, not the design, is believed wrong.
