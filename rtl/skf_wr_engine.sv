@@ -128,6 +128,7 @@ module skf_wr_engine #(
   logic [NUM_TILES-1:0][LEN_W-1:0] record_len_q[NumCommit];
   logic [NUM_TILES-1:0][SB_OFS_W-1:0] packed_offset_q[NumCommit];
   logic [NUM_TILES-1:0][SB_OFS_W-1:0] tile_offset_q[NumCommit];
+  logic [NUM_TILES-1:0][BEATS_W-1:0] tile_beats_q[NumCommit];  // body beats of each tile's burst
   skf_block_t new_block_q[NumCommit];
   skf_block_t old_block_q[NumCommit];
 
@@ -188,7 +189,9 @@ module skf_wr_engine #(
   logic [LEN_W-1:0] tile_reserve_len;
   logic [SB_OFS_W-1:0] tile_packed_offset;
   logic [SB_OFS_W-1:0] tile_offset;
-  logic [LEN_W:0] tile_end;
+  logic [BEATS_W-1:0] tile_beats;
+  logic [NUM_TILES-1:0][LEN_W:0] accept_tile_end;
+  logic [NUM_TILES-1:0][BEATS_W-1:0] accept_tile_beats;
   logic [BEATS_W-1:0] body_beats;
   logic [ADDR_W-1:0] tile_burst_addr;
 
@@ -270,6 +273,15 @@ module skf_wr_engine #(
     end
   end
 
+  // Beats of each changed tile's burst, from its reservation's start in the beat to its last byte
+  always_comb begin
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      accept_tile_end[tile] = (LEN_W + 1)'(commit_req_i.tile_offset[tile][BEAT_SHIFT-1:0]) +
+          (LEN_W + 1)'(commit_req_i.hdr.len[tile]) - 1'b1;
+      accept_tile_beats[tile] = BEATS_W'(accept_tile_end[tile] >> BEAT_SHIFT) + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ce_alloc_valid_q <= 1'b0;
@@ -309,6 +321,7 @@ module skf_wr_engine #(
       record_len_q[free_entry] <= commit_req_i.new_len;
       packed_offset_q[free_entry] <= commit_req_i.packed_offset;
       tile_offset_q[free_entry] <= commit_req_i.tile_offset;
+      tile_beats_q[free_entry] <= accept_tile_beats;
       new_block_q[free_entry] <= commit_req_i.new_block;
       old_block_q[free_entry] <= commit_req_i.old_block;
     end
@@ -381,6 +394,7 @@ module skf_wr_engine #(
     tile_reserve_len = '0;
     tile_packed_offset = '0;
     tile_offset = '0;
+    tile_beats = '0;
     for (int tile = 0; tile < NUM_TILES; tile++) begin
       if (head_tile[tile]) begin
         tile_delta |= head_delta[tile];
@@ -388,14 +402,12 @@ module skf_wr_engine #(
         tile_reserve_len |= head_reserve_len[tile];
         tile_packed_offset |= packed_offset_q[head_entry][tile];
         tile_offset |= tile_offset_q[head_entry][tile];
+        tile_beats |= tile_beats_q[head_entry][tile];
       end
     end
   end
 
-  assign tile_end = (LEN_W + 1)'(tile_offset[BEAT_SHIFT-1:0]) + (LEN_W + 1)'(tile_reserve_len) -
-      1'b1;
-  assign body_beats = head_partial ? BEATS_W'(tile_end >> BEAT_SHIFT) + 1'b1 :
-      body_beats_q[head_entry];
+  assign body_beats = head_partial ? tile_beats : body_beats_q[head_entry];
   assign tile_burst_addr = head_partial ? (region_address_q[head_entry][tile_delta] |
       ADDR_W'({tile_offset[SB_OFS_W-1:BEAT_SHIFT], {BEAT_SHIFT{1'b0}}})) :
       body_address_q[head_entry];
