@@ -32,6 +32,13 @@ set_thread_count $threads
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$liberty_files
 read_lef {*}$lef_files
 
+# HIERARCHY
+# SYNTH_KEEP names the units that stay modules of their own, each built where it stands, so that the
+# equivalence check can take the netlist unit by unit.
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -in_place $::env(SYNTH_KEEP)
+}
+
 # SOURCES
 # The register file's simulation model stays a black box, timed by its Liberty model.
 read_rtl -top $top -define SKF_RAM_MACRO -define SKF_NO_ASSERT -ignore_assertions \
