@@ -20,8 +20,8 @@ set_clock_latency -source $soc_latency_early [get_clocks clk_soc_early]
 
 # PORT GROUPS
 # A unit built alone has only some of these ports; its other ports get the unit budget below.
-set slave_inputs [get_ports -quiet slv_req_i*]
-set slave_outputs [get_ports -quiet slv_rsp_o*]
+set slave_inputs [get_ports -quiet {slv_req_i* tex_req_i*}]
+set slave_outputs [get_ports -quiet {slv_rsp_o* tex_rsp_o*}]
 set master_inputs [get_ports -quiet mst_rsp_i*]
 set master_outputs [get_ports -quiet mst_req_o*]
 set apb_inputs [get_ports -quiet apb_req_i*]
@@ -34,8 +34,8 @@ set unit_inputs [delete_from_list [all_inputs] \
 set unit_outputs [delete_from_list [all_outputs] \
   [concat $slave_outputs $master_outputs $apb_outputs $irq_output]]
 
-# AXI SLAVE
-# The GPU and display requests come from the interconnect's register slice through its crossbar, which takes
+# AXI SLAVES
+# The GPU, display and texture requests come from the interconnect's register slice through its crossbar, which takes
 # 30% of the period (900 ps). The earliest change is that slice's clock-to-q (50 ps).
 set_input_delay -clock clk_soc_late -max 900 $slave_inputs
 set_input_delay -clock clk_soc_early -add_delay -min 50 $slave_inputs
