@@ -8,6 +8,9 @@ JOBSERVER := $(filter-out -j,$(filter -j% --jobserver%,$(MAKEFLAGS)))
 RTL_F := rtl/skf.f
 MACRO_F := rtl/skf_macro.f
 TOP := skf_top
+# The units that the top instantiates, kept as modules of their own by synthesis
+UNITS := skf_regs skf_wr_front skf_enc_xform skf_enc_pack skf_sig skf_sig_cache skf_wr_engine skf_pool \
+  skf_rd_front skf_hdr_cache skf_dec skf_rd_buf skf_tex_buf skf_tex_wr_sink skf_mst_arb
 
 .PHONY: all ci lint test test-build elab model clean
 
