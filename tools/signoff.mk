@@ -119,9 +119,31 @@ eq-layout:
 	@echo "equivalent: $(EQ_LAYOUT_NETLIST) and $(EQ_LAYOUT_GOLDEN)"
 
 # The first step proves the flow's own copy of the synthesized netlist, so both steps share one netlist.
+# The top's netlist keeps its units as modules, so its first step is proved unit by unit.
+EQ_ROUTED_FIRST = $(if $(filter $(TOP),$(PNR_TOP)),eq-units EQ_UNITS_NETLIST=$(EQ_LAYOUT_GOLDEN),\
+  eq EQ_TOP=$(PNR_TOP) NETLIST=$(EQ_LAYOUT_GOLDEN))
+
 eq-routed:
-	$(MAKE) --no-print-directory eq EQ_TOP=$(PNR_TOP) NETLIST=$(EQ_LAYOUT_GOLDEN)
+	$(MAKE) --no-print-directory $(EQ_ROUTED_FIRST)
 	$(MAKE) --no-print-directory eq-layout
+
+# UNIT BY UNIT
+# make eq-units [EQ_UNITS_NETLIST=file] proves each unit of the top's netlist of make synth against that unit's RTL
+# with the top's parameters, and the top's own logic with the units as boxes. Taken together, and with every unit
+# reset by rst_ni alone, the verdicts make the netlist equal to the RTL.
+EQ_UNITS_NETLIST ?= $(BUILD)/synth/$(TOP)/$(TOP).v
+EQ_UNITS_DIR := $(BUILD)/eq/units
+EQ_UNIT_JOBS ?= 2
+
+.PHONY: eq-units
+eq-units:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -s $(EQ_UNITS_NETLIST) || { echo "missing $(EQ_UNITS_NETLIST)"; exit 1; }
+	python3 tools/eq_units.py --netlist $(EQ_UNITS_NETLIST) --top $(TOP) --units "$(UNITS)" \
+	  --file-list $(MACRO_F) --macro fakeregfile_64x64 --macro-lib $(MACRO_LIB) $(EQ_LIBS:%=--lib %) \
+	  --define SKF_RAM_MACRO --define SKF_NO_ASSERT --reset $(EQ_RESET) --out $(EQ_UNITS_DIR) \
+	  --jobs $(EQ_UNIT_JOBS) --threads $(EQ_THREADS) --wall $(EQ_WALL_S) --memory $(EQ_MEMORY_GB) \
+	  --gatesyn $(GATESYN) --eqcheck $(EQCHECK)
 
 # GATE-LEVEL SIMULATION
 # The netlist of make synth runs from X in the simulator, with the PDK's cell models without timing and the

@@ -6,6 +6,8 @@ SYNTH_TOP ?= $(TOP)
 SYNTH_DIR := $(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_SDC := syn/skf_top.sdc
 SYNTH_THREADS ?= $(JOBS)
+# The top keeps its units as modules, so that its netlist can be proved unit by unit (make eq-units).
+SYNTH_KEEP ?= $(if $(filter $(TOP),$(SYNTH_TOP)),$(UNITS))
 
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_LEF := $(FLOW_HOME)/platforms/asap7/lef
@@ -27,7 +29,7 @@ SYNTH_LEFS := \
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
-	$(GATESYN) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl $(SYNTH_TOP) $(SYNTH_SDC) $(SYNTH_DIR) \
+	SYNTH_KEEP="$(SYNTH_KEEP)" $(GATESYN) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl $(SYNTH_TOP) $(SYNTH_SDC) $(SYNTH_DIR) \
 	  $(SYNTH_THREADS) $(MACRO_F) $(SYNTH_LIBS) -- $(SYNTH_LEFS) > $(SYNTH_DIR)/synth.log 2>&1; \
 	  status=$$?; tail -n 15 $(SYNTH_DIR)/synth.log; exit $$status
 	@for report in results timing units cells paths; do \
