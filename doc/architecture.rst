@@ -875,21 +875,20 @@ among themselves in that last group. Each texture source has an age counter, whi
 is presented with a credit free and not granted, and clears when the AR is granted or none is presented. A
 registered flag per source adds the source to the display header and body group once its count reaches TEX_AR_AGE.
 Within that group a turn flag, set by a display grant and cleared by a texture grant, picks display or texture, so
-the two take turns. The group shares the round-robin pointer with the other sources, and after a display grant the
-pointer sits below the texture sources, so aged texture ARs are taken in index order (header, body, pass-through)
-and not in turn. Without the age, a texture piece registered on X could wait for good behind display reads on an
+the two take turns. The shared round-robin pointer sits on a display source after every display grant, so on its
+own it would hand every texture turn to the lowest aged source and starve the others. A small round-robin arbiter
+over the three texture sources therefore picks the aged AR of each texture turn, and moves on at each such grant.
+Without the age, a texture piece registered on X could wait for good behind display reads on an
 interconnect that takes one AR in four cycles, and the writes of X with it, until every assembly buffer is held and
 slave W stops (TX2).
 
 The write-after-read wait is bounded as follows. While a texture AR waits with a credit free, a texture grant comes
 within TEX_AR_AGE cycles plus one display grant, about 24 cycles at the reset value with one AR accepted in four
-cycles. At that value and rate a source's next AR ages only after the next two texture grants, so each of the three
-sources is served within three texture grants. A registered piece waits for at most the jobs ahead of it in the
+cycles. The aged sources take turns, so each of the three sources is served within three texture grants at any
+TEX_AR_AGE and AR rate. A registered piece waits for at most the jobs ahead of it in the
 texture header cache, that is up to 32 slots of up to two runs each, and for its own header fetch and runs. About
 70 texture ARs at 24 cycles each plus a memory round trip give about 1,800 cycles. We take 4,000 cycles from a
-buffer's close to its header B as the bound that ``top_tex_age_floor`` checks. With a smaller TEX_AR_AGE or a slower
-interconnect, header fetches can take the texture grants ahead of body reads more than once, and the bound then
-depends on how many header fetches the texture header cache can issue, not on the arbiter alone.
+buffer's close to its header B as the bound that ``top_tex_age_floor`` checks.
 
 Texture writes
 ~~~~~~~~~~~~~~

@@ -514,15 +514,13 @@ header and body reads until its grant, and the two take turns by these rules:
 * Once an aged texture AR is presented with a texture credit free, at most one display header or body read is
   granted before the next texture grant. Only a texture grant takes a texture credit, so that condition holds
   until then.
-* A texture AR granted while a display header or body read is presented with a credit free is the aged AR of the
-  first source in the order header fetch, body read, pass-through read.
+* A texture AR granted while a display header or body read is presented with a credit free is an aged AR, and
+  the aged texture sources take turns among themselves in the order header fetch, body read, pass-through read.
 
 Consider an aged texture AR, and let k texture sources, its own included, each present one AR that ages before it
 is granted. The AR is then granted after at most k - 1 texture grants and k display header or body grants made while
-a texture credit is free, counted from the first cycle in which it is aged. A source ahead in the order that presents
-a new AR, and has it aged in that time, is granted first again. With a small ``TEX_AR_AGE`` or an interconnect that
-takes ARs slowly, a steady run of texture header fetches can therefore hold back body and pass-through reads. A value
-of 0 ages every texture AR as soon as it is presented, so texture and display header and body reads then take turns
+a texture credit is free, counted from the first cycle in which it is aged, and no other source is granted twice in
+that time, even one that presents a new AR and has it aged. A value of 0 ages every texture AR as soon as it is presented, so texture and display header and body reads then take turns
 at every grant. The age lets a write of an SB that a texture read has registered on go ahead within a bound while
 display reads wait in every cycle. Texture ARs carry ``QOS.ar_texture`` as ARQOS, except pass-through reads, which
 keep the client's AxQOS.

@@ -191,6 +191,11 @@ module skf_mst_arb #(
   logic [SourceCount-1:0] rank_display;
   logic [SourceCount-1:0] rank_display_turn;
   logic texture_turn_q;
+  logic [NumTex-1:0] aged_request;
+  logic [NumTex-1:0] aged_pick;
+  logic display_waiting;
+  logic texture_chosen;
+  logic texture_in_turn;
   logic [SourceCount-1:0] rank_other;
   logic [SourceCount-1:0] ar_arb_request;
   logic [SourceCount-1:0] ar_grant;
@@ -211,9 +216,12 @@ module skf_mst_arb #(
   assign rank_refill = ar_request & (SourceCount'(1) << SourceRefill);
   assign rank_write = under_floor ? (ar_request & (SourceCount'(1) << SourcePrefetch)) : '0;
   assign rank_display = ar_request & (GroupDisplay | tex_aged);
-  assign rank_display_turn = ((rank_display & GroupTexture) == '0) ? rank_display :
-      ((rank_display & GroupDisplay) == '0) ? rank_display :
-      texture_turn_q ? (rank_display & GroupTexture) : (rank_display & GroupDisplay);
+  assign aged_request = NumTex'((rank_display & GroupTexture) >> SourceTexHdr);
+  assign display_waiting = (rank_display & GroupDisplay) != '0;
+  assign texture_chosen = (aged_request != '0) && (!display_waiting || texture_turn_q);
+  assign rank_display_turn = texture_chosen ? (SourceCount'(aged_pick) << SourceTexHdr) :
+      (rank_display & GroupDisplay);
+  assign texture_in_turn = texture_chosen && (rank_refill == '0) && (rank_write == '0);
   assign rank_other = ar_request & ~GroupTexture;
 
   always_comb begin
@@ -223,6 +231,21 @@ module skf_mst_arb #(
     else if (rank_other != '0) ar_arb_request = rank_other;
     else ar_arb_request = ar_request;
   end
+
+  // The aged texture reads take turns among themselves too. In the display rank the shared pointer
+  // sits on a display source after every display grant, so on its own it would always hand the
+  // texture turn to the lowest aged texture source.
+  skf_rr_arb #(
+      .NumReq(NumTex)
+  ) u_aged_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (aged_request),
+      .accept_i     (ar_fire && texture_in_turn),
+      .grant_o      (aged_pick),
+      .grant_index_o(),
+      .valid_o      ()
+  );
 
   skf_rr_arb #(
       .NumReq(SourceCount)

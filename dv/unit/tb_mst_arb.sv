@@ -391,7 +391,7 @@ module tb_mst_arb;
       end
       if (class_open && tex_grant != '0) class_open = 1'b0;
 
-      // a texture grant beside display reads goes to the first aged source
+      // a texture grant beside display reads goes to an aged source
       if (tex_grant != '0) begin
         first = -1;
         for (int source = TexPt; source >= TexHdr; source--) begin
@@ -405,8 +405,8 @@ module tb_mst_arb;
             break;
           end
         end
-        if (first < 0 || !tex_grant[first]) begin
-          fail($sformatf("texture grant %b, first aged source %0d", tex_grant, first));
+        if ((tex_grant & aged) == '0) begin
+          fail($sformatf("texture grant %b, aged sources %b", tex_grant, aged));
         end
       end
 
@@ -436,11 +436,10 @@ module tb_mst_arb;
     end
   end
 
-  // The bound in grants holds when no other source has been granted twice since this AR aged,
-  // as each source then presented one AR in that time.
+  // Aged sources take turns, so no other source is granted twice while this AR waits aged, and
+  // the bound in grants follows from the sources seen aged in that time.
   task automatic check_age_grant(input int source);
-    int   peers;
-    logic once;
+    int peers;
     if (age_waited[source] < int'(age_limit)) begin
       fail($sformatf(
            "texture source %0d granted over display reads after %0d cycles",
@@ -449,11 +448,17 @@ module tb_mst_arb;
            ));
     end
     peers = $countones(age_peers[source] | (NumSource'(1) << source));
-    once  = 1'b1;
     for (int other = TexHdr; other <= TexPt; other++) begin
-      if (age_passed[source][other] > 1) once = 1'b0;
+      if (age_passed[source][other] > 1) begin
+        fail($sformatf(
+             "texture source %0d granted %0d times while source %0d waited aged",
+             other,
+             age_passed[source][other],
+             source
+             ));
+      end
     end
-    if (once && (age_texture[source] > peers - 1 || age_display[source] > peers)) begin
+    if (age_texture[source] > peers - 1 || age_display[source] > peers) begin
       fail($sformatf(
            "texture source %0d, %0d sources aged: %0d display and %0d texture grants after its age",
            source,
@@ -462,7 +467,7 @@ module tb_mst_arb;
            age_texture[source]
            ));
     end
-    if (once && age_waited[source] > int'(age_limit) + 2 * NumTex * age_every + 2) begin
+    if (age_waited[source] > int'(age_limit) + 2 * NumTex * age_every + 2) begin
       fail($sformatf("texture source %0d granted after %0d cycles", source, age_waited[source]));
     end
   endtask
@@ -1006,9 +1011,8 @@ module tb_mst_arb;
     texture_rounds("texture sources aged apart", every, offsets, NumTex);
   endtask
 
-  // The three texture sources offer ARs back to back at a small age or with slow AR acceptance. A
-  // source ahead in the order whose next AR ages in time is granted first again, so the grants of
-  // the later sources are only reported, and the monitor checks the rules.
+  // The three texture sources offer ARs back to back at a small age or with slow AR acceptance, and
+  // every one of them must be served.
   task automatic texture_held_back(input logic [7:0] age, input int every);
     start_case(16'd0, 16'h0400, age);
     auto_return = 1'b1;
@@ -1025,7 +1029,9 @@ module tb_mst_arb;
     age_watch = 1'b0;
     $display("texture ARs back to back, age %0d, one AR in %0d cycles: %0d, %0d and %0d grants",
              age, every, age_grants[TexHdr], age_grants[TexBody], age_grants[TexPt]);
-    if (age_grants[TexHdr] == 0) fail("texture header fetches not granted");
+    for (int source = TexHdr; source <= TexPt; source++) begin
+      if (age_grants[source] == 0) fail($sformatf("texture source %0d never granted", source));
+    end
     stop_sources();
     repeat (200) @(posedge clk);
     if (total_returned() != total_issued()) fail("reads left outstanding");
