@@ -31,10 +31,25 @@ module skf_rd_buf_pt #(
   // BURST ORDER
   // Pass-through bursts are selected in the order their pieces arrived, which is the order of
   // their data in the queue. An entry leaves when its burst is selected for return.
+  // The oldest entry sits in a register of its own ahead of the FIFO, so the return selection
+  // compares against a flop rather than the FIFO's read multiplexer.
   logic order_room;
-  logic order_valid;
-  logic [SLV_ID_W-1:0] order_id;
-  logic [$clog2(NumEntry+1)-1:0] order_count;
+  logic head_valid_q;
+  logic [SLV_ID_W-1:0] head_id_q;
+  logic head_pop;
+  logic head_load;
+  logic fifo_push;
+  logic fifo_room;
+  logic fifo_valid;
+  logic fifo_pop;
+  logic [SLV_ID_W-1:0] fifo_id;
+  logic [$clog2(NumEntry+1)-1:0] fifo_count;
+
+  assign head_pop   = head_valid_q && order_pop_i;
+  assign fifo_pop   = head_pop && fifo_valid;
+  assign fifo_push  = order_push_i && head_valid_q && (fifo_valid || !head_pop);
+  assign head_load  = order_push_i && !fifo_push;
+  assign order_room = !head_valid_q || fifo_room;
 
   skf_fifo #(
       .data_t(logic [SLV_ID_W-1:0]),
@@ -44,13 +59,29 @@ module skf_rd_buf_pt #(
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_data_i  (order_id_i),
-      .in_valid_i (order_push_i),
-      .in_ready_o (order_room),
-      .out_data_o (order_id),
-      .out_valid_o(order_valid),
-      .out_ready_i(order_pop_i),
-      .count_o    (order_count)
+      .in_valid_i (fifo_push),
+      .in_ready_o (fifo_room),
+      .out_data_o (fifo_id),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_pop),
+      .count_o    (fifo_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_id_q    <= '0;
+    end else begin
+      if (fifo_pop) begin
+        head_id_q <= fifo_id;
+      end else if (head_load) begin
+        head_valid_q <= 1'b1;
+        head_id_q    <= order_id_i;
+      end else if (head_pop) begin
+        head_valid_q <= 1'b0;
+      end
+    end
+  end
 
   // RETURN QUEUE
   logic [PtrW-1:0] wr_ptr_q;
@@ -92,17 +123,17 @@ module skf_rd_buf_pt #(
     end
   end
 
-  assign head_o.next_valid = order_valid;
-  assign head_o.next_id = order_id;
+  assign head_o.next_valid = head_valid_q;
+  assign head_o.next_id = head_id_q;
   assign head_o.beat_valid = (count_q != '0);
   assign head_o.resp = resp_q[rd_ptr_q];
   assign pt_pop_o = pop_q;
-  assign idle_o = (count_q == '0) && !order_valid;
+  assign idle_o = (count_q == '0) && !head_valid_q;
 
   // The master ID and RLAST are not needed, because all parts share one ID and return in order.
   // verilator lint_off UNUSED
   logic unused_ok;
-  assign unused_ok = ^{pt_r_i.id, pt_r_i.last, order_count};
+  assign unused_ok = ^{pt_r_i.id, pt_r_i.last, fifo_count};
   // verilator lint_on UNUSED
 
 `ifndef SKF_NO_ASSERT
@@ -117,7 +148,9 @@ module skf_rd_buf_pt #(
   a_order_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_push_i |-> order_room);
   a_order_pop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) order_pop_i |-> order_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_pop_i |-> head_valid_q);
+  a_order_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_valid |-> head_valid_q);
 `endif
 
 endmodule

@@ -69,6 +69,7 @@ module skf_rd_return #(
   logic [NumId-1:0][EntryW-1:0] head_q;
   logic [NumId-1:0][EntryW-1:0] tail_q;
   logic [NumId-1:0] nonempty_q;
+  logic [NumId-1:0] head_pt_q;  // copy of entry_q[head_q[k]].pt
   logic [NumId-1:0][CountW-1:0] id_bursts_q;  // bursts taken in and not yet issued
   logic [CountW-1:0] total_bursts_q;
   logic open_valid_q;  // a burst whose last piece has not been taken
@@ -164,7 +165,7 @@ module skf_rd_return #(
           (total_bursts_q != CountW'(1))) begin
         id_request[k] = 1'b0;
       end
-      if (entry_q[head_q[k]].pt && !(pt_head.next_valid && (pt_head.next_id == SLV_ID_W'(k)))) begin
+      if (head_pt_q[k] && !(pt_head.next_valid && (pt_head.next_id == SLV_ID_W'(k)))) begin
         id_request[k] = 1'b0;
       end
     end
@@ -251,7 +252,7 @@ module skf_rd_return #(
 
   // A pass-through burst leaves the pass-through order once it is selected, so the next one can
   // be selected while it returns.
-  assign pt_pop_select = selected_load && entry_q[head_q[grant_id]].pt;
+  assign pt_pop_select = selected_load && ((id_grant & head_pt_q) != '0);
   assign pt_pop_continue = burst_end && !selected_valid_q && continue_id && next_piece.pt;
   assign pt_order_pop = pt_pop_select || pt_pop_continue;
 
@@ -381,6 +382,7 @@ module skf_rd_return #(
       head_q         <= '0;
       tail_q         <= '0;
       nonempty_q     <= '0;
+      head_pt_q      <= '0;
       id_bursts_q    <= '0;
       total_bursts_q <= '0;
       open_valid_q   <= 1'b0;
@@ -389,7 +391,10 @@ module skf_rd_return #(
       if (piece_end) begin
         entry_free_q[current_entry_q] <= 1'b1;
         if (head_q[current_id_q] == tail_q[current_id_q]) nonempty_q[current_id_q] <= 1'b0;
-        else head_q[current_id_q] <= next_q[head_q[current_id_q]];
+        else begin
+          head_q[current_id_q]    <= next_q[head_q[current_id_q]];
+          head_pt_q[current_id_q] <= entry_q[next_q[head_q[current_id_q]]].pt;
+        end
       end
 
       if (take) begin
@@ -401,7 +406,8 @@ module skf_rd_return #(
             (piece_end && (piece_i.id == current_id_q) &&
              (head_q[current_id_q] == tail_q[current_id_q])))
         begin
-          head_q[piece_i.id] <= new_entry;
+          head_q[piece_i.id]    <= new_entry;
+          head_pt_q[piece_i.id] <= new_piece.pt;
         end else begin
           next_q[tail_q[piece_i.id]] <= new_entry;
         end
@@ -571,6 +577,11 @@ module skf_rd_return #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    current_valid_q && current_have_q |-> current_left_q != '0 &&
                    (current_last_q == (current_left_q == 9'd1)));
+  for (genvar k = 0; k < NumId; k++) begin : g_head_pt
+    a_head_pt :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     nonempty_q[k] |-> head_pt_q[k] == entry_q[head_q[k]].pt);
+  end
   a_ram_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue && (issue_source == SourceSlot) |-> ram_slot_q == current_piece_q.slot &&
