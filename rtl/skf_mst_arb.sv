@@ -143,30 +143,15 @@ module skf_mst_arb #(
   logic [CreditW-1:0] out_write_q;
   logic [CreditW-1:0] out_pt_q;
   logic [CreditW-1:0] out_refill_q;
-  logic [CreditW-1:0] shared_used;
-  logic shared_free;
+  logic [CreditW-1:0] shared_used_q;  // credits taken beyond the class pools
+  logic shared_free_q;  // shared_used_q below PoolShared
   logic [SourceCount-1:0] credit_ok;
 
-  function automatic logic [CreditW-1:0] over_pool(logic [CreditW-1:0] count,
-                                                   logic [CreditW-1:0] pool);
-    return (count > pool) ? count - pool : '0;
-  endfunction
-
-  assign shared_used = over_pool(
-      out_read_q, CreditW'(PoolRead)
-  ) + over_pool(
-      out_write_q, CreditW'(PoolWrite)
-  ) + over_pool(
-      out_pt_q, CreditW'(PoolPt)
-  ) + over_pool(
-      out_refill_q, CreditW'(PoolRefill)
-  );
-  assign shared_free = (shared_used < CreditW'(PoolShared));
-  assign credit_ok[SourceHdr] = (out_read_q < CreditW'(PoolRead)) || shared_free;
+  assign credit_ok[SourceHdr] = (out_read_q < CreditW'(PoolRead)) || shared_free_q;
   assign credit_ok[SourceBody] = credit_ok[SourceHdr];
-  assign credit_ok[SourcePrefetch] = (out_write_q < CreditW'(PoolWrite)) || shared_free;
-  assign credit_ok[SourcePt] = (out_pt_q < CreditW'(PoolPt)) || shared_free;
-  assign credit_ok[SourceRefill] = (out_refill_q < CreditW'(PoolRefill)) || shared_free;
+  assign credit_ok[SourcePrefetch] = (out_write_q < CreditW'(PoolWrite)) || shared_free_q;
+  assign credit_ok[SourcePt] = (out_pt_q < CreditW'(PoolPt)) || shared_free_q;
+  assign credit_ok[SourceRefill] = (out_refill_q < CreditW'(PoolRefill)) || shared_free_q;
 
   // The texture path has credits of its own, outside the split above.
   logic [TexCreditW-1:0] out_tex_q;
@@ -443,6 +428,56 @@ module skf_mst_arb #(
     end
   end
 
+  // SHARED CREDITS
+  // The shared count and its free flag are registers stepped by one, so the AR grant does not
+  // wait for the sum of the class overflows. A class takes a shared credit when it issues at or
+  // above its pool, and gives one back when a read ends above it. At most one read issues and
+  // one ends in a cycle.
+  logic [3:0] class_inc;
+  logic [3:0] class_dec;
+  logic [3:0] class_at_pool;
+  logic [3:0] class_over_pool;
+  logic shared_up;
+  logic shared_down;
+  logic shared_free_next;
+
+  assign class_inc = {refill_inc[0], pt_inc[0], write_inc[0], read_inc[0]};
+  assign class_dec = {refill_dec[0], pt_dec[0], write_dec[0], read_dec[0]};
+  assign class_at_pool = {
+    out_refill_q >= CreditW'(PoolRefill),
+    out_pt_q >= CreditW'(PoolPt),
+    out_write_q >= CreditW'(PoolWrite),
+    out_read_q >= CreditW'(PoolRead)
+  };
+  assign class_over_pool = {
+    out_refill_q > CreditW'(PoolRefill),
+    out_pt_q > CreditW'(PoolPt),
+    out_write_q > CreditW'(PoolWrite),
+    out_read_q > CreditW'(PoolRead)
+  };
+  assign shared_up = ((class_inc & ~class_dec & class_at_pool) != '0);
+  assign shared_down = ((class_dec & ~class_inc & class_over_pool) != '0);
+
+  always_comb begin
+    shared_free_next = (shared_used_q < CreditW'(PoolShared));
+    if (shared_up && !shared_down) begin
+      shared_free_next = ({1'b0, shared_used_q} + 1'b1 < (CreditW + 1)'(PoolShared));
+    end else if (shared_down && !shared_up) begin
+      shared_free_next = (shared_used_q <= CreditW'(PoolShared));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_used_q <= '0;
+      shared_free_q <= (PoolShared != 0);
+    end else begin
+      shared_free_q <= shared_free_next;
+      if (shared_up && !shared_down) shared_used_q <= shared_used_q + 1'b1;
+      else if (shared_down && !shared_up) shared_used_q <= shared_used_q - 1'b1;
+    end
+  end
+
   // AW ARBITRATION
   // Commit writes go first while they are under the floor, and otherwise the two sources alternate.
   logic [WrCreditW-1:0] out_aw_q;
@@ -619,6 +654,27 @@ module skf_mst_arb #(
   a_read_credits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (out_read_q + out_write_q + out_pt_q + out_refill_q) <= CreditW'(RdCredits));
+  function automatic logic [CreditW-1:0] over_pool(logic [CreditW-1:0] count,
+                                                   logic [CreditW-1:0] pool);
+    return (count > pool) ? count - pool : '0;
+  endfunction
+
+  logic [CreditW-1:0] shared_used;
+
+  assign shared_used = over_pool(
+      out_read_q, CreditW'(PoolRead)
+  ) + over_pool(
+      out_write_q, CreditW'(PoolWrite)
+  ) + over_pool(
+      out_pt_q, CreditW'(PoolPt)
+  ) + over_pool(
+      out_refill_q, CreditW'(PoolRefill)
+  );
+
+  a_shared_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   shared_used_q == shared_used &&
+                   shared_free_q == (shared_used < CreditW'(PoolShared)));
   a_write_credits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_aw_q <= WrCreditW'(WrCredits));
   a_tex_credits :
