@@ -293,7 +293,6 @@ module skf_hdr_cache_tags #(
     for (int slot = 0; slot < NumSlot; slot++) begin
       if (wake_waiter[slot]) wake_slot = SLOT_IDX_W'(slot);
     end
-    wake_last        = (mshr_waiters_q[wake_index] == wake_waiter);
     fill_o.slot      = wake_slot;
     fill_o.key       = mshr_key_q[wake_index];
     fill_o.sb_fmt    = mshr_sb_fmt_q[wake_index];
