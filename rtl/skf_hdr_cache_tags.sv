@@ -106,6 +106,7 @@ module skf_hdr_cache_tags #(
   skf_lookup_t lookup_q;
   logic lookup_valid_q;
   logic [SetW-1:0] lookup_set;
+  logic [SetW-1:0] lookup_set_q;  // set_of(lookup_q.key)
   logic [NumWays-1:0] way_hit;
   logic [WayW-1:0] hit_way;
   logic tag_hit;
@@ -134,7 +135,7 @@ module skf_hdr_cache_tags #(
   logic [NumSlot-1:0] mshr_waiters_q[NumMshr];
   skf_hdr_t mshr_hdr_q[NumMshr];
 
-  assign lookup_set  = set_of(lookup_q.key);
+  assign lookup_set  = lookup_set_q;
   assign lookup_slot = NumSlot'(1) << lookup_q.slot;
 
   always_comb begin
@@ -184,8 +185,13 @@ module skf_hdr_cache_tags #(
     end
   end
 
+  // The set index is registered with the lookup, to keep its decode off the tag hit and the
+  // allocation behind it.
   always_ff @(posedge clk_i) begin
-    if (lookup_ready_o && lookup_valid_i) lookup_q <= lookup_i;
+    if (lookup_ready_o && lookup_valid_i) begin
+      lookup_q     <= lookup_i;
+      lookup_set_q <= set_of(lookup_i.key);
+    end
   end
 
   assign ram_rd_en   = lookup_read;
@@ -259,6 +265,9 @@ module skf_hdr_cache_tags #(
   logic [NUM_TILES-1:0] wake_tiles;
   logic install;
   logic install_blocked;
+  logic [NumMshr-1:0] waiter_add;  // lookup slot joins the MSHR
+  logic [NumMshr-1:0] waiter_take;  // first waiter leaves the MSHR
+  logic [NumSlot-1:0] waiters_next[NumMshr];
 
   assign fill_index = MshrW'(hdr_r_i.id[MshrW-1:0]);
 
@@ -325,6 +334,21 @@ module skf_hdr_cache_tags #(
     assign wake_tiles = '1;
   end
 
+  // WAITER SETS
+  // A free MSHR has no waiters, so an allocation adds the lookup slot as a merge does. Allocation,
+  // merge and wake take a free, a pending and a filled MSHR, so at most one reaches an entry,
+  // and the set is one AND-OR behind the late lookup decisions.
+  always_comb begin
+    for (int entry = 0; entry < NumMshr; entry++) begin
+      waiter_add[entry] = (lookup_alloc && mshr_alloc_first[entry]) ||
+          (lookup_merge && mshr_hit_first[entry]);
+      waiter_take[entry] = wake_first[entry] && fill_ready_i;
+      waiters_next[entry] = (mshr_waiters_q[entry] &
+                             ~(first_waiter[entry] & {NumSlot{waiter_take[entry]}})) |
+          (lookup_slot & {NumSlot{waiter_add[entry]}});
+    end
+  end
+
   // The last waiter's grant installs a good line, and a commit update on the write port defers it.
   assign install_blocked = hdr_update_valid_i;
   assign install = wake_valid && fill_ready_i && wake_last && !mshr_err_q[wake_index];
@@ -343,26 +367,20 @@ module skf_hdr_cache_tags #(
     end else begin
       for (int entry = 0; entry < NumMshr; entry++) begin
         if (lookup_alloc && mshr_alloc_first[entry]) begin
-          mshr_valid_q[entry]   <= 1'b1;
-          mshr_filled_q[entry]  <= 1'b0;
-          mshr_err_q[entry]     <= 1'b0;
-          mshr_key_q[entry]     <= lookup_q.key;
-          mshr_sb_fmt_q[entry]  <= lookup_q.sb_fmt;
-          mshr_waiters_q[entry] <= lookup_slot;
+          mshr_valid_q[entry]  <= 1'b1;
+          mshr_filled_q[entry] <= 1'b0;
+          mshr_err_q[entry]    <= 1'b0;
+          mshr_key_q[entry]    <= lookup_q.key;
+          mshr_sb_fmt_q[entry] <= lookup_q.sb_fmt;
         end
-        if (lookup_merge && mshr_hit_first[entry]) begin
-          mshr_waiters_q[entry] <= mshr_waiters_q[entry] | lookup_slot;
-        end
+        mshr_waiters_q[entry] <= waiters_next[entry];
       end
       if (hdr_r_valid_i) begin
         mshr_filled_q[fill_index] <= 1'b1;
         mshr_err_q[fill_index]    <= hdr_r_i.resp[1];
       end
       for (int entry = 0; entry < NumMshr; entry++) begin
-        if (wake_first[entry] && fill_ready_i) begin
-          mshr_waiters_q[entry] <= mshr_waiters_q[entry] & ~first_waiter[entry];
-          if (single_waiter[entry]) mshr_valid_q[entry] <= 1'b0;
-        end
+        if (waiter_take[entry] && single_waiter[entry]) mshr_valid_q[entry] <= 1'b0;
       end
     end
   end
@@ -475,6 +493,14 @@ module skf_hdr_cache_tags #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      hdr_update_valid_i && mshr_valid_q[entry] && !mshr_filled_q[entry] |->
                      mshr_key_q[entry] != hdr_update_i.key);
+  end
+  for (genvar entry = 0; entry < NumMshr; entry++) begin : g_waiter_check
+    a_free_no_waiters :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !mshr_valid_q[entry] |-> mshr_waiters_q[entry] == '0);
+    a_one_waiter_update :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(waiter_add[entry] && waiter_take[entry]));
   end
   a_unique_tags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_q |-> $onehot0(way_hit));
