@@ -110,9 +110,8 @@ arbiter, register, write front and top changes. It is tested by a texture client
 list entries), texture reads beside the random hazard tests, and unit testbenches of the texture buffer and the
 header cache. With the texture port idle the requirements' RGBA8 targets were measured again on this tree and are
 unchanged (99.98% write accept, 92.41% scan, 12 cycles first data, 24.04% DRAM bytes). Its closure is not done:
-synthesis at 3.0 ns misses by 46.6 ps on two counter paths of the texture buffer and the pool, and the texture
-design has not been laid out, proved equivalent or run at gate level (see the known issues). The sign-off table
-below is that of release 1.3.
+synthesis at 3.0 ns meets the clock with 60.6 ps to spare, and the texture design has not been laid out, proved
+equivalent or run at gate level (see the known issues). The sign-off table below is that of release 1.3.
 
 Release 1.3 is release 1.2 with body compaction into a page pool (`skf_pool`). With `compact` clear a surface
 behaves exactly as in release 1.2, and every release 1.2 case passes unchanged, apart from one crafted header of
@@ -363,19 +362,21 @@ Open points and limits:
   are covered by `top_tile_reset_cuts`, and resets under random partial traffic by the hazard testbench.
 - The header cache and the decoder's gather now share one package function for the run start offsets
   (`run_spans`). The duplicates tool still pairs the four-group length prefix sums of `skf_dec` and `skf_hdr_cache`.
-- The texture port is built and tested, but its closure is not done. `make synth` at 3.0 ns gave -41.1 ps worst
-  slack on the texture header cache's MSHR waiter update (`u_tex_hdr_cache.u_tags.mshr_waiters_q`, through the
-  check arbiter and back to every waiter bit). That update is now formed per MSHR and picked by a one-hot, which
-  gives the texture header cache +241.1 ps, but the same run misses by -46.6 ps (TNS -76.3 ps) on two paths that
-  were above +74 ps before: the pass-through order count of the texture return buffer
-  (`u_tex_buf.u_return.u_pt.u_order`) and the pool's queue count from the arbiter's write count
-  (`u_mst_arb.out_write_q` to `u_pool.count_q`). They move by more than 100 ps between runs whose source differs
-  elsewhere, and need registers ahead of those counter adds. The block has about 666,000 cells, 138,600 flops
-  and 96 register-file macros. An earlier miss of -158.3 ps in the texture instance of the return sub-module was
-  fixed in RTL (a register of its own for the slot RAM's read address). The header cache change was tested by
-  its unit testbenches, hazard and top-level cases, not proved equivalent (an open-tool attempt gave no verdict
-  in its time). The texture design has not been laid out (`make pnr`), proved equivalent (`make eq-routed`) or run
-  at gate level (`make gate-sim`).
+- The texture port is built and tested, but its closure is not done. `make synth` at 3.0 ns gives +60.6 ps worst
+  slack and no failing path (665,318 cells, 139,204 flops, 96 register-file macros). The worst path is the slot
+  attach count of the texture buffer (`u_tex_buf.slot_attach_q`), below the 100 ps margin that we keep because
+  paths of this block move by more than 100 ps between runs whose source differs elsewhere. Earlier runs of this
+  tree missed by -46.6 ps (TNS -76.3 ps) on the pass-through order count of the texture return buffer and on the
+  pool's queue count from the arbiter's write credits, and then by -296.0 ps on the texture header cache's MSHR
+  waiter update. These were fixed in RTL without a change of cycle timing: the pass-through order keeps its oldest
+  entry in a register and the return logic a per-ID copy of the head piece's pass-through bit, the arbiter keeps
+  its shared credit count and free flag in registers, and the header cache tags register the set index with the
+  lookup, take the last-waiter test from the pairwise tree and form each waiter set in one AND-OR. Those paths
+  now have +779.4 ps (texture return), +312.4 ps (pool queue count) and +364.6 ps (texture header cache). An
+  earlier miss of -158.3 ps in the texture instance of the return sub-module was fixed in RTL (a register of its
+  own for the slot RAM's read address). The header cache changes were tested by its unit testbenches, hazard and
+  top-level cases, not proved equivalent. The texture design has not been laid out (`make pnr`), proved
+  equivalent (`make eq-routed`) or run at gate level (`make gate-sim`).
 - Random 64-byte texture reads run below the plan's budget: 0.110 reads a cycle with header hits against about
   0.25, and 0.101 with misses against about 0.13, at the budgeted R beats a read (1.96 and 3.05). The texture AR
   waits for ARREADY in 88 to 89% of cycles in those runs, so the limit is inside the block, not in the memory
