@@ -828,6 +828,10 @@ These rules of ``skf_rd_buf`` hold unchanged:
 * a slot is free when no piece is attached and its job has finished;
 * a burst starts returning when all its pieces hold slots or it is the oldest unreturned burst.
 
+A piece detaches from its slot when its last beat is read from the RAM into the output stage of the return, which
+holds three beats (the output register and two skid entries). With RREADY low, the slot of a piece of up to three
+beats can therefore be free again while those beats wait for R.
+
 A slot in error keeps returning SLVERR with zero data to the pieces attached to it, for the beats that the error
 reaches, and takes no new hits. A later read of the window allocates a new slot and a new lookup. Texture slots
 are long-lived, and a master error that memory no longer gives would otherwise be returned until the slot is

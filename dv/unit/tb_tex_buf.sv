@@ -18,6 +18,7 @@ module tb_tex_buf;
   localparam int MaxJobs = 16384;
   localparam int Watchdog = 4000;
   localparam int JobMark = 32'h7E00_0000;  // word 0 of a decoded beat: JobMark + job
+  localparam int OutputBeats = 3;  // output register and two skid entries of the return
 
   // kinds of piece
   localparam int KindSurf = 0;
@@ -410,6 +411,7 @@ module tb_tex_buf;
   int check_beat;
   int oldest;
   int returned;
+  int return_order[MaxBursts];  // bursts in the order their last beat returned
   bit done_expected;
   int done_expected_id;
 
@@ -506,6 +508,7 @@ module tb_tex_buf;
       burst_done[burst] = 1'b1;
       id_head[burst_id[burst]]++;
       in_burst = 1'b0;
+      return_order[returned] = burst;
       returned++;
       while (oldest < nbursts && burst_done[oldest]) oldest++;
     end
@@ -896,27 +899,36 @@ module tb_tex_buf;
 
   // DIRECTED: FULL BUFFER
   // With RREADY low, 32 window pieces take every slot in piece order: four 2 KB bursts of eight windows each, or
-  // 32 one-window bursts on 16 IDs. A 33rd window gets no lookup until a slot frees, and then every burst returns in
-  // order per ID.
+  // 32 one-window bursts on 16 IDs. A piece leaves its slot once its last beat is read into the output stage, so
+  // that stage can free the slots of pieces of up to three beats. Two more windows may then be looked up, each only
+  // into a slot whose beats had all left the RAM, and every burst returns in order per ID once RREADY rises.
   task automatic test_full(input bit one_window);
     int first_job;
     int first_piece;
+    int first_burst;
+    int first_return;
+    int held_jobs;
+    int fill;
+    int fill_burst;
+    int beats;
+    bit drained;
     string name;
     name = one_window ? "32 bursts" : "four bursts";
     flush_all('1);
     r_ready_pct = 0;
     first_job = njobs;
     first_piece = npieces;
+    first_burst = nbursts;
     for (int w = 0; w < NumSlot; w++) begin
       if (one_window) surface_burst(w % 16, 3, 20 + w / 8, 8 * (w % 8), 2, 0, 5);
       else if (w % 8 == 0) surface_burst(w / 8, 3, 20 + w / 8, 0, 64, 0, 5);
     end
     repeat (400) @(posedge clk);
-    if (njobs - first_job != NumSlot) begin
+    if (njobs - first_job < NumSlot) begin
       fail($sformatf("%s: %0d lookups and %0d pieces taken for 32 new windows with RREADY low", name,
                      njobs - first_job, present - first_piece));
     end
-    for (int j = first_job; j < njobs; j++) begin
+    for (int j = first_job; j < first_job + NumSlot && j < njobs; j++) begin
       if (job_key[j] != key_index(3, 20 + (j - first_job) / 8) || job_window[j] != (j - first_job) % 8) begin
         fail($sformatf("lookup %0d of the fill is key %0d window %0d, not in piece order", j - first_job, job_key[j],
                        job_window[j]));
@@ -924,12 +936,37 @@ module tb_tex_buf;
       for (int i = first_job; i < j; i++) if (job_slot[i] == job_slot[j]) fail("two fills in one slot");
     end
     surface_burst(3, 3, 24, 0, 2, 0, 5);
+    surface_burst(4, 3, 24, 8, 2, 0, 5);
     repeat (200) @(posedge clk);
-    if (njobs - first_job > NumSlot) fail("lookup for a 33rd window with every slot held");
+    held_jobs = njobs - first_job;
+    first_return = returned;
     r_ready_pct = 60;
     settle();
-    if (njobs - first_job != NumSlot + 1) fail("lookups missing once slots freed");
-    $display("directed full buffer (%s) done, cycle %0d", name, cycle);
+    if (njobs - first_job != NumSlot + 2) fail("lookups missing once slots freed");
+
+    // The beats in the output stage are the first to return once RREADY rises.
+    for (int j = first_job + NumSlot; j < first_job + held_jobs; j++) begin
+      fill = -1;
+      for (int i = first_job; i < first_job + NumSlot; i++) if (job_slot[i] == job_slot[j]) fill = i - first_job;
+      if (fill < 0) begin
+        fail($sformatf("%s: window %0d looked up into slot %0d, which no fill held", name, j - first_job,
+                       job_slot[j]));
+        continue;
+      end
+      fill_burst = first_burst + (one_window ? fill : fill / 8);
+      drained = 1'b0;
+      beats = 0;
+      for (int k = first_return; k < returned && beats < OutputBeats; k++) begin
+        beats += burst_beats[return_order[k]];
+        if (beats <= OutputBeats && return_order[k] == fill_burst) drained = 1'b1;
+      end
+      if (!drained) begin
+        fail($sformatf("%s: window %0d took slot %0d with RREADY low while beats of fill %0d were in the RAM", name,
+                       j - first_job, job_slot[j], fill));
+      end
+    end
+    $display("directed full buffer (%s) done, %0d windows looked up with RREADY low, cycle %0d", name, held_jobs,
+             cycle);
   endtask
 
   // DIRECTED: WRITE AFTER READ

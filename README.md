@@ -380,10 +380,7 @@ Open points and limits:
   0.25, and 0.101 with misses against about 0.13, at the budgeted R beats a read (1.96 and 3.05). The texture AR
   waits for ARREADY in 88 to 89% of cycles in those runs, so the limit is inside the block, not in the memory
   model. The requirements give the texture port no target.
-- `unit_tex_buf` fails one check, listed in `dv/known_issues.txt`: with RREADY low, 32 one-window bursts of two
-  beats see a lookup for a 33rd window, because the first burst's two beats leave their slot for the three-beat
-  output stage and the slot is then free by the freeing rule. The check, not the design, is believed wrong.
-  `top_tex_pool_reuse` fails its memory image check after the compacted commits that free and reuse a block read
+- `top_tex_pool_reuse` fails its memory image check after the compacted commits that free and reuse a block read
   by the texture port (89 beats of the pool differ from the model's image), while its texture reads return the
   expected data; the cause is not yet known.
 - The TX2 rule (at most one display header or body grant between the cycle a texture AR reaches TEX_AR_AGE and
