@@ -193,7 +193,11 @@ The larger units are split into sub-modules, each in its own file.
      - inverse colour transform, format pack and beat output
    * - ``skf_rd_buf_slot``
      - ``skf_rd_buf``
-     - slot tags, stale marking, LRU choice, header lookups and slot RAMs
+     - key compare, written beats and slot RAMs of the display slots
+   * - ``skf_rd_slot_ctrl``
+     - ``skf_rd_buf_slot``, ``skf_tex_buf``
+     - slot state, hits, LRU choice among free slots, stale marking, attach counts, header lookups and the
+       write-after-read flag, shared by the display and texture buffers
    * - ``skf_rd_return``
      - ``skf_rd_buf``, ``skf_tex_buf``
      - piece table, per-ID lists, burst selection, beat issue from the slots and the output skid, shared by the
@@ -701,8 +705,9 @@ Units. The read units are instantiated a second time with ``tex_cfg(Cfg)`` and t
      - texture AW, W and B: writes drained with SLVERR and ILLEGAL
 
 The per-ID return and reorder logic of ``skf_rd_buf`` moves into one sub-module that both return buffers
-instantiate, and ``skf_rd_buf_pt`` serves the texture pass-through reads from a 64-beat return queue. The write
-path, merges and the pool use the display path's header cache and decoder only.
+instantiate (``skf_rd_return``), and so do the slot state, the LRU choice and the header lookups
+(``skf_rd_slot_ctrl``). ``skf_rd_buf_pt`` serves the texture pass-through reads from a 64-beat return queue. The
+write path, merges and the pool use the display path's header cache and decoder only.
 
 Pieces and tile masks
 ~~~~~~~~~~~~~~~~~~~~~

@@ -29,6 +29,7 @@ rtl/skf_dec_unpack.sv
 rtl/skf_dec_predict.sv
 rtl/skf_dec_pack.sv
 rtl/skf_dec.sv
+rtl/skf_rd_slot_ctrl.sv
 rtl/skf_rd_buf_slot.sv
 rtl/skf_rd_buf_pt.sv
 rtl/skf_rd_return.sv

@@ -1,4 +1,4 @@
-// Decompressed SB slots of the read buffers, with their tags, header lookups and RAMs.
+// Decompressed SB slots of the display read buffer, with their written rows and RAMs.
 module skf_rd_buf_slot #(
     parameter skf_pkg::skf_cfg_t Cfg = skf_pkg::SKF_CFG_DEFAULT,
     localparam int unsigned NumAb = skf_pkg::cfg_field(Cfg, skf_pkg::CfgNumAb),
@@ -44,159 +44,84 @@ module skf_rd_buf_slot #(
 
   import skf_pkg::*;
 
-  localparam int unsigned NumEntry = cfg_field(Cfg, CfgPieceQueue);
-  localparam int unsigned CountW = $clog2(NumEntry + 1);
   localparam int unsigned SlotW = $clog2(NumSlot);
 
-  // SLOT STATE
-  logic [NumSlot-1:0] slot_valid_q;
-  logic [NumSlot-1:0] slot_stale_q;
-  logic [NumSlot-1:0] slot_done_q;  // decoder job finished
-  logic [NumSlot-1:0] slot_err_q;
-  skf_key_t [NumSlot-1:0] slot_key_q;
-  logic [NumSlot-1:0][CountW-1:0] slot_attach_q;
-  logic [NumSlot-1:0][BEATS_W-1:0] slot_written_q;
-  logic [NumSlot-1:0][NumSlot-1:0] slot_older_q;  // [i][j] set: i used less recently than j
-  logic [NumSlot-1:0][NumSlot-1:0] older_next;
-
-  // HIT AND LRU CHOICE
-  logic [NumSlot-1:0] slot_hit;
-  logic [NumSlot-1:0] slot_free;
-  logic [NumSlot-1:0] slot_lru;
-  logic [SLOT_IDX_W-1:0] hit_slot;
-  logic [SLOT_IDX_W-1:0] lru_slot;
-  logic take_alloc;
-  logic write_in_flight;
-
-  always_comb begin
-    slot_hit  = '0;
-    slot_free = '0;
-    for (int s = 0; s < NumSlot; s++) begin
-      slot_hit[s]  = slot_valid_q[s] && !slot_stale_q[s] && (slot_key_q[s] == piece_i.key);
-      slot_free[s] = (slot_attach_q[s] == '0) && slot_done_q[s];
-    end
-    for (int s = 0; s < NumSlot; s++) begin
-      slot_lru[s] = slot_free[s] && ((slot_free & ~slot_older_q[s] & ~(NumSlot'(1) << s)) == '0);
-    end
-    hit_slot = '0;
-    lru_slot = '0;
-    for (int s = NumSlot - 1; s >= 0; s--) begin
-      if (slot_hit[s]) hit_slot = SLOT_IDX_W'(s);
-      if (slot_lru[s]) lru_slot = SLOT_IDX_W'(s);
-    end
-  end
-
-  assign pick_o.hit  = |slot_hit;
-  assign pick_o.free = |slot_free;
-  assign pick_o.slot = pick_o.hit ? hit_slot : lru_slot;
-  assign take_alloc  = take_i && !pick_o.hit;
-
-  // A slot filled while a write of its key is in flight may hold the old image, so it starts
-  // stale and serves only the pieces attached to it.
-  always_comb begin
-    write_in_flight = ab_alloc_valid_i && (ab_alloc_i.key == piece_i.key);
-    for (int a = 0; a < NumAb; a++) begin
-      if (ab_busy_i[a] && (ab_key_i[a] == piece_i.key)) write_in_flight = 1'b1;
-    end
-    for (int c = 0; c < NumCommit; c++) begin
-      if (ce_valid_i[c] && (ce_key_i[c] == piece_i.key)) write_in_flight = 1'b1;
-    end
-  end
-
-  // HEADER LOOKUPS
-  skf_lookup_t lookup_push;
-  logic lookup_room;
-  logic [$clog2(NumSlot+1)-1:0] lookup_count;
-
-  always_comb begin
-    lookup_push           = '0;
-    lookup_push.slot      = lru_slot;
-    lookup_push.key       = piece_i.key;
-    lookup_push.sb_fmt    = piece_i.sb_fmt;
-    lookup_push.tile_mask = '1;
-  end
-
-  skf_fifo #(
-      .data_t(skf_lookup_t),
-      .Depth (NumSlot)
-  ) u_lookup_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (lookup_push),
-      .in_valid_i (take_alloc),
-      .in_ready_o (lookup_room),
-      .out_data_o (lookup_o),
-      .out_valid_o(lookup_valid_o),
-      .out_ready_i(lookup_ready_i),
-      .count_o    (lookup_count)
-  );
-
-  // LEAST RECENTLY USED ORDER
-  always_comb begin
-    for (int s = 0; s < NumSlot; s++) begin
-      older_next[s] = slot_older_q[s];
-      if (take_i) begin
-        if (pick_o.slot == SLOT_IDX_W'(s)) older_next[s] = '0;
-        else older_next[s] = slot_older_q[s] | (NumSlot'(1) << pick_o.slot);
-      end
-    end
-  end
-
-  // SLOT TAGS
+  // SLOT CONTROL
+  logic [NumSlot-1:0] slot_valid;
+  logic [NumSlot-1:0] slot_stale;
+  logic [NumSlot-1:0] slot_done;
+  logic [NumSlot-1:0] slot_err;
+  skf_key_t [NumSlot-1:0] slot_key;
+  logic [NumSlot-1:0] slot_match;
+  logic alloc;
+  logic [SLOT_IDX_W-1:0] alloc_slot;
   logic dec_slot_write;
   logic [SLOT_IDX_W-1:0] dec_slot;
 
   assign dec_slot_write = dec_write_valid_i && !dec_write_i.to_ab;
   assign dec_slot = SLOT_IDX_W'(dec_write_i.dest);
 
+  always_comb begin
+    for (int s = 0; s < NumSlot; s++) begin
+      slot_match[s] = (slot_key[s] == piece_i.key);
+    end
+  end
+
+  skf_rd_slot_ctrl #(
+      .Cfg(Cfg)
+  ) u_ctrl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .flush_mask_i    (flush_mask_i),
+      .idle_o          (idle_o),
+      .key_i           (piece_i.key),
+      .sb_fmt_i        (piece_i.sb_fmt),
+      .tile_mask_i     ('1),
+      .match_i         (slot_match),
+      .take_i          (take_i),
+      .pick_o          (pick_o),
+      .alloc_o         (alloc),
+      .alloc_slot_o    (alloc_slot),
+      .detach_i        (detach_i),
+      .detach_slot_i   (detach_slot_i),
+      .lookup_o        (lookup_o),
+      .lookup_valid_o  (lookup_valid_o),
+      .lookup_ready_i  (lookup_ready_i),
+      .write_valid_i   (dec_slot_write),
+      .write_slot_i    (dec_slot),
+      .write_err_i     (dec_write_i.err),
+      .write_last_i    (dec_write_i.last),
+      .slot_valid_o    (slot_valid),
+      .slot_stale_o    (slot_stale),
+      .slot_done_o     (slot_done),
+      .slot_err_o      (slot_err),
+      .slot_key_o      (slot_key),
+      .ab_busy_i       (ab_busy_i),
+      .ab_key_i        (ab_key_i),
+      .ab_alloc_i      (ab_alloc_i),
+      .ab_alloc_valid_i(ab_alloc_valid_i),
+      .ce_valid_i      (ce_valid_i),
+      .ce_key_i        (ce_key_i),
+      .war_key_i       (war_key_i),
+      .war_key_valid_i (war_key_valid_i),
+      .war_intake_i    (1'b0),
+      .war_busy_o      (war_busy_o)
+  );
+
+  // WRITTEN ROWS
+  logic [NumSlot-1:0][BEATS_W-1:0] slot_written_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_valid_q   <= '0;
-      slot_stale_q   <= '0;
-      slot_done_q    <= '1;
-      slot_err_q     <= '0;
-      slot_key_q     <= '0;
-      slot_attach_q  <= '0;
       slot_written_q <= '0;
-      for (int s = 0; s < NumSlot; s++) begin
-        slot_older_q[s] <= ~((NumSlot'(1) << (s + 1)) - 1'b1);
-      end
     end else begin
       for (int s = 0; s < NumSlot; s++) begin
-        if (ab_alloc_valid_i && slot_valid_q[s] && (slot_key_q[s] == ab_alloc_i.key)) begin
-          slot_stale_q[s] <= 1'b1;
-        end
-        if (flush_i && flush_mask_i[slot_key_q[s].surf]) begin
-          slot_valid_q[s] <= 1'b0;
-          slot_stale_q[s] <= 1'b0;
-        end
-
         if (dec_slot_write && (dec_slot == SLOT_IDX_W'(s))) begin
           slot_written_q[s] <= BEATS_W'(dec_write_i.beat) + 1'b1;
-          if (dec_write_i.err) slot_err_q[s] <= 1'b1;
-          if (dec_write_i.last) slot_done_q[s] <= 1'b1;
         end
-
-        if (take_i && (pick_o.slot == SLOT_IDX_W'(s))) begin
-          if (!(detach_i && (detach_slot_i == SLOT_IDX_W'(s)))) begin
-            slot_attach_q[s] <= slot_attach_q[s] + 1'b1;
-          end
-        end else if (detach_i && (detach_slot_i == SLOT_IDX_W'(s))) begin
-          slot_attach_q[s] <= slot_attach_q[s] - 1'b1;
-        end
-
-        if (take_alloc && (lru_slot == SLOT_IDX_W'(s))) begin
-          slot_valid_q[s]   <= 1'b1;
-          slot_stale_q[s]   <= write_in_flight;
-          slot_key_q[s]     <= piece_i.key;
-          slot_done_q[s]    <= 1'b0;
-          slot_err_q[s]     <= 1'b0;
-          slot_written_q[s] <= '0;
-        end
+        if (alloc && (alloc_slot == SLOT_IDX_W'(s))) slot_written_q[s] <= '0;
       end
-
-      slot_older_q <= older_next;
     end
   end
 
@@ -210,7 +135,7 @@ module skf_rd_buf_slot #(
 
     assign wr_en = dec_slot_write && (dec_slot == SLOT_IDX_W'(s));
     assign rd_en = read_valid_i && (read_i.slot == SLOT_IDX_W'(s));
-    assign status_o[s] = {slot_written_q[s], slot_err_q[s]};
+    assign status_o[s] = {slot_written_q[s], slot_err[s]};
 
     skf_ram_1r1w #(
         .Depth(SB_BEATS_MAX),
@@ -233,36 +158,12 @@ module skf_rd_buf_slot #(
 
   assign read_data_o = slot_rdata[read_slot_q];
 
-  // WRITE AFTER READ
-  // A slot whose job has not finished stands for every piece attached to it and for its own
-  // header and body fetch.
-  logic war_busy_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      war_busy_q <= 1'b0;
-    end else begin
-      war_busy_q <= 1'b0;
-      for (int s = 0; s < NumSlot; s++) begin
-        if (war_key_valid_i && slot_valid_q[s] && !slot_done_q[s] && (slot_key_q[s] == war_key_i))
-        begin
-          war_busy_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign war_busy_o = war_busy_q;
-
-  // IDLE
-  assign idle_o = (slot_done_q == '1) && !lookup_valid_o;
-
   // fields the slots do not use
   // verilator lint_off UNUSED
   logic unused_ok;
-  assign unused_ok = ^{ab_alloc_i.ab, ab_alloc_i.sb_fmt, lookup_room, lookup_count, piece_i.id,
-                       piece_i.pt, piece_i.err, piece_i.offset, piece_i.size, piece_i.wrap_mask,
-                       piece_i.beats, piece_i.burst_first, piece_i.burst_last, piece_i.tile_mask};
+  assign unused_ok = ^{slot_done, piece_i.id, piece_i.pt, piece_i.err, piece_i.offset, piece_i.size,
+                       piece_i.wrap_mask, piece_i.beats, piece_i.burst_first, piece_i.burst_last,
+                       piece_i.tile_mask};
   // verilator lint_on UNUSED
 
 `ifndef SKF_NO_ASSERT
@@ -272,34 +173,19 @@ module skf_rd_buf_slot #(
     duplicate_key = 1'b0;
     for (int s = 0; s < NumSlot; s++) begin
       for (int other = s + 1; other < NumSlot; other++) begin
-        if (slot_valid_q[s] && !slot_stale_q[s] && slot_valid_q[other] && !slot_stale_q[other] &&
-            (slot_key_q[s] == slot_key_q[other])) begin
+        if (slot_valid[s] && !slot_stale[s] && slot_valid[other] && !slot_stale[other] &&
+            (slot_key[s] == slot_key[other])) begin
           duplicate_key = 1'b1;
         end
       end
     end
   end
 
-  a_lookup_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_alloc |-> lookup_room);
-  a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   take_alloc |-> (slot_attach_q[lru_slot[SlotW-1:0]] == '0) &&
-                   slot_done_q[lru_slot[SlotW-1:0]]);
-  a_take_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> pick_o.hit || pick_o.free);
   a_one_live_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate_key);
-  a_dec_write_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dec_slot_write |-> !slot_done_q[dec_slot[SlotW-1:0]] &&
-                   slot_valid_q[dec_slot[SlotW-1:0]]);
   a_dec_write_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dec_slot_write |-> BEATS_W'(dec_write_i.beat) == slot_written_q[dec_slot]);
-  a_attach_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   detach_i |-> slot_attach_q[detach_slot_i] != '0);
 `endif
 
 endmodule

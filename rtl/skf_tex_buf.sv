@@ -47,7 +47,6 @@ module skf_tex_buf #(
 
   localparam int unsigned NumSlot = cfg_field(Cfg, CfgNumSlot);
   localparam int unsigned NumEntry = cfg_field(Cfg, CfgPieceQueue);
-  localparam int unsigned CountW = $clog2(NumEntry + 1);
   localparam int unsigned SlotW = $clog2(NumSlot);
   localparam int unsigned RowW = WINDOW_SHIFT - BEAT_SHIFT;
   localparam int unsigned RamDepth = NumSlot * WINDOW_BEATS;
@@ -65,14 +64,23 @@ module skf_tex_buf #(
   endfunction
 
   // SLOT STATE
-  logic [NumSlot-1:0] slot_valid_q;
-  logic [NumSlot-1:0] slot_stale_q;
-  logic [NumSlot-1:0] slot_done_q;  // decoder job finished
-  logic [NumSlot-1:0] slot_err_q;
-  tag_t [NumSlot-1:0] slot_tag_q;
-  logic [NumSlot-1:0][CountW-1:0] slot_attach_q;
+  logic [NumSlot-1:0] slot_valid;
+  logic [NumSlot-1:0] slot_stale;
+  logic [NumSlot-1:0] slot_done;  // decoder job finished
+  logic [NumSlot-1:0] slot_err;
+  skf_key_t [NumSlot-1:0] slot_key;
+  logic [NumSlot-1:0][WINDOW_IDX_W-1:0] slot_window_q;
+  logic [NumSlot-1:0][NUM_TILES-1:0] slot_mask_q;
+  tag_t [NumSlot-1:0] slot_tag;
   logic [NumSlot-1:0][WINDOW_BEATS-1:0] slot_written_q;  // rows the decoder has written
-  logic [NumSlot-1:0][NumSlot-1:0] slot_older_q;  // [i][j] set: i used less recently than j
+
+  always_comb begin
+    for (int s = 0; s < NumSlot; s++) begin
+      slot_tag[s].key = slot_key[s];
+      slot_tag[s].window = slot_window_q[s];
+      slot_tag[s].mask = slot_mask_q[s];
+    end
+  end
 
   // INTAKE
   // The tag compare over every slot runs as the piece enters a register of its own, so the slot
@@ -89,7 +97,7 @@ module skf_tex_buf #(
   logic slot_take;
   logic take_alloc;
   skf_rd_slot_pick_t slot_pick;
-  logic [SLOT_IDX_W-1:0] lru_slot;
+  logic [SLOT_IDX_W-1:0] alloc_slot;
   tag_t intake_tag;
   tag_t incoming_tag;
   logic [NumSlot-1:0] incoming_hit;
@@ -107,10 +115,10 @@ module skf_tex_buf #(
 
   always_comb begin
     for (int s = 0; s < NumSlot; s++) begin
-      if (take_alloc && (lru_slot == SLOT_IDX_W'(s))) begin
+      if (take_alloc && (alloc_slot == SLOT_IDX_W'(s))) begin
         incoming_hit[s] = covers(intake_tag, incoming_tag);
       end else begin
-        incoming_hit[s] = covers(slot_tag_q[s], incoming_tag);
+        incoming_hit[s] = covers(slot_tag[s], incoming_tag);
       end
     end
   end
@@ -128,46 +136,6 @@ module skf_tex_buf #(
       end else if (intake_take) begin
         intake_valid_q <= 1'b0;
       end
-    end
-  end
-
-  // HIT AND LRU CHOICE
-  logic [NumSlot-1:0] slot_hit;
-  logic [NumSlot-1:0] slot_free;
-  logic [NumSlot-1:0] slot_lru;
-  logic [SLOT_IDX_W-1:0] hit_slot;
-  logic write_in_flight;
-
-  always_comb begin
-    for (int s = 0; s < NumSlot; s++) begin
-      slot_hit[s]  = intake_hit_q[s] && slot_valid_q[s] && !slot_stale_q[s] && !slot_err_q[s];
-      slot_free[s] = (slot_attach_q[s] == '0) && slot_done_q[s];
-    end
-    for (int s = 0; s < NumSlot; s++) begin
-      slot_lru[s] = slot_free[s] && ((slot_free & ~slot_older_q[s] & ~(NumSlot'(1) << s)) == '0);
-    end
-    hit_slot = '0;
-    lru_slot = '0;
-    for (int s = NumSlot - 1; s >= 0; s--) begin
-      if (slot_hit[s]) hit_slot = SLOT_IDX_W'(s);
-      if (slot_lru[s]) lru_slot = SLOT_IDX_W'(s);
-    end
-  end
-
-  assign slot_pick.hit = |slot_hit;
-  assign slot_pick.free = |slot_free;
-  assign slot_pick.slot = slot_pick.hit ? hit_slot : lru_slot;
-  assign take_alloc = slot_take && !slot_pick.hit;
-
-  // A slot filled while a write of its key is in flight may hold the old image, so it starts
-  // stale and serves only the pieces attached to it.
-  always_comb begin
-    write_in_flight = ab_alloc_valid_i && (ab_alloc_i.key == intake_q.key);
-    for (int a = 0; a < NumAb; a++) begin
-      if (ab_busy_i[a] && (ab_key_i[a] == intake_q.key)) write_in_flight = 1'b1;
-    end
-    for (int c = 0; c < NumCommit; c++) begin
-      if (ce_valid_i[c] && (ce_key_i[c] == intake_q.key)) write_in_flight = 1'b1;
     end
   end
 
@@ -216,108 +184,88 @@ module skf_tex_buf #(
 
   assign beat_slot_written = slot_written_q[beat_slot[SlotW-1:0]];
   assign beat_written = beat_slot_written[beat_row[RowW-1:0]];
-  assign beat_err = slot_err_q[beat_slot[SlotW-1:0]];
+  assign beat_err = slot_err[beat_slot[SlotW-1:0]];
 
-  // HEADER LOOKUPS
-  skf_lookup_t lookup_push;
-  logic lookup_room;
-  logic [$clog2(NumSlot+1)-1:0] lookup_count;
-
-  always_comb begin
-    lookup_push           = '0;
-    lookup_push.slot      = lru_slot;
-    lookup_push.key       = intake_q.key;
-    lookup_push.sb_fmt    = intake_q.sb_fmt;
-    lookup_push.tile_mask = intake_q.tile_mask;
-  end
-
-  skf_fifo #(
-      .data_t(skf_lookup_t),
-      .Depth (NumSlot)
-  ) u_lookup_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (lookup_push),
-      .in_valid_i (take_alloc),
-      .in_ready_o (lookup_room),
-      .out_data_o (lookup_o),
-      .out_valid_o(lookup_valid_o),
-      .out_ready_i(lookup_ready_i),
-      .count_o    (lookup_count)
-  );
-
-  // LEAST RECENTLY USED ORDER
-  logic [NumSlot-1:0][NumSlot-1:0] older_next;
-
-  always_comb begin
-    for (int s = 0; s < NumSlot; s++) begin
-      older_next[s] = slot_older_q[s];
-      if (slot_take) begin
-        if (slot_pick.slot == SLOT_IDX_W'(s)) older_next[s] = '0;
-        else older_next[s] = slot_older_q[s] | (NumSlot'(1) << slot_pick.slot);
-      end
-    end
-  end
-
-  // SLOT TAGS
+  // SLOT CONTROL
+  // Slots in error take no hits, so a later read of their window looks it up again.
+  logic [NumSlot-1:0] slot_match;
   logic dec_slot_write;
   logic [SlotW-1:0] dec_slot;
   logic [RowW-1:0] dec_row;
   logic [WINDOW_BEATS-1:0] dec_row_bit;
+  logic war_intake;
+  logic slot_idle;
 
+  assign slot_match = intake_hit_q & ~slot_err;
   assign dec_slot_write = dec_write_valid_i && !dec_write_i.to_ab;
   assign dec_slot = dec_write_i.dest[SlotW-1:0];
   assign dec_row = dec_write_i.beat[RowW-1:0];
   assign dec_row_bit = WINDOW_BEATS'(1) << dec_row;
 
+  // The piece in the intake register has left the front and holds no slot yet, so it counts as
+  // a reader on its own.
+  assign war_intake = war_key_valid_i && intake_valid_q && intake_surface &&
+      (intake_q.key == war_key_i);
+
+  skf_rd_slot_ctrl #(
+      .Cfg(Cfg)
+  ) u_ctrl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .flush_mask_i    (flush_mask_i),
+      .idle_o          (slot_idle),
+      .key_i           (intake_q.key),
+      .sb_fmt_i        (intake_q.sb_fmt),
+      .tile_mask_i     (intake_q.tile_mask),
+      .match_i         (slot_match),
+      .take_i          (slot_take),
+      .pick_o          (slot_pick),
+      .alloc_o         (take_alloc),
+      .alloc_slot_o    (alloc_slot),
+      .detach_i        (detach),
+      .detach_slot_i   (detach_slot),
+      .lookup_o        (lookup_o),
+      .lookup_valid_o  (lookup_valid_o),
+      .lookup_ready_i  (lookup_ready_i),
+      .write_valid_i   (dec_slot_write),
+      .write_slot_i    (SLOT_IDX_W'(dec_slot)),
+      .write_err_i     (dec_write_i.err),
+      .write_last_i    (dec_write_i.last),
+      .slot_valid_o    (slot_valid),
+      .slot_stale_o    (slot_stale),
+      .slot_done_o     (slot_done),
+      .slot_err_o      (slot_err),
+      .slot_key_o      (slot_key),
+      .ab_busy_i       (ab_busy_i),
+      .ab_key_i        (ab_key_i),
+      .ab_alloc_i      (ab_alloc_i),
+      .ab_alloc_valid_i(ab_alloc_valid_i),
+      .ce_valid_i      (ce_valid_i),
+      .ce_key_i        (ce_key_i),
+      .war_key_i       (war_key_i),
+      .war_key_valid_i (war_key_valid_i),
+      .war_intake_i    (war_intake),
+      .war_busy_o      (war_busy_o)
+  );
+
+  // SLOT TAGS AND WRITTEN ROWS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_valid_q   <= '0;
-      slot_stale_q   <= '0;
-      slot_done_q    <= '1;
-      slot_err_q     <= '0;
-      slot_tag_q     <= '0;
-      slot_attach_q  <= '0;
+      slot_window_q  <= '0;
+      slot_mask_q    <= '0;
       slot_written_q <= '0;
-      for (int s = 0; s < NumSlot; s++) begin
-        slot_older_q[s] <= ~((NumSlot'(1) << (s + 1)) - 1'b1);
-      end
     end else begin
       for (int s = 0; s < NumSlot; s++) begin
-        if (ab_alloc_valid_i && slot_valid_q[s] && (slot_tag_q[s].key == ab_alloc_i.key)) begin
-          slot_stale_q[s] <= 1'b1;
-        end
-        if (flush_i && flush_mask_i[slot_tag_q[s].key.surf]) begin
-          slot_valid_q[s] <= 1'b0;
-          slot_stale_q[s] <= 1'b0;
-        end
-
         if (dec_slot_write && (dec_slot == SlotW'(s))) begin
           slot_written_q[s] <= slot_written_q[s] | dec_row_bit;
-          if (dec_write_i.err) slot_err_q[s] <= 1'b1;
-          if (dec_write_i.last) slot_done_q[s] <= 1'b1;
         end
-
-        if (slot_take && (slot_pick.slot == SLOT_IDX_W'(s))) begin
-          if (!(detach && (detach_slot == SLOT_IDX_W'(s)))) begin
-            slot_attach_q[s] <= slot_attach_q[s] + 1'b1;
-          end
-        end else if (detach && (detach_slot == SLOT_IDX_W'(s))) begin
-          slot_attach_q[s] <= slot_attach_q[s] - 1'b1;
-        end
-
-        if (take_alloc && (lru_slot == SLOT_IDX_W'(s))) begin
-          slot_valid_q[s]   <= 1'b1;
-          slot_stale_q[s]   <= write_in_flight;
-          slot_tag_q[s]     <= intake_tag;
-          slot_done_q[s]    <= 1'b0;
-          slot_err_q[s]     <= 1'b0;
+        if (take_alloc && (alloc_slot == SLOT_IDX_W'(s))) begin
+          slot_window_q[s]  <= intake_tag.window;
+          slot_mask_q[s]    <= intake_tag.mask;
           slot_written_q[s] <= '0;
         end
       end
-
-      slot_older_q <= older_next;
     end
   end
 
@@ -337,38 +285,14 @@ module skf_tex_buf #(
       .rd_data_o(slot_rdata)
   );
 
-  // WRITE AFTER READ
-  // A slot whose job has not finished stands for every piece attached to it and for its own
-  // header and body fetch. The piece in the intake register has left the front and holds no
-  // slot yet, so it counts on its own.
-  logic war_busy_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      war_busy_q <= 1'b0;
-    end else begin
-      war_busy_q <= war_key_valid_i && intake_valid_q && intake_surface &&
-          (intake_q.key == war_key_i);
-      for (int s = 0; s < NumSlot; s++) begin
-        if (war_key_valid_i && slot_valid_q[s] && !slot_done_q[s] &&
-            (slot_tag_q[s].key == war_key_i)) begin
-          war_busy_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign war_busy_o = war_busy_q;
-
   // IDLE
-  assign idle_o = return_idle && !intake_valid_q && (slot_done_q == '1) && !lookup_valid_o;
+  assign idle_o = return_idle && !intake_valid_q && slot_idle;
 
   // fields the buffer does not use
   // verilator lint_off UNUSED
   logic unused_ok;
-  assign unused_ok = ^{ab_alloc_i.ab, ab_alloc_i.sb_fmt, lookup_room, lookup_count,
-                       dec_write_i.dest, dec_write_i.beat, slot_read.slot, slot_read.row,
-                       beat_slot, beat_row, detach_slot};
+  assign unused_ok = ^{dec_write_i.dest, dec_write_i.beat, slot_read.slot, slot_read.row, beat_slot,
+                       beat_row, detach_slot, slot_done};
   // verilator lint_on UNUSED
 
 `ifndef SKF_NO_ASSERT
@@ -376,8 +300,8 @@ module skf_tex_buf #(
   logic [NumSlot-1:0] live_cover;
   always_comb begin
     for (int s = 0; s < NumSlot; s++) begin
-      live_cover[s] = slot_valid_q[s] && !slot_stale_q[s] && !slot_err_q[s] &&
-          covers(slot_tag_q[s], intake_tag);
+      live_cover[s] = slot_valid[s] && !slot_stale[s] && !slot_err[s] &&
+          covers(slot_tag[s], intake_tag);
     end
   end
 
@@ -405,40 +329,26 @@ module skf_tex_buf #(
                    piece_valid_i && !piece_i.pt && !piece_i.err |-> piece_i.tile_mask != '0);
   a_hit_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   intake_valid_q && intake_surface |-> slot_hit == live_cover);
+                   intake_valid_q && intake_surface |->
+                   (slot_match & slot_valid & ~slot_stale) == live_cover);
   a_no_stale_attach :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   slot_take && slot_pick.hit |-> slot_valid_q[slot_pick.slot[SlotW-1:0]] &&
-                   !slot_stale_q[slot_pick.slot[SlotW-1:0]] &&
-                   !slot_err_q[slot_pick.slot[SlotW-1:0]]);
-  a_one_job_per_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   take_alloc |-> (slot_attach_q[lru_slot[SlotW-1:0]] == '0) &&
-                   slot_done_q[lru_slot[SlotW-1:0]]);
-  a_lookup_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_alloc |-> lookup_room);
-  a_take_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   slot_take |-> slot_pick.hit || slot_pick.free);
-  a_dec_write_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dec_slot_write |-> slot_valid_q[dec_slot] && !slot_done_q[dec_slot]);
+                   slot_take && slot_pick.hit |-> slot_valid[slot_pick.slot[SlotW-1:0]] &&
+                   !slot_stale[slot_pick.slot[SlotW-1:0]] &&
+                   !slot_err[slot_pick.slot[SlotW-1:0]]);
   a_dec_write_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dec_slot_write |-> !slot_written_q[dec_slot][dec_row]);
   a_dec_write_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dec_slot_write |->
-                   dec_write_i.beat[BEAT_W-1:RowW] == slot_tag_q[dec_slot].window);
+                   dec_write_i.beat[BEAT_W-1:RowW] == slot_window_q[dec_slot]);
   a_dec_no_merge :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_write_valid_i |-> !dec_write_i.to_ab);
   a_read_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    slot_read_valid |->
-                   slot_read.row[BEAT_W-1:RowW] == slot_tag_q[slot_read.slot[SlotW-1:0]].window);
-  a_attach_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   detach |-> slot_attach_q[detach_slot[SlotW-1:0]] != '0);
+                   slot_read.row[BEAT_W-1:RowW] == slot_window_q[slot_read.slot[SlotW-1:0]]);
   a_r_in_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    r_valid_o && r_open_q |-> r_o.id == r_open_id_q);

@@ -642,9 +642,9 @@ bind skf_rd_buf_slot skf_cover_rd_buf_slot #(
 ) u_cover (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .take_alloc     (take_alloc),
-    .write_in_flight(write_in_flight),
-    .slot_free      (slot_free)
+    .take_alloc     (u_ctrl.take_alloc),
+    .write_in_flight(u_ctrl.write_in_flight),
+    .slot_free      (u_ctrl.slot_free)
 );
 
 // READ RETURN ORDER
@@ -793,14 +793,14 @@ bind skf_tex_buf skf_cover_tex_buf #(
     .slot_take       (slot_take),
     .slot_hit        (slot_pick.hit),
     .take_alloc      (take_alloc),
-    .write_in_flight (write_in_flight),
+    .write_in_flight (u_ctrl.write_in_flight),
     .intake_key      (intake_tag.key),
     .intake_window   (intake_tag.window),
     .intake_mask     (intake_tag.mask),
-    .slot_valid_q    (slot_valid_q),
-    .slot_stale_q    (slot_stale_q),
-    .slot_err_q      (slot_err_q),
-    .slot_tag_q      (slot_tag_q),
+    .slot_valid_q    (slot_valid),
+    .slot_stale_q    (slot_stale),
+    .slot_err_q      (slot_err),
+    .slot_tag_q      (slot_tag),
     .burst_end       (u_return.burst_end),
     .current_pt      (u_return.current_piece_q.pt),
     .current_id_q    (u_return.current_id_q),

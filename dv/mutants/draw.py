@@ -32,6 +32,7 @@ UNIT_TESTS = {
     "skf_rd_front": "unit_rd_front",
     "skf_rd_buf": "unit_rd_buf",
     "skf_rd_buf_slot": "unit_rd_buf",
+    "skf_rd_slot_ctrl": "unit_rd_buf",
     "skf_rd_buf_pt": "unit_rd_buf",
     "skf_rd_return": "unit_rd_buf",
     "skf_tex_buf": "top_tex_smoke",

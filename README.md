@@ -394,5 +394,3 @@ Open points and limits:
 - The coverage build warns of circular logic (UNOPTFLAT) on `slot_pick` of both read buffers, `id_request` of
   `skf_rd_return` and `wake_tiles` of the texture header cache's tags. The synthesis tool's lint finds no loop, so
   these are taken as bit-level false loops, which nothing proves.
-- `skf_tex_buf` repeats the slot hit, LRU and write-in-flight logic of `skf_rd_buf_slot` (the duplicates tool's
-  largest RTL pair of this change); one slot sub-module for both buffers is left to do.
