@@ -56,7 +56,8 @@ formal-sva:
 	  $(POPPY) sim rtl/skf_pkg.sv rtl/skf_fifo.sv rtl/skf_rr_arb.sv rtl/skf_mst_arb.sv dv/formal/fv_mst_arb.sv \
 	    --top fv_mst_arb --seed $$seed; \
 	  $(POPPY) sim rtl/skf_pkg.sv rtl/skf_fifo.sv rtl/skf_rr_arb.sv rtl/skf_ram_1r1w.sv rtl/skf_rd_buf_pt.sv \
-	    rtl/skf_rd_return.sv rtl/skf_tex_buf.sv dv/formal/fv_tex_buf.sv --top fv_tex_buf --seed $$seed; \
+	    rtl/skf_rd_return.sv rtl/skf_rd_slot_ctrl.sv rtl/skf_tex_buf.sv dv/formal/fv_tex_buf.sv --top fv_tex_buf \
+	    --seed $$seed; \
 	done
 
 # Every tool that the CI steps call, the team's and the open ones.
