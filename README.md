@@ -208,16 +208,15 @@ A WRAP burst that starts inside an SB and wraps back to it makes two pieces of t
 SB, and the two may see different write prefixes, as the interface specification states.
 Open points and limits:
 
-- Two mutants (m22 and m62) are waived with their reason in the table. Row m62 plants m22's fault in the texture
-  return buffer's copy of the same line. Rows m11, m25, m35, m24, m51, m41 and m52 left the table because their
-  lines are gone (the write engine's B tracking, the decoder's own width table, the W skid room, the arbiter's
-  preference and the pool log cause were rewritten or moved, and the texture port rewrote the decoder's job length
-  and the arbiter's preference again), and rows drawn across the units (m43 to m45, m54, m64, m65) or from the
-  lines of body compaction (m55) took their place. Rows m05, m31 and m32 follow their lines into the return
-  sub-module that both read buffers share. Row m46 mutates an assignment inside a reset branch, which the draw
-  script does not leave out, and m47, m50 and m53 are caught by RTL assertions in the unit builds, not by a
-  testbench compare.
-
+- One mutant (m22) is waived with its reason in the table. Row m62, which planted m22's fault in the texture return
+  buffer's copy of the same line, left the table when both buffers took that line from one slot sub-module. Rows m11,
+  m25, m35, m24, m51, m41 and m52 left the table because their lines are gone (the write engine's B tracking, the
+  decoder's own width table, the W skid room, the arbiter's preference and the pool log cause were rewritten or moved,
+  and the texture port rewrote the decoder's job length and the arbiter's preference again), and rows drawn across the
+  units (m43 to m45, m54, m64, m65) or from the lines of body compaction (m55) took their place. Rows m05, m31 and m32
+  follow their lines into the return sub-module that both read buffers share, and m18 and m22 into the shared slot
+  sub-module. Row m46 mutates an assignment inside a reset branch, which the draw script does not leave out, and m47,
+  m50 and m53 are caught by RTL assertions in the unit builds, not by a testbench compare.
 - Formal proofs: W order in the write engine reaches depth 18 and the proofs with partial commits depth 17 (W
   order, strobes inside the reservations) and 16 (header after every B). One further attempt at an unbounded
   header-last proof with partial commits (abc pdr) reached frame 10 in 540 s with no result, so that proof stays
