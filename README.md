@@ -294,6 +294,12 @@ Open points and limits:
   equivalence target on the new tree and with Yosys's equivalence checks of the old RTL against the new. For the
   first split, the equivalence tool's own comparison of the old netlist with the new RTL gave no answer, because it
   matched no partners for 757 registers.
+- Both read buffers take their slot state, hit and LRU choice, stale marking, header lookups and write-after-read
+  flag from `skf_rd_slot_ctrl.sv`. The move was proved with Yosys's equivalence checks of the old RTL against the
+  new (equiv_simple, then equiv_induct, with the moved registers paired by name and the slot RAMs compared at their
+  pins): `skf_tex_buf` in the texture configuration (10,382 points) and `skf_rd_buf` in the display one (7,011).
+  The equivalence target also proved the old netlists of both units, each built alone, equal to the new RTL
+  (`make eq EQ_TOP=unit NETLIST=...`, 602 s for `skf_tex_buf` and 558 s for `skf_rd_buf`).
 - The synthesis tool's lint (`make elab`) gives 12 warnings of an index that can pass the end of an array (SV-276),
   4 of them from release 1.2. They are the ring register decode of `skf_regs`, whose index stays below 10 when the
   address hits a ring register, the pointers of the 3-entry output skid FIFO of `skf_ab_enc` and of the 10-entry
