@@ -194,7 +194,11 @@ The larger units are split into sub-modules, each in its own file.
      - inverse colour transform, format pack and beat output
    * - ``skf_rd_buf_slot``
      - ``skf_rd_buf``
-     - slot tags, stale marking, LRU choice, header lookups and slot RAMs
+     - key compare, written beats and slot RAMs of the display slots
+   * - ``skf_rd_slot_ctrl``
+     - ``skf_rd_buf_slot``, ``skf_tex_buf``
+     - slot state, hits, LRU choice among free slots, stale marking, attach counts, header lookups and the
+       write-after-read flag, shared by the display and texture buffers
    * - ``skf_rd_return``
      - ``skf_rd_buf``, ``skf_tex_buf``
      - piece table, per-ID lists, burst selection, beat issue from the slots and the output skid, shared by the
@@ -702,8 +706,9 @@ Units. The read units are instantiated a second time with ``tex_cfg(Cfg)`` and t
      - texture AW, W and B: writes drained with SLVERR and ILLEGAL
 
 The per-ID return and reorder logic of ``skf_rd_buf`` moves into one sub-module that both return buffers
-instantiate, and ``skf_rd_buf_pt`` serves the texture pass-through reads from a 64-beat return queue. The write
-path, merges and the pool use the display path's header cache and decoder only.
+instantiate (``skf_rd_return``), and so do the slot state, the LRU choice and the header lookups
+(``skf_rd_slot_ctrl``). ``skf_rd_buf_pt`` serves the texture pass-through reads from a 64-beat return queue. The
+write path, merges and the pool use the display path's header cache and decoder only.
 
 Pieces and tile masks
 ~~~~~~~~~~~~~~~~~~~~~
@@ -828,6 +833,10 @@ These rules of ``skf_rd_buf`` hold unchanged:
   slot of X stale, whatever its window;
 * a slot is free when no piece is attached and its job has finished;
 * a burst starts returning when all its pieces hold slots or it is the oldest unreturned burst.
+
+A piece detaches from its slot when its last beat is read from the RAM into the output stage of the return, which
+holds three beats (the output register and two skid entries). With RREADY low, the slot of a piece of up to three
+beats can therefore be free again while those beats wait for R.
 
 A slot in error keeps returning SLVERR with zero data to the pieces attached to it, for the beats that the error
 reaches, and takes no new hits. A later read of the window allocates a new slot and a new lookup. Texture slots

@@ -211,16 +211,15 @@ A WRAP burst that starts inside an SB and wraps back to it makes two pieces of t
 SB, and the two may see different write prefixes, as the interface specification states.
 Open points and limits:
 
-- Two mutants (m22 and m62) are waived with their reason in the table. Row m62 plants m22's fault in the texture
-  return buffer's copy of the same line. Rows m11, m25, m35, m24, m51, m41 and m52 left the table because their
-  lines are gone (the write engine's B tracking, the decoder's own width table, the W skid room, the arbiter's
-  preference and the pool log cause were rewritten or moved, and the texture port rewrote the decoder's job length
-  and the arbiter's preference again), and rows drawn across the units (m43 to m45, m54, m64, m65) or from the
-  lines of body compaction (m55) took their place. Rows m05, m31 and m32 follow their lines into the return
-  sub-module that both read buffers share. Row m46 mutates an assignment inside a reset branch, which the draw
-  script does not leave out, and m47, m50 and m53 are caught by RTL assertions in the unit builds, not by a
-  testbench compare.
-
+- One mutant (m22) is waived with its reason in the table. Row m62, which planted m22's fault in the texture return
+  buffer's copy of the same line, left the table when both buffers took that line from one slot sub-module. Rows m11,
+  m25, m35, m24, m51, m41 and m52 left the table because their lines are gone (the write engine's B tracking, the
+  decoder's own width table, the W skid room, the arbiter's preference and the pool log cause were rewritten or moved,
+  and the texture port rewrote the decoder's job length and the arbiter's preference again), and rows drawn across the
+  units (m43 to m45, m54, m64, m65) or from the lines of body compaction (m55) took their place. Rows m05, m31 and m32
+  follow their lines into the return sub-module that both read buffers share, and m18 and m22 into the shared slot
+  sub-module. Row m46 mutates an assignment inside a reset branch, which the draw script does not leave out, and m47,
+  m50 and m53 are caught by RTL assertions in the unit builds, not by a testbench compare.
 - Formal proofs: W order in the write engine reaches depth 18 and the proofs with partial commits depth 17 (W
   order, strobes inside the reservations) and 16 (header after every B). One further attempt at an unbounded
   header-last proof with partial commits (abc pdr) reached frame 10 in 540 s with no result, so that proof stays
@@ -298,6 +297,12 @@ Open points and limits:
   equivalence target on the new tree and with Yosys's equivalence checks of the old RTL against the new. For the
   first split, the equivalence tool's own comparison of the old netlist with the new RTL gave no answer, because it
   matched no partners for 757 registers.
+- Both read buffers take their slot state, hit and LRU choice, stale marking, header lookups and write-after-read
+  flag from `skf_rd_slot_ctrl.sv`. The move was proved with Yosys's equivalence checks of the old RTL against the
+  new (equiv_simple, then equiv_induct, with the moved registers paired by name and the slot RAMs compared at their
+  pins): `skf_tex_buf` in the texture configuration (10,382 points) and `skf_rd_buf` in the display one (7,011).
+  The equivalence target also proved the old netlists of both units, each built alone, equal to the new RTL
+  (`make eq EQ_TOP=unit NETLIST=...`, 602 s for `skf_tex_buf` and 558 s for `skf_rd_buf`).
 - The synthesis tool's lint (`make elab`) gives 12 warnings of an index that can pass the end of an array (SV-276),
   4 of them from release 1.2. They are the ring register decode of `skf_regs`, whose index stays below 10 when the
   address hits a ring register, the pointers of the 3-entry output skid FIFO of `skf_ab_enc` and of the 10-entry
@@ -398,25 +403,18 @@ Open points and limits:
   limit. The texture AR still waits in 73% and 86% of cycles, with the texture return buffer's piece table full.
   The queue is 4,256 bits of flops. Synthesized alone at 3.0 ns, the texture issue unit grows from 1,870 to
   4,099 µm² and keeps +562.7 ps slack (+908.9 ps before). The whole block was not synthesized again.
-- `unit_tex_buf` fails one check, listed in `dv/known_issues.txt`: with RREADY low, 32 one-window bursts of two
-  beats see a lookup for a 33rd window, because the first burst's two beats leave their slot for the three-beat
-  output stage and the slot is then free by the freeing rule. The check, not the design, is believed wrong.
 - The TX2 rule as first written in the interface specification, at most one display header or body grant between
   the cycle a texture AR reaches TEX_AR_AGE and its own grant, did not hold when read per AR with three texture
-  sources. Three ARs aged in the same cycle take turns with display reads, so the third sees two display grants
-  (`unit_mst_arb_aged_three` failed). The specification now states the rule exactly. At most one display grant
-  comes between an aged texture AR and the next texture grant of any source, and aged texture ARs are granted in
-  the order header fetch, body read, pass-through read. With k sources presenting one AR each, an aged AR therefore
-  waits for at most k display and k - 1 texture grants. `unit_mst_arb` and `unit_mst_arb_aged_three` check every
-  texture grant in their age cases against these rules, with ARs aged together and a few cycles apart, and pass.
-  The order is not a turn among the sources, because the arbiter's round-robin pointer is shared with the display
-  sources. At a small TEX_AR_AGE or with slow AR acceptance, a source ahead whose next AR ages in time goes first
-  again. With the three texture sources presenting ARs back to back and display reads in every cycle,
-  `unit_mst_arb` reports no pass-through grant in 2,000 cycles at TEX_AR_AGE 16 with one AR accepted in five
-  cycles, and no body or pass-through grant at TEX_AR_AGE 4 with one in four. The architecture's bound of 4,000
-  cycles on the write-after-read wait assumes the reset value and one AR in four cycles, where each source is
-  served within three texture grants. `tex_age_floor` checks runs of display grants (at most 8) and that bound, not
-  the per-AR rule.
+  sources, and the arbiter's round-robin pointer, shared with the display sources, handed every texture turn to the
+  lowest aged source: with the three texture sources presenting ARs back to back and display reads in every cycle,
+  `unit_mst_arb` saw no pass-through grant in 2,000 cycles at TEX_AR_AGE 16 with one AR accepted in five cycles, and
+  no body or pass-through grant at TEX_AR_AGE 4. The aged texture sources now take turns through a round-robin
+  arbiter of their own, and the specification states the rule exactly: at most one display grant between an aged
+  texture AR and the next texture grant, and an aged AR waits for at most k display and k - 1 texture grants when k
+  sources are aged, with no other source granted twice meanwhile. `unit_mst_arb` and `unit_mst_arb_aged_three`
+  check every texture grant of their age cases against these rules (ARs aged together, a few cycles apart and back
+  to back) and now see 66, 66 and 66 grants, and 84, 83 and 83, in the two back-to-back cases. `tex_age_floor`
+  checks runs of display grants (at most 8) and the 4,000-cycle bound on the write-after-read wait.
 - `tex_read_during_write`, `tex_merge_busy` and `tex_pool_reuse` compare memory through reads, not as an image,
   because a texture read that closes a FILL buffer commits its beats early and memory can then hold the same
   image in another layout than the model's. On a compacted surface each early commit also takes a block and frees
@@ -428,5 +426,3 @@ Open points and limits:
   `id_request` is formed in the process that also decodes the arbiter's grant of it. The same warning on
   `wake_tiles` of the texture header cache's tags went away once the fill output was formed in a process of its
   own, a change that Yosys's equivalence checks of the old RTL against the new proved for both instances.
-- `skf_tex_buf` repeats the slot hit, LRU and write-in-flight logic of `skf_rd_buf_slot` (the duplicates tool's
-  largest RTL pair of this change); one slot sub-module for both buffers is left to do.
