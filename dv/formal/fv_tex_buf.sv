@@ -14,11 +14,13 @@ module fv_tex_buf #(
 
   import skf_pkg::*;
 
+  // The piece table must hold at least one piece per slot, so the simulator's eight slots get
+  // eight entries while the proof's two slots keep four.
   function automatic skf_cfg_t small_cfg();
     skf_cfg_t cfg;
     cfg = tex_cfg(SKF_CFG_DEFAULT);
     cfg.num_slot = Slots;
-    cfg.piece_queue = 4;
+    cfg.piece_queue = (Slots > 4) ? Slots : 4;
     return cfg;
   endfunction
 
