@@ -91,8 +91,8 @@ first and the size of `build/` last, and stops before building anything when les
 free. A test or mutant that fails because the disk filled up or a process was killed says so on its FAIL line and at
 the end of its log. Outside CI, `make model` runs the Murphi protocol models (Debian package rumur) in six runs, `make
 model-faults` runs them on copies with one deliberate fault each (`dv/protocol/fault_copies.rst`), and `make
-formal-sva` runs the formal properties as assertions in the team's simulator. The sign-off targets also run outside
-CI:
+formal-sva` runs the proof harnesses in the team's simulator on random stimulus. That run also checks the RTL's own
+assertions, which the proofs leave out. The sign-off targets also run outside CI:
 
 | target | what it runs |
 |---|---|
