@@ -404,6 +404,17 @@ module tb_hdr_cache #(
       cycle++;
       quiet++;
 
+      // idle only with no work offered or owed
+      if (idle && (job_valid || body_ar_valid || pop_left > 0 || write_left > 0)) begin
+        fail($sformatf(
+             "idle with job %b, body read %b, %0d body beats and %0d decoder beats owed",
+             job_valid,
+             body_ar_valid,
+             pop_left,
+             write_left
+             ));
+      end
+
       if (lookup_valid && lookup_ready) lookup_valid <= 1'b0;
 
       if (hdr_ar_valid && hdr_ar_ready) begin
