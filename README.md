@@ -80,7 +80,7 @@ make jobserver (the test, mutant and proof scripts take one slot a job). It runs
 | `make test` | the list `dv/tests.txt`: the reference model's self-checks, the unit testbenches, the top-level and hazard testbenches in Verilator, and a part of them in Icarus Verilog and in the team's simulator; it ends with `N passed, N failed` |
 | `make elab` | the synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net, in both builds |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, four of them redrawn when their lines were rewritten, six more from the lines of video surfaces, six from those of partial elimination, eight from those of body compaction and eight from those of the texture read port), each in a copy of the tree against its test |
+| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, four of them redrawn when their lines were rewritten, six more from the lines of video surfaces, six from those of partial elimination, eight from those of body compaction, eight from those of the texture read port and eight from the lines written since, in the texture turns, the timing fixes and the shared slot sub-module), each in a copy of the tree against its test |
 | `make coverage` | line and branch coverage of the RTL over the Verilator runs, and the cover points of `doc/test_plan.rst`; exclusions with their reasons are in `dv/coverage_exclusions.txt` |
 
 `.ci/run` installs what CI needs (ffmpeg and pytest), makes the simulation builds side by side and runs `make ci`. The
@@ -219,7 +219,7 @@ Open points and limits:
   units (m43 to m45, m54, m64, m65) or from the lines of body compaction (m55) took their place. Rows m05, m31 and m32
   follow their lines into the return sub-module that both read buffers share, and m18 and m22 into the shared slot
   sub-module. Row m46 mutates an assignment inside a reset branch, which the draw script does not leave out, and m47,
-  m50 and m53 are caught by RTL assertions in the unit builds, not by a testbench compare.
+  m50, m53, m67 and m69 to m72 are caught by RTL assertions in the unit builds, not by a testbench compare.
 - Formal proofs: W order in the write engine reaches depth 18 and the proofs with partial commits depth 17 (W
   order, strobes inside the reservations) and 16 (header after every B). One further attempt at an unbounded
   header-last proof with partial commits (abc pdr) reached frame 10 in 540 s with no result, so that proof stays
