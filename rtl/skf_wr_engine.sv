@@ -274,12 +274,10 @@ module skf_wr_engine #(
   end
 
   // Beats of each changed tile's burst, from its reservation's start in the beat to its last byte
-  always_comb begin
-    for (int tile = 0; tile < NUM_TILES; tile++) begin
-      accept_tile_end[tile] = (LEN_W + 1)'(commit_req_i.tile_offset[tile][BEAT_SHIFT-1:0]) +
-          (LEN_W + 1)'(commit_req_i.hdr.len[tile]) - 1'b1;
-      accept_tile_beats[tile] = BEATS_W'(accept_tile_end[tile] >> BEAT_SHIFT) + 1'b1;
-    end
+  for (genvar tile = 0; tile < NUM_TILES; tile++) begin : g_tile_beats
+    assign accept_tile_end[tile] = (LEN_W + 1)'(commit_req_i.tile_offset[tile][BEAT_SHIFT-1:0]) +
+        (LEN_W + 1)'(commit_req_i.hdr.len[tile]) - 1'b1;
+    assign accept_tile_beats[tile] = BEATS_W'(accept_tile_end[tile] >> BEAT_SHIFT) + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
