@@ -74,12 +74,8 @@ module skf_tex_buf #(
   tag_t [NumSlot-1:0] slot_tag;
   logic [NumSlot-1:0][WINDOW_BEATS-1:0] slot_written_q;  // rows the decoder has written
 
-  always_comb begin
-    for (int s = 0; s < NumSlot; s++) begin
-      slot_tag[s].key = slot_key[s];
-      slot_tag[s].window = slot_window_q[s];
-      slot_tag[s].mask = slot_mask_q[s];
-    end
+  for (genvar s = 0; s < NumSlot; s++) begin : g_slot_tag
+    assign slot_tag[s] = {slot_key[s], slot_window_q[s], slot_mask_q[s]};
   end
 
   // INTAKE
