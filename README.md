@@ -151,7 +151,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | identical second frame | no header or body bytes | 0 header, 0 body, 0 signature beats | `make sim-verilator CASE=elim_second_frame` |
 | pass-through reads, 16-beat bursts, one slave ID (reported, no target) | | 100% of 32 B a cycle | `make sim-verilator CASE=pt_read_rates` |
 | the same with four slave IDs alternating every burst | within 3 points of one ID | 100% | same as above |
-| display scan beside full-SB writes, memory taking one AR in 20 cycles and one AW in 8 (reported, no target) | | scan 39.41% of 32 B a cycle, 63.32 commit W beats per 512-cycle window against a floor of 40 | `make sim-verilator CASE=qos_floor` |
+| display scan beside full-SB writes, memory taking one AR in 20 cycles and one AW in 8 (reported, no target) | | scan 39.59% of 32 B a cycle, 63.61 commit W beats per 512-cycle window against a floor of 40 | `make sim-verilator CASE=qos_floor` |
 | DRAM bytes written, NV12 testsrc2 256x256, then the same frame again (reported, no target) | | 52,480 bytes for a 98,304-byte frame (53.4%), 0 header, body and signature beats for the second | `make sim-verilator CASE=frame_nv12_testsrc2` |
 | DRAM bytes written, P010 testsrc2 256x256 with bits 5:0 clear, then the same frame again (reported, no target) | | 58,144 bytes for a 196,608-byte frame (29.6%), 0 header, body and signature beats for the second | `make sim-verilator CASE=frame_p010_testsrc2` |
 | the same P010 frame as ffmpeg converts it, bits 5:0 copied from the top bits (reported, no target) | | 126,816 bytes for a 196,608-byte frame (64.5%) | `make sim-verilator CASE=frame_p010_direct` |
