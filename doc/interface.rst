@@ -244,6 +244,9 @@ SB. It is closed and merged with the old image when one of these happens:
 When no buffer can be freed, WREADY stays low until one is. An open partial buffer therefore holds acknowledged
 data for as long as none of the events above occurs.
 
+A read that closes the buffer of a burst still in progress splits that write. The burst's later beats to the SB
+collect in a new buffer, so the write reaches memory in parts that are committed one after the other.
+
 Surface reads
 ~~~~~~~~~~~~~
 
@@ -1017,6 +1020,10 @@ the AW or AR handshake, and the W order is the order in which the slave took the
      - The drain waits for every free's B, its retry included. No refill read is issued during HOLD except one that
        an allocation waits for and the retry of one that failed. Written pool registers apply at the end of the
        drain, and a reprogrammed class drops its prefetched entries.
+   * - read of SB X on either port after a part of a split write of X was lost to a failed allocation
+     - Not bound to a prefix of that write's W beats. The lost part keeps its old beats while a later part can
+       commit new ones, so the read can return new beats beside old beats that come earlier in W order (see
+       "Page pool errors").
    * - commit of SB X on a compacted surface while a read of X holds the old header
      - The body write waits for the registered reads of X as on other surfaces, so the old block is freed only
        after those reads have fetched it. A read of X that waited for the commit returns the new image.
@@ -1181,6 +1188,9 @@ Page pool errors
 * An allocation that no class can serve fails. Nothing is written, the assembly buffer is freed, no counter
   changes, POOL_EMPTY is raised and the SB is logged in POOL_LOG with cause 0 if it is the first event. The SB
   keeps its old image, so the write is lost although its client got OKAY. No block is freed.
+* Each part of a split write (see "Surface writes") takes an allocation of its own, so one part can be lost this
+  way while another commits. The bytes of the lost part then keep their old values and those of the other parts
+  take the new ones, so the SB can end with some beats old and others new.
 * A master error on the body or signature write of a compacted commit skips the header and raises MST_WR_ERR as
   on other surfaces, and the new block is returned to its ring. No leak is counted.
 * A master error on the header write frees neither block, because either may be named in memory, and counts one
