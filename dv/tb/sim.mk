@@ -66,7 +66,8 @@ $(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/r
 
 # sim-run SIMULATOR, COMMAND
 # The checkers that pool_check operations listed in pool_checks.txt run after the simulation, on their dumps, and
-# their output goes into sim.log. One that exits nonzero adds a FAIL line.
+# their output goes into sim.log. One that exits nonzero adds a FAIL line. The run shows the last 20 lines of
+# sim.log, preceded by every MEASURE and TARGET line above them.
 define sim-run
 	@rm -rf $(SIM_BUILD)/run/$(1)/$(SIM_NAME) && mkdir -p $(SIM_BUILD)/run/$(1)/$(SIM_NAME)
 	cd $(SIM_BUILD)/run/$(1)/$(SIM_NAME) && $(2) $(SIM_PLUSARGS) > sim.log 2>&1; \
@@ -75,6 +76,8 @@ define sim-run
 	    python3 "$$script" "$$check" "$$dump" >> sim.log 2>&1 || echo "FAIL pool check of $$dump" >> sim.log; \
 	  done < pool_checks.txt; \
 	fi; \
+	lines=$$(wc -l < sim.log); \
+	if [ $$lines -gt 20 ]; then head -n $$((lines - 20)) sim.log | grep -E '^(MEASURE|TARGET) '; fi; \
 	tail -n 20 sim.log; grep -q "^PASS " sim.log && ! grep -q "^FAIL" sim.log
 endef
 

@@ -40,6 +40,8 @@
   longint unsigned tx_ar_waits = 0;  // cycles a texture AR waited for ARREADY
   int tx_run = 0;
   int tx_run_max = 0;
+  int tx_hdr_waits = 0;  // tex_hdr_wait operations measured
+  longint unsigned tx_hdr_wait_max = 0;
 
   // measurement of one batch of reads
   string tx_measure_name = "";
@@ -474,6 +476,8 @@
         if (u_dram.peek(v[0][ADDR_W-1:0]) == old_header) begin
           fail($sformatf("header at %h unchanged %0d cycles after its write", v[0], v[1]));
         end
+        tx_hdr_waits++;
+        if (cycle - since > tx_hdr_wait_max) tx_hdr_wait_max = cycle - since;
       end
     end else if (op == "tex_first_access") begin
       if (tokens(line) != 2 || $sscanf(line, "%s %h", op, v[0]) != 2) fail({"bad operation: ", line});

@@ -3058,6 +3058,11 @@ module tb_top;
                u_dram.headers_checked, u_dram.partial_headers, u_dram.live_beats, "live bytes");
       $display("MEASURE dram_write_bytes %0d", u_dram.total_write_beats * BEAT_BYTES);
       $display("MEASURE uncompressed_bytes %0d", uncompressed_bytes);
+      // header waits
+      if (tx_hdr_waits != 0) begin
+        $display("header waits: %0d measured, each within its bound, longest %0d cycles", tx_hdr_waits,
+                 tx_hdr_wait_max);
+      end
       if ($value$plusargs("target_dram_pct=%d", number)) begin
         if (uncompressed_bytes == 0) fail("no client bytes written for the memory traffic target");
         target("dram_write_pct", 100.0 * real'(u_dram.total_write_beats * BEAT_BYTES) / real'(uncompressed_bytes),
