@@ -130,10 +130,12 @@ eq-routed:
 # UNIT BY UNIT
 # make eq-units [EQ_UNITS_NETLIST=file] proves each unit of the top's netlist of make synth against that unit's RTL
 # with the top's parameters, and the top's own logic with the units as boxes. Taken together, and with every unit
-# reset by rst_ni alone, the verdicts make the netlist equal to the RTL.
+# reset by rst_ni alone, the verdicts make the netlist equal to the RTL. EQ_UNITS_ONLY=u_mst_arb,top checks only the
+# instances named, and top for the top's own logic, which proves part of the netlist.
 EQ_UNITS_NETLIST ?= $(BUILD)/synth/$(TOP)/$(TOP).v
 EQ_UNITS_DIR := $(BUILD)/eq/units
 EQ_UNIT_JOBS ?= 2
+EQ_UNITS_ONLY ?=
 
 .PHONY: eq-units
 eq-units:
@@ -143,7 +145,7 @@ eq-units:
 	  --file-list $(MACRO_F) --macro fakeregfile_64x64 --macro-lib $(MACRO_LIB) $(EQ_LIBS:%=--lib %) \
 	  --define SKF_RAM_MACRO --define SKF_NO_ASSERT --reset $(EQ_RESET) --out $(EQ_UNITS_DIR) \
 	  --jobs $(EQ_UNIT_JOBS) --threads $(EQ_THREADS) --wall $(EQ_WALL_S) --memory $(EQ_MEMORY_GB) \
-	  --gatesyn $(GATESYN) --eqcheck $(EQCHECK)
+	  --gatesyn $(GATESYN) --eqcheck $(EQCHECK) $(if $(EQ_UNITS_ONLY),--only $(EQ_UNITS_ONLY))
 
 # GATE-LEVEL SIMULATION
 # The netlist of make synth runs from X in the simulator, with the PDK's cell models without timing and the
