@@ -64,21 +64,26 @@ $(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/r
 	rm -rf $(@D)
 	python3 dv/ref/gen_case.py $* $(@D)
 
-# sim-run SIMULATOR, COMMAND
+# sim-checks
 # The checkers that pool_check operations listed in pool_checks.txt run after the simulation, on their dumps, and
 # their output goes into sim.log. One that exits nonzero adds a FAIL line. The run shows the last 20 lines of
-# sim.log, preceded by every MEASURE and TARGET line above them.
-define sim-run
-	@rm -rf $(SIM_BUILD)/run/$(1)/$(SIM_NAME) && mkdir -p $(SIM_BUILD)/run/$(1)/$(SIM_NAME)
-	cd $(SIM_BUILD)/run/$(1)/$(SIM_NAME) && $(2) $(SIM_PLUSARGS) > sim.log 2>&1; \
-	if [ -f pool_checks.txt ]; then \
+# sim.log, preceded by every MEASURE and TARGET line above them. Every simulator's run ends with it.
+define sim-checks
+if [ -f pool_checks.txt ]; then \
 	  while read -r script check dump; do \
 	    python3 "$$script" "$$check" "$$dump" >> sim.log 2>&1 || echo "FAIL pool check of $$dump" >> sim.log; \
 	  done < pool_checks.txt; \
 	fi; \
 	lines=$$(wc -l < sim.log); \
 	if [ $$lines -gt 20 ]; then head -n $$((lines - 20)) sim.log | grep -E '^(MEASURE|TARGET) '; fi; \
-	tail -n 20 sim.log; grep -q "^PASS " sim.log && ! grep -q "^FAIL" sim.log
+	tail -n 20 sim.log
+endef
+
+# sim-run SIMULATOR, COMMAND
+define sim-run
+	@rm -rf $(SIM_BUILD)/run/$(1)/$(SIM_NAME) && mkdir -p $(SIM_BUILD)/run/$(1)/$(SIM_NAME)
+	cd $(SIM_BUILD)/run/$(1)/$(SIM_NAME) && $(2) $(SIM_PLUSARGS) > sim.log 2>&1; \
+	$(sim-checks); grep -q "^PASS " sim.log && ! grep -q "^FAIL" sim.log
 endef
 
 .PHONY: sim-verilator sim-verilator-xinit sim-icarus
