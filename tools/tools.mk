@@ -24,12 +24,7 @@ sim-four-state: build/tb/cases/$(CASE)/ops.txt
 	  --top tb_top --seed $(POPPY_SEED) +case=$(CURDIR)/build/tb/cases/$(CASE) \
 	  +test=$(or $(TEST),ops) +seed=$(POPPY_SEED) > sim.log 2>&1; \
 	status=$$?; \
-	if [ -f pool_checks.txt ]; then \
-	  while read -r script check dump; do \
-	    python3 "$$script" "$$check" "$$dump" >> sim.log 2>&1 || echo "FAIL pool check of $$dump" >> sim.log; \
-	  done < pool_checks.txt; \
-	fi; \
-	tail -n 20 sim.log; \
+	$(sim-checks); \
 	test $$status -eq 0 && grep -q "^PASS " sim.log && ! grep -q "^FAIL" sim.log
 
 # The formal properties as concurrent assertions in the simulator, on random stimulus.
