@@ -1851,11 +1851,13 @@ def main():
     from partial_cases import CASES as PARTIAL_CASES
     from pool_cases import CASES as POOL_CASES
     from tex_cases import CASES as TEX_CASES
+    from tex_stress_cases import CASES as TEX_STRESS_CASES
     from video_edge_cases import CASES as VIDEO_EDGE_CASES
     CASES.update(VIDEO_EDGE_CASES)
     CASES.update(PARTIAL_CASES)
     CASES.update(POOL_CASES)
     CASES.update(TEX_CASES)
+    CASES.update(TEX_STRESS_CASES)
     parser = argparse.ArgumentParser(description="Write a top-level test case folder.")
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("outdir")

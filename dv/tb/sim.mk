@@ -60,7 +60,7 @@ $(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)
 	iverilog -g2012 -DSKF_NO_ASSERT -s tb_top -o $@ -f $(SIM_RTL_F) -f $(SIM_TB_F)
 
 $(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/ref/partial_cases.py dv/ref/pool_cases.py \
-  dv/ref/tex_cases.py dv/ref/skf_model.py dv/ref/gen_vectors.py
+  dv/ref/tex_cases.py dv/ref/tex_stress_cases.py dv/ref/skf_model.py dv/ref/gen_vectors.py
 	rm -rf $(@D)
 	python3 dv/ref/gen_case.py $* $(@D)
 
