@@ -7,7 +7,6 @@ from gen_case import (
     PT_BASE,
     RGBA8,
     WRAP,
-    fresh_sb,
     random_burst,
     sb_beats,
     video_frame,
@@ -222,7 +221,7 @@ def tex_wrap_edges(case, rng):
 def window_reads(rng, window):
     reads = []
     for axi_id in range(16):
-        kind = axi_id % 5
+        kind = axi_id % 6
         if kind == 0:
             reads.append((axi_id, window, 8, 5, INCR))
         elif kind == 1:
@@ -231,43 +230,55 @@ def window_reads(rng, window):
             reads.append((axi_id, window + 32 * int(rng.integers(0, 8)), 1, 5, INCR))
         elif kind == 3:
             reads.append((axi_id, window + 32 * int(rng.integers(0, 8)), 8, 5, WRAP))
-        else:
+        elif kind == 4:
             reads.append((axi_id, window + 8 * int(rng.integers(0, 29)), 4, 3, INCR))
+        else:
+            # 512 bytes around the window and its neighbour, from a beat inside the window
+            reads.append((axi_id, window + 32 * int(rng.integers(1, 8)), 16, 5, WRAP))
     return reads
 
 
 def tex_window_writes(case, rng):
     tex_backpressure(case, 20, 5)
     surfaces = []
-    for s, tile_elim in ((0, 0), (1, 1)):
-        surfaces.append(surface_frame(case, s, RGBA8, 1, tile_elim=tile_elim))
+    for s, (fmt, tile_elim) in enumerate(((RGBA8, 0), (RGBA8, 1), ("RGBA16F", 1), ("R8", 0))):
+        d, data = surface_frame(case, s, fmt, 1, tile_elim=tile_elim)
+        surfaces.append((d, data, model.fmt_of(fmt)))
     case.frame()
-    for d, data in surfaces:
+    for d, data, _ in surfaces:
         case.write(d.base, data, 1024)
     case.idle()
-    writes = [("whole SB", 0, 1024, None), ("the window alone", None, 256, None),
+    writes = [("whole SB", 0, None, None), ("the window alone", None, 256, None),
               ("another window", "other", 256, None), ("two beats of the window", None, 64, None),
-              ("whole SB, W held", 0, 1024, 3), ("the window, W held", None, 256, 2)]
-    for k in range(24):
-        d = surfaces[k % 2][0]
-        j = int(rng.integers(0, 4))
-        w = int(rng.integers(0, 4))
-        sb = d.base + 1024 * j
+              ("whole SB, W held", 0, None, 3), ("the window, W held", None, 256, 2)]
+    for k in range(36):
+        d, _, fmt = surfaces[k % len(surfaces)]
+        windows = fmt.sb_bytes // WINDOW
+        j = int(rng.integers(0, 4096 // fmt.sb_bytes))
+        w = int(rng.integers(0, windows))
+        sb = d.base + fmt.sb_bytes * j
         window = sb + WINDOW * w
         label, offset, size, first = writes[k % len(writes)]
         if offset is None:
             offset = WINDOW * w + (32 * int(rng.integers(0, 7)) if size == 64 else 0)
+        elif offset == "other" and windows > 1:
+            offset = WINDOW * ((w + 1 + int(rng.integers(0, windows - 1))) % windows)
         elif offset == "other":
-            offset = WINDOW * ((w + 1 + int(rng.integers(0, 3))) % 4)
-        case.comment(f"surface {k % 2} SB {j} window {w}: sixteen IDs read it while {label} is written")
+            label, offset = "the whole SB", 0
+        size = size or fmt.sb_bytes
+        case.comment(f"surface {k % len(surfaces)} SB {j} window {w}: sixteen IDs read it while {label} is "
+                     "written")
         if k % 3 == 0:
-            case.inval(3)
+            case.inval(0xF)
         reads = window_reads(rng, window) + window_reads(rng, window)
         more = window_reads(rng, window) if first is not None else []
         old = model_rows(case, reads + more)
-        fresh = fresh_sb(rng)[offset:offset + size]
+        if k % 4 == 1:
+            image = rng.integers(0, 256, fmt.sb_bytes, dtype=np.uint8).tobytes()
+        else:
+            image = smooth_sb(fmt, rng).tobytes()
         ahead = len(case.ops)
-        case.aw(k % 16, sb + offset, 5, INCR, sb_beats(fresh), first=first)
+        case.aw(k % 16, sb + offset, 5, INCR, sb_beats(image[offset:offset + size]), first=first)
         new = model_rows(case, reads + more)
         tex_reads_either(case, reads, old[:len(reads)], new[:len(reads)])
         case.ops.insert(ahead, case.ops.pop())
@@ -283,8 +294,8 @@ def tex_window_writes(case, rng):
         tex_sync(case)
     case.frame()
     case.idle()
-    for d, _ in surfaces:
-        case.read(d.base, 4096, 1024)
+    for d, data, _ in surfaces:
+        case.read(d.base, len(data), 1024)
 
 
 # FRAME AND INVALIDATE WITH THE POOL NEAR EMPTY
