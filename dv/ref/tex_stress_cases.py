@@ -102,17 +102,17 @@ def tex_formats_ids(case, rng):
     for d, data, _ in surfaces:
         case.write(d.base, data, 1024)
     case.idle()
-    for rounds in range(3):
-        case.comment(f"round {rounds}: reads of every surface on every ID in one batch")
+    for r in range(3):
+        case.comment(f"round {r}: reads of every surface on every ID in one batch")
         reads = []
         for d, data, tile_bytes in surfaces:
             reads += mixed_reads(rng, d.base, d.base + len(data), 40, tile_bytes)
         rng.shuffle(reads)
-        if rounds == 1:
+        if r == 1:
             case.inval(0xFF)
         tex_reads(case, reads)
         tex_sync(case)
-    case.comment("one ID per surface, long bursts, all at once")
+    case.comment("two IDs per surface, long bursts, all at once")
     reads = []
     for k, (d, data, _) in enumerate(surfaces):
         for axi_id in (k, k + 8):
@@ -154,7 +154,7 @@ def tex_edges_tile_elim(case, rng):
         for k in range(0, len(reads), 150):
             tex_reads(case, reads[k:k + 150])
         tex_sync(case)
-        case.comment(f"{fmt.name}: windows rewritten in part, then the edges again with the headers cached")
+        case.comment(f"{fmt.name}: 128 bytes over a window edge rewritten in every other SB, then the edges again")
         for j in range(0, count, 2):
             sb = j * fmt.sb_bytes
             at = sb + WINDOW * int(rng.integers(1, fmt.sb_bytes // WINDOW))
