@@ -12,7 +12,7 @@ from gen_case import (
     video_frame,
 )
 from gen_vectors import smooth_sb
-from pool_cases import carve, class_sb, solid_sb, write_pool_frame
+from pool_cases import POOL_BASE_MOVED, carve, class_sb, coded_sb, solid_sb, write_pool_frame
 from tex_cases import (
     FORMATS,
     craft,
@@ -500,6 +500,63 @@ def tex_compacted_split(case, rng):
         tex_sync(case)
 
 
+def tex_pool_base_change(case, rng):
+    tex_backpressure(case, 30, 10)
+    d = case.surface(0, RGBA8, 4, compact=1)
+    sbs = [coded_sb(RGBA8, rng) for _ in range(8)]
+    carve(case, [10] * model.NUM_CLASSES)
+    case.frame()
+    write_pool_frame(case, d, b"".join(sbs), 1024, 1024, check=False)
+    windows = [(k % 16, d.base + 1024 * j + WINDOW * w, 8, 5, INCR) for k, (j, w) in
+               enumerate((j, w) for j in range(8) for w in range(4))]
+    lines = [(k % 16, d.base + 1024 * j + 64 * int(rng.integers(0, 16)), 2, 5, INCR) for k, j in
+             enumerate(list(range(8)) * 2)]
+    case.comment("every window of SBs 0 to 7 in a texture slot and every header cached")
+    tex_reads(case, windows)
+    tex_sync(case)
+
+    case.comment("POOL_BASE moves under texture reads: the old images read as errors once the FRAME is done")
+    reads = windows + lines
+    old = model_rows(case, reads)
+    carve(case, [10] * model.NUM_CLASSES, base=POOL_BASE_MOVED)
+    ahead = len(case.ops)
+    case.frame()
+    tex_reads_either(case, reads, old, model_rows(case, reads))
+    case.ops.insert(ahead, case.ops.pop())
+    tex_sync(case)
+    case.expect_irq(model.IRQ_RD_HDR_ERR)
+    case.comment("after the FRAME no slot or cached header serves the old images")
+    rows = tex_reads(case, windows + lines)
+    assert all(resp == model.RESP_SLVERR for read in rows for _, resp in read)
+    tex_sync(case)
+    case.expect_irq(model.IRQ_RD_HDR_ERR)
+    case.read(d.base, 8 * 1024, 1024)
+    case.expect_irq(model.IRQ_RD_HDR_ERR)
+
+    case.comment("rewrites allocate in the new pool, then the texture port reads the new images")
+    case.write(d.base, b"".join(coded_sb(RGBA8, rng) for _ in range(8)), 1024)
+    case.idle()
+    case.expect_irq(model.IRQ_POOL_ERR)
+    case.rreg(model.REG_POOL_LEAK, expected=8)
+    tex_reads(case, windows + lines)
+    tex_sync(case)
+    case.read(d.base, 8 * 1024, 1024)
+
+    case.comment("POOL_PAGES alone written again under texture reads")
+    reads = windows + lines
+    old = model_rows(case, reads)
+    case.wreg(model.REG_POOL_PAGES, case.plan.pages)
+    ahead = len(case.ops)
+    case.frame()
+    tex_reads_either(case, reads, old, model_rows(case, reads))
+    case.ops.insert(ahead, case.ops.pop())
+    tex_sync(case)
+    tex_reads(case, windows + lines)
+    tex_sync(case)
+    case.read(d.base, 8 * 1024, 1024)
+    case.rreg(model.REG_IRQ_STATUS, 0xFF, case.fbc.irq & 0xFF)
+
+
 # PASS-THROUGH AND SURFACE READS ON THE SAME IDS
 
 
@@ -560,5 +617,6 @@ CASES = {
     "tex_pool_low_frame": tex_pool_low_frame,
     "tex_compacted_reuse": tex_compacted_reuse,
     "tex_compacted_split": tex_compacted_split,
+    "tex_pool_base_change": tex_pool_base_change,
     "tex_pt_surface_ids": tex_pt_surface_ids,
 }
