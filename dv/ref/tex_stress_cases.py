@@ -557,6 +557,66 @@ def tex_pool_base_change(case, rng):
     case.rreg(model.REG_IRQ_STATUS, 0xFF, case.fbc.irq & 0xFF)
 
 
+# HEADER CACHE MISSES BESIDE WRITES
+
+
+def tex_miss_writes(case, rng):
+    """Random reads over 256 SBs, far more than the texture header cache holds, while the slave port writes some of
+    them. Each SB is written at most once in a round, so every read sees the image before or after its write."""
+    tex_backpressure(case, 30, 5)
+    case.backpressure(10, 10)
+    surfaces = []
+    for s, tile_elim in ((0, 0), (1, 1)):
+        d = case.surface(s, RGBA8, 32, tile_elim=tile_elim)
+        case.frame()
+        data = b"".join(smooth_sb(RGBA8, rng).tobytes() for _ in range(128))
+        case.write(d.base, data, 1024)
+        surfaces.append(d)
+    case.idle()
+    sbs = [(d, j) for d in surfaces for j in range(128)]
+    for r in range(4):
+        case.comment(f"round {r}: four batches of reads, each followed by writes of SBs not yet written")
+        order = [sbs[int(k)] for k in rng.permutation(len(sbs))[:24]]
+        batches = []
+        for _ in range(4):
+            reads = []
+            for k in range(60):
+                d, j = sbs[int(rng.integers(0, len(sbs)))]
+                sb = d.base + 1024 * j
+                kind = k % 3
+                if kind == 0:
+                    reads.append((k % 16, sb + 64 * int(rng.integers(0, 16)), 2, 5, INCR))
+                elif kind == 1:
+                    reads.append((k % 16, sb + WINDOW * int(rng.integers(0, 4)), 8, 5, INCR))
+                else:
+                    reads.append((k % 16, sb + 32 * int(rng.integers(0, 30)), 3, 5, INCR))
+            batches.append(reads)
+        old = [model_rows(case, reads) for reads in batches]
+        plan = []
+        for b in range(4):
+            plan.append(len(case.ops))
+            for d, j in order[6 * b:6 * b + 6]:
+                if d.tile_elim and j % 2:
+                    offset = WINDOW * int(rng.integers(0, 4))
+                    image = smooth_sb(RGBA8, rng).tobytes()[offset:offset + WINDOW]
+                else:
+                    offset, image = 0, smooth_sb(RGBA8, rng).tobytes()
+                case.aw(int(rng.integers(0, 16)), d.base + 1024 * j + offset, 5, INCR, sb_beats(image))
+        # each batch goes ahead of its writes, the last first so that the earlier places hold
+        for b in reversed(range(4)):
+            tex_reads_either(case, batches[b], old[b], model_rows(case, batches[b]))
+            case.ops.insert(plan[b], case.ops.pop())
+        case.sync()
+        tex_sync(case)
+        case.frame()
+        case.idle()
+    for d in surfaces:
+        case.read(d.base, 128 * 1024, 2048)
+    tex_reads(case, [(k % 16, d.base + 4096 * page, 128, 5, INCR) for k, (d, page) in
+                     enumerate((d, page) for d in surfaces for page in range(32))])
+    tex_sync(case)
+
+
 # PASS-THROUGH AND SURFACE READS ON THE SAME IDS
 
 
@@ -618,5 +678,6 @@ CASES = {
     "tex_compacted_reuse": tex_compacted_reuse,
     "tex_compacted_split": tex_compacted_split,
     "tex_pool_base_change": tex_pool_base_change,
+    "tex_miss_writes": tex_miss_writes,
     "tex_pt_surface_ids": tex_pt_surface_ids,
 }
