@@ -12,7 +12,7 @@ from gen_case import (
     video_frame,
 )
 from gen_vectors import smooth_sb
-from pool_cases import POOL_BASE_MOVED, carve, class_sb, coded_sb, solid_sb, write_pool_frame
+from pool_cases import POOL_BASE_MOVED, carve, class_counts, class_sb, coded_sb, solid_sb, write_pool_frame
 from tex_cases import (
     FORMATS,
     craft,
@@ -560,18 +560,23 @@ def tex_pool_base_change(case, rng):
 # HEADER CACHE MISSES BESIDE WRITES
 
 
-def tex_miss_writes(case, rng):
+def tex_miss_writes(case, rng, compact=0):
     """Random reads over 256 SBs, far more than the texture header cache holds, while the slave port writes some of
     them. Each SB is written at most once in a round, so every read sees the image before or after its write."""
     tex_backpressure(case, 30, 5)
     case.backpressure(10, 10)
     surfaces = []
+    images = []
     for s, tile_elim in ((0, 0), (1, 1)):
-        d = case.surface(s, RGBA8, 32, tile_elim=tile_elim)
-        case.frame()
-        data = b"".join(smooth_sb(RGBA8, rng).tobytes() for _ in range(128))
+        surfaces.append(case.surface(s, RGBA8, 32, tile_elim=tile_elim, compact=compact))
+        images.append(b"".join(smooth_sb(RGBA8, rng).tobytes() for _ in range(128)))
+    if compact:
+        # room for the frame, the rewrites and the pieces that reads split off them, in every class
+        counts = class_counts(*zip(surfaces, images), spare=0)
+        carve(case, [n + 48 for n in counts])
+    case.frame()
+    for d, data in zip(surfaces, images):
         case.write(d.base, data, 1024)
-        surfaces.append(d)
     case.idle()
     sbs = [(d, j) for d in surfaces for j in range(128)]
     for r in range(4):
@@ -610,11 +615,17 @@ def tex_miss_writes(case, rng):
         tex_sync(case)
         case.frame()
         case.idle()
+    if compact:
+        case.rreg(model.REG_IRQ_STATUS, 0xFF, 0)
     for d in surfaces:
         case.read(d.base, 128 * 1024, 2048)
     tex_reads(case, [(k % 16, d.base + 4096 * page, 128, 5, INCR) for k, (d, page) in
                      enumerate((d, page) for d in surfaces for page in range(32))])
     tex_sync(case)
+
+
+def tex_miss_writes_pool(case, rng):
+    tex_miss_writes(case, rng, compact=1)
 
 
 # PASS-THROUGH AND SURFACE READS ON THE SAME IDS
@@ -679,5 +690,6 @@ CASES = {
     "tex_compacted_split": tex_compacted_split,
     "tex_pool_base_change": tex_pool_base_change,
     "tex_miss_writes": tex_miss_writes,
+    "tex_miss_writes_pool": tex_miss_writes_pool,
     "tex_pt_surface_ids": tex_pt_surface_ids,
 }
