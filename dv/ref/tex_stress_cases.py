@@ -677,6 +677,16 @@ def tex_pt_surface_ids(case, rng):
         tex_count(case, 0x10, 0x10, 0)
         tex_count(case, 0x30, 0x30, 0)
         tex_count(case, 0x31, 0x31)
+    case.comment("bursts of 256 beats of every size, pass-through and surface in turn on each ID")
+    reads = []
+    for k in range(48):
+        size = int(rng.integers(0, 6))
+        total = min(256, 4096 >> size) << size
+        lo = PT_BASE + 4096 * int(rng.integers(0, span // 4096)) if k % 2 == 0 else d.base + 4096 * (k // 2 % 2)
+        start = lo + (int(rng.integers(0, 4096 - total + 1)) if total < 4096 else 0)
+        reads.append((k % 16, start, total >> size, size, INCR))
+    tex_reads(case, reads)
+    tex_sync(case)
     case.rreg(model.REG_IRQ_STATUS, 0xFF, 0)
 
 
