@@ -628,6 +628,52 @@ def tex_miss_writes_pool(case, rng):
     tex_miss_writes(case, rng, compact=1)
 
 
+# FETCH LEAD AND AR AGE AT THEIR LIMITS
+
+
+REG_TEX_FETCH_LEAD = 0x038
+REG_TEX_AR_AGE = 0x03C
+
+
+def tex_lead_age(case, rng):
+    """Texture reads beside display reads and writes with TEX_FETCH_LEAD and TEX_AR_AGE at their limits. Both
+    registers set timing only, so the model does not hold them and the data must not change."""
+    tex_backpressure(case, 20, 5)
+    d, data = surface_frame(case, 0, RGBA8, 8)
+    e, other = surface_frame(case, 1, "RGBA16F", 4)
+    case.frame()
+    case.write(d.base, data, 1024)
+    case.write(e.base, other, 1024)
+    case.idle()
+    for lead, age in ((0, 0), (0, 255), (1, 1), (255, 0), (255, 255), (0x40, 0x10)):
+        case.comment(f"TEX_FETCH_LEAD {lead}, TEX_AR_AGE {age}")
+        case.ops.append(f"wreg {REG_TEX_FETCH_LEAD:x} {lead:x}")
+        case.ops.append(f"wreg {REG_TEX_AR_AGE:x} {age:x}")
+        case.ops.append(f"rreg {REG_TEX_FETCH_LEAD:x} ff {lead:x}")
+        case.ops.append(f"rreg {REG_TEX_AR_AGE:x} ff {age:x}")
+        case.inval(3)
+        reads = mixed_reads(rng, d.base, d.base + len(data), 60, 64)
+        reads += mixed_reads(rng, e.base, e.base + len(other), 30, 128)
+        rng.shuffle(reads)
+        old = model_rows(case, reads)
+        j = int(rng.integers(0, 32))
+        ahead = len(case.ops)
+        # display reads of the other SBs, whose expected rows are fixed when they are made
+        others = [k for k in range(32) if k != j]
+        for n in range(24):
+            case.ar(n % 16, d.base + 1024 * others[int(rng.integers(0, len(others)))], 32, 5, INCR)
+        case.write(d.base + 1024 * j, smooth_sb(RGBA8, rng).tobytes(), 1024)
+        # the texture reads go out ahead of the display reads and the write, so SB j may read either way
+        tex_reads_either(case, reads, old, model_rows(case, reads))
+        case.ops.insert(ahead, case.ops.pop())
+        case.sync()
+        tex_sync(case)
+        tex_reads(case, [(k, d.base + 1024 * j + 64 * k, 2, 5, INCR) for k in range(16)])
+        tex_sync(case)
+    case.idle()
+    case.read(d.base, len(data), 1024)
+
+
 # PASS-THROUGH AND SURFACE READS ON THE SAME IDS
 
 
@@ -701,5 +747,6 @@ CASES = {
     "tex_pool_base_change": tex_pool_base_change,
     "tex_miss_writes": tex_miss_writes,
     "tex_miss_writes_pool": tex_miss_writes_pool,
+    "tex_lead_age": tex_lead_age,
     "tex_pt_surface_ids": tex_pt_surface_ids,
 }
