@@ -588,8 +588,11 @@ def tex_miss_writes(case, rng, compact=0):
             for k in range(60):
                 d, j = sbs[int(rng.integers(0, len(sbs)))]
                 sb = d.base + 1024 * j
-                kind = k % 3
-                if kind == 0:
+                kind = k % 4
+                if kind == 3:
+                    reads.append((k % 16, *page_burst(rng, d.base, d.base + 128 * 1024,
+                                                      int(rng.choice([9, 33, 64, 128])))))
+                elif kind == 0:
                     reads.append((k % 16, sb + 64 * int(rng.integers(0, 16)), 2, 5, INCR))
                 elif kind == 1:
                     reads.append((k % 16, sb + WINDOW * int(rng.integers(0, 4)), 8, 5, INCR))
