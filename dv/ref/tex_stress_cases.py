@@ -241,9 +241,12 @@ def window_reads(rng, window):
 def tex_window_writes(case, rng):
     tex_backpressure(case, 20, 5)
     surfaces = []
-    for s, (fmt, tile_elim) in enumerate(((RGBA8, 0), (RGBA8, 1), ("RGBA16F", 1), ("R8", 0))):
-        d, data = surface_frame(case, s, fmt, 1, tile_elim=tile_elim)
+    for s, (fmt, tile_elim, compact) in enumerate(((RGBA8, 0, 0), (RGBA8, 1, 0), ("RGBA16F", 1, 0), ("R8", 0, 0),
+                                                   (RGBA8, 0, 1))):
+        d, data = surface_frame(case, s, fmt, 1, tile_elim=tile_elim, compact=compact)
         surfaces.append((d, data, model.fmt_of(fmt)))
+    # blocks in every class for the compacted surface, whose writes the reads split into pieces
+    carve(case, [24] * model.NUM_CLASSES)
     case.frame()
     for d, data, _ in surfaces:
         case.write(d.base, data, 1024)
@@ -251,7 +254,7 @@ def tex_window_writes(case, rng):
     writes = [("whole SB", 0, None, None), ("the window alone", None, 256, None),
               ("another window", "other", 256, None), ("two beats of the window", None, 64, None),
               ("whole SB, W held", 0, None, 3), ("the window, W held", None, 256, 2)]
-    for k in range(36):
+    for k in range(45):
         d, _, fmt = surfaces[k % len(surfaces)]
         windows = fmt.sb_bytes // WINDOW
         j = int(rng.integers(0, 4096 // fmt.sb_bytes))
@@ -269,7 +272,7 @@ def tex_window_writes(case, rng):
         case.comment(f"surface {k % len(surfaces)} SB {j} window {w}: sixteen IDs read it while {label} is "
                      "written")
         if k % 3 == 0:
-            case.inval(0xF)
+            case.inval(0x1F)
         reads = window_reads(rng, window) + window_reads(rng, window)
         more = window_reads(rng, window) if first is not None else []
         old = model_rows(case, reads + more)
@@ -294,6 +297,7 @@ def tex_window_writes(case, rng):
         tex_sync(case)
     case.frame()
     case.idle()
+    case.rreg(model.REG_IRQ_STATUS, 0xFF, 0)
     for d, data, _ in surfaces:
         case.read(d.base, len(data), 1024)
 
