@@ -1,3 +1,5 @@
+from dataclasses import replace
+
 import numpy as np
 
 from gen_case import (
@@ -635,6 +637,47 @@ def tex_miss_writes_pool(case, rng):
     tex_miss_writes(case, rng, compact=1)
 
 
+# BUFFERS MOVED BY FRAME
+
+
+def tex_buffers_move(case, rng):
+    """FRAMEs that point a surface at the header, body and signature buffers of another, move its client range and
+    move it back, each under texture reads of the surface whose windows sit in slots and whose headers are cached."""
+    tex_backpressure(case, 30, 5)
+    d, data = surface_frame(case, 0, RGBA8, 2)
+    e, other = surface_frame(case, 1, RGBA8, 2, source="smptebars")
+    case.frame()
+    case.write(d.base, data, 1024)
+    case.write(e.base, other, 1024)
+    case.idle()
+    moved = d.base + 0x10000
+
+    def reads_at(base):
+        reads = [(k % 16, base + WINDOW * k, 8, 5, INCR) for k in range(32)]
+        return reads + small_reads(rng, base, base + len(data), 40)
+
+    for label, descriptor, base in (("the buffers of surface 1", replace(d, hdr=e.hdr, body=e.body, sig=e.sig),
+                                     d.base),
+                                    ("a client range 64 KB higher", replace(d, base=moved), moved),
+                                    ("its own buffers and range again", d, d.base)):
+        case.comment(f"surface 0 cached, then FRAME points it at {label} under texture reads")
+        reads = reads_at(case.fbc.active[0].base)
+        tex_reads(case, reads)
+        tex_sync(case)
+        old = model_rows(case, reads)
+        case.program(0, descriptor)
+        ahead = len(case.ops)
+        case.frame()
+        tex_reads_either(case, reads, old, model_rows(case, reads))
+        case.ops.insert(ahead, case.ops.pop())
+        tex_sync(case)
+        case.comment("after the FRAME: the image the new descriptor names, on both ports")
+        tex_reads(case, reads_at(base) + reads_at(d.base if base != d.base else moved))
+        tex_sync(case)
+        case.read(base, len(data), 1024)
+    case.rreg(model.REG_IRQ_STATUS, 0xFF, case.fbc.irq & 0xFF)
+
+
 # FETCH LEAD AND AR AGE AT THEIR LIMITS
 
 
@@ -755,5 +798,6 @@ CASES = {
     "tex_miss_writes": tex_miss_writes,
     "tex_miss_writes_pool": tex_miss_writes_pool,
     "tex_lead_age": tex_lead_age,
+    "tex_buffers_move": tex_buffers_move,
     "tex_pt_surface_ids": tex_pt_surface_ids,
 }
