@@ -470,7 +470,7 @@ def tex_compacted_reuse(case, rng):
         tex_reads(case, sb_reads(rng, gd, give[1]) + sb_reads(rng, td, take[1]))
         tex_sync(case)
     case.comment("both surfaces read back on both ports")
-    for s, sd in surfaces.items():
+    for sd in surfaces.values():
         tex_reads(case, [(k % 16, sd.base + 1024 * k, 32, 5, INCR) for k in range(16)])
         case.read(sd.base, 16 * 1024, 1024)
     tex_sync(case)
