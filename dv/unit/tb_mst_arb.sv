@@ -682,16 +682,7 @@ module tb_mst_arb;
     settle();
     if (issued[Hdr] + issued[Body] != PoolRead + PoolShared + 1) fail("read credit not returned");
 
-    // return everything and end idle
-    while (total_issued() < total_limit() || total_returned() < total_issued()) begin
-      for (int source = 0; source < NumSource; source++) begin
-        if (returned[source] < issued[source]) return_read(source);
-      end
-      repeat (4) @(posedge clk);
-    end
-    repeat (8) @(posedge clk);
-    if (!idle) fail("not idle with every read returned");
-    check_routing();
+    drain();
   endtask
 
   // Return every read, then the arbiter must be idle with each beat at its own sink.
@@ -803,6 +794,15 @@ module tb_mst_arb;
     end
   endtask
 
+  // Stop the sources, let memory return what is owed, then the arbiter must be idle.
+  task automatic wind_down();
+    stop_sources();
+    repeat (200) @(posedge clk);
+    if (total_returned() != total_issued()) fail("reads left outstanding");
+    if (!idle) fail("not idle with every read returned");
+    check_routing();
+  endtask
+
   // Memory takes one AR in four cycles and display reads wait in every cycle. A texture read
   // must still be granted within TEX_AR_AGE cycles and a few grants, and with the age at its
   // maximum it waits behind the display reads instead.
@@ -833,11 +833,7 @@ module tb_mst_arb;
       fail($sformatf("texture AR aged %0d waited %0d cycles", age, worst));
     end
     if (age == 8'hff && worst < 255) fail("a young texture AR won over waiting display reads");
-    stop_sources();
-    repeat (200) @(posedge clk);
-    if (total_returned() != total_issued()) fail("reads left outstanding");
-    if (!idle) fail("not idle with every read returned");
-    check_routing();
+    wind_down();
   endtask
 
   // An aged texture read and the display reads share a rank and take turns, so display reads
@@ -870,10 +866,7 @@ module tb_mst_arb;
     end
     if (age == 8'd0 && repeats != 0)
       fail($sformatf("%0d display reads in a row at age 0", repeats));
-    stop_sources();
-    repeat (200) @(posedge clk);
-    if (!idle) fail("not idle with every read returned");
-    check_routing();
+    wind_down();
   endtask
 
   // Display reads wait in every cycle while each texture source offers its ARs back to back, so the
@@ -882,16 +875,7 @@ module tb_mst_arb;
   // in one or four cycles, a source's next AR ages only after the other two sources have had their
   // turns, so all three keep being granted.
   task automatic texture_restart(input int every);
-    start_case(16'd0, 16'h0400, 8'd16);
-    auto_return = 1'b1;
-    ar_every    = every;
-    age_limit   = 8'd16;
-    age_every   = every;
-    limit[Hdr]  = 100000;
-    limit[Body] = 100000;
-    repeat (20) @(posedge clk);
-    @(negedge clk);
-    watch_ages();
+    start_aged(8'd16, every);
     for (int source = TexHdr; source <= TexPt; source++) limit[source] = 100000;
     for (int step = 0; step < 100 * every + 400; step++) begin
       @(negedge clk);
@@ -905,11 +889,7 @@ module tb_mst_arb;
         fail($sformatf("texture source %0d granted %0d times", source, age_grants[source]));
       end
     end
-    stop_sources();
-    repeat (200) @(posedge clk);
-    if (total_returned() != total_issued()) fail("reads left outstanding");
-    if (!idle) fail("not idle with every read returned");
-    check_routing();
+    wind_down();
   endtask
 
   task automatic watch_ages();
@@ -929,22 +909,27 @@ module tb_mst_arb;
     age_watch     = 1'b1;
   endtask
 
-  // Rounds of one AR from each of several texture sources while display reads wait in every cycle.
-  // A source offers its AR the given number of cycles into the round, and the round ends when all
-  // of them are granted. The age monitor checks every grant against the specification's rules.
-  task automatic texture_rounds(input string name, input int every, input int offsets[$][NumTex],
-                                input int sources);
-    int rounds;
-    start_case(16'd0, 16'h0400, 8'd16);
+  // Display reads wait in every cycle, memory returns every read, and the age monitor is on.
+  task automatic start_aged(input logic [7:0] age, input int every);
+    start_case(16'd0, 16'h0400, age);
     auto_return = 1'b1;
     ar_every    = every;
-    age_limit   = 8'd16;
+    age_limit   = age;
     age_every   = every;
     limit[Hdr]  = 100000;
     limit[Body] = 100000;
     repeat (20) @(posedge clk);
     @(negedge clk);
     watch_ages();
+  endtask
+
+  // Rounds of one AR from each of several texture sources while display reads wait in every cycle.
+  // A source offers its AR the given number of cycles into the round, and the round ends when all
+  // of them are granted. The age monitor checks every grant against the specification's rules.
+  task automatic texture_rounds(input string name, input int every, input int offsets[$][NumTex],
+                                input int sources);
+    int rounds;
+    start_aged(8'd16, every);
 
     rounds = 0;
     foreach (offsets[round]) begin
@@ -974,11 +959,7 @@ module tb_mst_arb;
       fail($sformatf(
            "%0d texture grants checked, expected %0d", order_checked, sources * offsets.size()));
     end
-    stop_sources();
-    repeat (200) @(posedge clk);
-    if (total_returned() != total_issued()) fail("reads left outstanding");
-    if (!idle) fail("not idle with every read returned");
-    check_routing();
+    wind_down();
   endtask
 
   // Several texture sources offer one AR each in the same cycle, so they all reach the age
@@ -1014,16 +995,7 @@ module tb_mst_arb;
   // The three texture sources offer ARs back to back at a small age or with slow AR acceptance, and
   // every one of them must be served.
   task automatic texture_held_back(input logic [7:0] age, input int every);
-    start_case(16'd0, 16'h0400, age);
-    auto_return = 1'b1;
-    ar_every    = every;
-    age_limit   = age;
-    age_every   = every;
-    limit[Hdr]  = 100000;
-    limit[Body] = 100000;
-    repeat (20) @(posedge clk);
-    @(negedge clk);
-    watch_ages();
+    start_aged(age, every);
     for (int source = TexHdr; source <= TexPt; source++) limit[source] = 100000;
     repeat (2000) @(negedge clk);
     age_watch = 1'b0;
@@ -1032,11 +1004,7 @@ module tb_mst_arb;
     for (int source = TexHdr; source <= TexPt; source++) begin
       if (age_grants[source] == 0) fail($sformatf("texture source %0d never granted", source));
     end
-    stop_sources();
-    repeat (200) @(posedge clk);
-    if (total_returned() != total_issued()) fail("reads left outstanding");
-    if (!idle) fail("not idle with every read returned");
-    check_routing();
+    wind_down();
   endtask
 
   initial begin
