@@ -27,6 +27,33 @@ EQ_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_
 
 .PHONY: eq eq-layout eq-routed gate-sim
 
+# $(call eq_copy_libs,dir) unpacks the Liberty files into dir/in/lib.
+define eq_copy_libs
+for lib in $(EQ_LIBS); do \
+	  case $$lib in *.gz) zcat $$lib > $(1)/in/lib/$$(basename $$lib .gz) ;; \
+	  *) cp $$lib $(1)/in/lib/ ;; esac; done
+endef
+
+# Job fields of both checks, echoed in the run folder after the netlist is copied in.
+define eq_job_common
+physical=$$(for cell in $(EQ_PHYSICAL_CELLS); do \
+	    grep -qE "^ *$$cell " in/netlist.v && echo "'$$cell'"; done | paste -sd, | sed 's/,/, /g'); \
+	  if test -n "$$physical"; then echo "ignored_cells: [$$physical]"; fi; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "budget_rss_gb: $(EQ_MEMORY_GB)"
+endef
+
+# $(call eq_check,dir,netlist) runs the job of dir and fails without an EQUIVALENT verdict.
+define eq_check
+cd $$(realpath $(1)) && start=$$(date +%s); $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; \
+	  status=$$?; tail -n 15 eqcheck.out; echo "eqcheck: exit $$status after $$(( $$(date +%s) - start )) s"; \
+	  test $$status -eq 0 || { echo "equivalence of $(2) not proved"; exit 1; }; \
+	  grep -q '"verdict":"EQUIVALENT"' report.json || { echo "report.json holds no EQUIVALENT verdict"; exit 1; }
+endef
+
 # The stages guide the proof and leave the netlist as make synth writes it.
 $(EQ_SYNTH_DIR)/$(EQ_TOP).v: $(MACRO_SOURCES) $(SYNTH_SDC) tools/synth.tcl
 	SYNTH_STAGES=$(abspath $(EQ_SYNTH_DIR))/stages $(MAKE) --no-print-directory synth SYNTH_TOP=$(EQ_TOP) \
@@ -41,9 +68,7 @@ eq: $(EQ_NETLIST) $(EQ_SYNTH_DIR)/$(EQ_TOP).v
 	rm -rf $(EQ_RUN_DIR) && mkdir -p $(EQ_RUN_DIR)/in/lib
 	cp $(EQ_NETLIST) $(EQ_RUN_DIR)/in/netlist.v
 	cp -r $(EQ_SYNTH_DIR)/stages $(EQ_RUN_DIR)/in/stages
-	for lib in $(EQ_LIBS); do \
-	  case $$lib in *.gz) zcat $$lib > $(EQ_RUN_DIR)/in/lib/$$(basename $$lib .gz) ;; \
-	  *) cp $$lib $(EQ_RUN_DIR)/in/lib/ ;; esac; done
+	$(call eq_copy_libs,$(EQ_RUN_DIR))
 	$(GATESYN) ref --top $(EQ_TOP) --lib $(MACRO_LIB) --blackbox fakeregfile_64x64 --ignore-assertions \
 	  -D SKF_RAM_MACRO -D SKF_NO_ASSERT -o $(EQ_RUN_DIR)/in/ref.v --findings $(EQ_RUN_DIR)/in/ref.findings \
 	  -f $(MACRO_F) > $(EQ_RUN_DIR)/ref.log 2>&1 || { tail -n 20 $(EQ_RUN_DIR)/ref.log; exit 1; }
@@ -62,20 +87,10 @@ eq: $(EQ_NETLIST) $(EQ_SYNTH_DIR)/$(EQ_TOP).v
 	  echo "clock: ['clk_i']"; \
 	  if test -n "$(EQ_RESET)"; then echo "reset: {$(EQ_RESET): 0}"; echo "reset_cycles: 2"; fi; \
 	  echo "hints: ['in/stages']"; \
-	  physical=$$(for cell in $(EQ_PHYSICAL_CELLS); do \
-	    grep -qE "^ *$$cell " in/netlist.v && echo "'$$cell'"; done | paste -sd, | sed 's/,/, /g'); \
-	  if test -n "$$physical"; then echo "ignored_cells: [$$physical]"; fi; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'eqcheck.log'"; \
-	  echo "threads: $(EQ_THREADS)"; \
-	  echo "budget_wall_s: $(EQ_WALL_S)"; \
-	  echo "budget_rss_gb: $(EQ_MEMORY_GB)"; \
+	  $(eq_job_common); \
 	} > job.yaml
 	@grep -E '^(x|undriven|full_case|parallel_case|warning) ' $(EQ_RUN_DIR)/in/ref.findings || true
-	cd $$(realpath $(EQ_RUN_DIR)) && start=$$(date +%s); $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; \
-	  status=$$?; tail -n 15 eqcheck.out; echo "eqcheck: exit $$status after $$(( $$(date +%s) - start )) s"; \
-	  test $$status -eq 0 || { echo "equivalence of $(EQ_NETLIST) not proved"; exit 1; }; \
-	  grep -q '"verdict":"EQUIVALENT"' report.json || { echo "report.json holds no EQUIVALENT verdict"; exit 1; }
+	$(call eq_check,$(EQ_RUN_DIR),$(EQ_NETLIST))
 	@echo "equivalent: $(EQ_NETLIST) and $(EQ_TOP)"
 
 # ROUTED AGAINST SYNTHESIZED
@@ -93,9 +108,7 @@ eq-layout:
 	rm -rf $(EQ_LAYOUT_DIR) && mkdir -p $(EQ_LAYOUT_DIR)/in/lib
 	cp $(EQ_LAYOUT_GOLDEN) $(EQ_LAYOUT_DIR)/in/golden.v
 	cp $(EQ_LAYOUT_NETLIST) $(EQ_LAYOUT_DIR)/in/netlist.v
-	for lib in $(EQ_LIBS); do \
-	  case $$lib in *.gz) zcat $$lib > $(EQ_LAYOUT_DIR)/in/lib/$$(basename $$lib .gz) ;; \
-	  *) cp $$lib $(EQ_LAYOUT_DIR)/in/lib/ ;; esac; done
+	$(call eq_copy_libs,$(EQ_LAYOUT_DIR))
 	cd $(EQ_LAYOUT_DIR) && { \
 	  echo "input_paths: ['in/golden.v', 'in/netlist.v']"; \
 	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
@@ -103,19 +116,9 @@ eq-layout:
 	  echo "liberty_files: [$$(ls in/lib/* | sed "s/.*/'&'/" | paste -sd, | sed 's/,/, /g')]"; \
 	  echo "registers: paired"; \
 	  echo "clock: ['clk_i']"; \
-	  physical=$$(for cell in $(EQ_PHYSICAL_CELLS); do \
-	    grep -qE "^ *$$cell " in/netlist.v && echo "'$$cell'"; done | paste -sd, | sed 's/,/, /g'); \
-	  if test -n "$$physical"; then echo "ignored_cells: [$$physical]"; fi; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'eqcheck.log'"; \
-	  echo "threads: $(EQ_THREADS)"; \
-	  echo "budget_wall_s: $(EQ_WALL_S)"; \
-	  echo "budget_rss_gb: $(EQ_MEMORY_GB)"; \
+	  $(eq_job_common); \
 	} > job.yaml
-	cd $$(realpath $(EQ_LAYOUT_DIR)) && start=$$(date +%s); $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; \
-	  status=$$?; tail -n 15 eqcheck.out; echo "eqcheck: exit $$status after $$(( $$(date +%s) - start )) s"; \
-	  test $$status -eq 0 || { echo "equivalence of $(EQ_LAYOUT_NETLIST) not proved"; exit 1; }; \
-	  grep -q '"verdict":"EQUIVALENT"' report.json || { echo "report.json holds no EQUIVALENT verdict"; exit 1; }
+	$(call eq_check,$(EQ_LAYOUT_DIR),$(EQ_LAYOUT_NETLIST))
 	@echo "equivalent: $(EQ_LAYOUT_NETLIST) and $(EQ_LAYOUT_GOLDEN)"
 
 # The first step proves the flow's own copy of the synthesized netlist, so both steps share one netlist.
