@@ -83,16 +83,7 @@ module tb_hdr_cache #(
   always #1.5 clk = !clk;
 
   integer seed = 32'h5eed_0007;
-  function automatic int rnd(input int range);
-    int value;
-    value = $random(seed);
-    if (value < 0) value = -value;
-    return (range <= 1) ? 0 : value % range;
-  endfunction
-
-  function automatic bit chance(input int percent);
-    return rnd(100) < percent;
-  endfunction
+  `include "dv/unit/tb_random.svh"
 
   // SURFACES
   // Surface 0: RGBA8 in two regions, 1: RGBA8 in three, 2: R8 in three, 3: RGBA16F in three,

@@ -94,16 +94,7 @@ module tb_rd_front #(
   always #1.5 clk = !clk;
 
   integer seed = 32'h5eed_0002;
-  function automatic int rnd(input int range);
-    int value;
-    value = $random(seed);
-    if (value < 0) value = -value;
-    return (range <= 1) ? 0 : value % range;
-  endfunction
-
-  function automatic bit chance(input int percent);
-    return rnd(100) < percent;
-  endfunction
+  `include "dv/unit/tb_random.svh"
 
   // SURFACE MAP
   // Surface s sits at page 0x100 * (s + 1), 16 pages each. Surfaces 4 to 7 are video surfaces: two
