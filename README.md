@@ -380,7 +380,12 @@ Open points and limits:
   because its check takes the first frame written as the old image. Resets between the writes of a partial commit
   are covered by `top_tile_reset_cuts`, and resets under random partial traffic by the hazard testbench.
 - The header cache and the decoder's gather now share one package function for the run start offsets
-  (`run_spans`). The duplicates tool still pairs the four-group length prefix sums of `skf_dec` and `skf_hdr_cache`.
+  (`run_spans`). Over rtl/ alone, the duplicates tool finds 336 pairs of places, and 321 of them are alike only in
+  shape (port lists, reset branches, handshake assertions and the four-group length prefix sums of `skf_dec` and
+  `skf_hdr_cache`). The 15 pairs with identical lines are the ports and connections of units that share an
+  interface (the display and texture read buffers and their slot sub-modules, the header cache and its issue stage,
+  the write fronts and the texture write sink), the slave and master AXI structs of `skf_pkg`, which differ only in
+  the ID width, the stability assertions of several handshakes and the closing lines of nested always blocks.
 - The texture port is built and tested, but its closure is not done. `make synth` at 3.0 ns gives +60.6 ps worst
   slack and no failing path (665,318 cells, 139,204 flops, 96 register-file macros). The worst path is the slot
   attach count of the texture buffer (`u_tex_buf.slot_attach_q`), below the 100 ps margin that we keep because
