@@ -157,6 +157,14 @@ def surface_frame(case, s, fmt, pages, source="testsrc2", **flags):
     return d, data
 
 
+def written_surface(case, s, fmt, pages, **flags):
+    d, data = surface_frame(case, s, fmt, pages, **flags)
+    case.frame()
+    case.write(d.base, data, 1024)
+    case.idle()
+    return d, data
+
+
 # EVERY FORMAT
 
 
@@ -269,10 +277,7 @@ def tex_compacted(case, rng):
 def tex_window_edges(case, rng):
     tex_backpressure(case, 10, 5)
     for s, fmt in enumerate(("RGBA8", "R8", "RGBA16F", "RG8")):
-        d, data = surface_frame(case, s, fmt, 2)
-        case.frame()
-        case.write(d.base, data, 1024)
-        case.idle()
+        d, data = written_surface(case, s, fmt, 2)
         fmt = model.fmt_of(fmt)
         reads = []
         for edge in range(256, len(data), 256):
@@ -361,10 +366,7 @@ def tex_wrap(case, rng):
 
 
 def tex_slot_hits(case, rng):
-    d, data = surface_frame(case, 0, RGBA8, 4)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 4)
     case.inval(1)
     since = tex_count_reset(case)
     case.comment("a window in full, then lines inside it: hits")
@@ -387,10 +389,7 @@ def tex_slot_hits(case, rng):
 
 
 def tex_stale_after_write(case, rng):
-    d, data = surface_frame(case, 0, RGBA8, 1)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 1)
     case.inval(1)
     for k in range(4):
         since = tex_count_reset(case)
@@ -407,10 +406,7 @@ def tex_stale_after_write(case, rng):
 
 def tex_read_during_write(case, rng):
     tex_backpressure(case, 10, 5)
-    d, data = surface_frame(case, 0, RGBA8, 4, tile_elim=1)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 4, tile_elim=1)
     states = [("FILL, W held", 4, None), ("closing, all W given", 32, None), ("committing", 32, None),
               ("partial, merging", 8, 256), ("partial, held", 2, 512)]
     for k, (label, first, partial) in enumerate(states * 2):
@@ -453,10 +449,7 @@ def tex_read_during_write(case, rng):
 
 
 def tex_merge_busy(case, rng):
-    d, data = surface_frame(case, 0, RGBA8, 4)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 4)
     targets = list(range(8))
     reads = [(j % 16, d.base + 1024 * j + 256 * w, 8, 5, INCR) for j in targets for w in range(4)]
     reads += [(j % 16, d.base + 1024 * j + 64 * t, 2, 5, INCR) for j in targets for t in range(16)]
@@ -483,10 +476,7 @@ def tex_merge_busy(case, rng):
 
 
 def tex_corrupt_header(case, rng):
-    d, data = surface_frame(case, 0, RGBA8, 4)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 4)
     headers = [case.fbc.dram.read(d.hdr_addr(k), 32) for k in range(16)]
     compressed = [k for k in range(16) if model.parse_header(headers[k]).mode == model.MODE_COMPRESSED]
     bad_check, reserved_mode, bad_format, zero_length = compressed[:4]
@@ -525,10 +515,7 @@ def tex_corrupt_header(case, rng):
 
 
 def tex_read_error(case, rng):
-    d, data = surface_frame(case, 0, RGBA8, 4)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 4)
     case.comment("body beats answered with SLVERR or DECERR, one beat of a run at a time")
     for k in range(4, 16):
         case.inval(1)
@@ -578,10 +565,7 @@ def tex_read_error(case, rng):
 
 
 def tex_writes(case, rng):
-    d, data = surface_frame(case, 0, RGBA8, 2)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 2)
     for offset in range(0, 4096, model.BEAT):
         case.poke(PT_BASE + offset, rng.integers(0, 256, model.BEAT, dtype=np.uint8).tobytes())
     case.region(PT_BASE, PT_BASE + 4096)
@@ -632,10 +616,7 @@ def tex_pt_both_ports(case, rng):
 
 
 def tex_age_floor(case, rng):
-    d, data = surface_frame(case, 0, RGBA8, 16)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 16)
     case.comment("memory takes one AR in four cycles, display reads presented in every cycle")
     case.floor(0x4C08, 0x400, 0x40, 4, 0, 0, 0)
     case.backpressure(0, 0)
@@ -690,10 +671,7 @@ def tx3_sequence(case, d, j, fresh, sig_error=True):
 
 
 def tex_tx3_two_region(case, rng):
-    d, data = surface_frame(case, 0, RGBA8, 4)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 4)
     for j in (3, 7, 12):
         outcome, rows, resp = tx3_sequence(case, d, j, fresh_sb(rng))
         assert outcome == ["error"] and resp == 2
@@ -975,10 +953,7 @@ def tex_frame_invalidate(case, rng):
 
 
 def tex_reset_mid_traffic(case, rng):
-    d, data = surface_frame(case, 0, RGBA8, 4)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 4)
     ranges = [(d.hdr, d.hdr + HDR_STRIDE), (d.body, d.body + BODY_STRIDE), (d.sig, d.sig + SIG_STRIDE)]
     for k in range(3):
         case.comment(f"reset {k}: texture reads in flight and a write of eight SBs cut at one of its commits")
@@ -1018,10 +993,7 @@ def tex_reset_mid_traffic(case, rng):
 
 
 def tex_first_access(case, rng):
-    d, data = surface_frame(case, 0, RGBA8, 1)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 1)
     case.comment("reset with a texture read and a texture write in its first cycle")
     case.poke(PT_BASE + 0x2000, bytes(model.BEAT))
     case.fbc.reset()
@@ -1091,10 +1063,7 @@ def tex_random_misses(case, rng):
 
 
 def tex_scan(case, rng):
-    d, data = surface_frame(case, 0, RGBA8, 64)
-    case.frame()
-    case.write(d.base, data, 1024)
-    case.idle()
+    d, data = written_surface(case, 0, RGBA8, 64)
     tex_backpressure(case, 0, 0)
     case.backpressure(0, 0)
     display_beats = sum(model.encode_sb(RGBA8, data[j * 1024:(j + 1) * 1024]).body_beats for j in range(64 * 4))
