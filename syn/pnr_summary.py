@@ -45,32 +45,29 @@ def read_metrics(path):
         raise ReportError(f"{path}: {error}") from error
 
 
-def worst_slack(path):
-    lines = read_lines(path)
-    if len(lines) < 3 or lines[0].split() != ["Group", "Slack"] or set(lines[1]) != {"-"}:
-        raise ReportError(f"{path}: no slack table")
-    slacks = []
+def table_rows(path, lines, header, pattern, what):
+    if len(lines) < 3 or lines[0].split() != header or set(lines[1]) != {"-"}:
+        raise ReportError(f"{path}: no {what} table")
+    rows = []
     for line in lines[2:]:
-        match = GROUP_LINE.match(line)
+        match = pattern.match(line)
         if not match:
             raise ReportError(f"{path}: cannot parse '{line}'")
-        slacks.append(float(match.group(2)))
-    return min(slacks)
+        rows.append(match)
+    return rows
+
+
+def worst_slack(path):
+    rows = table_rows(path, read_lines(path), ["Group", "Slack"], GROUP_LINE, "slack")
+    return min(float(match.group(2)) for match in rows)
 
 
 def failing_paths(path):
     lines = read_lines(path)
     if lines == ["No paths found."]:
         return []
-    if len(lines) < 3 or lines[0].split() != ["Startpoint", "Endpoint", "Slack"] or set(lines[1]) != {"-"}:
-        raise ReportError(f"{path}: no path table")
-    paths = []
-    for line in lines[2:]:
-        match = PATH_LINE.match(line)
-        if not match:
-            raise ReportError(f"{path}: cannot parse '{line}'")
-        paths.append((match.group(1), match.group(2), float(match.group(3))))
-    return paths
+    rows = table_rows(path, lines, ["Startpoint", "Endpoint", "Slack"], PATH_LINE, "path")
+    return [(match.group(1), match.group(2), float(match.group(3))) for match in rows]
 
 
 def routed_nets(path):
