@@ -353,12 +353,12 @@ module tb_rd_buf;
   int pt_due[PtRing];  // cycle at which each requested beat returns
 
   // WRITE PATH MODEL
-  int write_phase[NumAb];  // 0 free, 1 buffer, 2 commit
-  int write_key[NumAb];
-  int write_timer[NumAb];
-  int war_owner;
-  int war_stable;
-  int war_age;
+  `include "dv/unit/tb_write_path.svh"
+
+  // Pieces already taken do not hold back a commit here.
+  function automatic bit key_held(input int key);
+    return 1'b0;
+  endfunction
 
   // RETURN CHECKER
   bit in_burst;
@@ -471,8 +471,6 @@ module tb_rd_buf;
     int key;
     int slot;
     int part;
-    bit busy_key;
-    bit started;
     skf_piece_t presented_piece;
     if (!rst_n) begin
       piece_valid <= 1'b0;
@@ -528,62 +526,7 @@ module tb_rd_buf;
         if (idle_cycles > Watchdog) $fatal(1, "FAIL tb_rd_buf watchdog at cycle %0d", cycle);
       end
 
-      // write path model
-      ab_alloc_valid <= 1'b0;
-      started = 1'b0;
-      for (int buffer = 0; buffer < NumAb; buffer++) begin
-        case (write_phase[buffer])
-          0: begin
-            if (writes_on && !started && chance(2)) begin
-              key = key_index(rnd(NumSurfUsed), rnd(16));
-              if (!key_writing[key]) begin
-                key_writing[key] = 1'b1;
-                started = 1'b1;
-                write_phase[buffer] = 1;
-                write_key[buffer] = key;
-                write_timer[buffer] = 4 + rnd(80);
-                ab_busy[buffer] <= 1'b1;
-                ab_key[buffer] <= make_key(key);
-                ab_alloc_valid <= 1'b1;
-                ab_alloc.ab <= AB_IDX_W'(buffer);
-                ab_alloc.key <= make_key(key);
-                ab_alloc.sb_fmt <= surf_sb_fmt(key / NumSb);
-              end
-            end
-          end
-          1: begin
-            if (write_timer[buffer] > 0) write_timer[buffer]--;
-            else if (war_owner < 0) begin
-              war_owner = buffer;
-              war_stable = 0;
-              war_age = 0;
-              write_phase[buffer] = 2;
-              key_in_war[write_key[buffer]] = 1'b1;
-              ab_busy[buffer] <= 1'b0;
-              ce_valid[buffer] <= 1'b1;
-              ce_key[buffer] <= ab_key[buffer];
-              war_key <= ab_key[buffer];
-              war_key_valid <= 1'b1;
-            end
-          end
-          default: begin
-            key = write_key[buffer];
-            war_age++;
-            busy_key = war_busy || (piece_valid && piece_kind[present] == KindSurf &&
-                                    piece_key[present] == key);
-            war_stable = busy_key ? 0 : war_stable + 1;
-            if (war_age > 3 && war_stable >= 3) begin
-              key_version[key]++;
-              key_in_war[key] = 1'b0;
-              key_writing[key] = 1'b0;
-              write_phase[buffer] = 0;
-              war_owner = -1;
-              ce_valid[buffer] <= 1'b0;
-              war_key_valid <= 1'b0;
-            end
-          end
-        endcase
-      end
+      write_path_step(16);
 
       // piece driver
       while (nbursts < bursts_goal && npieces - present < 40) gen_burst();
