@@ -232,13 +232,16 @@ module skf_mst_arb #(
       .valid_o      ()
   );
 
+  // A texture turn is the aged arbiter's grant, so it leaves the shared pointer where it was.
+  // Otherwise that pointer would pass above both display sources, and the display turn after
+  // every texture grant would go to the header fetch.
   skf_rr_arb #(
       .NumReq(SourceCount)
   ) u_ar_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (ar_arb_request),
-      .accept_i(ar_out_ready),
+      .accept_i(ar_out_ready && !texture_in_turn),
       .grant_o (ar_grant),
       .grant_index_o(),
       .valid_o (ar_grant_valid)
@@ -700,6 +703,17 @@ module skf_mst_arb #(
                    shared_free_q == (shared_used < CreditW'(PoolShared)));
   a_write_credits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_aw_q <= WrCreditW'(WrCredits));
+  a_aged_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ar_fire && texture_in_turn |-> ar_grant == (SourceCount'(aged_pick) << SourceTexHdr));
+  a_texture_aged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ar_fire && ((ar_grant & GroupTexture) != '0) && display_waiting |->
+                   (ar_grant & tex_aged) != '0);
+  a_display_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ar_fire && ((ar_grant & GroupDisplay) != '0) && texture_turn_q |->
+                   aged_request == '0);
   a_tex_credits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_tex_q <= TexCreditW'(TexCredits));
   a_no_stray_r :
