@@ -344,6 +344,7 @@ module tb_mst_arb;
   int aged_at_once;
   logic class_open;  // an aged texture AR has waited since the last texture grant
   int class_display;
+  int last_display;  // display source of the last display grant, or -1
   int order_checked;
   int order_passed;  // grants to a source that aged after another aged AR still waiting
 
@@ -370,6 +371,16 @@ module tb_mst_arb;
       aged = '0;
       tex_grant = '0;
       if (!src_valid[Hdr] || !src_valid[Body]) fail("texture age: display reads not presented");
+
+      // header fetches and body reads take turns, texture grants between them or not
+      for (int source = Hdr; source <= Body; source++) begin
+        if (src_valid[source] && src_ready[source]) begin
+          if (source == last_display) begin
+            fail($sformatf("display source %0d granted twice in a row while the other waited", source));
+          end
+          last_display = source;
+        end
+      end
       if (display_outstanding >= PoolRead) fail("texture age: display credits may be taken");
       for (int source = TexHdr; source <= TexPt; source++) begin
         aged[source] = src_valid[source] && age_waited[source] >= int'(age_limit);
@@ -905,6 +916,7 @@ module tb_mst_arb;
     class_open    = 1'b0;
     class_display = 0;
     order_checked = 0;
+    last_display  = -1;
     order_passed  = 0;
     age_watch     = 1'b1;
   endtask
@@ -1042,6 +1054,8 @@ module tb_mst_arb;
     texture_aged_apart(1);
     texture_held_back(8'd16, 5);
     texture_held_back(8'd4, 4);
+    texture_held_back(8'd1, 1);
+    texture_held_back(8'd0, 1);
     if (failures != 0) $fatal(1, "FAIL tb_mst_arb %0d errors", failures);
     $display("PASS tb_mst_arb (%0d cycles)", cycle);
     $finish;
