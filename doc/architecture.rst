@@ -888,6 +888,8 @@ Within that group a turn flag, set by a display grant and cleared by a texture g
 the two take turns. The shared round-robin pointer sits on a display source after every display grant, so on its
 own it would hand every texture turn to the lowest aged source and starve the others. A small round-robin arbiter
 over the three texture sources therefore picks the aged AR of each texture turn, and moves on at each such grant.
+A texture turn leaves the shared pointer alone, because a pointer moved above the texture sources would give the
+display turn after every texture grant to the header fetch and starve body reads at small ages.
 Without the age, a texture piece registered on X could wait for good behind display reads on an
 interconnect that takes one AR in four cycles, and the writes of X with it, until every assembly buffer is held and
 slave W stops (TX2).

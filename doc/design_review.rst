@@ -461,14 +461,16 @@ section "Texture read path", and of the texture sections of "Interface specifica
        bound.
      - hang
      - A texture AR that has been presented for TEX_AR_AGE cycles (reset value 16) ranks with display header and
-       body reads for its next grant.
+       body reads for its next grant. The aged texture sources take turns among themselves, and a texture turn
+       leaves the display sources' turn where it was.
      - ``top_tex_age_floor`` (continuous display reads, one AR accepted in four cycles, texture reads and writes of
        the same SBs, every write's header B within 4,000 cycles of its buffer's close, at most 8 display grants in
        a row), ``unit_mst_arb`` (one texture source aged, two texture ARs aged in the same cycle, and three offered
        a few cycles apart, each grant checked against the rules of "QoS and the write floor": at most one display
-       grant between an aged AR and the next texture grant, aged sources in the order header, body, pass-through,
-       and the bound in grants per AR), ``unit_mst_arb_aged_three`` (the same with three texture ARs aged in the
-       same cycle)
+       grant between an aged AR and the next texture grant, no source granted twice while another aged AR waits,
+       header fetches and body reads alternating, and the bound in grants per AR; ARs back to back at TEX_AR_AGE
+       16, 4, 1 and 0 serve all three texture sources), ``unit_mst_arb_aged_three`` (the same with three texture
+       ARs aged in the same cycle)
    * - TX3
      - X is in the texture header cache only, with a good header naming half 0. A write's old header read fails
        twice, so the poisoned header and the body go into half 0. The signature write gets SLVERR, the header is

@@ -519,12 +519,14 @@ header and body reads until its grant, and the two take turns by these rules:
   until then.
 * A texture AR granted while a display header or body read is presented with a credit free is an aged AR, and
   the aged texture sources take turns among themselves in the order header fetch, body read, pass-through read.
+* Header fetches and body reads of the display keep taking turns with each other, whatever texture grants come
+  between them.
 
 Consider an aged texture AR, and let k texture sources, its own included, each present one AR that ages before it
 is granted. The AR is then granted after at most k - 1 texture grants and k display header or body grants made while
 a texture credit is free, counted from the first cycle in which it is aged, and no other source is granted twice in
-that time, even one that presents a new AR and has it aged. A value of 0 ages every texture AR as soon as it is presented, so texture and display header and body reads then take turns
-at every grant. The age lets a write of an SB that a texture read has registered on go ahead within a bound while
+that time, even one that presents a new AR and has it aged. A value of 0 ages every texture AR as soon as it is
+presented, so texture and display header and body reads then take turns at every grant. The age lets a write of an SB that a texture read has registered on go ahead within a bound while
 display reads wait in every cycle. Texture ARs carry ``QOS.ar_texture`` as ARQOS, except pass-through reads, which
 keep the client's AxQOS.
 
