@@ -2,7 +2,7 @@
 #   make eq [EQ_TOP=unit] [NETLIST=file] [EQ_RESET=]   without NETLIST, the unit is synthesized anew with its stages
 #   make eq-layout [PNR_TOP=unit]                        the routed netlist against the one the flow took in
 #   make eq-routed [PNR_TOP=unit]                        both steps, from the RTL to the routed netlist
-#   make gate-sim [NETLIST=file] [GATE_CASE=name]
+#   make gate-sim [NETLIST=file] [GATE_CASES="name ..."] [GATE_CASE=name]
 
 EQCHECK ?= eqcheck
 NETLIST ?=
@@ -148,24 +148,32 @@ eq-units:
 # GATE-LEVEL SIMULATION
 # The netlist of make synth runs from X in the simulator, with the PDK's cell models without timing and the
 # behavioural model of the register file. The testbench asserts that the control outputs are known out of
-# reset.
-GATE_CASE ?= elim_four_sbs
+# reset. Each case of GATE_CASES runs in a folder of its own, and every one must pass. The default list holds a
+# display case and a texture case, so both slave ports carry traffic in the netlist.
+GATE_CASE ?=
+GATE_CASES ?= $(or $(GATE_CASE),elim_four_sbs tex_formats)
 GATE_SEED ?= 1
 GATE_THREADS ?= 2
 GATE_NETLIST := $(or $(NETLIST),$(BUILD)/synth/$(TOP)/$(TOP).v)
-GATE_DIR := $(BUILD)/gate_sim/$(GATE_CASE)
+GATE_DIR := $(BUILD)/gate_sim/$(if $(NETLIST),$(basename $(notdir $(NETLIST))),$(TOP))
 GATE_CELLS_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELLS_DIR)/*RVT*.v) $(GATE_CELLS_DIR)/empty.v
 
 $(BUILD)/synth/$(TOP)/$(TOP).v: $(MACRO_SOURCES) $(SYNTH_SDC) tools/synth.tcl
 	$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP)
 
-gate-sim: $(GATE_NETLIST) build/tb/cases/$(GATE_CASE)/ops.txt
+gate-sim: $(GATE_NETLIST) $(GATE_CASES:%=build/tb/cases/%/ops.txt)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
-	start=$$(date +%s); $(POPPY) sim -nospecify --timescale 1ns/1ps --threads $(GATE_THREADS) \
-	  -D SKF_TB_NETLIST rtl/skf_pkg.sv -f dv/tb/tb.f syn/fakeregfile_64x64.sv $(GATE_NETLIST) $(GATE_CELLS) \
-	  --top tb_top --seed $(GATE_SEED) +case=$(CURDIR)/build/tb/cases/$(GATE_CASE) +test=ops +seed=$(GATE_SEED) \
-	  > $(GATE_DIR)/sim.log 2>&1; \
-	  status=$$?; tail -n 20 $(GATE_DIR)/sim.log; echo "poppy: exit $$status after $$(( $$(date +%s) - start )) s"; \
-	  test $$status -eq 0 && grep -q "^PASS " $(GATE_DIR)/sim.log && ! grep -q "^FAIL" $(GATE_DIR)/sim.log
+	@failed=""; for case in $(GATE_CASES); do \
+	  run=$(GATE_DIR)/$$case; rm -rf $$run && mkdir -p $$run; \
+	  start=$$(date +%s); $(POPPY) sim -nospecify --timescale 1ns/1ps --threads $(GATE_THREADS) \
+	    -D SKF_TB_NETLIST rtl/skf_pkg.sv -f dv/tb/tb.f syn/fakeregfile_64x64.sv $(GATE_NETLIST) $(GATE_CELLS) \
+	    --top tb_top --seed $(GATE_SEED) +case=$(CURDIR)/build/tb/cases/$$case +test=ops +seed=$(GATE_SEED) \
+	    > $$run/sim.log 2>&1; \
+	  status=$$?; tail -n 20 $$run/sim.log; \
+	  echo "poppy: $$case exit $$status after $$(( $$(date +%s) - start )) s"; \
+	  test $$status -eq 0 && grep -q "^PASS " $$run/sim.log && ! grep -q "^FAIL" $$run/sim.log || \
+	    failed="$$failed $$case"; \
+	done; \
+	test -z "$$failed" || { echo "gate-level cases failed on $(GATE_NETLIST):$$failed"; exit 1; }; \
+	echo "gate-level cases passed on $(GATE_NETLIST): $(GATE_CASES)"
