@@ -16,8 +16,9 @@ LATENCY_LINE = re.compile(r"^(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?) latency$")
 COMPONENTS_LINE = re.compile(r"^COMPONENTS (\d+) ;$")
 COMPONENT_LINE = re.compile(r"^- (\S+) (\S+)")
 
-# Hold repair names its buffers hold1, hold2 and so on.
-HOLD_BUFFER = re.compile(r"^hold\d+$")
+# Hold repair names its buffers hold1, hold2 and so on. In a netlist whose units are modules of their own, a
+# buffer placed inside a unit carries the unit's path in front (u_regs/hold512).
+HOLD_BUFFER = re.compile(r"^(?:\S+/)?hold\d+$")
 
 
 class ReportError(Exception):
