@@ -23,6 +23,10 @@ def run(command, log, cwd=None):
         return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd).returncode
 
 
+def written(path):
+    return path.exists() and path.stat().st_size > 0
+
+
 def modules_of(text):
     return {match.group(1): match.group(0) for match in MODULE.finditer(text)}
 
@@ -128,6 +132,7 @@ def main():
     parser.add_argument("--memory", type=int, default=8)
     parser.add_argument("--gatesyn", default="gatesyn")
     parser.add_argument("--eqcheck", default="eqcheck")
+    parser.add_argument("--only", help="comma-separated instances to check, and top for the top's own logic")
     args = parser.parse_args()
 
     out = Path(args.out)
@@ -155,10 +160,11 @@ def main():
         command += ["-D", define]
     command += ["-o", str(glue_ref.resolve()), "--findings", str((glue / "in" / "ref.findings").resolve()),
                 "-f", args.file_list]
-    if run(command, glue / "ref.log") != 0 or not glue_ref.exists():
+    glue_boxes = Path(str(glue_ref) + ".boxes")
+    if run(command, glue / "ref.log") != 0 or not written(glue_ref) or not glue_boxes.exists():
         sys.exit(f"eq-units: no reference of {args.top}, see {glue / 'ref.log'}")
     ref_text = glue_ref.read_text()
-    boxes_text = Path(str(glue_ref) + ".boxes").read_text()
+    boxes_text = glue_boxes.read_text()
     ref_instances = {instance: box for box, instance in INSTANCE.findall(ref_text)}
     box_params = {box: PARAM.findall(params) for box, params in BOX_PARAMS.findall(boxes_text)}
 
@@ -166,6 +172,16 @@ def main():
     missing = [instance for instance in units_seen if instance not in net_instances]
     if missing:
         sys.exit(f"eq-units: instances {' '.join(missing)} are no modules of the netlist")
+    if not units_seen:
+        sys.exit(f"eq-units: no instance of {args.units} in the reference of {args.top}")
+
+    # A run limited by --only proves part of the netlist and is never a sign-off.
+    chosen = ["top", *units_seen]
+    if args.only is not None:
+        chosen = [name for name in args.only.split(",") if name]
+        unknown = [name for name in chosen if name != "top" and name not in units_seen]
+        if unknown or not chosen:
+            sys.exit(f"eq-units: --only names {' '.join(unknown) or 'nothing'}, not top or an instance of a unit")
 
     top_text = netlist[args.top]
     for instance in units_seen:
@@ -177,15 +193,18 @@ def main():
               glue / "in" / "ref.findings", args)
 
     # UNITS
-    jobs = [(glue, args.top)]
+    jobs = [(glue, args.top)] if "top" in chosen else []
     for instance in units_seen:
+        if instance not in chosen:
+            continue
         box = ref_instances[instance]
         unit = box.split("__")[0]
         folder = out / instance
         (folder / "in").mkdir(parents=True)
         ref = folder / "in" / "ref.v"
         findings = folder / "in" / "ref.findings"
-        if reference(unit, box_params.get(box, []), ref, findings, folder / "ref.log", args) != 0:
+        code = reference(unit, box_params.get(box, []), ref, findings, folder / "ref.log", args)
+        if code != 0 or not written(ref) or not Path(str(ref) + ".boxes").exists():
             sys.exit(f"eq-units: no reference of {instance}, see {folder / 'ref.log'}")
         (folder / "in" / "netlist.v").write_text(closure(netlist, net_instances[instance]))
         libs = copy_libs(args.lib, folder / "in" / "lib")
@@ -202,7 +221,8 @@ def main():
             print(f"{'PASS' if passed else 'FAIL'}  {name:20s} {verdict:16s} exit {code}  {seconds:7.1f} s",
                   flush=True)
     failed = [name for name, passed in results if not passed]
-    print(f"{len(results) - len(failed)} of {len(results)} proved equivalent")
+    limited = f", limited to {args.only}" if args.only is not None else ""
+    print(f"{len(results) - len(failed)} of {len(results)} proved equivalent{limited}")
     sys.exit(1 if failed else 0)
 
 
