@@ -99,7 +99,7 @@ CI:
 | `make synth` | synthesis of the macro build at the slow corner, with the 50 worst paths by unit (`SYNTH_TOP=unit` for one unit) |
 | `make pnr` | synthesis, then the stock OpenROAD flow with `syn/config.mk` and `syn/skf_top.sdc` to a routed layout at the WC and BC corners, then `syn/pnr_summary.py` (`PNR_TOP=unit` for one unit) |
 | `make eq` | equivalence of the synthesized netlist, or of a routed one given as `NETLIST=file`, to the RTL, with the register-file macros compared at their pins (`EQ_TOP=unit` for one unit) |
-| `make gate-sim` | the case `elim_four_sbs` on the synthesized netlist, or on `NETLIST=file`, in the four-state simulator from X, failing if any valid, ready, PREADY, PSLVERR or `irq_o` is unknown out of reset |
+| `make gate-sim` | the cases `elim_four_sbs` (display port) and `tex_formats` (texture port) on the synthesized netlist, or on `NETLIST=file`, in the four-state simulator from X, failing if any valid, ready, PREADY, PSLVERR or `irq_o` is unknown out of reset (`GATE_CASES=...` for another list) |
 
 Everything that names the team's own synthesis, layout, simulation and equivalence tools is in `tools/`, with its
 own README.
@@ -113,9 +113,23 @@ every unit the plan names: the texture instances of `skf_rd_front`, `skf_hdr_cac
 arbiter, register, write front and top changes. It is tested by a texture client in the top-level testbench (30
 list entries), texture reads beside the random hazard tests, and unit testbenches of the texture buffer and the
 header cache. With the texture port idle the requirements' RGBA8 targets were measured again on this tree and are
-unchanged (99.98% write accept, 92.41% scan, 12 cycles first data, 24.04% DRAM bytes). Its closure is not done:
-synthesis at 3.0 ns meets the clock with 60.6 ps to spare, and the texture design has not been laid out, proved
-equivalent or run at gate level (see the known issues). The sign-off table below is that of release 1.3.
+unchanged (99.98% write accept, 92.41% scan, 12 cycles first data, 24.04% DRAM bytes). Its closure is not done.
+We laid out the tree of commit 48eda0d, whose synthesis keeps the top's units as modules. Its synthesis misses
+3.0 ns on the APB read path into the register block, but the layout meets setup and hold after routing:
+
+| check | measured | make target |
+|---|---|---|
+| synthesis at 3.0 ns, slow corner, ideal clocks | -66.4 ps worst slack, TNS -260.0 ps, on seven bits of `u_regs/read_data_q` from `apb_req_i[47]`; 708,993 cells, 145,676 flops, 96 register-file macros | `make synth` |
+| layout of `skf_top` whole, 535 x 535 um die (`CORE_UTILIZATION` 45 as before) | 811,497 of 811,497 nets routed, 0 DRC, 817,363 cells (16,561 of them hold buffers), 47.8% utilization, one pin over its slew limit (`u_dec/rebuffer45472/Y`, 336.6 ps against 320 ps) | `make pnr` |
+| setup at WC and hold at BC after routing | +656.9 ps (TNS 0) and +13.5 ps | `make pnr` |
+| routed netlist against the synthesized one that the layout took in | equivalent, 377,397 points compared (1,019 outputs, 13,824 register-file pins, the rest flop inputs) | `make eq-layout` |
+| synthesized and routed netlists, four-state, from X | both cases pass on both netlists, 11,274 texture read beats checked with none differing | `make gate-sim`, with `NETLIST=.../6_final.v` for the routed one |
+
+`make pnr` took 40 minutes with synthesis, at a peak of 9.7 GB in detailed routing, with four cores given to the
+layout on the shared machine. The die is larger than release 1.3's 410 x 410 um because the flow sizes it from the
+cell area. The layout removes 456 flops that nothing reads, which synthesis keeps while the units are modules
+(144 of them are nine bits of every surface descriptor in `u_regs/active_q`). The sign-off table below is that
+of release 1.3.
 
 Release 1.3 is release 1.2 with body compaction into a page pool (`skf_pool`). With `compact` clear a surface
 behaves exactly as in release 1.2, and every release 1.2 case passes unchanged, apart from one crafted header of
@@ -381,8 +395,10 @@ Open points and limits:
   are covered by `top_tile_reset_cuts`, and resets under random partial traffic by the hazard testbench.
 - The header cache and the decoder's gather now share one package function for the run start offsets
   (`run_spans`). The duplicates tool still pairs the four-group length prefix sums of `skf_dec` and `skf_hdr_cache`.
-- The texture port is built and tested, but its closure is not done. `make synth` at 3.0 ns gives +60.6 ps worst
-  slack and no failing path (665,318 cells, 139,204 flops, 96 register-file macros). The worst path is the slot
+- The texture port is built and tested, but its closure is not done. `make synth` at 3.0 ns gave +60.6 ps worst
+  slack and no failing path (665,318 cells, 139,204 flops, 96 register-file macros) before the top kept its units
+  as modules. With the units kept, on commit 48eda0d, it misses by -66.4 ps on the APB read into
+  `u_regs/read_data_q`, and the texture paths below are no longer among the failing ones. The worst path is the slot
   attach count of the texture buffer (`u_tex_buf.slot_attach_q`), below the 100 ps margin that we keep because
   paths of this block move by more than 100 ps between runs whose source differs elsewhere. Earlier runs of this
   tree missed by -46.6 ps (TNS -76.3 ps) on the pass-through order count of the texture return buffer and on the
@@ -394,8 +410,8 @@ Open points and limits:
   now have +779.4 ps (texture return), +312.4 ps (pool queue count) and +364.6 ps (texture header cache). An
   earlier miss of -158.3 ps in the texture instance of the return sub-module was fixed in RTL (a register of its
   own for the slot RAM's read address). The header cache changes were tested by its unit testbenches, hazard and
-  top-level cases, not proved equivalent. The texture design has not been laid out (`make pnr`), proved
-  equivalent (`make eq-routed`) or run at gate level (`make gate-sim`).
+  top-level cases, not proved equivalent. The layout of commit 48eda0d meets setup and hold after
+  routing, and its routed netlist is proved equal to the synthesized one (see the release paragraph).
 - Random 64-byte texture reads now reach the plan's budget: 0.262 reads a cycle with header hits (about 0.25
   budgeted, 0.110 before) and 0.124 with misses (about 0.13 budgeted, 0.091 before). The decoder's four-job queue
   had held the texture body reads in flight to about seven. The texture header cache now queues up to 16 pushed
