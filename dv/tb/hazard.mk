@@ -7,8 +7,9 @@
 # them). SEED seeds all randomness and SIM_ARGS adds plusargs (+ops=N for the random tests, +video10 to make the
 # video surface of the video tests, tile_video and pool_video YUV420_10 instead of YUV420_8, +tile_r8 to give
 # surface 1 of tile_traffic tile_elim as well, +small_pool to give the pool tests rings of 8 and 16 entries and fewer
-# blocks than SBs, +tex to run texture reads beside any random test, +fault_verbose to list the faults that
-# fault_traffic, the tile tests and the pool tests see on the master port).
+# blocks than SBs, +tex to run texture reads beside any random test, +tex_writes to add texture write bursts to
+# them, +fault_verbose to list the faults that fault_traffic, the tile tests and the pool tests see on the master
+# port).
 # HAZARD_JOBS sets the parallel jobs of the Verilator build, which under make -j takes its jobs from make instead.
 # The build carries line coverage and the cover points, so that make coverage runs the same binary (see
 # coverage.mk).

@@ -1504,7 +1504,7 @@ module tb_hazard;
 
   task automatic wait_all();
     while (ch_pending != 0 || mw_done_count != wr_issued || mr_done_count != rd_issued || pw_count != 0 ||
-           u_tex_client.reads_open != 0) begin
+           u_tex_client.reads_open != 0 || u_tex_client.writes_open != 0) begin
       @(posedge clk);
     end
   endtask
@@ -1739,7 +1739,9 @@ module tb_hazard;
     end
     wait_all();
     reg_read(RegIrqStatus, status);
-    if ((status & IrqErrors) != 0) fail($sformatf("IRQ_STATUS %h has error causes set", status));
+    if ((status & IrqErrors & tex_irq_mask()) != 0) fail($sformatf("IRQ_STATUS %h has error causes set", status));
+    tex_irq_check(status);
+    tex_write_probe_steps();
     $display("scoreboard: %0d read pieces, %0d with a choice (%0d old, %0d between, %0d new)", stat_pieces,
              stat_open, stat_old, stat_mid, stat_new);
     $display("traffic: %0d writes, %0d reads, %0d W beats, %0d cycles", mw_next, mr_next, w_handshakes, cycle);
@@ -2469,7 +2471,9 @@ module tb_hazard;
     end
     wait_all();
     reg_read(RegIrqStatus, status);
-    if ((status & IrqErrors & ~IrqHeaderErrors) != 0) fail($sformatf("IRQ_STATUS %h after the plane moves", status));
+    if ((status & IrqErrors & ~IrqHeaderErrors & tex_irq_mask()) != 0) begin
+      fail($sformatf("IRQ_STATUS %h after the plane moves", status));
+    end
     reg_write(RegIrqStatus, IrqHeaderErrors | IrqFrameDone);
     reg_write(RegIrqEnable, 32'h0);
     $display("plane moves: %0d, %0d read pieces with the faulty header response", plane_moves, stat_err_pieces);
@@ -2577,7 +2581,7 @@ module tb_hazard;
     reg_read(RegIrqStatus, status);
     $display("cycle %0d: %s: IRQ_STATUS %h", cycle, current_op, status);
     if (pool_on) pool_quiet(status);
-    if (status[4]) fail("ILLEGAL raised");
+    tex_irq_check(status);
     if (status[3] != mst_rd_err_seen) fail($sformatf("MST_RD_ERR is %0d after master read errors %0d", status[3],
                                                    mst_rd_err_seen));
     if (status[2] != mst_wr_err_seen && !(status[2] && mst_wr_err_maybe)) begin
@@ -2607,6 +2611,7 @@ module tb_hazard;
     bad_since_clear = 1'b0;
     for (u = 0; u < NumUnits; u++) if (unit_bad[u]) bad_since_clear = 1'b1;
     for (u = 0; u < NumUnits; u++) err_read_unit[u] = 1'b0;
+    tex_write_probe_steps();
     if (pool_on) pool_loss_reads();
   endtask
 
@@ -4555,6 +4560,7 @@ module tb_hazard;
     // random test. An idle texture client draws no random numbers and does not reseed them, so the other tests
     // see the same traffic as before the texture port had a client.
     tex_on = test_name == "tex_traffic" || test_name == "tex_video" || $test$plusargs("tex");
+    tex_writes_on = tex_on && $test$plusargs("tex_writes");
     if (tex_on) u_tex_client.set_backpressure(tex_rready_base, 5);
     else u_tex_client.seeded = 1'b1;
 

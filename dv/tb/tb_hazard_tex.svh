@@ -7,6 +7,7 @@
   localparam logic [MST_ID_W-1:0] TexBodyReadId = {ID_BODY, TEX_BODY_READ_INDEX};
 
   bit tex_on = 1'b0;
+  bit tex_rready_held = 1'b0;  // RREADY low until released, for the HOLD probe
   int tex_rready_base = 20;
   int tex_issued = 0;
   int tex_tag_ring[0:255];
@@ -118,7 +119,7 @@
         repeat ($urandom_range(300, 20)) @(posedge clk);
       end
       if (tex_on) begin
-        u_tex_client.rready_low = tex_rready_base;
+        u_tex_client.rready_low = tex_rready_held ? 100 : tex_rready_base;
         repeat ($urandom_range(200, 20)) @(posedge clk);
       end else begin
         @(posedge clk);
@@ -290,7 +291,6 @@
     end else begin
       if (tex_req.ar_valid && tex_rsp.ar_ready) tex_ar();
       if (tex_rsp.r_valid && tex_req.r_ready) tex_r();
-      if (tex_rsp.b_valid && tex_req.b_ready) fail("texture B with no texture write issued");
       if (pool_on) tex_body_check();
       if (u_tex_client.failed) fail({"texture client: ", u_tex_client.fail_msg});
     end
@@ -301,4 +301,275 @@
              stat_tex_reads, stat_tex_lines, stat_tex_wraps, stat_tex_pt, stat_tex_cross, stat_tex_pieces);
     $display("texture: %0d beats with an error response", stat_tex_errors);
     if (stat_tex_reads == 0) fail("no texture read was accepted");
+    tex_write_report();
+  endfunction
+
+  // TEXTURE WRITES
+  // With +tex_writes the texture client also issues write bursts of every kind and length beside its reads, to
+  // the surfaces, the pass-through window and a trap page that nothing else uses. The port must drop every beat,
+  // so a write that reached memory shows up as a stale read of a surface or the window, or as a master write to the
+  // trap page. At most two are open, so an AW often waits while the previous burst has not had its B.
+  localparam logic [ADDR_W-1:0] TexTrapBase = 40'h03_0010_0000;
+  localparam logic [31:0] IrqIllegal = 32'h10;
+
+  bit tex_writes_on = 1'b0;
+  int tex_resets = 0;
+  int tex_wtag_ring[0:255];
+  int tex_wtag_head = 0;
+  int tex_wtag_count = 0;
+  bit tex_illegal_due = 1'b0;  // a texture write was accepted since ILLEGAL was last cleared
+  int stat_tex_writes = 0;
+  int stat_tex_write_kind[0:2] = '{0, 0, 0};  // FIXED, INCR, WRAP
+  int stat_tex_write_long = 0;
+  int stat_tex_write_beats = 0;
+  int stat_tex_bs = 0;
+  int stat_tex_aw_waits = 0;  // cycles a texture AW waited behind an open texture write
+  int stat_hold_waits = 0;  // cycles a texture AW waited while HOLD was proven set
+  int stat_hold_probes = 0;
+  int stat_illegal_probes = 0;
+
+  always @(negedge rst_n) tex_resets++;
+
+  initial begin : tex_write_reap
+    logic [1:0] resp;
+    bit abandoned;
+    forever begin
+      if (tex_wtag_count > 0) begin
+        u_tex_client.wait_write(tex_wtag_ring[tex_wtag_head], resp, abandoned);
+        tex_wtag_head = (tex_wtag_head + 1) % 256;
+        tex_wtag_count--;
+      end else begin
+        @(posedge clk);
+      end
+    end
+  end
+
+  // One write burst with its beats. Beats stop at a reset, which drops the queued ones.
+  task automatic tex_write_steps();
+    int tag;
+    int area;
+    int kind;
+    int beats;
+    int size;
+    int gap_max;
+    int epoch;
+    logic [SLV_ID_W-1:0] id;
+    logic [ADDR_W-1:0] page;
+    logic [ADDR_W-1:0] addr;
+    logic [STRB_W-1:0] strb;
+    epoch = tex_resets;
+    id = SLV_ID_W'($urandom_range(15, 0));
+    area = $urandom_range(9, 0);
+    if (area < 4) page = Surf0Base + (ADDR_W'($urandom_range(Surf0Pages - 1, 0)) << PAGE_SHIFT);
+    else if (area < 6) page = Surf1Base + (ADDR_W'($urandom_range(Surf1Pages - 1, 0)) << PAGE_SHIFT);
+    else if (area < 7 && video_on) page = Surf2Base;
+    else if (area < 8) page = PtBase;
+    else page = TexTrapBase;
+
+    // burst kind, length and size
+    kind = $urandom_range(2, 0);
+    if (kind == 0) begin
+      beats = $urandom_range(16, 1);
+      size  = $urandom_range(5, 0);
+    end else if (kind == 2) begin
+      beats = 2 << $urandom_range(3, 0);
+      size  = $urandom_range(5, 0);
+    end else begin
+      beats = chance(70) ? $urandom_range(16, 1) : $urandom_range(256, 17);
+      size  = $urandom_range(5, 0);
+      while ((beats << size) > 4096) size--;
+    end
+    if (beats > 16) stat_tex_write_long++;
+    addr = page + ADDR_W'((1 << size) * $urandom_range((4096 - (beats << size)) >> size, 0));
+    if (kind == 1 && chance(30)) addr = addr + ADDR_W'($urandom_range((1 << size) - 1, 0));
+    if (kind == 0) addr = page + ADDR_W'($urandom_range(4096 - (1 << size), 0));
+
+    u_tex_client.bready_low = chance(50) ? 0 : $urandom_range(95, 20);
+    u_tex_client.write_burst(id, addr, 8'(beats - 1), 3'(size), kind == 0 ? BURST_FIXED : kind == 1 ? BURST_INCR :
+                             BURST_WRAP, tag);
+    if (tag < 0) return;
+    tex_wtag_ring[(tex_wtag_head+tex_wtag_count)%256] = tag;
+    tex_wtag_count++;
+    stat_tex_write_kind[kind]++;
+
+    // beats, with a gap before each
+    gap_max = chance(60) ? 0 : chance(70) ? 3 : 40;
+    for (int b = 0; b < beats; b++) begin
+      if (gap_max > 0) repeat ($urandom_range(gap_max, 0)) @(posedge clk);
+      if (tex_resets != epoch || !rst_n) return;
+      strb = chance(10) ? '0 : STRB_W'($urandom()) | STRB_W'($urandom());
+      u_tex_client.write_beat(noise(), strb, b == beats - 1);
+    end
+  endtask
+
+  initial begin : tex_writer
+    forever begin
+      @(posedge clk);
+      if (!tex_writes_on || !stretch_on || !rst_n || u_tex_client.writes_open >= 2 || tex_wtag_count >= 200) continue;
+      if (chance(98)) continue;
+      tex_write_steps();
+    end
+  end
+
+  // TEXTURE WRITE MONITOR
+  // One burst is open from its AW to its B. WREADY may be high only while it has beats left, and its B comes after
+  // the last beat, SLVERR and with its ID. AWREADY is low from the AW to the B and in reset.
+  bit tw_open = 1'b0;
+  logic [SLV_ID_W-1:0] tw_id;
+  int tw_left = 0;
+
+  // HOLD is set from the cycle after a FRAME or INVALIDATE write. A STATUS read that shows it still set proves it
+  // was set up to two cycles before (the read data may be registered), so a texture AW accepted from the write to
+  // then fails. A command written while a drain may still run can queue another drain behind it, so the window is
+  // only opened once reads of STATUS have shown HOLD clear for every command written.
+  longint hold_start = -1;
+  longint hold_first_aw = -1;
+  int hold_commands = 0;
+  int hold_waits = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (tex_rsp.aw_ready) fail("texture AWREADY high in reset");
+      if (tex_rsp.w_ready) fail("texture WREADY high in reset");
+      tw_open = 1'b0;
+      tex_illegal_due = 1'b0;
+      hold_start = -1;
+      hold_commands = 0;
+    end else begin
+      // B ahead of W, so that a B in the cycle of the last beat is caught
+      if (tex_rsp.b_valid && (!tw_open || tw_left > 0)) begin
+        fail(tw_open ? $sformatf("texture B valid with %0d W beats of the burst still to take", tw_left) :
+                 "texture B valid with no texture write open");
+      end
+      if (tex_rsp.b_valid && tex_req.b_ready) begin
+        if (tex_rsp.b.id != tw_id) begin
+          fail($sformatf("texture B with ID %0d for the write of ID %0d", tex_rsp.b.id, tw_id));
+        end
+        if (tex_rsp.b.resp != RESP_SLVERR) fail($sformatf("texture write answered with BRESP %0d", tex_rsp.b.resp));
+        tw_open = 1'b0;
+        stat_tex_bs++;
+      end else if (tw_open && tex_rsp.aw_ready) begin
+        fail("texture AWREADY high while a texture write waits for its B");
+      end
+      if (tex_req.aw_valid && !tex_rsp.aw_ready && tw_open) stat_tex_aw_waits++;
+      if (tex_req.aw_valid && !tex_rsp.aw_ready && !tw_open && hold_start >= 0) hold_waits++;
+      if (tex_req.aw_valid && tex_rsp.aw_ready) begin
+        tw_open = 1'b1;
+        tw_id = tex_req.aw.id;
+        tw_left = int'(tex_req.aw.len) + 1;
+        tex_illegal_due = 1'b1;
+        stat_tex_writes++;
+        if (hold_start >= 0 && hold_first_aw < 0) hold_first_aw = longint'(cycle);
+      end
+      if (tex_rsp.w_ready && (!tw_open || tw_left == 0)) fail("texture WREADY high with no texture write beat to take");
+      if (tex_req.w_valid && tex_rsp.w_ready && tw_open && tw_left > 0) begin
+        if (tex_req.w.last != (tw_left == 1)) begin
+          fail($sformatf("testbench: texture WLAST %0d with %0d beats left", tex_req.w.last, tw_left));
+        end
+        tw_left--;
+        stat_tex_write_beats++;
+      end
+
+      // HOLD windows
+      if (apb_req.psel && apb_req.penable && apb_rsp.pready) begin
+        if (apb_req.pwrite && apb_req.paddr == RegCtrl && apb_req.pstrb[0] && apb_req.pwdata[1:0] != 0) begin
+          hold_start = hold_commands == 0 ? longint'(cycle) + 1 : -1;
+          hold_first_aw = -1;
+          hold_waits = 0;
+          if (hold_commands < 2) hold_commands++;
+        end
+        if (!apb_req.pwrite && apb_req.paddr == RegStatus && apb_rsp.prdata[1] && hold_start >= 0) begin
+          if (hold_first_aw >= 0 && hold_first_aw <= longint'(cycle) - 2) begin
+            fail($sformatf("texture AW accepted in cycle %0d while HOLD was set (from cycle %0d to a read at %0d)",
+                           hold_first_aw, hold_start, cycle));
+          end
+          stat_hold_waits += hold_waits;
+          hold_waits = 0;
+        end
+        if (!apb_req.pwrite && apb_req.paddr == RegStatus && !apb_rsp.prdata[1]) begin
+          hold_start = -1;
+          if (hold_commands > 0) hold_commands--;
+        end
+        if (!apb_req.pwrite && apb_req.paddr == RegIrqStatus && apb_rsp.prdata[5]) hold_start = -1;
+      end
+    end
+  end
+
+  // Texture writes must never reach memory.
+  always @(posedge clk) begin
+    if (rst_n && mst_req.aw_valid && mst_rsp.aw_ready && mst_req.aw.addr >= TexTrapBase &&
+        mst_req.aw.addr < TexTrapBase + 40'h1000) begin
+      fail($sformatf("master write to %h, which only texture writes address", mst_req.aw.addr));
+    end
+  end
+
+  function automatic logic [31:0] tex_irq_mask();
+    return tex_writes_on ? ~IrqIllegal : '1;
+  endfunction
+
+  // ILLEGAL against the texture writes since the last clear, which the caller clears next.
+  function automatic void tex_irq_check(input logic [31:0] status);
+    if (status[4] != tex_illegal_due) begin
+      fail($sformatf("ILLEGAL is %0d after texture writes %0d", status[4], tex_illegal_due));
+    end
+    tex_illegal_due = 1'b0;
+  endfunction
+
+  task automatic tex_wait_writes();
+    while (u_tex_client.writes_open != 0) @(posedge clk);
+  endtask
+
+  // At a quiet point: one burst alone must raise ILLEGAL once, and a burst presented while a drain is held open
+  // by a texture read with RREADY low must wait for the drain.
+  task automatic tex_write_probe_steps();
+    logic [31:0] status;
+    if (!tex_writes_on) return;
+    reg_write(RegIrqStatus, IrqIllegal);
+    tex_illegal_due = 1'b0;
+    tex_write_steps();
+    tex_wait_writes();
+    reg_read(RegIrqStatus, status);
+    if (!status[4]) fail("ILLEGAL not raised by a texture write");
+    reg_write(RegIrqStatus, IrqIllegal);
+    tex_illegal_due = 1'b0;
+    repeat (50) @(posedge clk);
+    reg_read(RegIrqStatus, status);
+    if (status[4]) fail("ILLEGAL raised again after its clear with no texture write open");
+    stat_illegal_probes++;
+
+    for (int k = 0; k < 2; k++) begin
+      status = 32'h2;
+      while (status[1]) reg_read(RegStatus, status);
+    end
+    tex_rready_held = 1'b1;
+    u_tex_client.rready_low = 100;
+    tex_issue();
+    while (u_tex_client.ar_q_count != 0 || tex_req.ar_valid) @(posedge clk);
+    reg_write(RegCtrl, 32'h1);
+    tex_write_steps();
+    repeat (200) @(posedge clk);
+    reg_read(RegStatus, status);
+    if (!status[1]) fail("HOLD clear while a texture read is held by RREADY");
+    if (u_tex_client.writes_open == 0 || tw_open) fail("texture write accepted during the drain");
+    tex_rready_held = 1'b0;
+    u_tex_client.rready_low = tex_rready_base;
+    wait_frame_done();
+    tex_wait_writes();
+    while (u_tex_client.reads_open != 0) @(posedge clk);
+    reg_read(RegIrqStatus, status);
+    if (!status[4]) fail("ILLEGAL not raised by the texture write after the drain");
+    reg_write(RegIrqStatus, IrqIllegal);
+    tex_illegal_due = 1'b0;
+    stat_hold_probes++;
+  endtask
+
+  function automatic void tex_write_report();
+    if (!tex_writes_on) return;
+    $display("texture: %0d writes accepted (%0d FIXED, %0d INCR, %0d WRAP, %0d over 16 beats), %0d W beats, %0d B",
+             stat_tex_writes, stat_tex_write_kind[0], stat_tex_write_kind[1], stat_tex_write_kind[2],
+             stat_tex_write_long, stat_tex_write_beats, stat_tex_bs);
+    $display("texture: AW waited %0d cycles behind an open write and %0d under HOLD, %0d ILLEGAL and %0d HOLD probes",
+             stat_tex_aw_waits, stat_hold_waits, stat_illegal_probes, stat_hold_probes);
+    if (stat_tex_writes == 0) fail("no texture write was accepted");
+    if (stat_hold_probes == 0) fail("no HOLD probe ran");
   endfunction
