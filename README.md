@@ -258,14 +258,15 @@ Open points and limits:
   beat whole and never other bytes (a row with more than 256 possible images is checked byte by byte), and every
   such SB is read back whole at the next quiet point (`hazard_pool_small` saw 172 POOL_EMPTY events and 457 loss
   windows, `hazard_pool_video_small` 84 and 475). A lost write can lose part of an INCR burst, because only WRAP
-  bursts pin their buffers. The texture client runs beside the pool tests (`hazard_tex_traffic`,
-  `hazard_tex_small`, `hazard_tex_video`) and the random and tile tests (`+tex`); it issues no texture writes. The
-  top-level testbench runs in all three simulators, but most cases run in Verilator only. Icarus Verilog also runs
-  `solid_sbs`, `pt_mixed_reads`, `hdr_read_error_reset`, `yuv_solid_raw`, `yuv_empty_planes`, three tile cases and
-  `pool_exhaustion`, `pool_cp2_bad_entries` and `pool_write_errors`, and the team's simulator
-  `frame_rgba8_testsrc2`, `corrupt_header`, `frame_nv12_testsrc2`, `yuv_corrupt_header`, `pool_exhaustion` and
-  `pool_cp1_frees`. No texture case runs in Icarus Verilog or the team's simulator, and the texture buffer's unit
-  testbench runs in Verilator only, because Icarus Verilog does not elaborate it.
+  bursts pin their buffers. The texture client runs beside the pool tests (`hazard_tex_traffic`, `hazard_tex_small`,
+  `hazard_tex_video`) and the random and tile tests (`+tex`). With `+tex_writes`, which `hazard_tex_traffic` and
+  `hazard_tex_random` set, it also issues write bursts of every kind on the texture port. The top-level testbench
+  runs in all three simulators, but most cases run in Verilator only. Icarus Verilog also runs `solid_sbs`,
+  `pt_mixed_reads`, `hdr_read_error_reset`, `yuv_solid_raw`, `yuv_empty_planes`, three tile cases and
+  `pool_exhaustion`, `pool_cp2_bad_entries` and `pool_write_errors`, and the team's simulator `frame_rgba8_testsrc2`,
+  `corrupt_header`, `frame_nv12_testsrc2`, `yuv_corrupt_header`, `pool_exhaustion` and `pool_cp1_frees`. No texture
+  case runs in Icarus Verilog or the team's simulator, and the texture buffer's unit testbench runs in Verilator
+  only, because Icarus Verilog does not elaborate it.
 - POOL_LEAK counts one block for a header write error of a commit that held a block. When the commit held one block
   only and the header did land, that block is also freed by the next commit of the SB, so the count is one too
   high, as the interface specification states. A failed allocation loses its write although the client got OKAY,
