@@ -437,9 +437,9 @@
       hold_commands = 0;
     end else begin
       // B ahead of W, so that a B in the cycle of the last beat is caught
-      if (tex_rsp.b_valid && (!tw_open || tw_left > 0)) begin
-        fail(tw_open ? $sformatf("texture B valid with %0d W beats of the burst still to take", tw_left) :
-                 "texture B valid with no texture write open");
+      if (tex_rsp.b_valid && !tw_open) fail("texture B valid with no texture write open");
+      if (tex_rsp.b_valid && tw_open && tw_left > 0) begin
+        fail($sformatf("texture B valid with %0d W beats of the burst still to take", tw_left));
       end
       if (tex_rsp.b_valid && tex_req.b_ready) begin
         if (tex_rsp.b.id != tw_id) begin
