@@ -122,14 +122,15 @@ We laid out the tree of commit 48eda0d, whose synthesis keeps the top's units as
 | synthesis at 3.0 ns, slow corner, ideal clocks | -66.4 ps worst slack, TNS -260.0 ps, on seven bits of `u_regs/read_data_q` from `apb_req_i[47]`; 708,993 cells, 145,676 flops, 96 register-file macros | `make synth` |
 | layout of `skf_top` whole, 535 x 535 um die (`CORE_UTILIZATION` 45 as before) | 811,497 of 811,497 nets routed, 0 DRC, 817,363 cells (16,561 of them hold buffers), 47.8% utilization, one pin over its slew limit (`u_dec/rebuffer45472/Y`, 336.6 ps against 320 ps) | `make pnr` |
 | setup at WC and hold at BC after routing | +656.9 ps (TNS 0) and +13.5 ps | `make pnr` |
+| synthesized netlist (the layout's own copy) against the RTL, unit by unit | equivalent, all 18 unit instances and the top's own logic | `make eq-units EQ_UNITS_NETLIST=.../1_2_yosys.v` |
 | routed netlist against the synthesized one that the layout took in | equivalent, 377,397 points compared (1,019 outputs, 13,824 register-file pins, the rest flop inputs) | `make eq-layout` |
 | synthesized and routed netlists, four-state, from X | both cases pass on both netlists, 11,274 texture read beats checked with none differing | `make gate-sim`, with `NETLIST=.../6_final.v` for the routed one |
 
-`make pnr` took 40 minutes with synthesis, at a peak of 9.7 GB in detailed routing, with four cores given to the
-layout on the shared machine. The die is larger than release 1.3's 410 x 410 um because the flow sizes it from the
-cell area. The layout removes 456 flops that nothing reads, which synthesis keeps while the units are modules
-(144 of them are nine bits of every surface descriptor in `u_regs/active_q`). The sign-off table below is that
-of release 1.3.
+The two proofs together make the routed netlist equal to the RTL. `make pnr` took 40 minutes with synthesis, at a
+peak of 9.7 GB in detailed routing, with four cores given to the layout on the shared machine. The die is larger
+than release 1.3's 410 x 410 um because the flow sizes it from the cell area. The layout removes 456 flops that
+nothing reads, which synthesis keeps while the units are modules (144 of them are nine bits of every surface
+descriptor in `u_regs/active_q`). The sign-off table below is that of release 1.3.
 
 Release 1.3 is release 1.2 with body compaction into a page pool (`skf_pool`). With `compact` clear a surface
 behaves exactly as in release 1.2, and every release 1.2 case passes unchanged, apart from one crafted header of
@@ -411,7 +412,8 @@ Open points and limits:
   earlier miss of -158.3 ps in the texture instance of the return sub-module was fixed in RTL (a register of its
   own for the slot RAM's read address). The header cache changes were tested by its unit testbenches, hazard and
   top-level cases, not proved equivalent. The layout of commit 48eda0d meets setup and hold after
-  routing, and its routed netlist is proved equal to the synthesized one (see the release paragraph).
+  routing, and its routed netlist is proved equal to the RTL through the synthesized one (see the release
+  paragraph).
 - Random 64-byte texture reads now reach the plan's budget: 0.262 reads a cycle with header hits (about 0.25
   budgeted, 0.110 before) and 0.124 with misses (about 0.13 budgeted, 0.091 before). The decoder's four-job queue
   had held the texture body reads in flight to about seven. The texture header cache now queues up to 16 pushed
