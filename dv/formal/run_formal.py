@@ -115,7 +115,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/formal", help="work folder")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--limit", type=int, default=540, help="seconds per proof")
+    # The longest proofs take about 250 s alone on this machine's cores; under the full CI load they have taken
+    # more than 540 s, so each gets 900 s before it counts as failed.
+    parser.add_argument("--limit", type=int, default=900, help="seconds per proof")
     parser.add_argument("proofs", nargs="*", help="names to run (default: all)")
     args = parser.parse_args()
 
