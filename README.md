@@ -96,41 +96,60 @@ assertions, which the proofs leave out. The sign-off targets also run outside CI
 
 | target | what it runs |
 |---|---|
-| `make synth` | synthesis of the macro build at the slow corner, with the 50 worst paths by unit (`SYNTH_TOP=unit` for one unit) |
+| `make synth` | synthesis of the macro build at the slow corner, with the 50 worst paths by unit; the top keeps the units of `UNITS` as modules of their own (`SYNTH_TOP=unit` for one unit) |
 | `make pnr` | synthesis, then the stock OpenROAD flow with `syn/config.mk` and `syn/skf_top.sdc` to a routed layout at the WC and BC corners, then `syn/pnr_summary.py` (`PNR_TOP=unit` for one unit) |
 | `make eq` | equivalence of the synthesized netlist, or of a routed one given as `NETLIST=file`, to the RTL, with the register-file macros compared at their pins (`EQ_TOP=unit` for one unit) |
+| `make eq-units` | equivalence of the top's synthesized netlist to the RTL unit by unit: each unit instance against its RTL with the top's parameters, and the top's own logic with the units as boxes |
+| `make eq-layout`, `make eq-routed` | the routed netlist against the synthesized one that the layout took in, registers paired by name; `eq-routed` runs `eq-units` on that netlist first |
 | `make gate-sim` | the cases `elim_four_sbs` (display port) and `tex_formats` (texture port) on the synthesized netlist, or on `NETLIST=file`, in the four-state simulator from X, failing if any valid, ready, PREADY, PSLVERR or `irq_o` is unknown out of reset (`GATE_CASES=...` for another list) |
 
 Everything that names the team's own synthesis, layout, simulation and equivalence tools is in `tools/`, with its
 own README.
 
-## Release 1.4 in progress
+## Release 1.4
 
-This tree is release 1.3 with the texture read port added, and it is not yet a release. The port is specified,
-the message and pipeline protocol models take a second header cache and a texture reader, and it is built in
-every unit the plan names: the texture instances of `skf_rd_front`, `skf_hdr_cache` and `skf_dec`, the new units
-`skf_tex_buf` and `skf_tex_wr_sink`, the per-ID return logic moved into `skf_rd_return` for both buffers, and the
-arbiter, register, write front and top changes. It is tested by a texture client in the top-level testbench (30
-list entries), texture reads beside the random hazard tests, and unit testbenches of the texture buffer and the
-header cache. With the texture port idle the requirements' RGBA8 targets were measured again on this tree and are
-unchanged (99.98% write accept, 92.41% scan, 12 cycles first data, 24.04% DRAM bytes). Its closure is not done.
-We laid out the tree of commit 48eda0d, whose synthesis keeps the top's units as modules. Its synthesis misses
-3.0 ns on the APB read path into the register block, but the layout meets setup and hold after routing:
+Release 1.4 is release 1.3 with the texture read port. The port is specified, the message and pipeline protocol
+models take a second header cache and a texture reader, and it is built in every unit the plan names: the texture
+instances of `skf_rd_front`, `skf_hdr_cache` and `skf_dec`, the new units `skf_tex_buf` and `skf_tex_wr_sink`, the
+per-ID return logic in `skf_rd_return` and the slot logic in `skf_rd_slot_ctrl` for both read buffers, and the
+arbiter, register, write front and top changes. It is tested by a texture client in the top-level testbench,
+texture reads and writes beside the random hazard tests, and unit testbenches of the texture buffer, the header
+cache and the arbiter. With the texture port idle, every case of release 1.3 passes unchanged and the requirements'
+RGBA8 targets hold (99.98% write accept, 92.41% scan, 12 cycles first data, 24.04% DRAM bytes).
 
-| check | measured | make target |
-|---|---|---|
-| synthesis at 3.0 ns, slow corner, ideal clocks | -66.4 ps worst slack, TNS -260.0 ps, on seven bits of `u_regs/read_data_q` from `apb_req_i[47]`; 708,993 cells, 145,676 flops, 96 register-file macros | `make synth` |
-| layout of `skf_top` whole, 535 x 535 um die (`CORE_UTILIZATION` 45 as before) | 811,497 of 811,497 nets routed, 0 DRC, 817,363 cells (16,561 of them hold buffers), 47.8% utilization, one pin over its slew limit (`u_dec/rebuffer45472/Y`, 336.6 ps against 320 ps) | `make pnr` |
-| setup at WC and hold at BC after routing | +656.9 ps (TNS 0) and +13.5 ps | `make pnr` |
-| synthesized netlist (the layout's own copy) against the RTL, unit by unit | equivalent, all 18 unit instances and the top's own logic | `make eq-units EQ_UNITS_NETLIST=.../1_2_yosys.v` |
-| routed netlist against the synthesized one that the layout took in | equivalent, 377,397 points compared (1,019 outputs, 13,824 register-file pins, the rest flop inputs) | `make eq-layout` |
-| synthesized and routed netlists, four-state, from X | both cases pass on both netlists, 11,274 texture read beats checked with none differing | `make gate-sim`, with `NETLIST=.../6_final.v` for the routed one |
+Synthesis keeps the top's units as modules of their own (`UNITS` in the Makefile), so that the netlist is proved
+equal to the RTL unit by unit (`make eq-units`). Release 1.3's flat netlist never got a verdict against the RTL.
 
-The two proofs together make the routed netlist equal to the RTL. `make pnr` took 40 minutes with synthesis, at a
-peak of 9.7 GB in detailed routing, with four cores given to the layout on the shared machine. The die is larger
-than release 1.3's 410 x 410 um because the flow sizes it from the cell area. The layout removes 456 flops that
-nothing reads, which synthesis keeps while the units are modules (144 of them are nine bits of every surface
-descriptor in `u_regs/active_q`). The sign-off table below is that of release 1.3.
+Sign-off of release 1.4, on the RTL of commit e426e78 (later commits change tests, documents, the proof runner and
+the layout summary only) with the constraints of `syn/skf_top.sdc`:
+
+| check | requirement | measured | make target |
+|---|---|---|---|
+| synthesis at 3.0 ns, slow corner, ideal clocks | worst slack at least 0 | -19.7 ps worst slack, TNS -37.6 ps, on 11 endpoints: two bits of `u_regs/read_data_q` from `apb_req_i[47]` (-19.7 and -13.4 ps) and nine of the pool's free flight register (-0.5 ps); 708,944 cells, 145,676 flops, 96 register-file macros. This is a miss (see the known issues); the layout meets setup | `make synth` |
+| layout of `skf_top` whole, 535 x 535 um die (`CORE_UTILIZATION` 45, as before) | every net routed, no router DRC violation | 812,271 of 812,271 nets routed, 0 DRC, 0 slew or capacitance violations, 817,910 cells (21,286 of them hold buffers), 96 macros placed, 47.9% utilization | `make pnr` |
+| setup at the WC corner after routing | WNS at least 0 | +504.6 ps, TNS 0 | `make pnr` |
+| hold at the BC corner after routing | WNS at least 0 | +14.0 ps | `make pnr` |
+| synthesized netlist against the RTL | proved | proved: 19 of 19 EQUIVALENT, the 18 unit instances and the top with the units as boxes, 53 minutes with three checks at a time on a loaded machine (`u_dec` 3,086 s, `u_tex_dec` 1,690 s, the rest under 320 s each) | `make eq-units` |
+| routed netlist against the synthesized one that the layout took in | proved | proved: EQUIVALENT in 63 s, 377,397 points compared (1,019 outputs, 13,824 register-file pins, the rest flop inputs), 145,218 registers paired by name | `make eq-layout` (with the step above, `make eq-routed`) |
+| synthesized netlist, four-state, from X | cases pass, every control output known out of reset | pass, `elim_four_sbs` and `tex_formats` (804 texture reads, 11,274 beats checked, none differing) | `make gate-sim` |
+| routed netlist, four-state, from X | cases pass, every control output known out of reset | pass, the same two cases and figures | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
+
+`make pnr` lays out `skf_top` whole, from the netlist that keeps its units as modules, which the flow flattens. It
+took 66.5 minutes with synthesis, with four cores given to the layout on a machine that ran the CI, the
+unit-by-unit proofs and other simulations beside it, at a peak of about 10 GB in detailed routing. The die is larger
+than release 1.3's 410 x 410 um because the flow sizes it from the cell area at the same utilization. Setup at BC
+and hold at WC are also printed by the summary (+1132.2 ps and +49.0 ps), as is the clock tree's latency at the
+registers (470 to 566 ps at WC, 289 to 339 ps at BC). An earlier layout of commit 48eda0d, before the arbiter's
+last fix and two changes for Icarus Verilog, gave +656.9 ps setup and +13.5 ps hold with one pin over its slew
+limit, and its netlist was proved in the same two steps.
+
+The constraints are those of release 1.2, with the texture port in the slave port group: the outputs' hold is a
+-min delay of -20 ps, and the SoC clock latency is the early end of the release 1.1 tree (see the known issues).
+
+Timing work in RTL for this release: the texture paths that missed 3.0 ns in synthesis (the pass-through order
+count of the texture return buffer, the pool's queue count from the arbiter's write credits, the texture header
+cache's MSHR waiter update, the write engine's burst length from the entry pick) were fixed in RTL without a change
+of cycle timing, as the known issues describe. No timing exception was added.
 
 Release 1.3 is release 1.2 with body compaction into a page pool (`skf_pool`). With `compact` clear a surface
 behaves exactly as in release 1.2, and every release 1.2 case passes unchanged, apart from one crafted header of
@@ -190,34 +209,6 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | linear display scan of RGBA8 beside texture reads at 0.079 a cycle (reported, no target) | | 92.41% of 32 B a cycle (92.41% with the texture port idle) | `make sim-verilator CASE=tex_display_scan SIM_ARGS=+targets_advisory` |
 | write commits under continuous display reads and texture reads of the same SBs, memory taking one AR in four cycles (reported, no target; the test fails a write whose header lands more than 4,000 cycles after it) | | 203 to 265 cycles from the write to its header, at most 6 display grants in a row while a texture read waits | `make sim-verilator CASE=tex_age_floor` |
 | line and branch coverage of the RTL | at least 90% | 97.3% lines (4,300 of 4,420), 96.3% branches (1,727 of 1,794), 104 of 104 cover points hit, over 216 Verilator tests | `make coverage` |
-
-Sign-off of release 1.3, on the RTL of commit 4f4bd24 (later commits change tests and documents only) with the
-constraints of `syn/skf_top.sdc`:
-
-| check | requirement | measured | make target |
-|---|---|---|---|
-| synthesis at 3.0 ns, slow corner, ideal clocks | worst slack at least 0 | +211.7 ps, TNS 0, 495,261 cells, 105,130 flops, 68 register-file macros | `make synth` |
-| layout of `skf_top` whole, 410 x 410 um die | every net routed, no router DRC violation | 572,042 of 572,042 nets routed, 0 DRC, 0 slew or capacitance violations, 581,681 cells (14,943 of them hold buffers), 68 macros placed, 48.0% utilization | `make pnr` |
-| setup at the WC corner after routing | WNS at least 0 | +661.5 ps, TNS 0 | `make pnr` |
-| hold at the BC corner after routing | WNS at least 0 | +13.5 ps | `make pnr` |
-| equivalence of the routed netlist to the RTL | proved | not proved. The routed netlist is proved equal to the synthesized one (EQUIVALENT in 119 s, 275,163 points), but the synthesized netlist against the RTL gave INCONCLUSIVE in three runs: 3,601 s with the reset named (budget used up), 5,646 s (no relation found between the registers) and 4,706 s with the reset left out | `make eq-routed` (its two steps: `make eq NETLIST=...1_2_yosys.v`, then `make eq-layout`) |
-| synthesized netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs` | `make gate-sim` |
-| routed netlist, four-state, from X | case passes, every control output known out of reset | pass, `elim_four_sbs` | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
-
-`make pnr` lays out `skf_top` whole, not unit by unit. On this machine (8 cores, 24 GiB, lightly loaded at the
-time) it took 16.5 minutes with synthesis, at a peak of 7.3 GB. Setup at BC and hold at WC are also printed by the
-summary (+1138.8 ps and +49.3 ps), as is the clock tree's latency at the registers (456 to 521 ps at WC, 264 to
-316 ps at BC).
-
-The constraints are those of release 1.2: the outputs' hold is a -min delay of -20 ps, and the SoC clock latency is
-the early end of the release 1.1 tree (see the known issues).
-
-Timing work in RTL for this release: the first synthesis of the pool missed 3.0 ns by up to 239 ps, on the path
-from a queue count or the FRAME load through the refill class pick and the 35-bit ring address add. The class pick
-is now registered a cycle ahead of the add, the FRAME load stays off the pick, and the ring size decode is
-registered, since it changes only at a FRAME load while the pool is idle. The write engine decodes its frees from
-the registered retirement, off the response decode, and the signature cache registers the allocation response. No
-path failed after that, and no timing exception was added.
 
 ## Known issues
 
@@ -328,13 +319,15 @@ Open points and limits:
 
 - The R8, RG8, RGB565, NV12, P010 Y and noise rate figures of the last two READMEs were those of release 1.1. They
   were measured again on the release 1.3 RTL and on release 1.2's tree, which give the same figures.
-- Release 1.3's routed netlist is not proved equivalent to the RTL. The check was taken in two steps: the routed
-  netlist against the flow's copy of the synthesized one proved in 119 s (`make eq-layout`, registers paired by
-  name; a copy with one NAND2 turned into a NOR2 gave NOT-EQUIVALENT), but the synthesized netlist against the RTL
-  gave INCONCLUSIVE in three more runs of 60 to 95 minutes, as in the two runs before, on a machine under load.
-  Release 1.2's routed netlist proved in 587 s. A layout that keeps the unit hierarchy, so that each unit is proved
-  alone, was not tried for time, and the equivalence tool offers no hierarchical mode. The netlist passes the
-  four-state run from X, and both splits of the write engine were proved on their own.
+- Release 1.3's routed netlist was never proved equivalent to the RTL: its flat synthesized netlist against the RTL
+  gave INCONCLUSIVE in five runs of 60 to 95 minutes. Release 1.4 keeps the top's units as modules in synthesis and
+  proves the netlist unit by unit (`make eq-units`), each unit instance against its RTL with the top's parameters
+  and the top's own logic with the units as boxes. The verdicts compose because every unit is reset by `rst_ni`
+  alone. A check of the top alone passes a netlist whose two instances of one unit are swapped, because the top is
+  compared with each instance renamed to its reference box, so only a run of every instance and the top together
+  counts. Faults planted in copies of a synthesized netlist (a NAND2 made a NOR2, an inverter made a buffer, two
+  port connections swapped, a port tied to a constant, two instances of a unit swapped) all made the run fail
+  (`tools/README.rst`).
 - CI time. A clean-clone run of `bash .ci/run` with an empty HOME took 60 minutes for release 1.3 on 8 cores
   with an equivalence run beside it. The hazard testbench build was its long pole: two of its processes became
   coroutines of about 20 MB of C++ each. Its shared long operations now run in processes of their own, and its
@@ -402,22 +395,23 @@ Open points and limits:
   interface (the display and texture read buffers and their slot sub-modules, the header cache and its issue stage,
   the write fronts and the texture write sink), the slave and master AXI structs of `skf_pkg`, which differ only in
   the ID width, the stability assertions of several handshakes and the closing lines of nested always blocks.
-- The texture port is built and tested, but its closure is not done. `make synth` at 3.0 ns gives +60.6 ps worst
-  slack and no failing path (665,318 cells, 139,204 flops, 96 register-file macros). The worst path is the slot
-  attach count of the texture buffer (`u_tex_buf.slot_attach_q`), below the 100 ps margin that we keep because
-  paths of this block move by more than 100 ps between runs whose source differs elsewhere. Earlier runs of this
-  tree missed by -46.6 ps (TNS -76.3 ps) on the pass-through order count of the texture return buffer and on the
-  pool's queue count from the arbiter's write credits, and then by -296.0 ps on the texture header cache's MSHR
-  waiter update. These were fixed in RTL without a change of cycle timing: the pass-through order keeps its oldest
-  entry in a register and the return logic a per-ID copy of the head piece's pass-through bit, the arbiter keeps
-  its shared credit count and free flag in registers, and the header cache tags register the set index with the
-  lookup, take the last-waiter test from the pairwise tree and form each waiter set in one AND-OR. Those paths
-  now have +779.4 ps (texture return), +312.4 ps (pool queue count) and +364.6 ps (texture header cache). An
-  earlier miss of -158.3 ps in the texture instance of the return sub-module was fixed in RTL (a register of its
-  own for the slot RAM's read address). The header cache changes were tested by its unit testbenches, hazard and
-  top-level cases, not proved equivalent. The layout of commit 48eda0d meets setup and hold after
-  routing, and its routed netlist is proved equal to the RTL through the synthesized one (see the release
-  paragraph).
+- Synthesis of the texture design moves by more than 100 ps between runs whose source differs elsewhere, so its
+  worst path changes from run to run. Runs of this release missed 3.0 ns by -46.6 ps on the pass-through order
+  count of the texture return buffer and the pool's queue count from the arbiter's write credits, by -296.0 ps on
+  the texture header cache's MSHR waiter update and by -109.7 ps on the write engine's burst length from its entry
+  pick. These were fixed in RTL without a change of cycle timing: the pass-through order keeps its oldest entry in
+  a register and the return logic a per-ID copy of the head piece's pass-through bit, the arbiter keeps its shared
+  credit count and free flag in registers, the header cache tags register the set index with the lookup, take the
+  last-waiter test from the pairwise tree and form each waiter set in one AND-OR, and the write engine forms each
+  tile's burst beats at acceptance. The flat netlist of those fixes gave +60.6 ps, and the netlist with the units
+  kept +54.6 ps one commit before the slot sub-module, -66.4 ps one commit after it and -19.7 ps on the signed-off
+  commit, each time on the APB read into `u_regs/read_data_q`, which is now the path of least margin. `make synth`
+  at 3.0 ns is therefore listed as a miss, with +60.6 ps as its best figure on this release's RTL, after the
+  attempts above. The layout meets setup at WC by +504.6 ps. About 700 ps of the APB path is the fan-out of the
+  PADDR bits, which synthesis times before any buffering and the layout repairs. Decoding PADDR into register
+  selects registered in the setup phase, with PRDATA formed from flops in the access phase, takes the decode off
+  the input path: a prototype of it gave `skf_regs` alone +1164.2 ps on its APB input paths against +376.7 ps, and
+  passes the register and counter tests, but it reads counters one cycle later and is not merged.
 - Random 64-byte texture reads now reach the plan's budget: 0.262 reads a cycle with header hits (about 0.25
   budgeted, 0.110 before) and 0.124 with misses (about 0.13 budgeted, 0.091 before). The decoder's four-job queue
   had held the texture body reads in flight to about seven. The texture header cache now queues up to 16 pushed
@@ -448,3 +442,25 @@ Open points and limits:
   `id_request` is formed in the process that also decodes the arbiter's grant of it. The same warning on
   `wake_tiles` of the texture header cache's tags went away once the fill output was formed in a process of its
   own, a change that Yosys's equivalence checks of the old RTL against the new proved for both instances.
+- A review of the RTL of this release found one bug, now fixed: a texture grant also moved the shared round-robin
+  pointer above both display sources, so the display turn after every texture grant went to the header fetch, and
+  at TEX_AR_AGE 0 or 1 no body read was granted while texture reads kept coming. A texture turn now leaves that
+  pointer alone, `unit_mst_arb` checks that header fetches and body reads alternate in its age cases (the new check
+  fails 2,545 times on the arbiter before the fix), and assertions check the aged turn. The review also left these,
+  none of them a functional fault: the slot choice of both read buffers evicts the least recently used free slot
+  even while empty, stale or failed slots sit unused after a flush or stale marking, as the specification says
+  (a prototype that moves dead slots to the old end of the order is not merged); the 16-entry texture job queue is
+  4,256 bits of flops that stay flops only because the synthesis memory limit was raised for the pass-through
+  buffers, and the lead-queue-full case is not reached by the unit testbench; the write engine keeps 7 bits of burst
+  beats per tile where 3 would do (896 flops where 384 would); the LRU order matrix of each slot set stores every
+  bit twice; `a_one_waiter_update` of the header cache tags cannot fail; and the credit class vectors of the arbiter
+  use an unnamed width.
+- The layout removes 456 flops that nothing reads, which synthesis keeps while the units are modules, 144 of them
+  nine bits of every surface descriptor in `u_regs/active_q`.
+- The hazard testbench's texture client does not join `frame_mid_traffic` or `mshr_waiter` (both stop with "no
+  texture read was accepted"), and `hazard_tex_tile_toggle` fails in the testbench, as `dv/known_issues.txt` says.
+  The reference model's case setup never passes a surface's enable bit and the testbench always writes it set, so no
+  case disables a surface (`pool_cp4_given_up` disables surface 0 in the model only).
+- A write that a texture read splits into parts can keep some parts and lose others to a failed allocation, as the
+  interface specification now states, and the last part of such a write can stay open in its buffer, holding
+  STATUS.IDLE low, until a read, FRAME or INVALIDATE closes it.
