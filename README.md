@@ -208,7 +208,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | sequential texture scan of RGBA8 in 1 KB bursts (reported, no target) | | 87.9% of 32 B a cycle, 6.92 master beats per SB (1 header, 5.92 body) against 4.69 body beats per SB in the display scan | `make sim-verilator CASE=tex_scan` |
 | linear display scan of RGBA8 beside texture reads at 0.079 a cycle (reported, no target) | | 92.41% of 32 B a cycle (92.41% with the texture port idle) | `make sim-verilator CASE=tex_display_scan SIM_ARGS=+targets_advisory` |
 | write commits under continuous display reads and texture reads of the same SBs, memory taking one AR in four cycles (reported, no target; the test fails a write whose header lands more than 4,000 cycles after it) | | 203 to 265 cycles from the write to its header, at most 6 display grants in a row while a texture read waits | `make sim-verilator CASE=tex_age_floor` |
-| line and branch coverage of the RTL | at least 90% | 97.3% lines (4,300 of 4,420), 96.3% branches (1,727 of 1,794), 104 of 104 cover points hit, over 216 Verilator tests | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 97.3% lines (4,302 of 4,422), 96.2% branches (1,708 of 1,775), 104 of 104 cover points hit, over 241 Verilator tests | `make coverage` |
 
 ## Known issues
 
@@ -329,29 +329,22 @@ Open points and limits:
   port connections swapped, a port tied to a constant, two instances of a unit swapped) all made the run fail
   (`tools/README.rst`).
 - CI time. A clean-clone run of `bash .ci/run` with an empty HOME took 60 minutes for release 1.3 on 8 cores
-  with an equivalence run beside it. The hazard testbench build was its long pole: two of its processes became
-  coroutines of about 20 MB of C++ each. Its shared long operations now run in processes of their own, and its
-  build at `-j2` took 6 min 36 s instead of 30 min 23 s (largest generated file 4.0 MB instead of 21.6 MB, peak
-  memory 0.5 GB instead of 2.2 GB), on a machine under load. The CI stages now share one make jobserver and run
-  side by side, longest first. On this tree with the texture port (commit 2443935, before the last header cache
-  change), a clean-clone run took 56.7 minutes on 6 of the 8 cores (`taskset -c 2-7`), with a two-thread
-  synthesis and other simulations on the machine; all stages passed but `make coverage`, whose report then
-  failed on the two listed failing tests for want of their coverage files (it now leaves a listed failing test
-  without a coverage file out and names it). A run restricted to 2 cores (`taskset -c 0,1`, JOBS=2) was started
-  on the tree before the texture merge and stopped unfinished after 31 minutes, still in its builds, so the 2-core
-  time is not measured. The sum of the stages' CPU times gives about 105 minutes on 2 cores for that tree, inside
-  the 120-minute limit by about 15 minutes, and the texture tests add to it. No test, mutant or proof left CI for
-  time.
-- CI disk. A clean-clone run of `bash .ci/run` on the tree before the copies were removed and the builds thinned left
-  19 GB in `build/`, 12 GB of it mutant copies, 3.5 GB in `build/cov`, 2.3 GB in `build/t` and 0.9 GB in `build/tb`,
-  and on a machine with little disk left many tests failed at once after 25 minutes. A Verilator build is mostly its
-  precompiled headers, which it no longer keeps under `make ci`. Measured on this tree at JOBS=2, `make mutants
-  MUTANT_TESTS=unit_rr_arb,top_tex_smoke` left 540 MB of copies before and 0.3 MB of logs after, with a peak of 500 MB
-  (two copies of the top-level testbench in flight). Seven tests of the list (four Verilator unit testbenches, two
-  Icarus ones and a four-state run) left 660 MB in `build/t` before and 12 MB after. The top-level coverage build fell
-  from 301 MB to 9 MB, the hazard build from about 290 MB to 8 MB, and a top-level coverage run keeps 0.8 MB. From
-  these, a full run should keep about 1 GB and peak at about 0.3 GB a core above that, because every job can hold one
-  build in flight. The full CI was not run on this tree, so neither figure is measured.
+  with an equivalence run beside it. The hazard testbench's shared long operations now run in processes of their
+  own (its build at `-j2` took 6 min 36 s instead of 30 min 23 s), and the CI stages share one make jobserver and
+  run side by side, longest first. On the signed-off tree (commit e426e78), a clean-clone run took 76.7 minutes
+  on the 8 cores while the layout (four cores), the unit-by-unit proofs (six threads) and other simulations ran
+  beside it, at a load of 20 to 32. Every stage passed but `make formal`, where three proofs ran past their limit of
+  540 s under that load (`pool_tail_okay`, `wr_engine_stream`, `wr_engine_partial`). Run again on their own at a
+  load of about 10, they passed in 403 s, 96 s and 144 s, and the limit is now 900 s a proof. Its other results:
+  `make test` 268 passed with `hazard_tex_tile_toggle` failing as listed, `make mutants` 64 rows killed and one
+  waived, `make coverage` as in the table above. A 2-core run was not measured; from the stages' CPU times of
+  the last measured tree it would take about 105 minutes before the texture tests, so it may not fit the
+  120-minute limit with them.
+- CI disk. A clean-clone run of `bash .ci/run` before the mutant copies were removed and the builds thinned left
+  19 GB in `build/` (12 GB of mutant copies), and on a machine with little disk left many tests failed at once
+  after 25 minutes. Mutant copies are now removed once their verdict is known, and under `make ci` a Verilator
+  build keeps only its binary and source record. The clean-clone run of the signed-off tree left 712 MB in
+  `build/`. `.ci/run` stops before building when less than 2 GB plus 0.6 GB a core is free.
 - The per-surface counter test cannot reach a carry into SAVED's high word (2^32 saved bytes), so a torn 48-bit
   read across that carry is not exercised at the top level.
 - Pass-through reads of all slave IDs of one port share one master ID (0x30 on the display port, 0x31 on the
