@@ -168,20 +168,25 @@ def written_surface(case, s, fmt, pages, **flags):
 # EVERY FORMAT
 
 
-def tex_formats(case, rng):
-    tex_backpressure(case, 20, 10)
+def every_format_surfaces(case):
+    # One surface of every format and both video layouts, written and idle: (descriptor, data, tile bytes)
     surfaces = []
     for s, fmt in enumerate(FORMATS):
         d, data = surface_frame(case, s, fmt, 4)
         surfaces.append((d, data, model.fmt_of(fmt).tile_bytes))
     for s, code in ((6, NV12), (7, P010)):
         data, plane, pages = video_frame(code, size=64, zero_low_bits=code == P010)
-        d = case.video(s, code, pages, plane)
-        surfaces.append((d, data, 64))
+        surfaces.append((case.video(s, code, pages, plane), data, 64))
     case.frame()
     for d, data, _ in surfaces:
         case.write(d.base, data, 1024)
     case.idle()
+    return surfaces
+
+
+def tex_formats(case, rng):
+    tex_backpressure(case, 20, 10)
+    surfaces = every_format_surfaces(case)
     for d, data, tile_bytes in surfaces:
         case.comment(f"surface at {d.base:#x}, format {d.fmt}: a few reads alone, their body runs counted")
         case.inval(0xFF)

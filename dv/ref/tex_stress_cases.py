@@ -5,7 +5,6 @@ import numpy as np
 from gen_case import (
     INCR,
     NV12,
-    P010,
     PT_BASE,
     RGBA8,
     WRAP,
@@ -18,6 +17,7 @@ from pool_cases import POOL_BASE_MOVED, carve, class_counts, class_sb, coded_sb,
 from tex_cases import (
     FORMATS,
     craft,
+    every_format_surfaces,
     model_rows,
     small_reads,
     surface_frame,
@@ -93,17 +93,7 @@ def tiles_changed(fmt, data, rng, count):
 
 def tex_formats_ids(case, rng):
     tex_backpressure(case, 60, 30)
-    surfaces = []
-    for s, fmt in enumerate(FORMATS):
-        d, data = surface_frame(case, s, fmt, 4)
-        surfaces.append((d, data, model.fmt_of(fmt).tile_bytes))
-    for s, code in ((6, NV12), (7, P010)):
-        data, plane, pages = video_frame(code, size=64, zero_low_bits=code == P010)
-        surfaces.append((case.video(s, code, pages, plane), data, 64))
-    case.frame()
-    for d, data, _ in surfaces:
-        case.write(d.base, data, 1024)
-    case.idle()
+    surfaces = every_format_surfaces(case)
     for r in range(3):
         case.comment(f"round {r}: reads of every surface on every ID in one batch")
         reads = []
