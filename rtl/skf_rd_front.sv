@@ -75,8 +75,15 @@ module skf_rd_front #(
   logic [SB_OFS_W-1:0] dec_offset;
   logic [1:0] dec_count_q;  // requests inside the decoder
 
-  assign dec_in_valid = ar_valid_i && !hold_i;
-  assign ar_ready_o   = dec_in_ready && !hold_i;
+  logic live_q;  // low in reset and until the first edge after it
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  assign dec_in_valid = live_q && ar_valid_i && !hold_i;
+  assign ar_ready_o   = live_q && dec_in_ready && !hold_i;
 
   skf_surf_dec #(
       .payload_t(skf_axi_slv_ax_t)
