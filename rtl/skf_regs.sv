@@ -112,7 +112,7 @@ module skf_regs #(
   // verilator lint_on UNUSEDSIGNAL
 
   assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
-  assign setup = apb_req_i.psel && !apb_req_i.penable && ready_q;
+  assign setup = apb_req_i.psel && !apb_req_i.penable;
   assign write_access = access && apb_req_i.pwrite;
   assign address = {apb_req_i.paddr[11:2], 2'b00};
 
