@@ -658,7 +658,8 @@ module skf_pool #(
     always_comb begin
       logic [SlotW-1:0] ahead;
       for (int slot = 0; slot < QueueDepth; slot++) begin
-        ahead = SlotW'(slot) - head_q[block_class][SlotW-1:0];
+        ahead = (SlotW'(slot) - head_q[block_class][SlotW-1:0]) &
+            ptr_mask_q[block_class][SlotW-1:0];
         window[slot] = RING_PTR_W'(ahead) < filled;
       end
     end
