@@ -61,9 +61,10 @@ module skf_rd_buf_slot #(
   assign dec_slot_write = dec_write_valid_i && !dec_write_i.to_ab;
   assign dec_slot = SLOT_IDX_W'(dec_write_i.dest);
 
+  // Slots in error take no hits, so a later read of their SB looks it up again.
   always_comb begin
     for (int s = 0; s < NumSlot; s++) begin
-      slot_match[s] = (slot_key[s] == piece_i.key);
+      slot_match[s] = (slot_key[s] == piece_i.key) && !slot_err[s];
     end
   end
 
@@ -173,8 +174,8 @@ module skf_rd_buf_slot #(
     duplicate_key = 1'b0;
     for (int s = 0; s < NumSlot; s++) begin
       for (int other = s + 1; other < NumSlot; other++) begin
-        if (slot_valid[s] && !slot_stale[s] && slot_valid[other] && !slot_stale[other] &&
-            (slot_key[s] == slot_key[other])) begin
+        if (slot_valid[s] && !slot_stale[s] && !slot_err[s] && slot_valid[other] &&
+            !slot_stale[other] && !slot_err[other] && (slot_key[s] == slot_key[other])) begin
           duplicate_key = 1'b1;
         end
       end
