@@ -318,9 +318,9 @@ Read path
    the wait. From the end of its wait the piece is a registered reader of X, until the decoder job of its slot has
    finished (at once when it attaches to a finished slot). A waiting piece is not a reader, so it never blocks the
    write it waits for.
-#. ``skf_rd_buf`` looks X up in the slot tags. A hit on a slot that is not stale attaches the piece. A miss
-   allocates the least recently used free slot and sends a lookup to ``skf_hdr_cache``. A slot is free only when
-   no piece is attached and its decoder job has finished. A slot allocated while any write of X is in flight starts
+#. ``skf_rd_buf`` looks X up in the slot tags. A hit on a slot that is neither stale nor in error attaches the
+   piece. A miss allocates the least recently used free slot and sends a lookup to ``skf_hdr_cache``. A slot is
+   free only when no piece is attached and its decoder job has finished. A slot allocated while any write of X is in flight starts
    stale, and a write allocation for X marks every slot holding X stale. A stale slot serves only the pieces
    already attached. Slots are allocated in piece order, so the oldest waiting piece always holds a slot.
 #. ``skf_hdr_cache`` merges secondary misses in its MSHRs and serves hits under misses. The header checks take
@@ -338,8 +338,9 @@ Read path
    is returned without interleaving and starts only when all its pieces hold slots or it is the oldest unreturned
    burst. A faulty header returns SLVERR with zero data for the beats of that SB, raises RD_HDR_ERR and logs the
    surface and SB index in ERR_LOG. A master error on a header read is returned the same way with MST_RD_ERR. A
-   master error on a body beat makes the decoder write zeros with the error flag for the rest of that job, so the
-   beats of the SB returned from then on get SLVERR with zero data while those already returned stay OKAY.
+   master error on a body beat makes the decoder write zeros with the error flag for the rest of that job. Every
+   beat that leaves the slot after the first zeroed beat is written gets SLVERR with zero data, and beats that left
+   before, up to three still waiting for RREADY, stay OKAY. A slot in error takes no further hits.
 
 FRAME and INVALIDATE
 --------------------
@@ -1146,11 +1147,11 @@ Pipelines and budgets
 The constraints (``syn/skf_top.sdc``) leave 900 ps, 30% of the 3.0 ns period, to the logic outside the block on
 every input and output, ``rst_ni`` included. Port delays are counted from the clock of the SoC registers behind the
 ports. Those registers hang on the same clock tree as ours, so they see the same tree latency as the block's
-registers. Two virtual clocks carry that latency as source latency. Every -max delay names the one with 385 ps, the
-routed tree's insertion delay at WC, and every -min delay the one with 248 ps, its insertion delay at BC (both from
-``make pnr``). Setup is signed off at WC and hold at BC, and the tree is 137 ps slower at WC, so a single figure
-would ease setup or hold. Before the clock tree is built, ``clk_i`` is ideal with a network latency of 385 ps, which
-gives setup the relation that the tree will give. Hold is repaired on the built tree only.
+registers. Two virtual clocks carry that latency as source latency. Every -max delay names the one with 423 ps and
+every -min delay the one with 246 ps, the early ends of the release 1.1 layout's tree at WC and at BC (see the known
+issues in the README). Setup is signed off at WC and hold at BC, and the two figures are 177 ps apart, so a single
+figure would ease setup or hold. Before the clock tree is built, ``clk_i`` is ideal with a network latency of 423 ps,
+which gives setup the relation that the tree will give. Hold is repaired on the built tree only.
 
 At 3.0 ns a stage holds about two dependent 32-bit adds at the slow corner. These paths are pipelined:
 
@@ -1212,7 +1213,7 @@ Write throughput. An RGBA8 SB takes 32 cycles to fill and 32 to encode, so 4 buf
 elimination decision and body read-out, for 1 KB and 4 KB bursts alike, because a full buffer closes in mid-burst.
 The prefetch is issued at allocation, at least 64 cycles before the decision, against a 60-cycle memory latency.
 A commit entry lives about 150 cycles, which needs 5 of the 8 entries and about 6 write credits. Incompressible
-RGBA8 needs 35 master W beats per 32 slave beats, so the W channel alone caps it at 91%.
+RGBA8 needs 35 master W beats per 32 slave beats, so the W channel alone caps its sustained acceptance at 91%.
 
 Rates per format
 ----------------

@@ -283,11 +283,11 @@ part starts at the address that follows the previous one.
   the order DECERR, SLVERR, OKAY. Pass-through B is not posted.
 * Reads. Parts are issued in the order their bursts were accepted, whatever their slave ID, and memory returns them
   in issue order because they share one master ID. The returned beats of all slave IDs share one queue of
-  ``pt_ret_beats`` (128) beats. A part's AR is issued only when the queue has room for all its beats, and a part of
-  another ID does not wait for the beats of earlier parts to leave. Pass-through read bursts are returned to the
-  client in the order they were accepted, with surface bursts of other IDs free to go between them. The client gets
-  the beats of all parts in order as one burst, with RLAST only on the last beat, and each beat carries the RRESP
-  that memory gave it.
+  ``pt_ret_beats`` (128) beats. A part's AR is issued only when the queue has room for all its beats, and up to
+  three more beats wait between the queue and the R channel. A part of another ID does not wait for the beats of
+  earlier parts to leave. Pass-through read bursts are returned to the client in the order they were accepted,
+  with surface bursts of other IDs free to go between them. The client gets the beats of all parts in order as one
+  burst, with RLAST only on the last beat, and each beat carries the RRESP that memory gave it.
 
 Pass-through errors are returned to the client only. They raise no interrupt.
 
@@ -335,10 +335,11 @@ Texture pass-through
 
 A texture read outside every enabled surface passes through as in "Pass-through", with master ID ``{3, 1}`` for
 every slave ID, and returns the beats and RRESP that memory gives. Texture pass-through reads have a return queue
-of their own of ``tex_pt_ret_beats`` (64) beats, and a part's AR is issued only when that queue has room for all
-its beats. They are returned on the texture port in the order they were accepted there, with texture surface
-bursts of other IDs free to go between them. A texture read of a surface's header, body or signature buffer lies
-outside every client range and so passes through, returning the bytes in memory.
+of their own of ``tex_pt_ret_beats`` (64) beats. A part's AR is issued only when that queue has room for all its
+beats, and up to three more beats wait between the queue and the R channel. They are returned on the texture port
+in the order they were accepted there, with texture surface bursts of other IDs free to go between them. A texture
+read of a surface's header, body or signature buffer lies outside every client range and so passes through,
+returning the bytes in memory.
 
 Texture writes
 ~~~~~~~~~~~~~~
@@ -488,17 +489,18 @@ is free.
 QoS and the write floor
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The write floor counts commit W beats in back-to-back windows of ``WFLOOR.window`` cycles (a window of 0 acts as 1).
-Commit writes are urgent in a cycle when the beats taken in the earlier cycles of the same window are fewer than
-``WFLOOR.floor``, so a beat in the last cycle of a window decides nothing, and with a window of one cycle a floor
-above 0 keeps commit writes urgent. Write-side reads then win AR arbitration, commit AWs win over pass-through AWs,
-and commit AWs carry the urgent AWQOS. Otherwise display header and body reads win AR arbitration and the two write
-sources alternate. A ring refill read wins AR arbitration over every other read, whether the writes are urgent or
-not, because an allocation may wait for it. Ring entry writes count as commit writes for the floor, so they carry the
-commit AWQOS or the urgent one, and their W beats are counted. A floor of 0 (the reset value) turns the floor off. A
-commit AW carries the urgency of the cycle in which it was granted. Up to two granted AWs wait in front of the master
-AW channel, so under AW backpressure that cycle can lie before the AW is first offered, but never before the
-handshake of the AW two places ahead of it.
+The write floor counts commit W beats in windows of ``WFLOOR.window`` cycles (a window of 0 acts as 1). The windows
+run back to back from reset, and a WFLOOR write does not restart them. A new length applies to the window in progress,
+which ends at once when it has already lasted that long. Commit writes are urgent in a cycle when the beats taken in
+the earlier cycles of the same window are fewer than ``WFLOOR.floor``, so a beat in the last cycle of a window decides
+nothing, and with a window of one cycle a floor above 0 keeps commit writes urgent. Write-side reads then win AR
+arbitration, commit AWs win over pass-through AWs, and commit AWs carry the urgent AWQOS. Otherwise display header and
+body reads win AR arbitration and the two write sources alternate. A ring refill read wins AR arbitration over every
+other read, whether the writes are urgent or not, because an allocation may wait for it. Ring entry writes count as
+commit writes for the floor, so they carry the commit AWQOS or the urgent one, and their W beats are counted. A floor
+of 0 (the reset value) turns the floor off. A commit AW carries the urgency of the cycle in which it was granted. Up
+to two granted AWs wait in front of the master AW channel, so under AW backpressure that cycle can lie before the AW
+is first offered, but never before the handshake of the AW two places ahead of it.
 
 AR arbitration grants the first of these groups that has a request, and the requests of one group take turns:
 
@@ -874,7 +876,9 @@ descriptor must never meet one of the new. Requests accepted before HOLD rose us
 after HOLD drops use the new one and see every write accepted before the drain. A FRAME that changes no descriptor
 still drains, closes the open buffers and sets FRAME_DONE. The shadow values copied are those held when the drain
 completes. A command written while HOLD is set is kept and starts another drain once the current one has completed,
-and FRAME and INVALIDATE pending together run as one drain. The drain cannot complete while a client withholds the W
+and FRAME and INVALIDATE pending together run as one drain. Between two drains HOLD drops for one cycle, and
+requests accepted then are served under the new descriptors and waited for by the next drain. INVALIDATEs written
+during one HOLD drop the union of their sampled masks. The drain cannot complete while a client withholds the W
 beats of an accepted burst or the memory withholds a response. While HOLD is set, no ring refill read is issued
 except one that an allocation waits for and the retry of one that failed.
 
@@ -970,9 +974,10 @@ the AW or AR handshake, and the W order is the order in which the slave took the
    * - read of SB X accepted while a write of X has not yet had its B
      - Free whether the read sees that write. The read of X returns the image left by a prefix of the W beats to
        X in W order. The prefix holds every beat of the writes whose B was given before the read was accepted.
-       Each SB piece of a burst may see a different prefix. A WRAP burst that starts inside an SB and wraps back
-       to it (a 512-byte window over the 256-byte SBs of R8 or of a YUV420_8 Y plane) makes two pieces of that
-       SB, the first and the last, and the two may see different prefixes.
+       A read accepted after another read of X has returned data sees at least that read's prefix. Each SB piece
+       of a burst may see a different prefix. A WRAP burst that starts inside an SB and wraps back to it (a
+       512-byte window over the 256-byte SBs of R8 or of a YUV420_8 Y plane) makes two pieces of that SB, the
+       first and the last, and the two may see different prefixes.
    * - write of SB X accepted while an earlier read of X is fetching
      - A read of X waits for every write of X that is in an assembly buffer or commit entry when it is checked.
        The write's first memory write waits for the reads of X registered by then (see "Commit order"), so these
@@ -1113,16 +1118,20 @@ Errors
 
 * A faulty header on a client read (see "Compressed surface format", section "Header faults") gives SLVERR with
   zero data on the beats of that SB in the burst and raises RD_HDR_ERR. ERR_LOG records it if it is the first.
-  RD_HDR_ERR is raised by the header check, once per lookup in the header cache. A later read that attaches to a
-  decompressed SB buffer still holding that SB returns the same SLVERR without a new check, so it leaves
-  RD_HDR_ERR as it is.
+  RD_HDR_ERR is raised by the header check, once per lookup in the header cache.
 * A master SLVERR or DECERR on the header read for a client read gives the same SLVERR with zero data and raises
   MST_RD_ERR. It is not logged in ERR_LOG.
 * A master SLVERR or DECERR on a body beat raises MST_RD_ERR and zeroes the decode of that SB from the first tile
-  that reads the failed beat. Every beat of the SB returned after that point gets SLVERR with zero data, while the
-  beats already returned stay OKAY. In the three-region layout a tile reads the bytes of its whole reservation,
-  padding included, and when neighbouring runs fetch the same beat index, each fetch is a beat of its own, so an
-  error on one of them reaches only the tiles whose reservations hold bytes that this fetch supplies.
+  that reads the failed beat. Once the decoder has written the first zeroed beat, every beat of the SB that leaves
+  the decompressed SB buffer after that gets SLVERR with zero data, whatever its tile. Beats that left before, up
+  to three of them still waiting for RREADY, stay OKAY. In the three-region layout a tile reads the bytes of its
+  whole reservation, padding included, and when neighbouring runs fetch the same beat index, each fetch is a beat
+  of its own, so an error on one of them reaches only the tiles whose reservations hold bytes that this fetch
+  supplies.
+* A decompressed SB buffer whose decode ended in a header fault or a master error takes no further hits. A read
+  that attaches while the decode is still in progress shares its outcome. A later read looks the header up again,
+  so a faulty header gives SLVERR from its own check and a master error that memory no longer gives is not
+  repeated.
 * A master error on the old signature read prevents elimination and raises MST_RD_ERR.
 * A master error on the old header read raises MST_RD_ERR, and the read is issued once more. When the retry
   returns OKAY, the write goes on as if the first attempt had succeeded and can still be eliminated. A failed retry
@@ -1134,11 +1143,13 @@ Errors
   holds whichever header memory has.
 * A good header over a body that does not match it decodes to unspecified bytes with OKAY, as "Compressed surface
   format" states. No header or body content can hang the block.
-* Texture reads follow the three rules above for client reads. A faulty header gives SLVERR with zero data on the
-  beats of that window piece and raises RD_HDR_ERR, once per lookup in the texture header cache, and ERR_LOG
+* Texture reads follow the first three rules above for client reads. A faulty header gives SLVERR with zero data
+  on the beats of that window piece and raises RD_HDR_ERR, once per lookup in the texture header cache, and ERR_LOG
   records it with bit 28 set if it is the first. A master error on a texture header or body read raises
   MST_RD_ERR and is not logged. A body error zeroes the texture decode from the first masked tile that reads the
-  failed beat, and the beats of the piece returned after that point get SLVERR.
+  failed beat. Once the decoder has written the first zeroed beat, every beat of the window piece that leaves the
+  texture return buffer after that gets SLVERR with zero data, whatever its tile. Beats that left before, up to
+  three of them still waiting for RREADY, stay OKAY.
 * A texture window whose decode ended in a header fault or a master error is not served again from the texture
   return buffer. The pieces attached to it before then get the responses above, and a later texture read of that
   window looks the header up again, so a fault raises RD_HDR_ERR again and a master error that memory no longer

@@ -166,7 +166,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | target | requirement | measured | make target |
 |---|---|---|---|
 | write path accepts full-SB RGBA8 writes, testsrc2, no master backpressure | at least 95% of cycles | 99.98% | `make sim-verilator TEST=write_throughput CASE=frame_rgba8_testsrc2` |
-| the same on incompressible noise (reported, no target) | | 92.25% | `make sim-verilator TEST=write_throughput CASE=noise_rgba8 SIM_ARGS=+targets_advisory` |
+| the same on incompressible noise (reported, no target) | | 92.25%. A raw RGBA8 SB commits 35 master W beats (32 body, 2 signature, 1 header) for the client's 32, so no design sustains acceptance on noise above 32/35 (91.4%) of cycles. The figure is higher because it counts from the first AW to the last client W beat, and the commits of the SBs still held in the four assembly buffers at that point fall after it | `make sim-verilator TEST=write_throughput CASE=noise_rgba8 SIM_ARGS=+targets_advisory` |
 | linear display scan of compressed RGBA8 | at least 90% of 32 B a cycle | 92.41% | `make sim-verilator TEST=scan_throughput CASE=frame_rgba8_testsrc2` |
 | first data after the SB's last body beat | at most 14 cycles | 12 cycles | same as above |
 | the same scan on noise (reported, no target) | | 89.86% | `make sim-verilator TEST=scan_throughput CASE=noise_rgba8 SIM_ARGS=+targets_advisory` |
