@@ -438,9 +438,39 @@ def random_traffic(v, seed=5):
     assert sum(len(b) for b in blocks.values()) == sum(r.count() for r in v.fbc.pool.rings) + len(held)
 
 
+def smallest_ring_laps(v, seed=11):
+    """An 8-entry ring holding its 8 blocks, with two blocks rewritten in turn: each rewrite takes a new block and
+    frees the old one. The pointers pass the end of the ring many times, and refill and B latencies of 1 to 150
+    cycles let refill beats land after allocations have moved the head. A quiet point comes at most every six
+    allocations, because the model moves the tail only there and the ring then holds six entries."""
+    rng = np.random.default_rng(seed)
+    v.comment(f"8-entry ring full of its blocks, two blocks rewritten over many laps, latencies 1 to 150, seed {seed}")
+    c = 3
+    blocks = v.carve([0] * c + [8], logs={c: model.RING_LOG_MIN})
+    v.apply()
+    v.idle()
+    held = [v.alloc(c, (c, blocks[c][k])) for k in range(2)]
+    rewrites = 0
+    while rewrites < 240:
+        for _ in range(int(rng.integers(1, 7))):
+            v.lines.append(f"latency {int(rng.integers(1, 151)):x} {int(rng.integers(1, 151)):x}")
+            k = rewrites % 2
+            block = v.alloc(c)
+            assert block and block[0] == c, block
+            v.free(held[k])
+            held[k] = block
+            rewrites += 1
+        v.idle(words=False)
+    for block in held:
+        v.free(block)
+    v.idle()
+    assert v.fbc.pool.rings[c].count() == len(blocks[c])
+    v.lines.append("latency 8 8")
+
+
 SCENARIOS = (allocation_and_fallback, bad_entries, back_to_back_frees, ring_full_and_leaks, free_errors,
              held_with_frees_in_flight, refill_errors, hold_and_reprogram, refill_after_load,
-             refill_at_own_load, new_pool, slow_refill, reset_clears, random_traffic)
+             refill_at_own_load, new_pool, slow_refill, reset_clears, random_traffic, smallest_ring_laps)
 
 
 def main():

@@ -1,13 +1,15 @@
 // Unit testbench of skf_pool: allocation, fallback, discards, frees in flight, free errors, hold and FRAME loads.
 `timescale 1ns / 1ps
-module tb_pool;
+module tb_pool #(
+    parameter int unsigned PoolQueue = skf_pkg::cfg_field(skf_pkg::SKF_CFG_DEFAULT, skf_pkg::CfgPoolQueue)
+);
   import skf_pkg::*;
 
-  localparam skf_cfg_t Cfg = SKF_CFG_DEFAULT;
+  localparam skf_cfg_t Cfg = cfg_set(SKF_CFG_DEFAULT, CfgPoolQueue, PoolQueue);
   localparam int Watchdog = 20000;  // cycles without progress
   // idle_o may rise while bad entries already in a queue are still being discarded, one a cycle, so rest is
   // idle_o high and nothing open for longer than a full queue takes.
-  localparam int IdleCycles = 24;
+  localparam int IdleCycles = PoolQueue + 8;
   localparam logic [MST_ID_W-1:0] RefillId = {ID_WRP, REFILL_READ_INDEX};
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;

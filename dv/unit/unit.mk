@@ -5,6 +5,8 @@
 # for the third and takes no variable index into the texture buffer's two-dimensional packed arrays. rd_front_tex and
 # hdr_cache_display run the read front's testbench on the texture instance and the header cache's on the display
 # instance. mst_arb_aged_three runs only the arbiter testbench's case of three texture ARs aged at once.
+# pool_q32 runs the pool testbench with a prefetch queue of 32 entries, more than the 16 pointer values of an
+# 8-entry ring.
 
 UNIT_DIR := $(BUILD)/unit
 UNIT_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(if $(JOBSERVER),,-j 4) rtl/lint.vlt
@@ -66,3 +68,7 @@ $(UNIT_DIR)/vec_pool/pool.txt: dv/unit/gen_pool_vectors.py dv/ref/skf_model.py
 
 UNIT_VEC_pool := $(UNIT_DIR)/vec_pool/pool.txt
 UNIT_ARGS_pool = +vec=$(abspath $(UNIT_DIR))/vec_pool/pool.txt $(POOL_ARGS)
+UNIT_TB_pool_q32 := pool
+UNIT_PARAMS_pool_q32 := -GPoolQueue=32
+UNIT_VEC_pool_q32 := $(UNIT_VEC_pool)
+UNIT_ARGS_pool_q32 = $(UNIT_ARGS_pool)
