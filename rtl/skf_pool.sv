@@ -660,7 +660,8 @@ module skf_pool #(
       for (int slot = 0; slot < QueueDepth; slot++) begin
         ahead = (SlotW'(slot) - head_q[block_class][SlotW-1:0]) &
             ptr_mask_q[block_class][SlotW-1:0];
-        window[slot] = RING_PTR_W'(ahead) < filled;
+        window[slot] = ((SlotW'(slot) & ~ptr_mask_q[block_class][SlotW-1:0]) == '0) &&
+            (RING_PTR_W'(ahead) < filled);
       end
     end
 
