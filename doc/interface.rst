@@ -1128,10 +1128,10 @@ Errors
   whole reservation, padding included, and when neighbouring runs fetch the same beat index, each fetch is a beat
   of its own, so an error on one of them reaches only the tiles whose reservations hold bytes that this fetch
   supplies.
-* A decompressed SB buffer whose decode ended in a header fault or a master error takes no further hits. A read
-  that attaches while the decode is still in progress shares its outcome. A later read looks the header up again,
-  so a faulty header gives SLVERR from its own check and a master error that memory no longer gives is not
-  repeated.
+* A decompressed SB buffer takes no further hits once its decode has written a zeroed beat for a header fault or a
+  master error. A read that attached before then shares its outcome. A later read looks the header up again, so a
+  faulty header gives SLVERR and raises RD_HDR_ERR again from its own check, and a master error that memory no
+  longer gives is not repeated.
 * A master error on the old signature read prevents elimination and raises MST_RD_ERR.
 * A master error on the old header read raises MST_RD_ERR, and the read is issued once more. When the retry
   returns OKAY, the write goes on as if the first attempt had succeeded and can still be eliminated. A failed retry
