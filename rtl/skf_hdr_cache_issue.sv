@@ -33,6 +33,7 @@ module skf_hdr_cache_issue #(
   localparam int unsigned BodyFifoBeats = cfg_field(Cfg, CfgBodyFifoBeats);
   localparam int unsigned CreditW = $clog2(BodyFifoBeats + 1);
   localparam int unsigned WorkW = 10;
+  localparam int unsigned BusyW = WorkW + 1;  // queued work plus up to one fetch lead
   localparam int unsigned RankW = RUN_IDX_W;
   localparam int unsigned JobQueueDepth = 4;
   localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
@@ -141,8 +142,8 @@ module skf_hdr_cache_issue #(
 
   // JOB QUEUE AND BODY ISSUE
   // Each run of a body is read by its own AR, in tile order, once the body FIFO has room for that
-  // run's beats. The job goes to the decoder with the first AR, and only when the decode work
-  // already queued is within the fetch lead, so bodies arrive just in time.
+  // run's beats. The job goes to the decoder with the first AR, and only when the decoder is due to
+  // be free by the time its body arrives, so bodies arrive just in time.
   issue_t head;
   logic head_valid;
   logic head_ready;
@@ -195,7 +196,6 @@ module skf_hdr_cache_issue #(
   assign run_last = (run_q == head.last_run);
   assign head_needs_body = (head.job.fetch_beats != '0);
   assign room_ok = (body_credit_q >= CreditW'(run.beats));
-  assign lead_ok = (queued_work_q <= WorkW'(fetch_lead_i));
   assign job_issue = head_valid && run_first && job_push_ready &&
       (!head_needs_body || (room_ok && lead_ok && body_ar_push_ready));
   assign run_issue = head_valid && head_needs_body && room_ok && body_ar_push_ready &&
@@ -284,6 +284,40 @@ module skf_hdr_cache_issue #(
       .out_ready_i(job_ready_i),
       .count_o    ()
   );
+
+  // DECODER BUSY TIME
+  // A body is taken to arrive FETCH_LEAD plus its own beats after its AR, and its job decodes from
+  // then or once the decoder is free. The busy time counts down the cycles until the decoder is due
+  // to be free, never below the work still queued, and a body AR leaves when the decoder is due to
+  // be free by the time its body arrives. Queued work alone would count the jobs still waiting for
+  // their bodies as decoding. Texture jobs decode in a few cycles and keep the queued-work test.
+  if (Texture) begin : g_queued_lead
+    assign lead_ok = (queued_work_q <= WorkW'(fetch_lead_i));
+  end else begin : g_busy_lead
+    logic [BusyW-1:0] busy_q;  // cycles until the decoder is due to be free
+    logic [BusyW-1:0] busy_left;
+    logic [BusyW-1:0] busy_start;
+    logic [BusyW-1:0] lead_limit;
+
+    assign lead_limit = BusyW'(fetch_lead_i) + BusyW'(head.job.fetch_beats);
+    assign lead_ok = (busy_q <= lead_limit);
+    assign busy_left = (busy_q > BusyW'(queued_work_q)) ? busy_q - 1'b1 :
+        BusyW'(queued_work_q - WorkW'(dec_beat_i));
+    assign busy_start = (head_needs_body && (busy_left < lead_limit)) ? lead_limit : busy_left;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q <= '0;
+      end else begin
+        busy_q <= job_issue ? busy_start + BusyW'(head_work) : busy_left;
+      end
+    end
+
+`ifndef SKF_NO_ASSERT
+    a_busy_covers_work :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q >= BusyW'(queued_work_q));
+`endif
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
