@@ -1848,14 +1848,18 @@ CASES = {
 
 def main():
     # The edge cases import this module, so they join the table here rather than at import.
+    from error_cases import CASES as ERROR_CASES
     from partial_cases import CASES as PARTIAL_CASES
     from pool_cases import CASES as POOL_CASES
+    from scan_cases import CASES as SCAN_CASES
     from tex_cases import CASES as TEX_CASES
     from tex_stress_cases import CASES as TEX_STRESS_CASES
     from video_edge_cases import CASES as VIDEO_EDGE_CASES
     CASES.update(VIDEO_EDGE_CASES)
     CASES.update(PARTIAL_CASES)
     CASES.update(POOL_CASES)
+    CASES.update(ERROR_CASES)
+    CASES.update(SCAN_CASES)
     CASES.update(TEX_CASES)
     CASES.update(TEX_STRESS_CASES)
     parser = argparse.ArgumentParser(description="Write a top-level test case folder.")
