@@ -328,7 +328,10 @@ Read path
    cycle, and pushes a decoder job with its first AR. A two-region header is one run. Solid, faulty and
    zero-length jobs are pushed without an AR. All body reads use one master ID, so bodies return in issue order
    and never interleave. A run's AR is issued only when the 128-beat body FIFO has room for that run's beats, and
-   a job's first AR only when the decode work queued ahead of it is within FETCH_LEAD cycles.
+   a job's first AR only when the decoder is due to be free by the time its body arrives. The header cache takes a
+   body to arrive FETCH_LEAD plus its own beats after its AR, and keeps a busy time, the cycles until the decoder
+   is due to be free, that runs down every cycle and never falls below the decode work queued. A job with a body
+   sets it to its own work past the later of the body's arrival and the busy time.
 #. ``skf_dec`` takes jobs in order and writes decoded beats to the job's destination (a slot, or an assembly buffer
    for a merge). Its output never stalls, so the body stream always drains. Length prefix sums are computed when
    the job is accepted, before its body arrives, and so is the job's run plan, which tells for every fetched beat

@@ -85,7 +85,8 @@ synthesis at the slow corner.
      - In a display scan every body AR is issued at once, bodies wait about 79 cycles in front of the decoder
        and fill its FIFO, and RREADY drops for all master reads.
      - target missed
-     - A body AR waits for FIFO room for all its beats and for the queued decode work to be within FETCH_LEAD.
+     - A body AR waits for FIFO room for all its beats and until the decoder is due to be free by the time the
+       body arrives, FETCH_LEAD plus its beats later.
      - ``top_scan_throughput`` (first data 11 cycles after the last body beat)
    * - DR11
      - Back-to-back 4 KB RGBA8 bursts close all four buffers together and W idles for about 61 cycles. In R8,

@@ -600,7 +600,8 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - FETCH_LEAD
      - RW
      - 0x40
-     - [7:0] decoder cycles of queued work within which a body AR may be issued
+     - [7:0] body round trip in cycles: a body AR is issued once the decoder is due to be free within
+       FETCH_LEAD plus the body's beats
    * - 0x028
      - POOL_BASE
      - RW shadow
