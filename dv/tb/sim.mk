@@ -1,9 +1,9 @@
 # Top-level testbench in Verilator and Icarus Verilog. Run from the repository root:
 #   make sim-verilator CASE=frame_rgba8_testsrc2      plays the case's ops.txt (TEST=ops)
 #   make sim-icarus TEST=bfm_selftest                 bus models looped into the memory model
-# TEST is one of ops, split_strobe, burst4k, random_reads, reset_mid_traffic, apb_regs, scan_throughput,
-# write_throughput, tex_smoke and bfm_selftest. CASE names a case of the reference model, generated into
-# build/tb/cases. SEED seeds all randomness, SIM_ARGS adds plusargs (+dram_bp=N, +client_bp=N,
+# TEST is one of ops, split_strobe, burst4k, random_reads, reset_mid_traffic, apb_regs, reset_ports,
+# scan_throughput, write_throughput, tex_smoke and bfm_selftest. CASE names a case of the reference model,
+# generated into build/tb/cases. SEED seeds all randomness, SIM_ARGS adds plusargs (+dram_bp=N, +client_bp=N,
 # +dram_latency=N, +dram_jitter=N, +dry_run, +targets_advisory, +image_errors=N to list N memory mismatches,
 # +watch_beat=ADDR to list every memory write of one beat)
 # and COVERAGE=1 builds Verilator with line and branch coverage. A run passes when its log ends in
@@ -23,7 +23,7 @@ SIM_ARGS ?=
 SIM_JOBS ?= 4
 COVERAGE ?= 0
 
-SIM_NO_CASE := apb_regs bfm_selftest
+SIM_NO_CASE := apb_regs bfm_selftest reset_ports
 SIM_CASE_DIR = $(SIM_BUILD)/cases/$(CASE)
 # Runs of one case with another seed or other plusargs get folders of their own, so the list can run them side by side.
 SIM_VARIANT = $(if $(or $(filter-out 1,$(SEED)),$(SIM_ARGS)),.$(SEED)$(if $(SIM_ARGS),.$(shell printf '%s' '$(SIM_ARGS)' | md5sum | cut -c1-8)))
@@ -60,7 +60,8 @@ $(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)
 	iverilog -g2012 -DSKF_NO_ASSERT -s tb_top -o $@ -f $(SIM_RTL_F) -f $(SIM_TB_F)
 
 $(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/ref/partial_cases.py dv/ref/pool_cases.py \
-  dv/ref/tex_cases.py dv/ref/tex_stress_cases.py dv/ref/skf_model.py dv/ref/gen_vectors.py
+  dv/ref/tex_cases.py dv/ref/tex_stress_cases.py dv/ref/error_cases.py dv/ref/scan_cases.py dv/ref/skf_model.py \
+  dv/ref/gen_vectors.py
 	rm -rf $(@D)
 	python3 dv/ref/gen_case.py $* $(@D)
 

@@ -33,11 +33,23 @@ module tb_top;
   skf_axi_slv_rsp_t client_rsp;
   skf_axi_slv_req_t loop_req;
   skf_axi_slv_rsp_t loop_rsp;
+  skf_axi_slv_req_t tex_client_req;
+  skf_axi_slv_rsp_t tex_client_rsp;
+  skf_apb_req_t apb_master_req;
   bit loopback = 1'b0;  // client BFM wired straight to a second memory model
 
-  assign slv_req = loopback ? '0 : client_req;
+  // Ports driven by the test itself in the cycles around a reset. The bus models see idle ports meanwhile.
+  bit port_drive = 1'b0;
+  skf_axi_slv_req_t port_slv_req = '0;
+  skf_axi_slv_req_t port_tex_req = '0;
+  skf_apb_req_t port_apb_req = '0;
+
+  assign slv_req = port_drive ? port_slv_req : loopback ? '0 : client_req;
   assign loop_req = loopback ? client_req : '0;
-  assign client_rsp = loopback ? loop_rsp : slv_rsp;
+  assign client_rsp = port_drive ? '0 : loopback ? loop_rsp : slv_rsp;
+  assign tex_req = port_drive ? port_tex_req : tex_client_req;
+  assign tex_client_rsp = port_drive ? '0 : tex_rsp;
+  assign apb_req = port_drive ? port_apb_req : apb_master_req;
 
 `ifdef SKF_TB_NETLIST
   // The gate-level netlist takes no type parameters, and its flat ports have the widths of the structs.
@@ -95,8 +107,8 @@ module tb_top;
     .clk_i  (clk),
     .rst_ni (rst_n),
     .cycle_i(cycle),
-    .req_o  (tex_req),
-    .rsp_i  (tex_rsp)
+    .req_o  (tex_client_req),
+    .rsp_i  (tex_client_rsp)
   );
 
   skf_tb_dram #(
@@ -126,7 +138,7 @@ module tb_top;
   skf_tb_apb_master u_apb (
     .clk_i (clk),
     .rst_ni(rst_n),
-    .req_o (apb_req),
+    .req_o (apb_master_req),
     .rsp_i (apb_rsp)
   );
 
@@ -1999,13 +2011,35 @@ module tb_top;
   endtask
 
   // RESET
+  // Outputs that are not low, of those that stay low in reset and up to the first rising edge after it
+  function automatic string reset_outputs_high();
+    string high;
+    high = "";
+    if (slv_rsp.aw_ready !== 1'b0) high = {high, " slave AWREADY"};
+    if (slv_rsp.w_ready !== 1'b0) high = {high, " slave WREADY"};
+    if (slv_rsp.ar_ready !== 1'b0) high = {high, " slave ARREADY"};
+    if (slv_rsp.b_valid !== 1'b0) high = {high, " slave BVALID"};
+    if (slv_rsp.r_valid !== 1'b0) high = {high, " slave RVALID"};
+    if (tex_rsp.aw_ready !== 1'b0) high = {high, " texture AWREADY"};
+    if (tex_rsp.w_ready !== 1'b0) high = {high, " texture WREADY"};
+    if (tex_rsp.ar_ready !== 1'b0) high = {high, " texture ARREADY"};
+    if (tex_rsp.b_valid !== 1'b0) high = {high, " texture BVALID"};
+    if (tex_rsp.r_valid !== 1'b0) high = {high, " texture RVALID"};
+    if (mst_req.aw_valid !== 1'b0) high = {high, " master AWVALID"};
+    if (mst_req.w_valid !== 1'b0) high = {high, " master WVALID"};
+    if (mst_req.ar_valid !== 1'b0) high = {high, " master ARVALID"};
+    if (apb_rsp.pready !== 1'b0) high = {high, " PREADY"};
+    if (irq !== 1'b0) high = {high, " irq_o"};
+    return high;
+  endfunction
+
   task automatic reset_block(input int cycles);
     @(posedge clk);
     #2 rst_n = 1'b0;
     for (int s = 0; s < NUM_SURF; s++) plane_written[s] = 0;
     repeat (cycles) begin
       @(posedge clk);
-      if (apb_rsp.pready) fail("PREADY high in reset");
+      if (reset_outputs_high() != "") fail({"high in reset:", reset_outputs_high()});
     end
     @(negedge clk) rst_n = 1'b1;
   endtask
@@ -2020,7 +2054,7 @@ module tb_top;
     #2 rst_n = 1'b0;
     repeat (5) begin
       @(posedge clk);
-      if (apb_rsp.pready) fail("PREADY high in reset");
+      if (reset_outputs_high() != "") fail({"high in reset:", reset_outputs_high()});
     end
     if (cut) wait (cut_waiting);
     for (int s = 0; s < NUM_SURF; s++) begin
@@ -2319,7 +2353,7 @@ module tb_top;
       for (int s = 0; s < NUM_SURF; s++) plane_written[s] = 0;
       repeat (5) begin
         @(posedge clk);
-        if (apb_rsp.pready) fail("PREADY high in reset");
+        if (reset_outputs_high() != "") fail({"high in reset:", reset_outputs_high()});
       end
       wait (writer_done);
       u_client.gate = 1'b1;
@@ -2482,6 +2516,311 @@ module tb_top;
     expect_reg(RegInvalMask, 32'h0);
     expect_reg(RegId, 32'h534B_4601);
     note_progress();
+  endtask
+
+  // TEST: PORTS AROUND RESET
+  // The test drives the ports itself. rst_ni falls and rises just after a rising edge of clk_i, as a reset
+  // synchronizer on that clock drives it, and each case leaves requests waiting at the ports from inside reset or
+  // from the release on. Mismatches are listed and the test fails at its end, so one run shows every case.
+  localparam logic [31:0] IdValue = 32'h534B_4601;
+  localparam logic [31:0] QosReset = 32'h0000_4C08;
+  localparam logic [31:0] WfloorReset = 32'h0000_0400;
+  localparam logic [ADDR_W-1:0] PtTexAddr = 40'h30_0000_2000;
+  localparam int unsigned PortResetEdges = 6;
+  localparam int unsigned PortTimeout = 2000;  // edges a case may take after the release
+  localparam int unsigned PortApbMax = 4;
+  localparam int unsigned PortApbWaits = 16;  // wait states before an access is given up
+
+  string port_case = "";
+  int port_errors = 0;
+  logic [DATA_W-1:0] port_pattern[0:2];  // two slave read beats, then the texture read beat
+  logic [DATA_W-1:0] port_marker;
+
+  // APB accesses of a case, back to back from the first cycle after reset
+  int port_apb_count = 0;
+  bit port_apb_write[0:PortApbMax-1];
+  logic [11:0] port_apb_addr[0:PortApbMax-1];
+  logic [31:0] port_apb_data[0:PortApbMax-1];  // write data, or the expected read data
+  bit port_apb_slverr[0:PortApbMax-1];
+
+  function automatic void port_error(input string msg);
+    port_errors++;
+    $display("MISMATCH %s: %s", port_case, msg);
+  endfunction
+
+  function automatic void port_apb_add(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                                       input bit slverr);
+    port_apb_write[port_apb_count] = write;
+    port_apb_addr[port_apb_count] = addr;
+    port_apb_data[port_apb_count] = data;
+    port_apb_slverr[port_apb_count] = slverr;
+    port_apb_count++;
+  endfunction
+
+  function automatic void port_apb_setup(input int index);
+    port_apb_req = '0;
+    port_apb_req.psel = 1'b1;
+    port_apb_req.pwrite = port_apb_write[index];
+    port_apb_req.paddr = port_apb_addr[index];
+    if (port_apb_write[index]) begin
+      port_apb_req.pwdata = port_apb_data[index];
+      port_apb_req.pstrb = '1;
+    end
+  endfunction
+
+  // Access phase of access index, sampled before the edge that ends it
+  function automatic void port_apb_check(input int index, input int edge_count);
+    string what;
+    what = port_apb_write[index] ? "write" : "read";
+    what = $sformatf("%s of %h set up in cycle %0d after the release", what, port_apb_addr[index], edge_count - 1);
+    if (!port_apb_write[index] && apb_rsp.prdata !== port_apb_data[index]) begin
+      port_error($sformatf("%s: PRDATA %h, expected %h", what, apb_rsp.prdata, port_apb_data[index]));
+    end
+    if (apb_rsp.pslverr !== port_apb_slverr[index]) begin
+      port_error($sformatf("%s: PSLVERR %0d, expected %0d", what, apb_rsp.pslverr, port_apb_slverr[index]));
+    end
+  endfunction
+
+  function automatic void port_axi_setup();
+    port_slv_req.ar_valid = 1'b1;
+    port_slv_req.ar.id = 4'h5;
+    port_slv_req.ar.addr = PtReadAddr;
+    port_slv_req.ar.len = 8'd1;
+    port_slv_req.ar.size = 3'd5;
+    port_slv_req.ar.burst = BURST_INCR;
+    port_tex_req.ar_valid = 1'b1;
+    port_tex_req.ar.id = 4'h9;
+    port_tex_req.ar.addr = PtTexAddr;
+    port_tex_req.ar.size = 3'd5;
+    port_tex_req.ar.burst = BURST_INCR;
+    port_slv_req.aw_valid = 1'b1;
+    port_slv_req.aw.id = 4'h3;
+    port_slv_req.aw.addr = PtWriteAddr;
+    port_slv_req.aw.size = 3'd5;
+    port_slv_req.aw.burst = BURST_INCR;
+    port_slv_req.w_valid = 1'b1;
+    port_slv_req.w.data = port_marker;
+    port_slv_req.w.strb = '1;
+    port_slv_req.w.last = 1'b1;
+  endfunction
+
+  function automatic void port_check_r(input string port, input logic [SLV_ID_W-1:0] id, input int beat,
+                                       input int beats, input logic [DATA_W-1:0] data);
+    skf_axi_slv_rsp_t rsp;
+    rsp = port == "slave" ? slv_rsp : tex_rsp;
+    if (beat >= beats) begin
+      port_error($sformatf("%s port: R beat %0d of a %0d-beat read", port, beat, beats));
+      return;
+    end
+    if (rsp.r.id !== id || rsp.r.resp !== RESP_OKAY || rsp.r.last !== (beat == beats - 1) || rsp.r.data !== data) begin
+      port_error($sformatf("%s port: R beat %0d: ID %h, RRESP %0d, RLAST %0d, data %s memory (expected ID %h)",
+                           port, beat, rsp.r.id, rsp.r.resp, rsp.r.last, rsp.r.data === data ? "as in" : "other than",
+                           id));
+    end
+  endfunction
+
+  function automatic void port_handshake(input string what, input int edge_count);
+    if (edge_count != 2) begin
+      port_error($sformatf("%s presented in reset accepted at rising edge %0d after the release, expected 2", what,
+                           edge_count));
+    end
+  endfunction
+
+  // One reset. With axi set, a read waits on each read port and a write with its beat on the slave port from the
+  // second reset cycle on, all outside every surface, and every response is taken at once. The APB accesses
+  // follow each other without an idle cycle, the first set up in the first cycle after reset.
+  task automatic port_case_run(input string name, input bit axi);
+    string high;
+    int slv_beats;
+    int tex_beats;
+    int b_edge;
+    int w_edge;
+    int apb_index;
+    int apb_waits;
+    bit done;
+    bit slv_ar_taken;
+    bit tex_ar_taken;
+    bit aw_taken;
+    bit w_taken;
+    bit apb_taken;
+    int last_edge;
+    int high_cycles;
+    string first_high;
+
+    port_case = name;
+    current_op = {"reset_ports: ", name};
+    for (int i = 0; i < 3; i++) port_pattern[i] = noise();
+    port_marker = noise();
+    u_dram.poke(PtReadAddr, port_pattern[0]);
+    u_dram.poke(PtReadAddr + ADDR_W'(BEAT_BYTES), port_pattern[1]);
+    u_dram.poke(PtTexAddr, port_pattern[2]);
+    u_dram.poke(PtWriteAddr, '0);
+
+    // reset, requests from its second cycle on
+    port_slv_req = '0;
+    port_tex_req = '0;
+    port_apb_req = '0;
+    port_slv_req.r_ready = 1'b1;
+    port_slv_req.b_ready = 1'b1;
+    port_tex_req.r_ready = 1'b1;
+    port_tex_req.b_ready = 1'b1;
+    @(posedge clk);
+    #2 rst_n = 1'b0;
+    high_cycles = 0;
+    for (int e = 1; e <= PortResetEdges; e++) begin
+      @(negedge clk);
+      high = reset_outputs_high();
+      if (high != "") begin
+        if (high_cycles == 0) first_high = high;
+        high_cycles++;
+      end
+      @(posedge clk);
+      #1;
+      if (axi && e == 1) port_axi_setup();
+    end
+    if (high_cycles != 0) begin
+      port_error($sformatf("high in %0d of %0d reset cycles:%s", high_cycles, PortResetEdges, first_high));
+    end
+
+    // release just after the edge, with the first APB setup phase
+    rst_n = 1'b1;
+    if (port_apb_count > 0) port_apb_setup(0);
+    slv_beats = 0;
+    tex_beats = 0;
+    b_edge = 0;
+    w_edge = 0;
+    apb_index = 0;
+    apb_waits = 0;
+    done = 1'b0;
+    for (int k = 1; k <= PortTimeout && !done; k++) begin
+      @(negedge clk);
+      if (k == 1) begin
+        high = reset_outputs_high();
+        if (high != "") port_error({"high in the cycle after the release, before the first rising edge:", high});
+      end
+      if (k == 2 && apb_rsp.pready !== 1'b1) port_error("PREADY low after the first rising edge after the release");
+
+      // handshakes and beats of rising edge k
+      slv_ar_taken = port_slv_req.ar_valid && slv_rsp.ar_ready;
+      tex_ar_taken = port_tex_req.ar_valid && tex_rsp.ar_ready;
+      aw_taken = port_slv_req.aw_valid && slv_rsp.aw_ready;
+      w_taken = port_slv_req.w_valid && slv_rsp.w_ready;
+      apb_taken = 1'b0;
+      if (slv_rsp.r_valid) begin
+        port_check_r("slave", 4'h5, slv_beats, 2, port_pattern[slv_beats < 2 ? slv_beats : 1]);
+        slv_beats++;
+      end
+      if (tex_rsp.r_valid) begin
+        port_check_r("texture", 4'h9, tex_beats, 1, port_pattern[2]);
+        tex_beats++;
+      end
+      if (slv_rsp.b_valid) begin
+        if (b_edge != 0) port_error("second B on the slave port");
+        if (slv_rsp.b.id !== 4'h3 || slv_rsp.b.resp !== RESP_OKAY) begin
+          port_error($sformatf("slave port: B with ID %h and BRESP %0d, expected ID 3 and OKAY", slv_rsp.b.id,
+                               slv_rsp.b.resp));
+        end
+        b_edge = k;
+      end
+      if (tex_rsp.b_valid) port_error("B on the texture port, which has no write");
+      if (port_apb_req.psel && port_apb_req.penable) begin
+        if (apb_rsp.pready === 1'b1) begin
+          port_apb_check(apb_index, k);
+          apb_taken = 1'b1;
+        end else if (apb_waits == 0) begin
+          port_error($sformatf("wait state on the access to %h", port_apb_addr[apb_index]));
+        end
+      end
+
+      @(posedge clk);
+      #1;
+      if (slv_ar_taken) begin
+        port_handshake("slave AR", k);
+        port_slv_req.ar_valid = 1'b0;
+      end
+      if (tex_ar_taken) begin
+        port_handshake("texture AR", k);
+        port_tex_req.ar_valid = 1'b0;
+      end
+      if (aw_taken) begin
+        port_handshake("slave AW", k);
+        port_slv_req.aw_valid = 1'b0;
+      end
+      if (w_taken) begin
+        w_edge = k;
+        port_slv_req.w_valid = 1'b0;
+      end
+
+      // next APB phase
+      if (apb_taken) begin
+        apb_index++;
+        apb_waits = 0;
+        if (apb_index < port_apb_count) port_apb_setup(apb_index);
+        else port_apb_req = '0;
+      end else if (port_apb_req.psel && !port_apb_req.penable) begin
+        port_apb_req.penable = 1'b1;
+      end else if (port_apb_req.psel) begin
+        apb_waits++;
+        if (apb_waits > PortApbWaits) begin
+          port_error($sformatf("no PREADY on the access to %h", port_apb_addr[apb_index]));
+          apb_index = port_apb_count;
+          port_apb_req = '0;
+        end
+      end
+
+      last_edge = k;
+      done = k >= 2 && apb_index >= port_apb_count &&
+          (!axi || (slv_beats >= 2 && tex_beats >= 1 && b_edge != 0));
+    end
+
+    // what is missing
+    if (axi) begin
+      if (port_slv_req.ar_valid || slv_beats < 2) port_error($sformatf("slave read: %0d of 2 beats", slv_beats));
+      if (port_tex_req.ar_valid || tex_beats < 1) port_error("texture read not answered");
+      if (port_slv_req.aw_valid || w_edge == 0 || b_edge == 0) port_error("slave write not answered");
+      else if (u_dram.peek(PtWriteAddr) != port_marker) port_error("slave write did not reach memory");
+    end
+    if (apb_index < port_apb_count) port_error("APB accesses not finished");
+    $display("%s: done at rising edge %0d after the release", name, done ? last_edge : 0);
+    port_slv_req = '0;
+    port_tex_req = '0;
+    port_apb_req = '0;
+    port_apb_count = 0;
+    repeat (4) @(posedge clk);
+    note_progress();
+  endtask
+
+  task automatic test_reset_ports();
+    port_drive = 1'b1;
+
+    // every ready low through reset and the cycle after it
+    port_case_run("idle reset", 1'b0);
+
+    // requests held from reset on both read ports and the slave write channels, and an APB read at release
+    port_apb_add(1'b0, RegId, IdValue, 1'b0);
+    port_case_run("requests held from reset", 1'b1);
+
+    // APB accesses set up in the first cycle after reset
+    port_apb_add(1'b0, RegId, IdValue, 1'b0);
+    port_case_run("ID read at release", 1'b0);
+    port_apb_add(1'b0, RegQos, QosReset, 1'b0);
+    port_apb_add(1'b0, RegWfloor, WfloorReset, 1'b0);
+    port_case_run("QOS read at release", 1'b0);
+    port_apb_add(1'b0, RegCount, 32'h0, 1'b0);
+    port_apb_add(1'b0, RegCount + 12'h004, 32'h0, 1'b0);
+    port_apb_add(1'b0, RegCount + 12'(16 * (NUM_SURF - 1)), 32'h0, 1'b0);
+    port_apb_add(1'b0, RegCount + 12'(16 * (NUM_SURF - 1) + 4), 32'h0, 1'b0);
+    port_case_run("SAVED_LO and SAVED_HI read at release", 1'b0);
+    port_apb_add(1'b1, RegInvalMask, 32'h1234_A5C3, 1'b0);
+    port_apb_add(1'b0, RegInvalMask, 32'h0000_A5C3, 1'b0);
+    port_case_run("INVAL_MASK write at release", 1'b0);
+    port_apb_add(1'b0, 12'h040, 32'h0, 1'b1);
+    port_apb_add(1'b0, RegId, IdValue, 1'b0);
+    port_case_run("unmapped read at release", 1'b0);
+
+    port_drive = 1'b0;
+    if (port_errors != 0) fail($sformatf("%0d mismatches at the ports around reset", port_errors));
+    $display("ports around reset: 7 cases, every ready low through reset and the first cycle after it");
   endtask
 
   // TEST: BUS MODEL SELF-TEST
@@ -2940,7 +3279,7 @@ module tb_top;
 
   initial begin : run_case
     wait (test_go);
-    if (test_name != "apb_regs" && test_name != "bfm_selftest") begin
+    if (!test_without_case()) begin
       run_ops();
       if (measure_writes) fail("the case writes nothing to measure");
       if (measure_scan) fail("the case reads nothing to measure");
@@ -2973,6 +3312,14 @@ module tb_top;
     end
   end
 
+  initial begin : run_reset_ports
+    wait (test_go);
+    if (test_name == "reset_ports") begin
+      test_reset_ports();
+      test_done = 1'b1;
+    end
+  end
+
   initial begin : run_bfm_selftest
     wait (test_go);
     if (test_name == "bfm_selftest") begin
@@ -2982,6 +3329,10 @@ module tb_top;
   end
 
   // MAIN
+  function automatic bit test_without_case();
+    return test_name == "apb_regs" || test_name == "bfm_selftest" || test_name == "reset_ports";
+  endfunction
+
   initial begin
     string value;
     int unsigned number;
@@ -3024,7 +3375,7 @@ module tb_top;
     if (test_name != "tex_smoke") u_tex_client.seeded = 1'b1;
     if ($test$plusargs("dry_run")) dry_run = 1'b1;
     if ($test$plusargs("targets_advisory")) targets_advisory = 1'b1;
-    if (test_name != "apb_regs" && test_name != "bfm_selftest" && case_dir == "") fail("no +case=DIR given");
+    if (!test_without_case() && case_dir == "") fail("no +case=DIR given");
 
     current_op = "reset";
     repeat (10) @(posedge clk);
@@ -3046,14 +3397,13 @@ module tb_top;
       read_ids = 4;
     end else if (test_name == "tex_smoke") begin
       u_tex_client.set_backpressure(10, 5);
-    end else if (test_name != "ops" && test_name != "reset_mid_traffic" && test_name != "apb_regs" &&
-                 test_name != "bfm_selftest") begin
+    end else if (test_name != "ops" && test_name != "reset_mid_traffic" && !test_without_case()) begin
       fail({"unknown test ", test_name});
     end
     test_go = 1'b1;
     wait (test_done);
 
-    if (test_name != "apb_regs" && test_name != "bfm_selftest") begin
+    if (!test_without_case()) begin
       $display("memory checks: %0d headers after their writes, %0d of partial commits, %0d commit beats beside %s",
                u_dram.headers_checked, u_dram.partial_headers, u_dram.live_beats, "live bytes");
       $display("MEASURE dram_write_bytes %0d", u_dram.total_write_beats * BEAT_BYTES);
