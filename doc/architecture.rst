@@ -661,13 +661,13 @@ its definition.
      - 99.98%, DRAM writes 17.55%
    * - ``pool_rgba8_testsrc2``
      - scan_throughput
-     - 92.41%, first data 12 cycles
+     - 97.15%, first data 11 cycles
    * - ``pool_rgba8_smptebars``
      - scan_throughput
-     - 93.79%, first data 12 cycles
+     - 96.95%, first data 11 cycles
    * - ``pool_frame_r8``
      - write_throughput, ``+targets_advisory``
-     - 37.22% (37.43% for ``frame_r8`` with compact clear)
+     - 36.89% (37.43% for ``frame_r8`` with compact clear)
 
 The footprint of the compacted RGBA8 frames (headers, signatures, live blocks and the waste of the classes) is
 26.22% of the raw surface for testsrc2 and 18.8% for smptebars.
@@ -1238,50 +1238,50 @@ R8, 16 in RG8, RGB565 and the P010 Y plane, 32 in RGBA8, RGB10A2 and the P010 UV
    * - R8
      - ``frame_r8``
      - 37.43%
-     - 42.33%
+     - 42.21%
      - 14
      - assembly buffers, slots
    * - RG8
      - ``frame_rg8``
      - 73.20%
-     - 79.00%
-     - 26
+     - 79.13%
+     - 13
      - assembly buffers, slots
    * - RGB565
      - ``frame_rgb565``
      - 72.96%
-     - 78.86%
-     - 26
+     - 79.01%
+     - 13
      - assembly buffers, slots
    * - RGBA8
      - ``frame_rgba8_testsrc2``
      - 99.98%
-     - 92.41%
-     - 12
+     - 97.15%
+     - 11
      - body fetch pacing
    * - RGB10A2
      - ``frame_rgb10a2``
      - 99.98%
-     - 92.40%
-     - 12
+     - 97.11%
+     - 11
      - body fetch pacing
    * - RGBA16F
      - ``frame_rgba16f``
      - 99.99%
-     - 92.04%
+     - 98.34%
      - -1
      - body fetch pacing
    * - P010, Y plane
      - ``frame_p010_testsrc2``
      - 73.86%
      - 79.18%
-     - 29
+     - 14
      - assembly buffers, slots
    * - P010, UV plane
      - ``frame_p010_testsrc2``
      - 99.90%
-     - 92.38%
-     - 32
+     - 96.92%
+     - 9
      - body fetch pacing
 
 The figures come from ``make sim-verilator TEST=write_throughput CASE=case SIM_ARGS=+targets_advisory`` and the
@@ -1295,46 +1295,56 @@ return about 65 cycles later, and the decision, the commit request and the body 
 then allow 4 * 8 / 79 = 40% in R8 and 81% in RG8 and RGB565. From RGBA8 up, fill and encode alone take 64 cycles
 or more, which covers the prefetch, and the buffers are not the limit.
 
-Scans. A slot stays busy from the last R beat of one SB to the last R beat of the next. In RG8 that is about 161
-cycles: about 69 from the release to the body AR (lookup, header miss and header checks), 64 to the last body
-beat, 13 to the first R beat and 16 R beats. Eight slots then allow 8 * 16 / 161 = 79.5%. R8 needs about 153
-cycles for 8 beats. From RGBA8 up the slots cover the round trips and the body fetch pacing sets the rate.
-FETCH_LEAD counts decode work up to the slot write, and its reset value of 64 cycles is about the round trip of a
-body AR, so the decoder waits a few cycles for most bodies. A larger FETCH_LEAD raises the rate and the first-data
-latency together.
+Scans. A slot stays busy from the last R beat of one SB to the last R beat of the next. In RG8 that is about 167
+cycles: about 76 from the release to the body AR (lookup, header miss and header checks), 66 to the last body
+beat, 9 to the first R beat and 16 R beats. Eight slots then allow 8 * 16 / 167 = 77%, close to the 79% measured.
+R8 needs about 157 cycles for 8 beats. From RGBA8 up the slots cover the round trips and the body fetch pacing
+sets the rate.
+
+The header cache takes a body to arrive FETCH_LEAD plus its own beats after its AR, and issues the AR when the
+decoder is due to be free by then. Its reset value of 64 cycles is a few cycles above the round trip of a body AR,
+the 60-cycle memory latency and about two cycles of queue and arbitration, so a body lands a few cycles before the
+decoder finishes the SB ahead of it, and long bodies are requested earlier than short ones. A noise SB takes 33 master R
+beats (one header, 32 body) for 32 client beats, so its scan is held to 32/33 = 97.0% by the R channel, and the
+cold noise scan reaches 96.98%. The RGBA8 scans of testsrc2 reach 97.15%.
+
+.. list-table:: RGBA8 scan against FETCH_LEAD
+   :header-rows: 1
+
+   * - FETCH_LEAD
+     - ``frame_rgba8_testsrc2``
+     - ``scan_short_first``
+   * - 32
+     - 77.01%, 11 cycles
+     - 67.37%, 10 cycles
+   * - 48
+     - 86.87%, 11 cycles
+     - 79.88%, 10 cycles
+   * - 64 (reset)
+     - 97.15%, 11 cycles
+     - 96.63%, 10 cycles
+   * - 96 to 255
+     - 98.49%, 11 cycles
+     - 97.29%, 10 cycles
+
+The figures come from the scan cases with a write of FETCH_LEAD ahead of their scan. Below the round trip the
+header cache expects bodies before memory returns them, so the decoder idles and the rate falls. From 96 up the
+lead holds back no AR, and each body AR leaves as soon as its header has been checked. First data did not change
+with FETCH_LEAD in either case.
 
 First data. The first R beat of an SB needs only tile 0 (tiles 0 and 1 in R8). From RGBA8 up, tile 0 sits in the
-first beats of a body, so decoding starts before the last body beat arrives and the latency stays within 12
-cycles. It is negative for the long RGBA16F bodies. R8, RG8 and RGB565 bodies are short, and with the decoder free
-the first R beat follows the last body beat by 13 or 14 cycles.
+first beats of a body, so decoding starts before the last body beat arrives. It is negative for the long RGBA16F
+bodies and the 32-beat noise bodies (-16 cycles). The worst SBs of every testsrc2 scan have a short body behind a
+run of solid SBs (SB 250 of the R8, RG8, RGB565 and RGBA8 scans). Their AR leaves when the busy time reaches
+FETCH_LEAD plus the body's beats, the body lands when the decoder finishes the SB ahead or after it has gone idle,
+and the first R beat follows the last body beat by the decode pipeline alone: 11 cycles to the first decoded beat
+and 3 to the R channel in R8 and the P010 Y plane (14), 10 and 3 in RG8 and RGB565 (13), and 8 and 3 in RGBA8 and
+RGB10A2 (11). In the P010 UV plane the worst SB's 7-beat body arrives 4 cycles before the header cache expects it,
+3 cycles before the decoder finishes the solid SB ahead, and its first R beat comes 9 cycles after its last body
+beat.
 
-The 26 cycles of RG8 and RGB565 are spent waiting for the decoder, which takes jobs in order. Because slots limit
-these formats, headers arrive in bursts, and a job whose header came late holds the jobs behind it while its body
-is fetched. In the worst SB of both scans the decoder spent 32 cycles on the two SBs before it. The first of them
-had just received its body, and the second is solid and has no body. The body of the worst SB landed 18 cycles
-into that work and waited 14 cycles. Its AR had been issued with 52 cycles of work queued, below FETCH_LEAD, so
-neither the lead nor a queue held it back. R returned the three SBs back to back, so in AXI order the data could not have
-reached the client earlier, and the wait costs no throughput.
-
-The P010 planes reach their worst first data at the start of each scan, and no SB is delayed by a stall or an
-idle pipeline stage. The eight lookups of the first SBs miss together, so their headers leave the checks in
-consecutive cycles, and the body ARs follow back to back while the queued decode work is within FETCH_LEAD: five
-in the Y plane (0, 16, 32, 48 and 64 cycles of work queued) and three in the UV plane (0, 32 and 64). The bodies
-are short, 9 to 11 beats of 16 in Y and 15 to 17 beats of 32 in UV, and they return back to back about 60 cycles
-later, faster than the decoder turns them into client beats. Each SB ahead in the burst therefore adds its
-client beats less its body beats to the wait, about 6 cycles in Y and 16 in UV. This gives 4, 10, 16, 22 and 29
-cycles for the five Y SBs and -1, 15 and 32 for the three UV SBs. From the first R beat on, the slave returns
-the SBs of the burst back to back, one beat every cycle, so in AXI order no data could have reached the client
-earlier. RGBA8 SBs have the size of the UV ones, but the first testsrc2 bodies take 24 to 27 beats of 32 and
-arrive almost as slowly as they are decoded, so the same burst stays within 4 cycles there.
-
-After the start, UV SBs stay within 9 cycles. Y SBs stay within 22 cycles and most of them take 11. The worst
-of them is the in-order wait described for RG8: its body came back while the decoder still had two SBs to
-decode, because the first of these had waited 31 cycles for a body whose header came late, its lookup having
-waited for a free slot.
-
-We keep the reset value of FETCH_LEAD and change no RTL for these figures, because the burst at the start of a
-scan costs no throughput and the 14-cycle target applies to RGBA8.
+At the start of a scan the busy time spaces the body ARs by one SB of decode, so the first bodies do not arrive
+together. In ``scan_short_first``, whose first SBs have bodies of 5 to 11 beats, the worst SB waits 10 cycles.
 
 Protocol models
 ---------------

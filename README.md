@@ -115,7 +115,7 @@ per-ID return logic in `skf_rd_return` and the slot logic in `skf_rd_slot_ctrl` 
 arbiter, register, write front and top changes. It is tested by a texture client in the top-level testbench,
 texture reads and writes beside the random hazard tests, and unit testbenches of the texture buffer, the header
 cache and the arbiter. With the texture port idle, every case of release 1.3 passes unchanged and the requirements'
-RGBA8 targets hold (99.98% write accept, 92.41% scan, 12 cycles first data, 24.04% DRAM bytes).
+RGBA8 targets hold (99.98% write accept, 97.15% scan, 11 cycles first data, 24.04% DRAM bytes).
 
 Synthesis keeps the top's units as modules of their own (`UNITS` in the Makefile), so that the netlist is proved
 equal to the RTL unit by unit (`make eq-units`). Release 1.3's flat netlist never got a verdict against the RTL.
@@ -167,38 +167,40 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 |---|---|---|---|
 | write path accepts full-SB RGBA8 writes, testsrc2, no master backpressure | at least 95% of cycles | 99.98% | `make sim-verilator TEST=write_throughput CASE=frame_rgba8_testsrc2` |
 | the same on incompressible noise (reported, no target) | | 92.25%. A raw RGBA8 SB commits 35 master W beats (32 body, 2 signature, 1 header) for the client's 32, so no design sustains acceptance on noise above 32/35 (91.4%) of cycles. The figure is higher because it counts from the first AW to the last client W beat, and the commits of the SBs still held in the four assembly buffers at that point fall after it | `make sim-verilator TEST=write_throughput CASE=noise_rgba8 SIM_ARGS=+targets_advisory` |
-| linear display scan of compressed RGBA8 | at least 90% of 32 B a cycle | 92.41% | `make sim-verilator TEST=scan_throughput CASE=frame_rgba8_testsrc2` |
-| first data after the SB's last body beat | at most 14 cycles | 12 cycles | same as above |
-| the same scan on noise (reported, no target) | | 89.86% | `make sim-verilator TEST=scan_throughput CASE=noise_rgba8 SIM_ARGS=+targets_advisory` |
+| linear display scan of compressed RGBA8 | at least 90% of 32 B a cycle | 97.15% | `make sim-verilator TEST=scan_throughput CASE=frame_rgba8_testsrc2` |
+| first data after the SB's last body beat | at most 14 cycles | 11 cycles | same as above |
+| the same scan on noise, 16 pages, and first data | at least 90% of 32 B a cycle, first data at most 14 cycles | 97.02%, first R beat 16 cycles before the last body beat | `make sim-verilator TEST=scan_throughput CASE=noise_rgba8` |
+| the same scan of 256 noise SBs from a cold header cache (a noise SB takes 33 master R beats for the client's 32) | at least 90% of 32 B a cycle, first data at most 14 cycles | 96.98%, first R beat 16 cycles before the last body beat | `make sim-verilator TEST=scan_throughput CASE=scan_noise_cold` |
+| the same scan of a 256x256 frame whose first SBs have bodies of 5 to 11 beats, from a cold header cache | at least 90% of 32 B a cycle, first data at most 14 cycles | 96.63%, 10 cycles | `make sim-verilator TEST=scan_throughput CASE=scan_short_first` |
 | write path accepts full-SB R8 writes, no master backpressure (reported, no target) | | 37.43% | `make sim-verilator TEST=write_throughput CASE=frame_r8 SIM_ARGS=+targets_advisory` |
-| linear display scan of compressed R8, and first data after the SB's last body beat (reported, no target) | | 42.33% of 32 B a cycle, 14 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_r8 SIM_ARGS=+targets_advisory` |
+| linear display scan of compressed R8, and first data after the SB's last body beat (reported, no target) | | 42.21% of 32 B a cycle, 14 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_r8 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB RG8 writes, no master backpressure (reported, no target) | | 73.20% | `make sim-verilator TEST=write_throughput CASE=frame_rg8 SIM_ARGS=+targets_advisory` |
-| linear display scan of compressed RG8, and first data after the SB's last body beat (reported, no target) | | 79.00% of 32 B a cycle, 26 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_rg8 SIM_ARGS=+targets_advisory` |
+| linear display scan of compressed RG8, and first data after the SB's last body beat (reported, no target) | | 79.13% of 32 B a cycle, 13 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_rg8 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB RGB565 writes, no master backpressure (reported, no target) | | 72.96% | `make sim-verilator TEST=write_throughput CASE=frame_rgb565 SIM_ARGS=+targets_advisory` |
-| linear display scan of compressed RGB565, and first data after the SB's last body beat (reported, no target) | | 78.86% of 32 B a cycle, 26 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_rgb565 SIM_ARGS=+targets_advisory` |
+| linear display scan of compressed RGB565, and first data after the SB's last body beat (reported, no target) | | 79.01% of 32 B a cycle, 13 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_rgb565 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB RGB10A2 writes, no master backpressure (reported, no target) | | 99.98% | `make sim-verilator TEST=write_throughput CASE=frame_rgb10a2 SIM_ARGS=+targets_advisory` |
-| linear display scan of compressed RGB10A2, and first data after the SB's last body beat (reported, no target) | | 92.40% of 32 B a cycle, 12 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_rgb10a2 SIM_ARGS=+targets_advisory` |
+| linear display scan of compressed RGB10A2, and first data after the SB's last body beat (reported, no target) | | 97.11% of 32 B a cycle, 11 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_rgb10a2 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB RGBA16F writes, no master backpressure (reported, no target) | | 99.99% | `make sim-verilator TEST=write_throughput CASE=frame_rgba16f SIM_ARGS=+targets_advisory` |
-| linear display scan of compressed RGBA16F, and first data after the SB's last body beat (reported, no target) | | 92.04% of 32 B a cycle, first R beat 1 cycle before the last body beat | `make sim-verilator TEST=scan_throughput CASE=frame_rgba16f SIM_ARGS=+targets_advisory` |
+| linear display scan of compressed RGBA16F, and first data after the SB's last body beat (reported, no target) | | 98.34% of 32 B a cycle, first R beat 1 cycle before the last body beat | `make sim-verilator TEST=scan_throughput CASE=frame_rgba16f SIM_ARGS=+targets_advisory` |
 | DRAM bytes written, testsrc2 256x256 RGBA8 | at most 60% | 24.04% | `make sim-verilator CASE=frame_rgba8_testsrc2` |
 | DRAM bytes written, smptebars 256x256 RGBA8 | at most 60% | 17.55% | `make sim-verilator CASE=frame_rgba8_smptebars` |
 | identical second frame | no header or body bytes | 0 header, 0 body, 0 signature beats | `make sim-verilator CASE=elim_second_frame` |
 | pass-through reads, 16-beat bursts, one slave ID (reported, no target) | | 100% of 32 B a cycle | `make sim-verilator CASE=pt_read_rates` |
 | the same with four slave IDs alternating every burst | within 3 points of one ID | 100% | same as above |
-| display scan beside full-SB writes, memory taking one AR in 20 cycles and one AW in 8 (reported, no target) | | scan 39.59% of 32 B a cycle, 63.61 commit W beats per 512-cycle window against a floor of 40 | `make sim-verilator CASE=qos_floor` |
+| display scan beside full-SB writes, memory taking one AR in 20 cycles and one AW in 8 (reported, no target) | | scan 39.86% of 32 B a cycle, 64.06 commit W beats per 512-cycle window against a floor of 40 | `make sim-verilator CASE=qos_floor` |
 | DRAM bytes written, NV12 testsrc2 256x256, then the same frame again (reported, no target) | | 52,480 bytes for a 98,304-byte frame (53.4%), 0 header, body and signature beats for the second | `make sim-verilator CASE=frame_nv12_testsrc2` |
 | DRAM bytes written, P010 testsrc2 256x256 with bits 5:0 clear, then the same frame again (reported, no target) | | 58,144 bytes for a 196,608-byte frame (29.6%), 0 header, body and signature beats for the second | `make sim-verilator CASE=frame_p010_testsrc2` |
 | the same P010 frame as ffmpeg converts it, bits 5:0 copied from the top bits (reported, no target) | | 126,816 bytes for a 196,608-byte frame (64.5%) | `make sim-verilator CASE=frame_p010_direct` |
 | write path accepts full-SB NV12 writes, Y and UV plane (reported, no target) | | Y 37.43%, UV 68.91% of cycles | `make sim-verilator TEST=write_throughput CASE=frame_nv12_testsrc2 SIM_ARGS=+targets_advisory` |
-| display scan of NV12, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 42.33% of 32 B a cycle and 14 cycles, UV 80.00% and 30 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_nv12_testsrc2 SIM_ARGS=+targets_advisory` |
+| display scan of NV12, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 42.21% of 32 B a cycle and 14 cycles, UV 79.44% and 10 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_nv12_testsrc2 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB P010 writes, Y and UV plane (reported, no target) | | Y 73.86%, UV 99.90% of cycles | `make sim-verilator TEST=write_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
-| display scan of P010, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 79.18% of 32 B a cycle and 29 cycles, UV 92.38% and 32 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
+| display scan of P010, Y and UV plane, and first data after the SB's last body beat (reported, no target) | | Y 79.18% of 32 B a cycle and 14 cycles, UV 96.92% and 9 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_p010_testsrc2 SIM_ARGS=+targets_advisory` |
 | DRAM bytes written, testsrc2 256x256 RGBA8, lavfi frame 1 after frame 0, tile_elim set and clear (reported, no target) | | 39,808 bytes with tile_elim, 40,064 without (63,008 for frame 0 in both) | `make sim-verilator CASE=tile_frame_testsrc2` |
 | write path accepts full-SB RGBA8 writes on a tile_elim surface, testsrc2 | at least 95% of cycles | 99.98% | `make sim-verilator TEST=write_throughput CASE=tile_frame_testsrc2` |
-| linear display scan of a compressed RGBA8 tile_elim surface | at least 90% of 32 B a cycle, first data at most 14 cycles | 92.41%, 12 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_frame_testsrc2` |
-| display scan of a partially rewritten RGBA8 surface, 121 SBs in four runs (reported, no target) | | 91.74% of 32 B a cycle, first data 9 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_rescan_testsrc2 SIM_ARGS=+targets_advisory` |
+| linear display scan of a compressed RGBA8 tile_elim surface | at least 90% of 32 B a cycle, first data at most 14 cycles | 97.15%, 11 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_frame_testsrc2` |
+| display scan of a partially rewritten RGBA8 surface, 121 SBs in four runs (reported, no target) | | 97.32% of 32 B a cycle, first data 10 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_rescan_testsrc2 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB RGBA8 writes on a compacted surface, testsrc2 and smptebars | at least 95% of cycles | 99.98% and 99.98% | `make sim-verilator TEST=write_throughput CASE=pool_rgba8_testsrc2` (and `CASE=pool_rgba8_smptebars`) |
-| linear display scan of a compacted RGBA8 surface, testsrc2 and smptebars | at least 90% of 32 B a cycle, first data at most 14 cycles | 92.41% and 93.79%, 12 cycles in both | `make sim-verilator TEST=scan_throughput CASE=pool_rgba8_testsrc2` (and `CASE=pool_rgba8_smptebars`) |
+| linear display scan of a compacted RGBA8 surface, testsrc2 and smptebars | at least 90% of 32 B a cycle, first data at most 14 cycles | 97.15% and 96.95%, 11 cycles in both | `make sim-verilator TEST=scan_throughput CASE=pool_rgba8_testsrc2` (and `CASE=pool_rgba8_smptebars`) |
 | DRAM bytes written to a compacted surface, pool traffic included, testsrc2 and smptebars 256x256 RGBA8 | at most 60% | 24.04% (63,008 bytes) and 17.55% (46,016 bytes) | `make sim-verilator CASE=pool_rgba8_testsrc2` (and `CASE=pool_rgba8_smptebars`) |
 | footprint of a compacted surface against the raw 262,144 bytes: headers, signatures and live blocks (reported, no target) | | testsrc2 26.22% (8,192 + 16,384 + 44,160 bytes in 118 blocks, 5,728 of them class waste), smptebars 18.85% (8,192 + 16,384 + 24,832 bytes in 100 blocks, 3,392 of them class waste) | same as above |
 | identical second frame on a compacted surface | no header or body bytes | 0 header, body, signature and free beats | `make sim-verilator CASE=pool_second_frame` |
@@ -206,7 +208,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | random 64-byte RGBA8 texture reads from 16 IDs on 32 SBs, header hits (reported, no target) | | 0.262 reads a cycle, 1.96 master R beats a read (all body), 14 cycles from the last body beat to the first R beat | `make sim-verilator CASE=tex_random_hits` |
 | the same on 1,024 SBs, header misses (reported, no target) | | 0.124 reads a cycle, 3.05 master R beats a read (0.96 header, 2.09 body), 14 cycles | `make sim-verilator CASE=tex_random_misses` |
 | sequential texture scan of RGBA8 in 1 KB bursts (reported, no target) | | 87.9% of 32 B a cycle, 6.92 master beats per SB (1 header, 5.92 body) against 4.69 body beats per SB in the display scan | `make sim-verilator CASE=tex_scan` |
-| linear display scan of RGBA8 beside texture reads at 0.079 a cycle (reported, no target) | | 92.41% of 32 B a cycle (92.41% with the texture port idle) | `make sim-verilator CASE=tex_display_scan SIM_ARGS=+targets_advisory` |
+| linear display scan of RGBA8 beside texture reads at 0.079 a cycle (reported, no target) | | 97.14% of 32 B a cycle (97.15% with the texture port idle) | `make sim-verilator CASE=tex_display_scan SIM_ARGS=+targets_advisory` |
 | write commits under continuous display reads and texture reads of the same SBs, memory taking one AR in four cycles (reported, no target; the test fails a write whose header lands more than 4,000 cycles after it) | | 203 to 265 cycles from the write to its header, at most 6 display grants in a row while a texture read waits | `make sim-verilator CASE=tex_age_floor` |
 | line and branch coverage of the RTL | at least 90% | 97.3% lines (4,302 of 4,422), 96.2% branches (1,708 of 1,775), 104 of 104 cover points hit, over 241 Verilator tests | `make coverage` |
 
