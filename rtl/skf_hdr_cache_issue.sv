@@ -290,20 +290,28 @@ module skf_hdr_cache_issue #(
   // then or once the decoder is free. The busy time counts down the cycles until the decoder is due
   // to be free, never below the work still queued, and a body AR leaves when the decoder is due to
   // be free by the time its body arrives. Queued work alone would count the jobs still waiting for
-  // their bodies as decoding. Texture jobs decode in a few cycles and keep the queued-work test.
+  // their bodies as decoding. A job without a body starts an idle decoder only after the decoder's
+  // own pipeline delay, so its busy time starts there. Texture jobs decode in a few cycles and keep
+  // the queued-work test.
   if (Texture) begin : g_queued_lead
     assign lead_ok = (queued_work_q <= WorkW'(fetch_lead_i));
   end else begin : g_busy_lead
+    // Job issue to the first decoded beat of an idle decoder: the job FIFO, four decoder stages up
+    // to the group issue and nine from there to the write.
+    localparam int unsigned DecStart = 14;
+
     logic [BusyW-1:0] busy_q;  // cycles until the decoder is due to be free
     logic [BusyW-1:0] busy_left;
     logic [BusyW-1:0] busy_start;
+    logic [BusyW-1:0] start_floor;  // earliest start of the head job's decode
     logic [BusyW-1:0] lead_limit;
 
     assign lead_limit = BusyW'(fetch_lead_i) + BusyW'(head.job.fetch_beats);
     assign lead_ok = (busy_q <= lead_limit);
     assign busy_left = (busy_q > BusyW'(queued_work_q)) ? busy_q - 1'b1 :
         BusyW'(queued_work_q - WorkW'(dec_beat_i));
-    assign busy_start = (head_needs_body && (busy_left < lead_limit)) ? lead_limit : busy_left;
+    assign start_floor = head_needs_body ? lead_limit : BusyW'(DecStart);
+    assign busy_start = (busy_left < start_floor) ? start_floor : busy_left;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
