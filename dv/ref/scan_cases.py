@@ -5,6 +5,7 @@ from gen_case import RGBA8, client_bytes
 import skf_model as model
 
 NOISE_SEED = 0x5EED
+SOLID_FIRST_SEED = 0x5CA7
 
 
 # FRAMES
@@ -70,7 +71,22 @@ def scan_noise_cold(case, rng):
     scan_cold(case, d, data, "noise_cold")
 
 
+def scan_solid_first(case, rng):
+    """Three solid SBs open the scan, so their jobs start the idle decoder ahead of a full body."""
+    local = np.random.default_rng(SOLID_FIRST_SEED)
+    sb_bytes = RGBA8.sb_bytes
+    sbs = [np.tile(local.integers(0, 256, 4, dtype=np.uint8), sb_bytes // 4).tobytes() for _ in range(3)]
+    sbs += [local.integers(0, 256, sb_bytes, dtype=np.uint8).tobytes() for _ in range(61)]
+    data = b"".join(sbs)
+    codes = [model.encode_sb(RGBA8, sb) for sb in sbs[:4]]
+    assert all(code.mode == model.MODE_SOLID for code in codes[:3])
+    assert codes[3].mode == model.MODE_COMPRESSED and codes[3].body_beats == 32
+    d = case.surface(0, RGBA8, len(data) // 4096)
+    scan_cold(case, d, data, "solid_first")
+
+
 CASES = {
     "scan_short_first": scan_short_first,
     "scan_noise_cold": scan_noise_cold,
+    "scan_solid_first": scan_solid_first,
 }
