@@ -21,7 +21,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 45
+# At 45% the top's global routing overflows at the die edge beside the display read buffer's macros, so the
+# core is sized for 40%.
+export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
