@@ -10,6 +10,7 @@ module tb_regs;
   localparam logic [11:0] RegIrqEnable = 12'h014;
   localparam logic [11:0] RegWfloor = 12'h020;
   localparam logic [11:0] RegSavedLo = 12'h400;
+  localparam logic [11:0] RegSavedHi = 12'h404;
   localparam logic [11:0] RegElim = 12'h408;
   localparam logic [11:0] RegTileElim = 12'h40c;
   localparam logic [11:0] RegPoolBase = 12'h028;
@@ -22,6 +23,8 @@ module tb_regs;
   localparam logic [11:0] RegTexFetchLead = 12'h038;
   localparam logic [11:0] RegTexArAge = 12'h03c;
   localparam int Watchdog = 5000;
+  localparam int unsigned MaxSaved = 4095;  // largest bytes_saved of one count event
+  localparam int unsigned CarryEvents = 32'((64'h1_0000_0000 / MaxSaved) - 4);  // four short of bit 32
 
   // IRQ_STATUS bits
   localparam logic [31:0] RdHdr = 32'h01;
@@ -172,6 +175,7 @@ module tb_regs;
   // ERRORS AND WATCHDOG
   int failures;
   int cycle;
+  int cycle_limit;
 
   task automatic fail(input string message);
     failures++;
@@ -180,10 +184,14 @@ module tb_regs;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > Watchdog) $fatal(1, "FAIL tb_regs watchdog at cycle %0d", cycle);
+    if (cycle > cycle_limit) $fatal(1, "FAIL tb_regs watchdog at cycle %0d", cycle);
   end
 
   // APB MASTER
+  // With keep_address set, PADDR, PWRITE, PWDATA and PSTRB stay as they were in idle cycles, as a
+  // real master may leave them. Otherwise the idle bus is all zero.
+  logic keep_address;
+
   task automatic apb_transfer(input logic write, input logic [11:0] address,
                               input logic [31:0] data, output logic [31:0] read_data,
                               output logic slave_error, input logic [3:0] strobe = 4'hf);
@@ -207,7 +215,12 @@ module tb_regs;
     read_data   = response.prdata;
     slave_error = response.pslverr;
     @(negedge clk);
-    apb_req = '0;
+    if (keep_address) begin
+      apb_req.psel    = 1'b0;
+      apb_req.penable = 1'b0;
+    end else begin
+      apb_req = '0;
+    end
   endtask
 
   task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
@@ -394,10 +407,13 @@ module tb_regs;
 
   logic [NUM_SURF-1:0] mask;
   string step;
+  logic [47:0] saved;
 
   initial begin
     failures = 0;
     cycle = 0;
+    keep_address = $test$plusargs("snapshot");
+    cycle_limit = keep_address ? Watchdog + 2 * CarryEvents : Watchdog;
     apb_req = '0;
     few_select = 1'b0;
     wr_err = 1'b0;
@@ -421,6 +437,38 @@ module tb_regs;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+
+    // SAVED SNAPSHOT ACROSS THE CARRY
+    // The idle bus holds the address of SAVED_LO(3) while the counter carries into bit 32, and SAVED_HI
+    // must still return bits 47:32 as they were at the SAVED_LO read.
+    if (keep_address) begin
+      count = '{
+          surf: SURF_W'(3),
+          eliminated: 1'b0,
+          bytes_saved: 12'(MaxSaved),
+          tiles_kept: 5'd0
+      };
+      count_valid = 1'b1;
+      repeat (CarryEvents) @(negedge clk);
+      count_valid = 1'b0;
+      count = '0;
+      saved = 48'(CarryEvents) * MaxSaved;
+      expect_read(count_reg(RegSavedHi, 3), 32'd0, "SAVED_HI before any SAVED_LO read");
+      expect_read(count_reg(RegSavedLo, 3), saved[31:0], "SAVED_LO below the carry");
+      repeat (8) begin
+        count_event(3, 1'b0, MaxSaved, 0);
+        saved += MaxSaved;
+      end
+      if (apb_req.psel || apb_req.paddr !== count_reg(RegSavedLo, 3) || apb_req.pwrite) begin
+        fail("idle bus did not keep the SAVED_LO address");
+      end
+      if (saved[47:32] != 16'd1) fail("count events did not carry into bit 32");
+      expect_read(count_reg(RegSavedHi, 3), 32'd0,
+                  "SAVED_HI after a carry behind the SAVED_LO read");
+      expect_read(count_reg(RegSavedLo, 3), saved[31:0], "SAVED_LO above the carry");
+      expect_read(count_reg(RegSavedHi, 3), 32'(saved[47:32]),
+                  "SAVED_HI of the second SAVED_LO read");
+    end
 
     // causes stay set until written with 1
     expect_status('0, "after reset");

@@ -62,6 +62,9 @@ unit-%-icarus: $$(UNIT_VEC_$$*)
 	  -s tb_$(call unit_tb,$*) -o $(UNIT_DIR)/tb_$*.vvp
 	cd $(UNIT_DIR) && vvp -n tb_$*.vvp $(UNIT_ARGS_$*) +seed=1
 
+# register unit: REGS_ARGS=+snapshot keeps the idle bus's address and carries a counter into bit 32
+UNIT_ARGS_regs = $(REGS_ARGS)
+
 # pool unit: stimulus and expected values from the reference model, POOL_ARGS=+bp=N adds backpressure
 $(UNIT_DIR)/vec_pool/pool.txt: dv/unit/gen_pool_vectors.py dv/ref/skf_model.py
 	python3 dv/unit/gen_pool_vectors.py --out $@
