@@ -331,7 +331,9 @@ Read path
    a job's first AR only when the decoder is due to be free by the time its body arrives. The header cache takes a
    body to arrive FETCH_LEAD plus its own beats after its AR, and keeps a busy time, the cycles until the decoder
    is due to be free, that runs down every cycle and never falls below the decode work queued. A job with a body
-   sets it to its own work past the later of the body's arrival and the busy time.
+   sets it to its own work past the later of the body's arrival and the busy time. A job without a body sets it to
+   its work past the later of the busy time and 14 cycles, the delay from the job's push to the first decoded beat
+   of an idle decoder.
 #. ``skf_dec`` takes jobs in order and writes decoded beats to the job's destination (a slot, or an assembly buffer
    for a merge). Its output never stalls, so the body stream always drains. Length prefix sums are computed when
    the job is accepted, before its body arrives, and so is the job's run plan, which tells for every fetched beat
