@@ -80,7 +80,7 @@ make jobserver (the test, mutant and proof scripts take one slot a job). It runs
 | `make test` | the list `dv/tests.txt`: the reference model's self-checks, the unit testbenches, the top-level and hazard testbenches in Verilator, and a part of them in Icarus Verilog and in the team's simulator; it ends with `N passed, N failed` |
 | `make elab` | the synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net, in both builds |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, four of them redrawn when their lines were rewritten, six more from the lines of video surfaces, six from those of partial elimination, eight from those of body compaction, eight from those of the texture read port and eight from the lines written since, in the texture turns, the timing fixes and the shared slot sub-module), each in a copy of the tree against its test |
+| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, four of them redrawn when their lines were rewritten, six more from the lines of video surfaces, six from those of partial elimination, eight from those of body compaction, eight from those of the texture read port eight from the lines written since, in the texture turns, the timing fixes and the shared slot sub-module, and six from the read front's start after reset, the APB setup phase, display slots in error and the display busy time), each in a copy of the tree against its test |
 | `make coverage` | line and branch coverage of the RTL over the Verilator runs, and the cover points of `doc/test_plan.rst`; exclusions with their reasons are in `dv/coverage_exclusions.txt` |
 
 `.ci/run` installs what CI needs (ffmpeg and pytest), makes the simulation builds side by side and runs `make ci`. The
@@ -347,8 +347,9 @@ Open points and limits:
   after 25 minutes. Mutant copies are now removed once their verdict is known, and under `make ci` a Verilator
   build keeps only its binary and source record. The clean-clone run of the signed-off tree left 712 MB in
   `build/`. `.ci/run` stops before building when less than 2 GB plus 0.6 GB a core is free.
-- The per-surface counter test cannot reach a carry into SAVED's high word (2^32 saved bytes), so a torn 48-bit
-  read across that carry is not exercised at the top level.
+- The per-surface counter test of the top cannot reach a carry into SAVED's high word (2^32 saved bytes). The
+  register unit testbench's snapshot run (`unit_regs_snapshot`) drives that carry between a SAVED_LO read and the
+  SAVED_HI read after it, with the address left on the idle bus.
 - Pass-through reads of all slave IDs of one port share one master ID (0x30 on the display port, 0x31 on the
   texture port), so one slow target delays the pass-through reads of every ID of that port issued after it.
 - The port delays count from the SoC registers' clock, modelled as two virtual clocks whose source latency is the
@@ -359,17 +360,8 @@ Open points and limits:
 - A P010 frame that ffmpeg converts from 8-bit testsrc2 carries copies of the top bits in bits 5:0, so nearly every
   tile of it is stored raw by the low-bit rule. The P010 figures above come from a frame converted through
   yuv420p10le, whose bits 5:0 are clear, and `frame_p010_direct` keeps the direct frame.
-- First data after the last body beat is 29 cycles in the P010 Y plane and 32 in its UV plane, against 12 in
-  RGBA8. Both worst figures come from the first SBs of the scan, whose body reads all go out together within the
-  fetch lead and whose decode waits in order behind the SBs ahead, with one R beat a cycle from the first beat on
-  ("Microarchitecture", section "Rates per format"). They are reported figures, and the 14-cycle target is set on
-  RGBA8.
 - Verilator counts no `case` arm whose statement is a `return`, so the package and unit functions written that way
   show as missed lines and branches in `make coverage` although the unit tests reach them.
-- RD_HDR_ERR is raised by the header check of a read. A later display read that attaches to a decompressed SB
-  buffer still holding the faulty SB returns the same SLVERR without raising it again, as the interface
-  specification states. A texture slot in error takes no new hits, so a later texture read of the window looks the
-  header up again and raises RD_HDR_ERR again.
 - A partial write whose old header is corrupt, or cannot be read on either attempt, fills its holes with zeros and
   raises MERGE_HDR_ERR or MST_RD_ERR. Reads then return OKAY with zeros in those bytes, as the interface
   specification states, because the old bytes are unknown.
