@@ -40,6 +40,7 @@ module tb_hdr_cache #(
   logic job_ready;
   logic body_pop;
   logic dec_beat;
+  logic [7:0] fetch_lead;
 
   skf_hdr_cache #(
       .Cfg    (Cfg),
@@ -49,7 +50,7 @@ module tb_hdr_cache #(
       .rst_ni            (rst_n),
       .desc_i            (desc),
       .pool_cfg_i        (pool_cfg),
-      .fetch_lead_i      (8'h40),
+      .fetch_lead_i      (fetch_lead),
       .flush_i           (1'b0),
       .flush_mask_i      ('0),
       .hdr_err_o         (hdr_err),
@@ -344,6 +345,134 @@ module tb_hdr_cache #(
     if (failures > 10) $fatal(1, "FAIL tb_hdr_cache too many errors");
   endtask
 
+  // BUSY TIME MODEL
+  // The display header cache takes a body to arrive FETCH_LEAD plus its fetched beats after its AR
+  // and issues a job's first AR only while the decoder is due to be free by then. The lead run keeps
+  // the busy time from the ports with the AR channel and the decoder's job input always ready, so a
+  // job and its first AR seen in cycle c were issued in cycle c - 1, against that cycle's busy time.
+  // Jobs wait in a queue behind the job output, so with backpressure their push is not seen.
+  // The busy time runs down in a push cycle as well, before the job sets it.
+  localparam int BodyFifoBeats = 128;
+  localparam int IdleStart = 14;  // job push to the first decoded beat of an idle decoder
+  localparam int HeadMargin = 12;  // header return or previous issue to the head of the job queue
+  localparam int CreditMargin = 4;
+  localparam int HistoryDepth = 4096;
+
+  int model_busy;
+  int model_work;
+  int outstanding;
+  int last_issue;
+  int lookup_cycle[NumSlot];
+  int hdr_return_cycle[NumSurfUsed][SbsPerSurf];
+  int hist_busy[HistoryDepth];
+  bit hist_free[HistoryDepth];
+  int hist_outstanding[HistoryDepth];
+  logic job_valid_d;
+  logic job_ready_d;
+  logic body_ar_valid_d;
+  logic body_ar_ready_d;
+  logic dec_beat_d;
+  int lead_checked;
+  int lead_held;
+  int first_reads;
+  bit lead_run;
+
+  // The lead run drains the unit before each new FETCH_LEAD.
+  localparam int LeadValues = 4;
+  localparam logic [7:0] LeadValue[LeadValues] = '{8'd64, 8'd24, 8'd0, 8'd160};
+  int lead_segment;
+  bit lead_gate;
+
+  task automatic lead_model();
+    bit new_job;
+    bit new_ar;
+    int slot;
+    int work;
+    int limit;
+    int first;
+    int decided;
+    int issued_busy;
+    bit held;
+    plan_t plan;
+    new_job = job_valid && (!job_valid_d || job_ready_d);
+    new_ar  = body_ar_valid && (!body_ar_valid_d || body_ar_ready_d);
+    if (new_ar && new_job) first_reads++;
+    if (new_ar) outstanding += int'(body_ar.len) + 1;
+    model_work -= int'(dec_beat_d);
+    issued_busy = model_busy;
+    if (model_busy > 0) model_busy--;
+
+    if (new_job) begin
+      slot = int'(job.dest);
+      plan = expected_plan(slot_surf[slot], slot_sb[slot], '1);
+      work = written_beats(slot_surf[slot], '1);
+      model_work += work;
+      if (plan.err || plan.solid) begin
+        model_busy = (model_busy > IdleStart ? model_busy : IdleStart) + work;
+      end else begin
+        if (!new_ar || body_ar.addr !== plan.run_addr[0])
+          fail($sformatf("slot %0d: job pushed without its first body read", slot));
+        limit = int'(fetch_lead) + plan.fetch_beats;
+        decided = cycle - 1;
+        lead_checked++;
+
+        // never before the decoder is due to be free
+        if (issued_busy > limit) begin
+          fail($sformatf(
+               "slot %0d: first body read issued in cycle %0d with busy time %0d above %0d",
+               slot,
+               decided,
+               issued_busy,
+               limit
+               ));
+        end
+
+        // and in the first cycle that the lead, the credit and both output registers allow
+        first = last_issue;
+        if (lookup_cycle[slot] > first) first = lookup_cycle[slot];
+        if (hdr_return_cycle[slot_surf[slot]][slot_sb[slot]] > first)
+          first = hdr_return_cycle[slot_surf[slot]][slot_sb[slot]];
+        first += HeadMargin;
+        if (first < decided - HistoryDepth + 2) first = decided - HistoryDepth + 2;
+        held = 1'b0;
+        for (int past = first; past < decided; past++) begin
+          int index;
+          index = past % HistoryDepth;
+          if (!hist_free[index] ||
+              hist_outstanding[index] + plan.run_beats[0] + CreditMargin > BodyFifoBeats)
+            continue;
+          if (hist_busy[index] > limit) begin
+            held = 1'b1;
+          end else begin
+            fail($sformatf(
+                 "slot %0d: first body read due in cycle %0d (busy time %0d, limit %0d), issued in %0d",
+                 slot,
+                 past,
+                 hist_busy[index],
+                 limit,
+                 decided
+                 ));
+            break;
+          end
+        end
+        lead_held += int'(held);
+        model_busy = (model_busy > limit ? model_busy : limit) + work;
+      end
+    end
+    if (model_busy < model_work) model_busy = model_work;
+    if (new_job || new_ar) last_issue = cycle;
+
+    hist_busy[cycle%HistoryDepth] = model_busy;
+    hist_free[cycle%HistoryDepth] = (!body_ar_valid || body_ar_ready) && (!job_valid || job_ready);
+    hist_outstanding[cycle%HistoryDepth] = outstanding;
+    if (body_pop) outstanding--;
+    job_valid_d = job_valid;
+    job_ready_d = job_ready;
+    body_ar_valid_d = body_ar_valid;
+    body_ar_ready_d = body_ar_ready;
+    dec_beat_d = dec_beat;
+  endtask
+
   task automatic check_job(input skf_dec_job_t value);
     plan_t plan;
     int slot;
@@ -394,6 +523,7 @@ module tb_hdr_cache #(
     if (rst_n) begin
       cycle++;
       quiet++;
+      if (lead_run) lead_model();
 
       // idle only with no work offered or owed
       if (idle && (job_valid || body_ar_valid || pop_left > 0 || write_left > 0)) begin
@@ -406,7 +536,10 @@ module tb_hdr_cache #(
              ));
       end
 
-      if (lookup_valid && lookup_ready) lookup_valid <= 1'b0;
+      if (lookup_valid && lookup_ready) begin
+        lookup_valid <= 1'b0;
+        lookup_cycle[int'(lookup.slot)] = cycle;
+      end
 
       if (hdr_ar_valid && hdr_ar_ready) begin
         int surf;
@@ -437,6 +570,7 @@ module tb_hdr_cache #(
         hdr_r.data <= DATA_W'(hdr_mem[pending_hdr_surf[pick]][pending_hdr_sb[pick]]);
         hdr_r.resp <= RESP_OKAY;
         hdr_r.last <= 1'b1;
+        hdr_return_cycle[pending_hdr_surf[pick]][pending_hdr_sb[pick]] = cycle + 1;
         pending_hdr_id.delete(pick);
         pending_hdr_surf.delete(pick);
         pending_hdr_sb.delete(pick);
@@ -478,13 +612,22 @@ module tb_hdr_cache #(
       end
 
       // body FIFO and decoder: beats leave some cycles later
-      body_pop <= (pop_left - int'(body_pop) > 0) && chance(70);
+      body_pop <= (pop_left - int'(body_pop) > 0) && (lead_run || chance(70));
       if (body_pop) pop_left--;
-      dec_beat <= (write_left - int'(dec_beat) > 0) && chance(80);
+      // the lead run's decoder alternates between full rate and a slow one
+      dec_beat <= (write_left - int'(dec_beat) > 0) &&
+          chance((lead_run && (cycle / 1000) % 2 == 0) ? 100 : 80);
       if (dec_beat) write_left--;
 
+      lead_gate = lead_run && lookups_sent == lead_segment * (NumLookups / LeadValues);
+      if (lead_gate && lead_segment < LeadValues && !lookup_valid && jobs_seen == lookups_sent &&
+          pop_left == 0 && write_left == 0 && idle) begin
+        fetch_lead <= LeadValue[lead_segment];
+        lead_segment++;
+      end
+
       if (!lookup_valid || lookup_ready) begin
-        if (lookups_sent < NumLookups && chance(40)) begin
+        if (lookups_sent < NumLookups && !lead_gate && chance(40)) begin
           int slot;
           int surf;
           int sb;
@@ -509,8 +652,8 @@ module tb_hdr_cache #(
       end
 
       hdr_ar_ready  <= chance(70);
-      body_ar_ready <= chance(60);
-      job_ready     <= chance(70);
+      body_ar_ready <= lead_run || chance(60);
+      job_ready     <= lead_run || chance(70);
       if (quiet > Watchdog) $fatal(1, "FAIL tb_hdr_cache watchdog at cycle %0d", cycle);
     end
   end
@@ -526,6 +669,24 @@ module tb_hdr_cache #(
     runs_checked = 0;
     masked_jobs = 0;
     gap_jobs = 0;
+    model_busy = 0;
+    model_work = 0;
+    outstanding = 0;
+    last_issue = 0;
+    lead_checked = 0;
+    lead_held = 0;
+    first_reads = 0;
+    lead_run = !Texture && $test$plusargs("lead");
+    job_valid_d = 1'b0;
+    job_ready_d = 1'b0;
+    body_ar_valid_d = 1'b0;
+    body_ar_ready_d = 1'b0;
+    dec_beat_d = 1'b0;
+    for (int slot = 0; slot < NumSlot; slot++) lookup_cycle[slot] = 0;
+    for (int surf = 0; surf < NumSurfUsed; surf++)
+      for (int sb = 0; sb < SbsPerSurf; sb++) hdr_return_cycle[surf][sb] = 0;
+    fetch_lead = 8'h40;
+    lead_segment = 0;
     for (int slot = 0; slot < NumSlot; slot++) slot_busy[slot] = 1'b0;
     desc = '0;
     for (int surf = 0; surf < NumSurfUsed; surf++) begin
@@ -561,10 +722,14 @@ module tb_hdr_cache #(
     repeat (10) @(posedge clk);
     if (!idle) fail("not idle at the end");
     if (Texture && (masked_jobs == 0 || gap_jobs == 0)) fail("no masked or multi-run job checked");
+    if (lead_run && (lead_held == 0 || lead_checked != first_reads))
+      fail($sformatf("%0d of %0d first body reads timed, %0d held by the fetch lead", lead_checked,
+                     first_reads, lead_held));
     if (failures != 0) $fatal(1, "FAIL tb_hdr_cache %0d errors", failures);
-    $display(
-        "PASS tb_hdr_cache (texture %0d, %0d jobs, %0d masked, %0d with several runs, %0d runs)",
-        Texture, jobs_seen, masked_jobs, gap_jobs, runs_checked);
+    $write("PASS tb_hdr_cache (texture %0d, %0d jobs, %0d masked, %0d with several runs, ", Texture,
+           jobs_seen, masked_jobs, gap_jobs);
+    $display("%0d runs, %0d first reads timed, %0d held by the lead)", runs_checked, lead_checked,
+             lead_held);
     $finish;
   end
 

@@ -5,6 +5,8 @@
 # for the third and takes no variable index into the texture buffer's two-dimensional packed arrays. rd_front_tex and
 # hdr_cache_display run the read front's testbench on the texture instance and the header cache's on the display
 # instance. mst_arb_aged_three runs only the arbiter testbench's case of three texture ARs aged at once.
+# hdr_cache_display_lead runs the display instance with the body AR channel and the job output always ready,
+# and times every first body read against a model of the decoder busy time at four FETCH_LEAD values.
 # pool_q32 runs the pool testbench with a prefetch queue of 32 entries, more than the 16 pointer values of an
 # 8-entry ring.
 
@@ -43,6 +45,9 @@ UNIT_PARAMS_rd_front_tex := -GTexture=1
 UNIT_IV_PARAMS_rd_front_tex := -Ptb_rd_front.Texture=1
 UNIT_TB_hdr_cache_display := hdr_cache
 UNIT_PARAMS_hdr_cache_display := -GTexture=0
+UNIT_TB_hdr_cache_display_lead := hdr_cache
+UNIT_PARAMS_hdr_cache_display_lead := -GTexture=0
+UNIT_ARGS_hdr_cache_display_lead := +lead
 UNIT_TB_mst_arb_aged_three := mst_arb
 UNIT_ARGS_mst_arb_aged_three := +aged_three
 
