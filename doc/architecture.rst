@@ -666,7 +666,7 @@ its definition.
      - 97.15%, first data 11 cycles
    * - ``pool_rgba8_smptebars``
      - scan_throughput
-     - 96.95%, first data 11 cycles
+     - 96.92%, first data 11 cycles
    * - ``pool_frame_r8``
      - write_throughput, ``+targets_advisory``
      - 36.89% (37.43% for ``frame_r8`` with compact clear)

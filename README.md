@@ -120,28 +120,31 @@ RGBA8 targets hold (99.98% write accept, 97.15% scan, 11 cycles first data, 24.0
 Synthesis keeps the top's units as modules of their own (`UNITS` in the Makefile), so that the netlist is proved
 equal to the RTL unit by unit (`make eq-units`). Release 1.3's flat netlist never got a verdict against the RTL.
 
-Sign-off of release 1.4, on the RTL of commit e426e78 (later commits change tests, documents, the proof runner and
-the layout summary only) with the constraints of `syn/skf_top.sdc`:
+The release 1.4 RTL was repaired after its first layout (commit e426e78). The read fronts accept no AR while
+`rst_ni` is low, an APB access set up in the first cycle after reset is served, the pool's slot window assertion
+holds for rings smaller than its queue, display read buffer slots in error take no hits, and the display header
+cache paces body reads by the decoder's busy time (see "Microarchitecture", section "Read path"). The design was
+laid out again, with no ECO, and every sign-off check was run again. Sign-off of release 1.4, on the RTL,
+constraints and layout settings of commit 9607bef (run at 876d16c, whose `rtl/`, `syn/` and `tools/` are the same;
+later commits change tests and documents only):
 
 | check | requirement | measured | make target |
 |---|---|---|---|
-| synthesis at 3.0 ns, slow corner, ideal clocks | worst slack at least 0 | -19.7 ps worst slack, TNS -37.6 ps, on 11 endpoints: two bits of `u_regs/read_data_q` from `apb_req_i[47]` (-19.7 and -13.4 ps) and nine of the pool's free flight register (-0.5 ps); 708,944 cells, 145,676 flops, 96 register-file macros. This is a miss (see the known issues); the layout meets setup | `make synth` |
-| layout of `skf_top` whole, 535 x 535 um die (`CORE_UTILIZATION` 45, as before) | every net routed, no router DRC violation | 812,271 of 812,271 nets routed, 0 DRC, 0 slew or capacitance violations, 817,910 cells (21,286 of them hold buffers), 96 macros placed, 47.9% utilization | `make pnr` |
-| setup at the WC corner after routing | WNS at least 0 | +504.6 ps, TNS 0 | `make pnr` |
-| hold at the BC corner after routing | WNS at least 0 | +14.0 ps | `make pnr` |
-| synthesized netlist against the RTL | proved | proved: 19 of 19 EQUIVALENT, the 18 unit instances and the top with the units as boxes, 53 minutes with three checks at a time on a loaded machine (`u_dec` 3,086 s, `u_tex_dec` 1,690 s, the rest under 320 s each) | `make eq-units` |
-| routed netlist against the synthesized one that the layout took in | proved | proved: EQUIVALENT in 63 s, 377,397 points compared (1,019 outputs, 13,824 register-file pins, the rest flop inputs), 145,218 registers paired by name | `make eq-layout` (with the step above, `make eq-routed`) |
+| synthesis at 3.0 ns, slow corner, ideal clocks | worst slack at least 0 | +43.7 ps worst slack, TNS 0, on `u_tex_front/outstanding_q` (the least margin outside it is +49.7 ps in `u_pool`); 709,894 cells, 145,689 flops, 96 register-file macros | `make synth` |
+| layout of `skf_top` whole, 567 x 567 um die (`CORE_UTILIZATION` 40) | every net routed, no router DRC violation | 811,694 of 811,694 nets routed, 0 DRC, 0 slew or capacitance violations, 820,035 cells (19,013 of them hold buffers), 96 macros placed, 42.6% utilization | `make pnr` |
+| setup at the WC corner after routing | WNS at least 0 | +577.4 ps, TNS 0 | `make pnr` |
+| hold at the BC corner after routing | WNS at least 0 | +12.8 ps | `make pnr` |
+| synthesized netlist against the RTL | proved | proved: 19 of 19 EQUIVALENT, the 18 unit instances and the top with the units as boxes, 4.5 minutes with two checks of two threads at a time (`u_dec` 181 s, `u_tex_dec` 146 s, the rest under 50 s each) | `make eq-units` |
+| routed netlist against the synthesized one that the layout took in | proved | proved: EQUIVALENT in 11 s, 377,449 points compared (1,019 outputs, 13,824 register-file pins, the rest flop inputs), 145,244 registers paired by name | `make eq-layout` (with the step above, `make eq-routed`) |
 | synthesized netlist, four-state, from X | cases pass, every control output known out of reset | pass, `elim_four_sbs` and `tex_formats` (804 texture reads, 11,274 beats checked, none differing) | `make gate-sim` |
 | routed netlist, four-state, from X | cases pass, every control output known out of reset | pass, the same two cases and figures | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
 
 `make pnr` lays out `skf_top` whole, from the netlist that keeps its units as modules, which the flow flattens. It
-took 66.5 minutes with synthesis, with four cores given to the layout on a machine that ran the CI, the
-unit-by-unit proofs and other simulations beside it, at a peak of about 10 GB in detailed routing. The die is larger
-than release 1.3's 410 x 410 um because the flow sizes it from the cell area at the same utilization. Setup at BC
-and hold at WC are also printed by the summary (+1132.2 ps and +49.0 ps), as is the clock tree's latency at the
-registers (470 to 566 ps at WC, 289 to 339 ps at BC). An earlier layout of commit 48eda0d, before the arbiter's
-last fix and two changes for Icarus Verilog, gave +656.9 ps setup and +13.5 ps hold with one pin over its slew
-limit, and its netlist was proved in the same two steps.
+took 10.3 minutes with synthesis, with four cores given to the layout, at a peak of 9.8 GB in detailed routing.
+The core is sized for 40% utilization because global routing of the whole top overflowed at 45% beside the display
+read buffer's macros, at the die edge. Setup at BC and hold at WC are also printed by the summary (+1132.1 ps and
++51.0 ps), as is the clock tree's latency at the registers (477 to 557 ps at WC, 285 to 338 ps at BC). The
+synthesis and layout figures were the same in two runs of this tree.
 
 The constraints are those of release 1.2, with the texture port in the slave port group: the outputs' hold is a
 -min delay of -20 ps, and the SoC clock latency is the early end of the release 1.1 tree (see the known issues).
@@ -172,6 +175,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | the same scan on noise, 16 pages, and first data | at least 90% of 32 B a cycle, first data at most 14 cycles | 97.02%, first R beat 16 cycles before the last body beat | `make sim-verilator TEST=scan_throughput CASE=noise_rgba8` |
 | the same scan of 256 noise SBs from a cold header cache (a noise SB takes 33 master R beats for the client's 32) | at least 90% of 32 B a cycle, first data at most 14 cycles | 96.98%, first R beat 16 cycles before the last body beat | `make sim-verilator TEST=scan_throughput CASE=scan_noise_cold` |
 | the same scan of a 256x256 frame whose first SBs have bodies of 5 to 11 beats, from a cold header cache | at least 90% of 32 B a cycle, first data at most 14 cycles | 96.63%, 10 cycles | `make sim-verilator TEST=scan_throughput CASE=scan_short_first` |
+| the same scan of 64 SBs whose first three are solid and the rest noise, from a cold header cache | at least 90% of 32 B a cycle, first data at most 14 cycles | 97.99%, 4 cycles | `make sim-verilator TEST=scan_throughput CASE=scan_solid_first` |
 | write path accepts full-SB R8 writes, no master backpressure (reported, no target) | | 37.43% | `make sim-verilator TEST=write_throughput CASE=frame_r8 SIM_ARGS=+targets_advisory` |
 | linear display scan of compressed R8, and first data after the SB's last body beat (reported, no target) | | 42.21% of 32 B a cycle, 14 cycles | `make sim-verilator TEST=scan_throughput CASE=frame_r8 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB RG8 writes, no master backpressure (reported, no target) | | 73.20% | `make sim-verilator TEST=write_throughput CASE=frame_rg8 SIM_ARGS=+targets_advisory` |
@@ -200,7 +204,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | linear display scan of a compressed RGBA8 tile_elim surface | at least 90% of 32 B a cycle, first data at most 14 cycles | 97.15%, 11 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_frame_testsrc2` |
 | display scan of a partially rewritten RGBA8 surface, 121 SBs in four runs (reported, no target) | | 97.32% of 32 B a cycle, first data 10 cycles | `make sim-verilator TEST=scan_throughput CASE=tile_rescan_testsrc2 SIM_ARGS=+targets_advisory` |
 | write path accepts full-SB RGBA8 writes on a compacted surface, testsrc2 and smptebars | at least 95% of cycles | 99.98% and 99.98% | `make sim-verilator TEST=write_throughput CASE=pool_rgba8_testsrc2` (and `CASE=pool_rgba8_smptebars`) |
-| linear display scan of a compacted RGBA8 surface, testsrc2 and smptebars | at least 90% of 32 B a cycle, first data at most 14 cycles | 97.15% and 96.95%, 11 cycles in both | `make sim-verilator TEST=scan_throughput CASE=pool_rgba8_testsrc2` (and `CASE=pool_rgba8_smptebars`) |
+| linear display scan of a compacted RGBA8 surface, testsrc2 and smptebars | at least 90% of 32 B a cycle, first data at most 14 cycles | 97.15% and 96.92%, 11 cycles in both | `make sim-verilator TEST=scan_throughput CASE=pool_rgba8_testsrc2` (and `CASE=pool_rgba8_smptebars`) |
 | DRAM bytes written to a compacted surface, pool traffic included, testsrc2 and smptebars 256x256 RGBA8 | at most 60% | 24.04% (63,008 bytes) and 17.55% (46,016 bytes) | `make sim-verilator CASE=pool_rgba8_testsrc2` (and `CASE=pool_rgba8_smptebars`) |
 | footprint of a compacted surface against the raw 262,144 bytes: headers, signatures and live blocks (reported, no target) | | testsrc2 26.22% (8,192 + 16,384 + 44,160 bytes in 118 blocks, 5,728 of them class waste), smptebars 18.85% (8,192 + 16,384 + 24,832 bytes in 100 blocks, 3,392 of them class waste) | same as above |
 | identical second frame on a compacted surface | no header or body bytes | 0 header, body, signature and free beats | `make sim-verilator CASE=pool_second_frame` |
@@ -210,7 +214,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | sequential texture scan of RGBA8 in 1 KB bursts (reported, no target) | | 87.9% of 32 B a cycle, 6.92 master beats per SB (1 header, 5.92 body) against 4.69 body beats per SB in the display scan | `make sim-verilator CASE=tex_scan` |
 | linear display scan of RGBA8 beside texture reads at 0.079 a cycle (reported, no target) | | 97.14% of 32 B a cycle (97.15% with the texture port idle) | `make sim-verilator CASE=tex_display_scan SIM_ARGS=+targets_advisory` |
 | write commits under continuous display reads and texture reads of the same SBs, memory taking one AR in four cycles (reported, no target; the test fails a write whose header lands more than 4,000 cycles after it) | | 203 to 265 cycles from the write to its header, at most 6 display grants in a row while a texture read waits | `make sim-verilator CASE=tex_age_floor` |
-| line and branch coverage of the RTL | at least 90% | 97.3% lines (4,302 of 4,422), 96.2% branches (1,708 of 1,775), 104 of 104 cover points hit, over 241 Verilator tests | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 97.3% lines (4,313 of 4,433), 96.3% branches (1,720 of 1,787), 104 of 104 cover points hit, over 253 Verilator tests | `make coverage` |
 
 ## Known issues
 
@@ -330,22 +334,19 @@ Open points and limits:
   counts. Faults planted in copies of a synthesized netlist (a NAND2 made a NOR2, an inverter made a buffer, two
   port connections swapped, a port tied to a constant, two instances of a unit swapped) all made the run fail
   (`tools/README.rst`).
-- CI time. A clean-clone run of `bash .ci/run` with an empty HOME took 60 minutes for release 1.3 on 8 cores
-  with an equivalence run beside it. The hazard testbench's shared long operations now run in processes of their
-  own (its build at `-j2` took 6 min 36 s instead of 30 min 23 s), and the CI stages share one make jobserver and
-  run side by side, longest first. On the signed-off tree (commit e426e78), a clean-clone run took 76.7 minutes
-  on the 8 cores while the layout (four cores), the unit-by-unit proofs (six threads) and other simulations ran
-  beside it, at a load of 20 to 32. Every stage passed but `make formal`, where three proofs ran past their limit of
-  540 s under that load (`pool_tail_okay`, `wr_engine_stream`, `wr_engine_partial`). Run again on their own at a
-  load of about 10, they passed in 403 s, 96 s and 144 s, and the limit is now 900 s a proof. Its other results:
-  `make test` 268 passed with `hazard_tex_tile_toggle` failing as listed, `make mutants` 64 rows killed and one
-  waived, `make coverage` as in the table above. A 2-core run was not measured; from the stages' CPU times of
-  the last measured tree it would take about 105 minutes before the texture tests, so it may not fit the
-  120-minute limit with them.
+- CI time. A clean-clone run of `bash .ci/run` with an empty HOME, held to two cores (`taskset -c 6,7`) while
+  other work ran on the machine's other six, took 84.2 minutes on commit dd2b2a2. Lint, elab, `make formal` (32
+  of 32, 416 s), `make mutants` (70 killed, one waived) and `make test` (281 passed, `hazard_tex_tile_toggle` failing
+  as listed) passed. `make coverage` failed there on an exclusion whose pattern no longer matched its line, with
+  every test passing. The pattern was corrected, and the report step run again on that run's coverage data gave
+  the figures of the table above. On two cores the stages wait for each other's make slots, so the test stage
+  starts only when coverage ends, and the mutant rows run one at a time. Most of the time goes to the work done
+  twice: the test stage reruns the Verilator tests that coverage also runs, and each mutant row with a top-level
+  test rebuilds the top-level testbench. These were not changed.
 - CI disk. A clean-clone run of `bash .ci/run` before the mutant copies were removed and the builds thinned left
   19 GB in `build/` (12 GB of mutant copies), and on a machine with little disk left many tests failed at once
   after 25 minutes. Mutant copies are now removed once their verdict is known, and under `make ci` a Verilator
-  build keeps only its binary and source record. The clean-clone run of the signed-off tree left 712 MB in
+  build keeps only its binary and source record. The two-core clean-clone run above left 743 MB in
   `build/`. `.ci/run` stops before building when less than 2 GB plus 0.6 GB a core is free.
 - The per-surface counter test of the top cannot reach a carry into SAVED's high word (2^32 saved bytes). The
   register unit testbench's snapshot run (`unit_regs_snapshot`) drives that carry between a SAVED_LO read and the
@@ -390,11 +391,13 @@ Open points and limits:
   a register and the return logic a per-ID copy of the head piece's pass-through bit, the arbiter keeps its shared
   credit count and free flag in registers, the header cache tags register the set index with the lookup, take the
   last-waiter test from the pairwise tree and form each waiter set in one AND-OR, and the write engine forms each
-  tile's burst beats at acceptance. The flat netlist of those fixes gave +60.6 ps, and the netlist with the units
-  kept +54.6 ps one commit before the slot sub-module, -66.4 ps one commit after it and -19.7 ps on the signed-off
-  commit, each time on the APB read into `u_regs/read_data_q`, which is now the path of least margin. `make synth`
-  at 3.0 ns is therefore listed as a miss, with +60.6 ps as its best figure on this release's RTL, after the
-  attempts above. The layout meets setup at WC by +504.6 ps. About 700 ps of the APB path is the fan-out of the
+  tile's burst beats at acceptance. The signed-off RTL meets 3.0 ns by +43.7 ps in two runs. Runs on the first
+  layout's commit and on commits between it and the signed-off one gave -19.7 ps on the APB read into `u_regs/read_data_q`, -5.1
+  ps on `u_tex_front`, and -165.6 ps on the pool's refill pick from its retry register, -66.9 ps on `u_regs/saved_q`
+  and -60.8 ps on the write front's surface decode in one run. Those three paths are within the run-to-run spread
+  of the signed-off figure, so an RTL change elsewhere can make `make synth` miss again. Restructurings of the pool
+  refill pick, the SAVED carry and the surface decode were prototyped, and Yosys's equivalence checks proved their
+  registers and outputs unchanged, but they are not merged. About 700 ps of the APB path is the fan-out of the
   PADDR bits, which synthesis times before any buffering and the layout repairs. Decoding PADDR into register
   selects registered in the setup phase, with PRDATA formed from flops in the access phase, takes the decode off
   the input path: a prototype of it gave `skf_regs` alone +1164.2 ps on its APB input paths against +376.7 ps, and
@@ -442,7 +445,12 @@ Open points and limits:
   beats per tile where 3 would do (896 flops where 384 would); the LRU order matrix of each slot set stores every
   bit twice; `a_one_waiter_update` of the header cache tags cannot fail; and the credit class vectors of the arbiter
   use an unnamed width.
-- The layout removes 456 flops that nothing reads, which synthesis keeps while the units are modules, 144 of them
+- The scan targets are set against memory with 60 cycles of latency, and FETCH_LEAD's reset value of 64 is sized
+  for it. A probe of about 60 RGBA8 contents with the reset value (`SIM_ARGS=+dram_latency=N`, reported, no target)
+  gave first data of 25 to 36 cycles on cold starts at 40 cycles of latency, where body reads leave early, and
+  scans of 79% to 96% at 80 cycles, where the lead is below the round trip. Software sets FETCH_LEAD for the
+  memory it has (see "Microarchitecture", section "Rates per format").
+- The layout removes 445 flops that nothing reads, which synthesis keeps while the units are modules, 144 of them
   nine bits of every surface descriptor in `u_regs/active_q`.
 - The hazard testbench's texture client does not join `frame_mid_traffic` or `mshr_waiter` (both stop with "no
   texture read was accepted"), and `hazard_tex_tile_toggle` fails in the testbench, as `dv/known_issues.txt` says.
