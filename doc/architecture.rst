@@ -318,22 +318,19 @@ Read path
    the wait. From the end of its wait the piece is a registered reader of X, until the decoder job of its slot has
    finished (at once when it attaches to a finished slot). A waiting piece is not a reader, so it never blocks the
    write it waits for.
-#. ``skf_rd_buf`` looks X up in the slot tags. A hit on a slot that is neither stale nor in error attaches the
-   piece. A miss allocates the least recently used free slot and sends a lookup to ``skf_hdr_cache``. A slot is
-   free only when no piece is attached and its decoder job has finished. A slot allocated while any write of X is in flight starts
-   stale, and a write allocation for X marks every slot holding X stale. A stale slot serves only the pieces
-   already attached. Slots are allocated in piece order, so the oldest waiting piece always holds a slot.
+#. ``skf_rd_buf`` looks X up in the slot tags. A hit on a slot that is neither stale nor in error (its decoder
+   has written a beat with the error flag) attaches the piece. A miss allocates the least recently used free slot
+   and sends a lookup to ``skf_hdr_cache``. A slot is free only when no piece is attached and its decoder job has
+   finished. A slot allocated while any write of X is in flight starts stale, and a write allocation for X marks
+   every slot holding X stale. A stale slot serves only the pieces already attached. Slots are allocated in piece
+   order, so the oldest waiting piece always holds a slot.
 #. ``skf_hdr_cache`` merges secondary misses in its MSHRs and serves hits under misses. The header checks take
    three stages. A good compressed header issues one body AR per run of its body, in tile order and at most one a
    cycle, and pushes a decoder job with its first AR. A two-region header is one run. Solid, faulty and
    zero-length jobs are pushed without an AR. All body reads use one master ID, so bodies return in issue order
    and never interleave. A run's AR is issued only when the 128-beat body FIFO has room for that run's beats, and
-   a job's first AR only when the decoder is due to be free by the time its body arrives. The header cache takes a
-   body to arrive FETCH_LEAD plus its own beats after its AR, and keeps a busy time, the cycles until the decoder
-   is due to be free, that runs down every cycle and never falls below the decode work queued. A job with a body
-   sets it to its own work past the later of the body's arrival and the busy time. A job without a body sets it to
-   its work past the later of the busy time and 14 cycles, the delay from the job's push to the first decoded beat
-   of an idle decoder.
+   a job's first AR only when the decoder is due to be free by the time its body arrives (see the busy time
+   below).
 #. ``skf_dec`` takes jobs in order and writes decoded beats to the job's destination (a slot, or an assembly buffer
    for a merge). Its output never stalls, so the body stream always drains. Length prefix sums are computed when
    the job is accepted, before its body arrives, and so is the job's run plan, which tells for every fetched beat
@@ -341,11 +338,25 @@ Read path
    record window, so the gather adds no cycle.
 #. ``skf_rd_buf`` returns pieces in order per ID. A beat can return as soon as the decoder has written it. A burst
    is returned without interleaving and starts only when all its pieces hold slots or it is the oldest unreturned
-   burst. A faulty header returns SLVERR with zero data for the beats of that SB, raises RD_HDR_ERR and logs the
-   surface and SB index in ERR_LOG. A master error on a header read is returned the same way with MST_RD_ERR. A
-   master error on a body beat makes the decoder write zeros with the error flag for the rest of that job. Every
-   beat that leaves the slot after the first zeroed beat is written gets SLVERR with zero data, and beats that left
-   before, up to three still waiting for RREADY, stay OKAY. A slot in error takes no further hits.
+   burst. A faulty header, or a master error on the header read, gives a job that writes zeros with the error
+   flag, and a master error on a body beat makes the decoder write zeros with the error flag for the rest of the
+   job. A beat read from a slot in error leaves with SLVERR and zero data. The responses, interrupts and ERR_LOG
+   entries are those of "Interface specification", section "Errors".
+
+Busy time. The display header cache takes a body to arrive FETCH_LEAD plus its fetched beats after the job's first
+AR, and keeps a busy time B, the cycles until the decoder is due to be free. The work W of a job is the beats of
+its SB that the decoder writes, and the queued work is the sum of W over the pushed jobs less the beats already
+written. A job with a body is pushed with its first AR, which may leave only in a cycle that starts with B at most
+FETCH_LEAD plus the job's fetched beats. In every cycle B is updated in this order:
+
+#. B runs down by one, also in a cycle that pushes a job.
+#. A pushed job sets B to its W past the later of that value and its start. The start is FETCH_LEAD plus the
+   fetched beats for a job with a body, and 14 cycles, the delay from a push to the first decoded beat of an idle
+   decoder, for a solid, faulty or zero-length job.
+#. B is raised to the queued work when it is below it, counted after that cycle's push and decoded beat.
+
+Queued work alone would count the jobs still waiting for their bodies as decoding. The texture path keeps the
+queued-work test of "Masked run planning".
 
 FRAME and INVALIDATE
 --------------------
@@ -494,14 +505,14 @@ first W beat, which costs at most one cycle between bursts and none inside one. 
 of one or two beats with strobes on the changed words only. The entry counts its open body bursts, and the header AW
 waits until the last tile AW has gone out, the count is zero and the signature write has returned OKAY.
 
-Body runs. ``skf_hdr_cache`` plans the body fetch of a three-region header as runs of consecutive tiles in one
-region and issues one AR per run in tile order, taking body FIFO credit for that run's beats only. The FIFO
-therefore needs room for the longest run, at most ``S/32`` beats because every reservation lies inside one region,
-and not for the sum of the runs, which reaches 79 beats for sixteen runs of RGBA16F (PE1). A two-region header is one run. Adjacent runs can fetch the same beat
-index, up to sixteen of them in R8, so a gather stage between the body FIFO and the record window merges the beats
-of one index by the byte ranges of their runs. The decoder behind it sees the body as if it were packed in one
-region at the offsets O_t, reads each coded record from O_t and ignores its padding, and copies T bytes for a tile
-whose raw bit is set.
+Body runs. ``skf_hdr_cache`` plans the body fetch of a three-region header as runs of consecutive tiles in one region
+and issues one AR per run in tile order, taking body FIFO credit for that run's beats only. The FIFO therefore needs
+room for the longest run, at most ``S/32`` beats because every reservation lies inside one region, and not for the
+sum of the runs, which reaches 79 beats for sixteen runs of RGBA16F (PE1). A two-region header is one run. Adjacent
+runs can fetch the same beat index, up to sixteen of them in R8, so a gather stage between the body FIFO and the
+record window merges the beats of one index by the byte ranges of their runs. The decoder behind it sees the body as
+if it were packed in one region at the offsets O_t, reads each coded record from O_t and ignores its padding, and
+copies T bytes for a tile whose raw bit is set.
 
 Counters. SAVED adds ``S - 32 * beats`` for every committed SB, with the beats of all tile bursts of a partial
 commit, and TILE_ELIM counts the tiles that partial commits left unwritten.
@@ -642,12 +653,12 @@ R beats (ID 0x28) go to ``skf_pool`` and are never back-pressured, because a ref
 the entries it takes. B responses of ID 0x18 come back on the commit B path with the other class 1 IDs.
 
 Budgets. A compacted full commit spends three cycles more in the tally stage than a commit on another surface when
-its class's queue holds a good entry: the pool's request and decision registers and the registered response. An
-SB takes at least eight cycles to fill, so these cycles do not lower the rate. A class prefetches when eight entries have left, and the eight still queued last 64 cycles at one commit every
-eight cycles, against a 60-cycle read latency. A compacted commit adds one W beat for its free and, per eight
-allocations, one R beat of refill. For a half-size RGBA8 SB that is one beat in about 19 W beats (about 5%). For
-incompressible RGBA8 it is 36 W beats per 32 slave beats, which lowers the W channel cap from 91% to 89%. SAVED keeps
-its definition.
+its class's queue holds a good entry: the pool's request and decision registers and the registered response. An SB
+takes at least eight cycles to fill, so these cycles do not lower the rate. A class prefetches when eight entries
+have left, and the eight still queued last 64 cycles at one commit every eight cycles, against a 60-cycle read
+latency. A compacted commit adds one W beat for its free and, per eight allocations, one R beat of refill. For a
+half-size RGBA8 SB that is one beat in about 19 W beats (about 5%). For incompressible RGBA8 it is 36 W beats per 32
+slave beats, which lowers the W channel cap from 91% to 89%. SAVED keeps its definition.
 
 .. list-table:: Write and scan rates of compacted surfaces
    :header-rows: 1
@@ -817,7 +828,7 @@ With fewer entries, reads stalled on R would leave slots unused. Each slot keeps
      - serves only the pieces already attached
    * - error
      - 1
-     - the lookup found a faulty header or a master error, or the decoder wrote an error beat
+     - the decoder has written a beat with the error flag, for a faulty header or a master error
    * - done
      - 1
      - its decoder job has finished
@@ -1152,10 +1163,10 @@ Pipelines and budgets
 The constraints (``syn/skf_top.sdc``) leave 900 ps, 30% of the 3.0 ns period, to the logic outside the block on
 every input and output, ``rst_ni`` included. Port delays are counted from the clock of the SoC registers behind the
 ports. Those registers hang on the same clock tree as ours, so they see the same tree latency as the block's
-registers. Two virtual clocks carry that latency as source latency. Every -max delay names the one with 423 ps and
-every -min delay the one with 246 ps, the early ends of the release 1.1 layout's tree at WC and at BC (see the known
-issues in the README). Setup is signed off at WC and hold at BC, and the two figures are 177 ps apart, so a single
-figure would ease setup or hold. Before the clock tree is built, ``clk_i`` is ideal with a network latency of 423 ps,
+registers. Two virtual clocks carry that latency as source latency, 423 ps for every -max delay and 246 ps for
+every -min delay, the early ends of the release 1.1 layout's tree at WC and at BC (see the README, section "Known
+issues"). Setup is signed off at WC and hold at BC, and a single figure would ease setup or hold by the 177 ps
+between the two. Before the clock tree is built, ``clk_i`` is ideal with the WC figure as its network latency,
 which gives setup the relation that the tree will give. Hold is repaired on the built tree only.
 
 At 3.0 ns a stage holds about two dependent 32-bit adds at the slow corner. These paths are pipelined:
@@ -1178,8 +1189,8 @@ At 3.0 ns a stage holds about two dependent 32-bit adds at the slow corner. Thes
 
 Read latency. From the handshake of the last body beat of an SB on the master to the first R beat of that SB on
 the slave takes at most 14 cycles when the decoder is free as the body lands, in a linear scan as well as for a
-lone read. RG8 and RGB565 scans can land a body while the decoder is still busy, as the rates per format below
-describe.
+lone read. A body that lands while the decoder is still busy waits for it, and "Rates per format" gives the worst
+SB of each scan.
 
 .. list-table::
    :header-rows: 1
@@ -1218,7 +1229,7 @@ Write throughput. An RGBA8 SB takes 32 cycles to fill and 32 to encode, so 4 buf
 elimination decision and body read-out, for 1 KB and 4 KB bursts alike, because a full buffer closes in mid-burst.
 The prefetch is issued at allocation, at least 64 cycles before the decision, against a 60-cycle memory latency.
 A commit entry lives about 150 cycles, which needs 5 of the 8 entries and about 6 write credits. Incompressible
-RGBA8 needs 35 master W beats per 32 slave beats, so the W channel alone caps its sustained acceptance at 91%.
+RGBA8 is limited by the master W channel instead (see the README, section "Measured results").
 
 Rates per format
 ----------------
@@ -1303,12 +1314,13 @@ beat, 9 to the first R beat and 16 R beats. Eight slots then allow 8 * 16 / 167 
 R8 needs about 157 cycles for 8 beats. From RGBA8 up the slots cover the round trips and the body fetch pacing
 sets the rate.
 
-The header cache takes a body to arrive FETCH_LEAD plus its own beats after its AR, and issues the AR when the
-decoder is due to be free by then. Its reset value of 64 cycles is a few cycles above the round trip of a body AR,
-the 60-cycle memory latency and about two cycles of queue and arbitration, so a body lands a few cycles before the
-decoder finishes the SB ahead of it, and long bodies are requested earlier than short ones. A noise SB takes 33 master R
-beats (one header, 32 body) for 32 client beats, so its scan is held to 32/33 = 97.0% by the R channel, and the
-cold noise scan reaches 96.98%. The RGBA8 scans of testsrc2 reach 97.15%.
+Body ARs are paced by the busy time of "Read path". The reset value of FETCH_LEAD, 64 cycles, is a few cycles
+above the round trip of a body AR (the 60-cycle memory latency and about two cycles of queue and arbitration), so
+a body lands a few cycles before the decoder finishes the SB ahead of it, and long bodies are requested earlier
+than short ones. A noise SB takes 33 master R beats (one header, 32 body) for 32 client beats, so its scan is held
+to 32/33 = 97.0% by the R channel. An RGBA8 scan must reach 90% of 32 B a cycle, with first data within 14 cycles,
+whatever the content, and the scan cases of testsrc2, smptebars, noise, short first bodies and solid first SBs all
+run against these targets.
 
 .. list-table:: RGBA8 scan against FETCH_LEAD
    :header-rows: 1
@@ -1331,8 +1343,7 @@ cold noise scan reaches 96.98%. The RGBA8 scans of testsrc2 reach 97.15%.
 
 The figures come from the scan cases with a write of FETCH_LEAD ahead of their scan. Below the round trip the
 header cache expects bodies before memory returns them, so the decoder idles and the rate falls. From 96 up the
-lead holds back no AR, and each body AR leaves as soon as its header has been checked. First data did not change
-with FETCH_LEAD in either case.
+lead holds back no AR, and each body AR leaves as soon as its header has been checked.
 
 First data. The first R beat of an SB needs only tile 0 (tiles 0 and 1 in R8). From RGBA8 up, tile 0 sits in the
 first beats of a body, so decoding starts before the last body beat arrives. It is negative for the long RGBA16F
@@ -1561,15 +1572,16 @@ The models decide what the plan leaves open as follows:
 Page pool
 ~~~~~~~~~
 
-A compacted surface has no body regions, partial commits or merges, and the pool needs a second SB, so the pool
-has a message model and a pipeline model of its own beside the two above. The pool models take one class of three blocks, a ring of four entries and two SBs of a compacted surface, with
-three client writes, one read of SB 0 and one reset. A write covers its SB. Writes of SB 0 are solid or
-compressed and writes of SB 1 are solid, which is enough for two frees in flight: a compressed write of SB 0 frees
-its old block and a solid write of SB 1 frees block 1. SB 0 starts in block 0 and SB 1 in block 1, and the ring
-holds block 2, followed in the second start layout by a block outside the pool. The ring entries past the tail
-hold blocks of an earlier lap, so a free that lands in the wrong entry or a tail that moves too far hands out a
-block that a header still names. With one class there is no fallback, and an allocation from an empty ring
-fails, which a second compressed write of SB 0 reaches while the free of its old block is in flight.
+A compacted surface has no body regions, partial commits or merges, and the pool needs a second SB, so the pool has a
+message model and a pipeline model of its own beside the two above. The pool models take one class of three blocks, a
+ring of four entries and two SBs of a compacted surface, with three client writes, one read of SB 0 and one reset. A
+write covers its SB. Writes of SB 0 are solid or compressed and writes of SB 1 are solid, which is enough for two
+frees in flight: a compressed write of SB 0 frees its old block and a solid write of SB 1 frees block 1. SB 0 starts
+in block 0 and SB 1 in block 1, and the ring holds block 2, followed in the second start layout by a block outside
+the pool. The ring entries past the tail hold blocks of an earlier lap, so a free that lands in the wrong entry or a
+tail that moves too far hands out a block that a header still names. With one class there is no fallback, and an
+allocation from an empty ring fails, which a second compressed write of SB 0 reaches while the free of its old block
+is in flight.
 
 The commit, the write engine and the pool follow the specification:
 

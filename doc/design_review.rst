@@ -87,7 +87,7 @@ synthesis at the slow corner.
      - target missed
      - A body AR waits for FIFO room for all its beats and until the decoder is due to be free by the time the
        body arrives, FETCH_LEAD plus its beats later.
-     - ``top_scan_throughput`` (first data 11 cycles after the last body beat)
+     - ``top_scan_throughput`` (first data 11 cycles after the last body beat), ``unit_hdr_cache_display_lead``
    * - DR11
      - Back-to-back 4 KB RGBA8 bursts close all four buffers together and W idles for about 61 cycles. In R8,
        RG8 and RGB565 the fifth SB of a burst finds no buffer and W hangs.
@@ -99,7 +99,8 @@ synthesis at the slow corner.
        stages and a 15-cycle read latency.
      - timing, target missed
      - Rebuild as ``((L + A + 2r) >> 1) mod 2^N``, six adds deep in 3 stages.
-     - ``unit_dec`` (9 cycles from body to first beat), ``formal`` (round trip through the reconstruction), ``make synth``
+     - ``unit_dec`` (9 cycles from body to first beat), ``formal`` (round trip through the reconstruction),
+       ``make synth``
    * - DR13
      - A second partial write to a partly valid beat needs a read-modify-write, so filling an SB in two
        half-strobe passes takes 96 cycles instead of 64.
@@ -113,7 +114,8 @@ synthesis at the slow corner.
      - data corruption
      - The first memory write of every commit, body or signatures, waits while a registered reader of X exists.
        A read counts as registered from the end of its hazard wait until its slot's decoder job has finished.
-     - ``unit_commit`` (solid SB held by a registered reader), ``hazard_read_during_write`` (solid write behind a slow header read), ``make model``
+     - ``unit_commit`` (solid SB held by a registered reader), ``hazard_read_during_write`` (solid write behind a
+       slow header read), ``make model``
    * - SR2
      - FRAME moves a surface to new buffers while an accepted read still waits for a slot. The hold ends with no
        write open, the cache and slots are dropped, and the read then fills a slot and the cache from the old
@@ -174,13 +176,14 @@ synthesis at the slow corner.
      - No RTL change. SAVED and ELIM are read over APB after the testsrc2 frame and after its identical repeat and
        compared with the reference model, an unwritten surface must read zero, and SAVED and ELIM are polled
        during both frames and must stay between the model's counts before and after. A carry into the high word
-       needs 2^32 saved bytes and is not reached in simulation.
-     - ``top_frame_counters``
+       needs 2^32 saved bytes, so the register testbench drives it between a SAVED_LO read and the SAVED_HI read
+       after it.
+     - ``top_frame_counters``, ``unit_regs_snapshot``
    * - RV2
      - QoS and the write floor are tested only in the arbiter unit testbench. The top-level test written for
        this found that the floor window was ``WFLOOR.window`` + 1 cycles long.
      - test gap, minor
-     - The window now closes after ``WFLOOR.window`` cycles. The specification states that a commit AW carries
+     - The window closes after ``WFLOOR.window`` cycles. The specification states that a commit AW carries
        the urgency of its grant cycle, which the two-entry AW output queue can place before the AW is offered.
      - ``top_qos_floor`` (display scan beside full-SB writes under AR and AW pressure), ``top_qos_floor_window``
        (AW channel free, so AWQOS pins the window length), ``unit_mst_arb``
@@ -214,7 +217,7 @@ synthesis at the slow corner.
        function.
      - style
      - Kept, because Icarus Verilog 13 refuses a member select of a parameter struct in a constant expression.
-       The function now says so.
+       The function says so.
      - the Icarus Verilog builds of the unit and top-level testbenches
    * - YR1
      - A full Y-plane SB of a YUV420_8 surface is coded as R8. If the structs carried only the coding format, the
@@ -271,7 +274,7 @@ synthesis at the slow corner.
        over an overwritten region.
      - none in the built design
      - The commit writes the poisoned header and waits for its OKAY before any body byte, so H is gone from memory
-       when region 0 is written. The plan now says so for three regions.
+       when region 0 is written. The plan says so for three regions.
      - ``top_tile_hdr_read_error`` (spread SB, double read error, then a reset or a signature write error before
        the header), ``make model``
    * - PE3
@@ -391,7 +394,7 @@ Minor findings, each fixed in the plan:
      - It counts one leak, and only when the commit took a new block or its old header named one or was faulty.
      - ``top_pool_write_errors``, ``unit_commit``
    * - The W channel budget of a compacted commit has to count the beat of its free.
-     - It now gives one free beat in about 19 W beats of a half-size RGBA8 commit (about 5%) and an 89% W channel
+     - It gives one free beat in about 19 W beats of a half-size RGBA8 commit (about 5%) and an 89% W channel
        cap for incompressible RGBA8.
      - ``top_write_throughput_pool`` and ``top_write_throughput_pool_smptebars`` (99.98% of slave W accepted in
        both), and the same runs with ``+target_dram_pct=60`` (DRAM writes 24.04% and 17.55%)
@@ -517,5 +520,5 @@ Minor findings, each fixed in the plan:
      - ``unit_mst_arb``
    * - The ID map did not place the display MSHRs, the write path's reserved MSHR or the refill ID.
      - Display header fetches use 0x00 to 0x07 with the reserved MSHR among them, texture header fetches 0x08 to
-       0x0F and ring refills 0x28, so ``num_mshr`` is now at most 8.
+       0x0F and ring refills 0x28, so ``num_mshr`` is at most 8.
      - ``top_tex_pt_both_ports``, ``unit_mst_arb``

@@ -490,17 +490,17 @@ QoS and the write floor
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The write floor counts commit W beats in windows of ``WFLOOR.window`` cycles (a window of 0 acts as 1). The windows
-run back to back from reset, and a WFLOOR write does not restart them. A new length applies to the window in progress,
-which ends at once when it has already lasted that long. Commit writes are urgent in a cycle when the beats taken in
-the earlier cycles of the same window are fewer than ``WFLOOR.floor``, so a beat in the last cycle of a window decides
-nothing, and with a window of one cycle a floor above 0 keeps commit writes urgent. Write-side reads then win AR
-arbitration, commit AWs win over pass-through AWs, and commit AWs carry the urgent AWQOS. Otherwise display header and
-body reads win AR arbitration and the two write sources alternate. A ring refill read wins AR arbitration over every
-other read, whether the writes are urgent or not, because an allocation may wait for it. Ring entry writes count as
-commit writes for the floor, so they carry the commit AWQOS or the urgent one, and their W beats are counted. A floor
-of 0 (the reset value) turns the floor off. A commit AW carries the urgency of the cycle in which it was granted. Up
-to two granted AWs wait in front of the master AW channel, so under AW backpressure that cycle can lie before the AW
-is first offered, but never before the handshake of the AW two places ahead of it.
+run back to back from reset, and a WFLOOR write does not restart them. A new length applies to the window in
+progress, which ends at once when it has already lasted that long. Commit writes are urgent in a cycle when the beats
+taken in the earlier cycles of the same window are fewer than ``WFLOOR.floor``, so a beat in the last cycle of a
+window decides nothing, and with a window of one cycle a floor above 0 keeps commit writes urgent. Write-side reads
+then win AR arbitration, commit AWs win over pass-through AWs, and commit AWs carry the urgent AWQOS. Otherwise
+display header and body reads win AR arbitration and the two write sources alternate. A ring refill read wins AR
+arbitration over every other read, whether the writes are urgent or not, because an allocation may wait for it. Ring
+entry writes count as commit writes for the floor, so they carry the commit AWQOS or the urgent one, and their W
+beats are counted. A floor of 0 (the reset value) turns the floor off. A commit AW carries the urgency of the cycle
+in which it was granted. Up to two granted AWs wait in front of the master AW channel, so under AW backpressure that
+cycle can lie before the AW is first offered, but never before the handshake of the AW two places ahead of it.
 
 AR arbitration grants the first of these groups that has a request, and the requests of one group take turns:
 
@@ -524,13 +524,13 @@ header and body reads until its grant, and the two take turns by these rules:
 * Header fetches and body reads of the display keep taking turns with each other, whatever texture grants come
   between them.
 
-Consider an aged texture AR, and let k texture sources, its own included, each present one AR that ages before it
-is granted. The AR is then granted after at most k - 1 texture grants and k display header or body grants made while
-a texture credit is free, counted from the first cycle in which it is aged, and no other source is granted twice in
+Consider an aged texture AR, and let k texture sources, its own included, each present one AR that ages before it is
+granted. The AR is then granted after at most k - 1 texture grants and k display header or body grants made while a
+texture credit is free, counted from the first cycle in which it is aged, and no other source is granted twice in
 that time, even one that presents a new AR and has it aged. A value of 0 ages every texture AR as soon as it is
-presented, so texture and display header and body reads then take turns at every grant. The age lets a write of an SB that a texture read has registered on go ahead within a bound while
-display reads wait in every cycle. Texture ARs carry ``QOS.ar_texture`` as ARQOS, except pass-through reads, which
-keep the client's AxQOS.
+presented, so texture and display header and body reads then take turns at every grant. The age lets a write of an SB
+that a texture read has registered on go ahead within a bound while display reads wait in every cycle. Texture ARs
+carry ``QOS.ar_texture`` as ARQOS, except pass-through reads, which keep the client's AxQOS.
 
 Registers
 ---------
@@ -600,8 +600,7 @@ registers. For CTRL and IRQ_STATUS a byte with its strobe low counts as zeros.
      - FETCH_LEAD
      - RW
      - 0x40
-     - [7:0] body round trip in cycles: a body AR is issued once the decoder is due to be free within
-       FETCH_LEAD plus the body's beats
+     - [7:0] body round trip in cycles
    * - 0x028
      - POOL_BASE
      - RW shadow
@@ -745,9 +744,9 @@ SURF_PLANE(s) is used by the two video formats only. For the six single-plane fo
 but has no effect, and a change of it alone is no descriptor change (see "Frame and invalidate").
 
 The QOS reset value gives display ARQOS 8, commit AWQOS 0, urgent AWQOS 12, write-side ARQOS 4 and texture ARQOS
-0. FETCH_LEAD paces body fetches so that bodies arrive just before the decoder needs them, and TEX_FETCH_LEAD does
-the same for the texture decoder. Both affect only timing, and so does TEX_AR_AGE (see "QoS and the write
-floor").
+0. FETCH_LEAD paces body fetches so that bodies arrive just before the decoder needs them. A body AR is issued once
+the decoder is due to be free within FETCH_LEAD plus the body's beats. TEX_FETCH_LEAD does the same for the texture
+decoder. Both affect only timing, and so does TEX_AR_AGE (see "QoS and the write floor").
 
 Page pool registers
 ~~~~~~~~~~~~~~~~~~~
@@ -1130,9 +1129,10 @@ Errors
   of its own, so an error on one of them reaches only the tiles whose reservations hold bytes that this fetch
   supplies.
 * A decompressed SB buffer takes no further hits once its decode has written a zeroed beat for a header fault or a
-  master error. A read that attached before then shares its outcome. A later read looks the header up again, so a
-  faulty header gives SLVERR and raises RD_HDR_ERR again from its own check, and a master error that memory no
-  longer gives is not repeated.
+  master error. A read that hits the buffer before then, while its header is checked or its body fetched, attaches
+  and gets the responses above for its beats. A read that arrives later looks the header up again, so a faulty
+  header gives SLVERR and raises RD_HDR_ERR again from its own check, and a master error that memory no longer
+  gives is not repeated.
 * A master error on the old signature read prevents elimination and raises MST_RD_ERR.
 * A master error on the old header read raises MST_RD_ERR, and the read is issued once more. When the retry
   returns OKAY, the write goes on as if the first attempt had succeeded and can still be eliminated. A failed retry
@@ -1144,17 +1144,10 @@ Errors
   holds whichever header memory has.
 * A good header over a body that does not match it decodes to unspecified bytes with OKAY, as "Compressed surface
   format" states. No header or body content can hang the block.
-* Texture reads follow the first three rules above for client reads. A faulty header gives SLVERR with zero data
-  on the beats of that window piece and raises RD_HDR_ERR, once per lookup in the texture header cache, and ERR_LOG
-  records it with bit 28 set if it is the first. A master error on a texture header or body read raises
-  MST_RD_ERR and is not logged. A body error zeroes the texture decode from the first masked tile that reads the
-  failed beat. Once the decoder has written the first zeroed beat, every beat of the window piece that leaves the
-  texture return buffer after that gets SLVERR with zero data, whatever its tile. Beats that left before, up to
-  three of them still waiting for RREADY, stay OKAY.
-* A texture window whose decode ended in a header fault or a master error is not served again from the texture
-  return buffer. The pieces attached to it before then get the responses above, and a later texture read of that
-  window looks the header up again, so a fault raises RD_HDR_ERR again and a master error that memory no longer
-  gives is not repeated.
+* Texture reads follow the first four rules above, with the window piece in place of the SB, a slot of the texture
+  return buffer in place of the decompressed SB buffer and the texture header cache in place of the header cache.
+  ERR_LOG records a texture header fault with bit 28 set. A body error zeroes the texture decode from the first
+  masked tile that reads the failed beat.
 
 Old header read failed twice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -152,7 +152,7 @@ The constraints are those of release 1.2, with the texture port in the slave por
 Timing work in RTL for this release: the texture paths that missed 3.0 ns in synthesis (the pass-through order
 count of the texture return buffer, the pool's queue count from the arbiter's write credits, the texture header
 cache's MSHR waiter update, the write engine's burst length from the entry pick) were fixed in RTL without a change
-of cycle timing, as the known issues describe. No timing exception was added.
+of cycle timing. No timing exception was added.
 
 Release 1.3 is release 1.2 with body compaction into a page pool (`skf_pool`). With `compact` clear a surface
 behaves exactly as in release 1.2, and every release 1.2 case passes unchanged, apart from one crafted header of
@@ -169,11 +169,11 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | target | requirement | measured | make target |
 |---|---|---|---|
 | write path accepts full-SB RGBA8 writes, testsrc2, no master backpressure | at least 95% of cycles | 99.98% | `make sim-verilator TEST=write_throughput CASE=frame_rgba8_testsrc2` |
-| the same on incompressible noise (reported, no target) | | 92.25%. A raw RGBA8 SB commits 35 master W beats (32 body, 2 signature, 1 header) for the client's 32, so no design sustains acceptance on noise above 32/35 (91.4%) of cycles. The figure is higher because it counts from the first AW to the last client W beat, and the commits of the SBs still held in the four assembly buffers at that point fall after it | `make sim-verilator TEST=write_throughput CASE=noise_rgba8 SIM_ARGS=+targets_advisory` |
+| the same on incompressible noise (reported, no target) | | 92.25%. A raw RGBA8 SB commits 35 master W beats (32 body, 2 signature, 1 header) for the client's 32, so no design accepts noise writes on more than 32/35 (91.4%) of cycles. The figure is higher because it counts from the first AW to the last client W beat, and the commits of the SBs still held in the four assembly buffers at that point fall after it | `make sim-verilator TEST=write_throughput CASE=noise_rgba8 SIM_ARGS=+targets_advisory` |
 | linear display scan of compressed RGBA8 | at least 90% of 32 B a cycle | 97.15% | `make sim-verilator TEST=scan_throughput CASE=frame_rgba8_testsrc2` |
 | first data after the SB's last body beat | at most 14 cycles | 11 cycles | same as above |
 | the same scan on noise, 16 pages, and first data | at least 90% of 32 B a cycle, first data at most 14 cycles | 97.02%, first R beat 16 cycles before the last body beat | `make sim-verilator TEST=scan_throughput CASE=noise_rgba8` |
-| the same scan of 256 noise SBs from a cold header cache (a noise SB takes 33 master R beats for the client's 32) | at least 90% of 32 B a cycle, first data at most 14 cycles | 96.98%, first R beat 16 cycles before the last body beat | `make sim-verilator TEST=scan_throughput CASE=scan_noise_cold` |
+| the same scan of 256 noise SBs from a cold header cache | at least 90% of 32 B a cycle, first data at most 14 cycles | 96.98%, first R beat 16 cycles before the last body beat | `make sim-verilator TEST=scan_throughput CASE=scan_noise_cold` |
 | the same scan of a 256x256 frame whose first SBs have bodies of 5 to 11 beats, from a cold header cache | at least 90% of 32 B a cycle, first data at most 14 cycles | 96.63%, 10 cycles | `make sim-verilator TEST=scan_throughput CASE=scan_short_first` |
 | the same scan of 64 SBs whose first three are solid and the rest noise, from a cold header cache | at least 90% of 32 B a cycle, first data at most 14 cycles | 97.99%, 4 cycles | `make sim-verilator TEST=scan_throughput CASE=scan_solid_first` |
 | write path accepts full-SB R8 writes, no master backpressure (reported, no target) | | 37.43% | `make sim-verilator TEST=write_throughput CASE=frame_r8 SIM_ARGS=+targets_advisory` |
@@ -298,13 +298,12 @@ Open points and limits:
   testbench's block invariant counts only blocks it has seen in a ring or a header, and its pool checks track at
   most 512 pages. The memory model's read and write sides are separate processes, so a read and a write of one
   pool beat in the same cycle are unordered in it.
-- A review of the pool RTL found that a refill could be issued in the cycle of a FRAME load and land in the queue
-  that the load dropped (two SBs then share a block). The pool is now held through that cycle, and
-  `top_pool_reprogram_refill` runs the case. The assertion `a_slot_window` of `skf_pool` requires every valid
-  queue slot of a class to lie between its head and its refill pointer. The pool unit testbench drops HOLD in the
-  cycle after a load, as the top does, and two of its cases keep a refill waiting through a load, one for another
-  class and one for the class reloaded. A copy of the unit test with HOLD low in the load cycle and without
-  `a_load_no_refill` stops at `a_slot_window`.
+- No refill is issued in the cycle of a FRAME load, because it could land in the queue that the load drops and
+  two SBs would then share a block. `top_pool_reprogram_refill` runs the case, and the assertion `a_slot_window` of
+  `skf_pool` requires every valid queue slot of a class to lie between its head and its refill pointer. The pool
+  unit testbench drops HOLD in the cycle after a load, as the top does, and two of its cases keep a refill waiting
+  through a load, one for another class and one for the class reloaded. A copy of the unit test with HOLD low in
+  the load cycle and without `a_load_no_refill` stops at `a_slot_window`.
 - `skf_wr_engine.sv` holds about 586 lines of logic, after its pool part moved into `skf_wr_engine_pool.sv` and its
   entry order, write-after-read wait and AW choice into `skf_wr_engine_issue.sv`. Both splits were proved with the
   equivalence target on the new tree and with Yosys's equivalence checks of the old RTL against the new. For the
@@ -323,8 +322,6 @@ Open points and limits:
   below 3 for every decision that is not partial. None of them can pass the end. The assertions `a_ring_index`,
   `a_pointer_range` and `a_region_index` check this in every run with assertions.
 
-- The R8, RG8, RGB565, NV12, P010 Y and noise rate figures of the last two READMEs were those of release 1.1. They
-  were measured again on the release 1.3 RTL and on release 1.2's tree, which give the same figures.
 - Release 1.3's routed netlist was never proved equivalent to the RTL: its flat synthesized netlist against the RTL
   gave INCONCLUSIVE in five runs of 60 to 95 minutes. Release 1.4 keeps the top's units as modules in synthesis and
   proves the netlist unit by unit (`make eq-units`), each unit instance against its RTL with the top's parameters
@@ -337,27 +334,17 @@ Open points and limits:
 - CI time. A clean-clone run of `bash .ci/run` with an empty HOME, held to two cores (`taskset -c 6,7`) while
   other work ran on the machine's other six, took 84.2 minutes on commit dd2b2a2. Lint, elab, `make formal` (32
   of 32, 416 s), `make mutants` (70 killed, one waived) and `make test` (281 passed, `hazard_tex_tile_toggle` failing
-  as listed) passed. `make coverage` failed there on an exclusion whose pattern no longer matched its line, with
-  every test passing. The pattern was corrected, and the report step run again on that run's coverage data gave
-  the figures of the table above. On two cores the stages wait for each other's make slots, so the test stage
-  starts only when coverage ends, and the mutant rows run one at a time. Most of the time goes to the work done
-  twice: the test stage reruns the Verilator tests that coverage also runs, and each mutant row with a top-level
-  test rebuilds the top-level testbench. These were not changed.
-- CI disk. A clean-clone run of `bash .ci/run` before the mutant copies were removed and the builds thinned left
-  19 GB in `build/` (12 GB of mutant copies), and on a machine with little disk left many tests failed at once
-  after 25 minutes. Mutant copies are now removed once their verdict is known, and under `make ci` a Verilator
-  build keeps only its binary and source record. The two-core clean-clone run above left 743 MB in
-  `build/`. `.ci/run` stops before building when less than 2 GB plus 0.6 GB a core is free.
-- The per-surface counter test of the top cannot reach a carry into SAVED's high word (2^32 saved bytes). The
-  register unit testbench's snapshot run (`unit_regs_snapshot`) drives that carry between a SAVED_LO read and the
-  SAVED_HI read after it, with the address left on the idle bus.
+  as listed) passed there. Its `make coverage` stopped on an exclusion pattern that commit 456f6ee corrects, with
+  every test passing, and the coverage figures above come from the report step run again on that run's coverage
+  data. On two cores the stages wait for each other's make slots, so the test stage starts only when coverage ends,
+  and the mutant rows run one at a time. Most of the time goes to work done twice: the test stage reruns the
+  Verilator tests that coverage also runs, and each mutant row with a top-level test rebuilds the top-level
+  testbench. The run left 743 MB in `build/`.
 - Pass-through reads of all slave IDs of one port share one master ID (0x30 on the display port, 0x31 on the
   texture port), so one slow target delays the pass-through reads of every ID of that port issued after it.
-- The port delays count from the SoC registers' clock, modelled as two virtual clocks whose source latency is the
-  early end of the release 1.1 layout's tree, 423 ps at WC for the -max delays and 246 ps at BC for the -min
-  delays. The figures are not taken anew from each layout (`make pnr` prints the ranges of the current one), and a
-  first try that gave each virtual clock both ends of the range failed hold on 254 outputs, because the built tree
-  came out earlier than the range it was given.
+- The source latency of the two virtual SoC clocks is the early end of the release 1.1 layout's tree at each corner
+  ("Microarchitecture", section "Pipelines and budgets"). It is not taken anew from each layout, although `make pnr`
+  prints the ranges of the current one.
 - A P010 frame that ffmpeg converts from 8-bit testsrc2 carries copies of the top bits in bits 5:0, so nearly every
   tile of it is stored raw by the low-bit rule. The P010 figures above come from a frame converted through
   yuv420p10le, whose bits 5:0 are clear, and `frame_p010_direct` keeps the direct frame.
@@ -376,7 +363,7 @@ Open points and limits:
 - The reset-in-mid-traffic test runs on a tile_elim surface with full commits only (`top_reset_mid_traffic_tile`),
   because its check takes the first frame written as the old image. Resets between the writes of a partial commit
   are covered by `top_tile_reset_cuts`, and resets under random partial traffic by the hazard testbench.
-- The header cache and the decoder's gather now share one package function for the run start offsets
+- The header cache and the decoder's gather share one package function for the run start offsets
   (`run_spans`). Over rtl/ alone, the duplicates tool finds 336 pairs of places, and 321 of them are alike only in
   shape (port lists, reset branches, handshake assertions and the four-group length prefix sums of `skf_dec` and
   `skf_hdr_cache`). The 15 pairs with identical lines are the ports and connections of units that share an
@@ -384,43 +371,30 @@ Open points and limits:
   the write fronts and the texture write sink), the slave and master AXI structs of `skf_pkg`, which differ only in
   the ID width, the stability assertions of several handshakes and the closing lines of nested always blocks.
 - Synthesis of the texture design moves by more than 100 ps between runs whose source differs elsewhere, so its
-  worst path changes from run to run. Runs of this release missed 3.0 ns by -46.6 ps on the pass-through order
-  count of the texture return buffer and the pool's queue count from the arbiter's write credits, by -296.0 ps on
-  the texture header cache's MSHR waiter update and by -109.7 ps on the write engine's burst length from its entry
-  pick. These were fixed in RTL without a change of cycle timing: the pass-through order keeps its oldest entry in
-  a register and the return logic a per-ID copy of the head piece's pass-through bit, the arbiter keeps its shared
-  credit count and free flag in registers, the header cache tags register the set index with the lookup, take the
-  last-waiter test from the pairwise tree and form each waiter set in one AND-OR, and the write engine forms each
-  tile's burst beats at acceptance. The signed-off RTL meets 3.0 ns by +43.7 ps in two runs. Runs on the first
-  layout's commit and on commits between it and the signed-off one gave -19.7 ps on the APB read into `u_regs/read_data_q`, -5.1
-  ps on `u_tex_front`, and -165.6 ps on the pool's refill pick from its retry register, -66.9 ps on `u_regs/saved_q`
-  and -60.8 ps on the write front's surface decode in one run. Those three paths are within the run-to-run spread
-  of the signed-off figure, so an RTL change elsewhere can make `make synth` miss again. Restructurings of the pool
-  refill pick, the SAVED carry and the surface decode were prototyped, and Yosys's equivalence checks proved their
-  registers and outputs unchanged, but they are not merged. About 700 ps of the APB path is the fan-out of the
-  PADDR bits, which synthesis times before any buffering and the layout repairs. Decoding PADDR into register
-  selects registered in the setup phase, with PRDATA formed from flops in the access phase, takes the decode off
-  the input path: a prototype of it gave `skf_regs` alone +1164.2 ps on its APB input paths against +376.7 ps, and
-  passes the register and counter tests, but it reads counters one cycle later and is not merged.
-- Random 64-byte texture reads now reach the plan's budget: 0.262 reads a cycle with header hits (about 0.25
-  budgeted, 0.110 before) and 0.124 with misses (about 0.13 budgeted, 0.091 before). The decoder's four-job queue
-  had held the texture body reads in flight to about seven. The texture header cache now queues up to 16 pushed
-  jobs ahead of the decoder, one per texture read credit, and the credits (and with misses the 8 MSHRs) are the
-  limit. The texture AR still waits in 73% and 86% of cycles, with the texture return buffer's piece table full.
-  The queue is 4,256 bits of flops. Synthesized alone at 3.0 ns, the texture issue unit grows from 1,870 to
-  4,099 µm² and keeps +562.7 ps slack (+908.9 ps before). The whole block was not synthesized again.
-- The TX2 rule as first written in the interface specification, at most one display header or body grant between
-  the cycle a texture AR reaches TEX_AR_AGE and its own grant, did not hold when read per AR with three texture
-  sources, and the arbiter's round-robin pointer, shared with the display sources, handed every texture turn to the
-  lowest aged source: with the three texture sources presenting ARs back to back and display reads in every cycle,
-  `unit_mst_arb` saw no pass-through grant in 2,000 cycles at TEX_AR_AGE 16 with one AR accepted in five cycles, and
-  no body or pass-through grant at TEX_AR_AGE 4. The aged texture sources now take turns through a round-robin
-  arbiter of their own, and the specification states the rule exactly: at most one display grant between an aged
-  texture AR and the next texture grant, and an aged AR waits for at most k display and k - 1 texture grants when k
-  sources are aged, with no other source granted twice meanwhile. `unit_mst_arb` and `unit_mst_arb_aged_three`
-  check every texture grant of their age cases against these rules (ARs aged together, a few cycles apart and back
-  to back) and now see 66, 66 and 66 grants, and 84, 83 and 83, in the two back-to-back cases. `tex_age_floor`
-  checks runs of display grants (at most 8) and the 4,000-cycle bound on the write-after-read wait.
+  worst path changes from run to run. The signed-off RTL meets 3.0 ns by +43.7 ps in two runs. Runs on the first
+  layout's commit and on commits between it and the signed-off one gave -19.7 ps on the APB read into
+  `u_regs/read_data_q`, -5.1 ps on `u_tex_front`, and -165.6 ps on the pool's refill pick from its retry register,
+  -66.9 ps on `u_regs/saved_q` and -60.8 ps on the write front's surface decode in one run. Those paths are within
+  the run-to-run spread of the signed-off figure, so an RTL change elsewhere can make `make synth` miss again.
+  Restructurings of the pool refill pick, the SAVED carry and the surface decode were prototyped, and Yosys's
+  equivalence checks proved their registers and outputs unchanged, but they are not merged. About 700 ps of the APB
+  path is the fan-out of the PADDR bits, which synthesis times before any buffering and the layout repairs. Decoding
+  PADDR into register selects registered in the setup phase, with PRDATA formed from flops in the access phase,
+  takes the decode off the input path. A prototype of it gave `skf_regs` alone +1164.2 ps on its APB input paths
+  against +376.7 ps and passes the register and counter tests, but it reads counters one cycle later and is not
+  merged.
+- Random 64-byte texture reads reach 0.262 reads a cycle with header hits (about 0.25 budgeted in the plan) and
+  0.124 with misses (about 0.13 budgeted). The texture header cache queues up to 16 pushed jobs ahead of the
+  decoder, one per texture read credit, so the credits (and with misses the 8 MSHRs) are the limit. The texture AR
+  still waits in 73% and 86% of cycles, with the texture return buffer's piece table full. Synthesized alone at
+  3.0 ns, the texture issue unit with that queue takes 4,099 µm² and keeps +562.7 ps slack.
+- The aged texture sources take turns through a round-robin arbiter of their own, and the TX2 rule of the interface
+  specification holds per AR: at most one display grant between an aged texture AR and the next texture grant, and
+  an aged AR waits for at most k display and k - 1 texture grants when k sources are aged, with no other source
+  granted twice meanwhile. `unit_mst_arb` and `unit_mst_arb_aged_three` check every texture grant of their age
+  cases against these rules (ARs aged together, a few cycles apart and back to back) and see 66, 66 and 66 grants,
+  and 84, 83 and 83, in the two back-to-back cases. `tex_age_floor` checks runs of display grants (at most 8) and
+  the 4,000-cycle bound on the write-after-read wait.
 - `tex_read_during_write`, `tex_merge_busy` and `tex_pool_reuse` compare memory through reads, not as an image,
   because a texture read that closes a FILL buffer commits its beats early and memory can then hold the same
   image in another layout than the model's. On a compacted surface each early commit also takes a block and frees
@@ -429,22 +403,20 @@ Open points and limits:
   tested, because the 4 KB rule of AXI and page-sized surfaces rule it out.
 - The coverage build warns of circular logic (UNOPTFLAT) on `slot_pick` of both read buffers and `id_request` of
   `skf_rd_return`. Neither is a real loop. The slot field of `slot_pick` is picked by its own hit field, and
-  `id_request` is formed in the process that also decodes the arbiter's grant of it. The same warning on
-  `wake_tiles` of the texture header cache's tags went away once the fill output was formed in a process of its
-  own, a change that Yosys's equivalence checks of the old RTL against the new proved for both instances.
-- A review of the RTL of this release found one bug, now fixed: a texture grant also moved the shared round-robin
-  pointer above both display sources, so the display turn after every texture grant went to the header fetch, and
-  at TEX_AR_AGE 0 or 1 no body read was granted while texture reads kept coming. A texture turn now leaves that
-  pointer alone, `unit_mst_arb` checks that header fetches and body reads alternate in its age cases (the new check
-  fails 2,545 times on the arbiter before the fix), and assertions check the aged turn. The review also left these,
-  none of them a functional fault: the slot choice of both read buffers evicts the least recently used free slot
-  even while empty, stale or failed slots sit unused after a flush or stale marking, as the specification says
-  (a prototype that moves dead slots to the old end of the order is not merged); the 16-entry texture job queue is
-  4,256 bits of flops that stay flops only because the synthesis memory limit was raised for the pass-through
-  buffers, and the lead-queue-full case is not reached by the unit testbench; the write engine keeps 7 bits of burst
-  beats per tile where 3 would do (896 flops where 384 would); the LRU order matrix of each slot set stores every
-  bit twice; `a_one_waiter_update` of the header cache tags cannot fail; and the credit class vectors of the arbiter
-  use an unnamed width.
+  `id_request` is formed in the process that also decodes the arbiter's grant of it.
+- A texture grant leaves the round-robin pointer above both display sources alone, so display header fetches and
+  body reads keep taking turns at every TEX_AR_AGE. `unit_mst_arb` checks that they alternate in its age cases,
+  and assertions check the aged turn.
+- A review of the RTL of this release left these points open, none of them a functional fault:
+  - The slot choice of both read buffers evicts the least recently used free slot even while empty, stale or failed
+    slots sit unused after a flush or stale marking, as the specification says. A prototype that moves dead slots to
+    the old end of the order is not merged.
+  - The 16-entry texture job queue is 4,256 bits of flops, which stay flops only because the synthesis memory limit
+    was raised for the pass-through buffers, and the unit testbench does not fill it.
+  - The write engine keeps 7 bits of burst beats per tile where 3 would do (896 flops where 384 would).
+  - The LRU order matrix of each slot set stores every bit twice.
+  - `a_one_waiter_update` of the header cache tags cannot fail.
+  - The credit class vectors of the arbiter use an unnamed width.
 - The scan targets are set against memory with 60 cycles of latency, and FETCH_LEAD's reset value of 64 is sized
   for it. A probe of about 60 RGBA8 contents with the reset value (`SIM_ARGS=+dram_latency=N`, reported, no target)
   gave first data of 25 to 36 cycles on cold starts at 40 cycles of latency, where body reads leave early, and
@@ -457,5 +429,5 @@ Open points and limits:
   The reference model's case setup never passes a surface's enable bit and the testbench always writes it set, so no
   case disables a surface (`pool_cp4_given_up` disables surface 0 in the model only).
 - A write that a texture read splits into parts can keep some parts and lose others to a failed allocation, as the
-  interface specification now states, and the last part of such a write can stay open in its buffer, holding
+  interface specification states, and the last part of such a write can stay open in its buffer, holding
   STATUS.IDLE low, until a read, FRAME or INVALIDATE closes it.
