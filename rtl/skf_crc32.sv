@@ -11,8 +11,8 @@ module skf_crc32 #(
 
   // OUTPUT BIT MASKS
   // The update is linear over GF(2), so each output bit is the parity of a constant set of seed
-  // and data bits. Writing it as masked reductions gives balanced XOR trees; the byte-serial form
-  // synthesized as chains far longer than a clock period. The masks sit in one flat vector
+  // and data bits. Masked reductions synthesize as balanced XOR trees, where the byte-serial form
+  // gives chains far longer than a clock period. The masks sit in one flat vector
   // because Icarus Verilog has no packed-array parameters.
   function automatic logic [32*InW-1:0] update_masks();
     logic [32*InW-1:0] masks;

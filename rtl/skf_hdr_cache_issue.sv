@@ -33,7 +33,7 @@ module skf_hdr_cache_issue #(
   localparam int unsigned BodyFifoBeats = cfg_field(Cfg, CfgBodyFifoBeats);
   localparam int unsigned CreditW = $clog2(BodyFifoBeats + 1);
   localparam int unsigned WorkW = 10;
-  localparam int unsigned BusyW = WorkW + 1;  // queued work plus up to one fetch lead
+  localparam int unsigned BusyW = WorkW + 1;  // queued work plus one fetch lead and one body
   localparam int unsigned RankW = RUN_IDX_W;
   localparam int unsigned JobQueueDepth = 4;
   localparam logic [3:0] AxCache = 4'b0011;  // normal, bufferable
@@ -142,8 +142,7 @@ module skf_hdr_cache_issue #(
 
   // JOB QUEUE AND BODY ISSUE
   // Each run of a body is read by its own AR, in tile order, once the body FIFO has room for that
-  // run's beats. The job goes to the decoder with the first AR, and only when the decoder is due to
-  // be free by the time its body arrives, so bodies arrive just in time.
+  // run's beats. The job goes to the decoder with the first AR, when lead_ok allows it.
   issue_t head;
   logic head_valid;
   logic head_ready;
@@ -286,13 +285,11 @@ module skf_hdr_cache_issue #(
   );
 
   // DECODER BUSY TIME
-  // A body is taken to arrive FETCH_LEAD plus its own beats after its AR, and its job decodes from
-  // then or once the decoder is free. The busy time counts down the cycles until the decoder is due
-  // to be free, never below the work still queued, and a body AR leaves when the decoder is due to
-  // be free by the time its body arrives. Queued work alone would count the jobs still waiting for
-  // their bodies as decoding. A job without a body starts an idle decoder only after the decoder's
-  // own pipeline delay, so its busy time starts there. Texture jobs decode in a few cycles and keep
-  // the queued-work test.
+  // A body is due FETCH_LEAD plus its own beats after its AR, and its job decodes from then or once
+  // the decoder is free, whichever is later. A job without a body decodes no earlier than DecStart
+  // after its issue. A body AR leaves only when the decoder is due to be free by the time its body
+  // is due. The busy time includes the wait for bodies in flight and never drops below the queued
+  // work. The texture path decodes a job in a few cycles and compares the queued work with the lead.
   if (Texture) begin : g_queued_lead
     assign lead_ok = (queued_work_q <= WorkW'(fetch_lead_i));
   end else begin : g_busy_lead

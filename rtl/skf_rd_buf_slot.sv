@@ -184,6 +184,11 @@ module skf_rd_buf_slot #(
 
   a_one_live_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate_key);
+  a_no_stale_attach :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take_i && pick_o.hit |-> slot_valid[pick_o.slot[SlotW-1:0]] &&
+                   !slot_stale[pick_o.slot[SlotW-1:0]] &&
+                   !slot_err[pick_o.slot[SlotW-1:0]]);
   a_dec_write_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dec_slot_write |-> BEATS_W'(dec_write_i.beat) == slot_written_q[dec_slot]);
