@@ -55,29 +55,28 @@ def good_read(case, addr):
     return data
 
 
-def read_after_body_error(case, rng):
-    k = 5
-    d, body = noisy_surface(case, rng, k)
+def read_again_at_once(case, d, k, lo, hi, failure):
+    """A failed display read of SB k, a good one straight after it, then a scan of the whole surface."""
     addr = d.base + k * SB
-    case.comment(f"body read of SB {k} fails on its first beat, then a second read at once")
-    failed_read(case, addr, body, body + model.BEAT)
+    case.comment(f"{failure}, then a second read at once")
+    failed_read(case, addr, lo, hi)
     good_read(case, addr)
     case.expect_irq(model.IRQ_MST_RD_ERR)
     case.rreg(model.REG_ERR_LOG, 0xFFFFFFFF, 0)
     case.read(d.base, 16 * SB, 2048)
+
+
+def read_after_body_error(case, rng):
+    k = 5
+    d, body = noisy_surface(case, rng, k)
+    read_again_at_once(case, d, k, body, body + model.BEAT, f"body read of SB {k} fails on its first beat")
 
 
 def read_after_hdr_error(case, rng):
     k = 6
     d, _ = noisy_surface(case, rng, k)
-    addr = d.base + k * SB
     hdr = d.hdr_addr(k)
-    case.comment(f"header fetch of SB {k} fails, then a second read at once")
-    failed_read(case, addr, hdr, hdr + model.HEADER_BYTES)
-    good_read(case, addr)
-    case.expect_irq(model.IRQ_MST_RD_ERR)
-    case.rreg(model.REG_ERR_LOG, 0xFFFFFFFF, 0)
-    case.read(d.base, 16 * SB, 2048)
+    read_again_at_once(case, d, k, hdr, hdr + model.HEADER_BYTES, f"header fetch of SB {k} fails")
 
 
 def read_after_error_frame(case, rng):

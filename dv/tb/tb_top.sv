@@ -3288,45 +3288,22 @@ module tb_top;
     end
   end
 
-  initial begin : run_tex_smoke
-    wait (ops_done);
-    if (test_name == "tex_smoke") begin
-      test_tex_smoke();
-      test_done = 1'b1;
-    end
+  `define SKF_TB_TEST_PROCESS(LABEL, START, NAME, TEST) \
+  initial begin : LABEL \
+    wait (START); \
+    if (test_name == NAME) begin \
+      TEST(); \
+      test_done = 1'b1; \
+    end \
   end
 
-  initial begin : run_reset_mid_traffic
-    wait (ops_done);
-    if (test_name == "reset_mid_traffic") begin
-      test_reset_mid_traffic();
-      test_done = 1'b1;
-    end
-  end
+  `SKF_TB_TEST_PROCESS(run_tex_smoke, ops_done, "tex_smoke", test_tex_smoke)
+  `SKF_TB_TEST_PROCESS(run_reset_mid_traffic, ops_done, "reset_mid_traffic", test_reset_mid_traffic)
+  `SKF_TB_TEST_PROCESS(run_apb_regs, test_go, "apb_regs", test_apb_regs)
+  `SKF_TB_TEST_PROCESS(run_reset_ports, test_go, "reset_ports", test_reset_ports)
+  `SKF_TB_TEST_PROCESS(run_bfm_selftest, test_go, "bfm_selftest", test_bfm_selftest)
 
-  initial begin : run_apb_regs
-    wait (test_go);
-    if (test_name == "apb_regs") begin
-      test_apb_regs();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin : run_reset_ports
-    wait (test_go);
-    if (test_name == "reset_ports") begin
-      test_reset_ports();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin : run_bfm_selftest
-    wait (test_go);
-    if (test_name == "bfm_selftest") begin
-      test_bfm_selftest();
-      test_done = 1'b1;
-    end
-  end
+  `undef SKF_TB_TEST_PROCESS
 
   // MAIN
   function automatic bit test_without_case();
