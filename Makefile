@@ -66,7 +66,7 @@ TB_CASES += tex_formats tex_partial_regions tex_compacted tex_window_edges tex_b
 TB_CASES += tex_formats_ids tex_edges_tile_elim tex_wrap_edges tex_window_writes tex_pool_low_frame \
   tex_compacted_reuse tex_compacted_split tex_pool_base_change tex_miss_writes tex_miss_writes_pool tex_lead_age \
   tex_buffers_move tex_pt_surface_ids
-TB_CASES += scan_short_first scan_noise_cold scan_solid_first
+TB_CASES += scan_short_first scan_noise_cold scan_solid_first probe_solid_row_short_plain probe_short_then_full_plain
 TB_CASES += read_after_body_error read_after_hdr_error read_after_error_frame read_after_hdr_fault tex_read_after_error
 
 test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \

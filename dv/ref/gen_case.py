@@ -1852,6 +1852,7 @@ def main():
     from partial_cases import CASES as PARTIAL_CASES
     from pool_cases import CASES as POOL_CASES
     from scan_cases import CASES as SCAN_CASES
+    from scan_probe_cases import CASES as SCAN_PROBE_CASES
     from tex_cases import CASES as TEX_CASES
     from tex_stress_cases import CASES as TEX_STRESS_CASES
     from video_edge_cases import CASES as VIDEO_EDGE_CASES
@@ -1860,6 +1861,7 @@ def main():
     CASES.update(POOL_CASES)
     CASES.update(ERROR_CASES)
     CASES.update(SCAN_CASES)
+    CASES.update(SCAN_PROBE_CASES)
     CASES.update(TEX_CASES)
     CASES.update(TEX_STRESS_CASES)
     parser = argparse.ArgumentParser(description="Write a top-level test case folder.")
