@@ -18,6 +18,7 @@ module tb_rd_buf;
   localparam int MaxJobs = 16384;
   localparam int Watchdog = 4000;
   localparam int AppendDelays = 48;
+  localparam int RefetchKeys = 8;  // SBs read once with a decoder error and once more
 
   `define SKF_READ_BUFFER skf_rd_buf
   `include "dv/unit/tb_read_buffer.svh"
@@ -65,7 +66,9 @@ module tb_rd_buf;
   endfunction
 
   // TEST CONTROL
-  int mode;  // 0 mixed, 1 slot pressure, 2 short reads, 3 scan, 4 to 6 pass-through, 7 append
+  // 0 mixed, 1 slot pressure, 2 short reads, 3 scan, 4 to 6 pass-through, 7 append, 8 read after
+  // an error
+  int mode;
   int bursts_goal;
   int r_ready_pct;
   int piece_gap_pct;
@@ -75,6 +78,7 @@ module tb_rd_buf;
   bit writes_on;
   int scan_sb;
   int append_first;  // first burst of the append sweep
+  int refetch_first;  // first burst of the reads after an error
   int failures;
   int cycle;
   int idle_cycles;
@@ -97,6 +101,7 @@ module tb_rd_buf;
   int piece_version[MaxPieces];
   skf_piece_t piece_field[MaxPieces];
   int piece_delay[MaxPieces];  // cycles to hold a piece after the previous one is taken
+  bit piece_fault[MaxPieces];  // served by a decoder job that ends in error
   int beat_piece[MaxBeats];
   int beat_row[MaxBeats];
   int beat_pt[MaxBeats];
@@ -106,6 +111,7 @@ module tb_rd_buf;
   int key_version[NumKeys];
   bit key_in_war[NumKeys];
   bit key_writing[NumKeys];
+  bit key_fault_next[NumKeys];  // the next decoder job of the key ends in error
 
   function automatic int key_index(input int surf, input int sb);
     return surf * NumSb + sb;
@@ -147,6 +153,7 @@ module tb_rd_buf;
     piece_key[npieces]     = key_index(surf, sb);
     piece_version[npieces] = -1;
     piece_delay[npieces]   = 0;
+    piece_fault[npieces]   = 1'b0;
     npieces++;
   endtask
 
@@ -283,6 +290,29 @@ module tb_rd_buf;
     burst_beats[burst] = nbeats - burst_first_beat[burst];
   endtask
 
+  // Each SB is read twice, the second time only after the first read has returned. The decoder
+  // job of the first read ends in error, so that read gets SLVERR, and its slot must take no hit:
+  // the second read looks the SB up again and gets the image. The SBs are not faulty ones, and
+  // every other SB is read whole, the rest in one to three rows from the start.
+  task automatic gen_refetch_burst(input int burst);
+    int pair;
+    int surf;
+    int sb;
+    int rows;
+    pair = (burst - refetch_first) / 2;
+    surf = pair % NumSurfUsed;
+    sb   = 40 + pair;
+    if (key_faulty(key_index(surf, sb))) sb++;
+    rows = (pair % 2 == 0) ? sb_bytes(surf) / 32 : 1 + pair % 3;
+    add_piece(burst, KindSurf, surf, sb, 0, 5, (1 << SB_OFS_W) - 1);
+    if ((burst - refetch_first) % 2 == 0) begin
+      piece_fault[npieces-1] = 1'b1;
+      key_fault_next[key_index(surf, sb)] = 1'b1;
+    end
+    for (int row = 0; row < rows; row++) add_beat(row, 0);
+    burst_beats[burst] = rows;
+  endtask
+
   task automatic gen_burst();
     skf_piece_t fields;
     int burst;
@@ -300,7 +330,7 @@ module tb_rd_buf;
     id_ring[id][id_tail[id]%1024] = burst;
     id_tail[id]++;
     kind = rnd(100);
-    if (mode == 7) kind = 99;
+    if (mode >= 7) kind = 99;
     else if (mode == 6) kind = (id == 0) ? 20 : 5;
     else if (mode >= 4) kind = 20;
     else if (mode != 0) kind = 99;
@@ -320,6 +350,8 @@ module tb_rd_buf;
       end
     end else if (mode == 7) begin
       gen_append_burst(burst);
+    end else if (mode == 8) begin
+      gen_refetch_burst(burst);
     end else begin
       gen_surface_burst(burst);
     end
@@ -339,6 +371,7 @@ module tb_rd_buf;
   int job_key[MaxJobs];
   int job_version[MaxJobs];
   int job_ready_cycle[MaxJobs];
+  bit job_err[MaxJobs];
   int job_head;
   int job_tail;
   int job_beat;
@@ -420,7 +453,7 @@ module tb_rd_buf;
     end else if (piece_kind[piece_index] == KindPt) begin
       want_data = pt_pattern(beat_pt[beat]);
       want_resp = pt_resp(beat_pt[beat]);
-    end else if (key_faulty(piece_key[piece_index])) begin
+    end else if (key_faulty(piece_key[piece_index]) || piece_fault[piece_index]) begin
       want_data = '0;
       want_resp = RESP_SLVERR;
     end else begin
@@ -495,6 +528,8 @@ module tb_rd_buf;
         job_key[job_tail%MaxJobs] = key;
         job_version[job_tail%MaxJobs] = key_version[key];
         job_ready_cycle[job_tail%MaxJobs] = cycle + rnd(job_delay_max + 1);
+        job_err[job_tail%MaxJobs] = key_faulty(key) || key_fault_next[key];
+        key_fault_next[key] = 1'b0;
         job_tail++;
         lookups_seen++;
         if (lookup.sb_fmt != surf_sb_fmt(int'(lookup.key.surf))) fail("lookup SB format");
@@ -531,9 +566,10 @@ module tb_rd_buf;
       // piece driver
       while (nbursts < bursts_goal && npieces - present < 40) gen_burst();
       // The append sweep starts each burst only once every earlier one has returned, so the slot
-      // and return state is the same from one delay to the next.
+      // and return state is the same from one delay to the next. Reads after an error wait in the
+      // same way for the read that met it.
       if (!presenting && present < npieces && cycle >= taken_cycle + piece_delay[present] &&
-          !(mode == 7 && present == burst_first_piece[piece_burst[present]] &&
+          !(mode >= 7 && present == burst_first_piece[piece_burst[present]] &&
             returned < piece_burst[present])) begin
         if (!(piece_kind[present] == KindSurf && key_in_war[piece_key[present]]) && !chance(
                 piece_gap_pct
@@ -566,10 +602,8 @@ module tb_rd_buf;
         dec_write.dest <= DEST_IDX_W'(slot);
         dec_write.beat <= BEAT_W'(job_beat);
         dec_write.last <= (job_beat == sb_bytes(key / NumSb) / 32 - 1);
-        dec_write.err <= key_faulty(key);
-        dec_write.data <= key_faulty(
-            key
-        ) ? '0 : slot_pattern(
+        dec_write.err <= job_err[job_head%MaxJobs];
+        dec_write.data <= job_err[job_head%MaxJobs] ? '0 : slot_pattern(
             key, job_version[job_head%MaxJobs], job_beat
         );
         job_beat++;
@@ -647,6 +681,7 @@ module tb_rd_buf;
     presenting = 1'b0;
     taken_cycle = 0;
     append_first = 0;
+    refetch_first = 0;
     job_head = 0;
     job_tail = 0;
     job_beat = 0;
@@ -672,8 +707,9 @@ module tb_rd_buf;
     end
     for (int key = 0; key < NumKeys; key++) begin
       key_version[key] = 0;
-      key_in_war[key]  = 1'b0;
+      key_in_war[key] = 1'b0;
       key_writing[key] = 1'b0;
+      key_fault_next[key] = 1'b0;
     end
     for (int buffer = 0; buffer < NumAb; buffer++) write_phase[buffer] = 0;
     flush = 1'b0;
@@ -781,6 +817,24 @@ module tb_rd_buf;
     job_delay_max = 0;
     append_first = nbursts;
     run_phase("piece append", 4 * AppendDelays);
+
+    // a slot in error takes no hits, so the next read of its SB is looked up and decoded again
+    wait_idle();
+    flush_mask <= '1;
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    mode = 8;
+    refetch_first = nbursts;
+    lookups_before = lookups_seen;
+    run_phase("read after an error", 2 * RefetchKeys);
+    if (lookups_seen != lookups_before + 2 * RefetchKeys) begin
+      fail($sformatf(
+           "%0d lookups for %0d reads of SBs, half of them after a decoder error",
+           lookups_seen - lookups_before,
+           2 * RefetchKeys
+           ));
+    end
 
     wait_idle();
     if (failures != 0) $fatal(1, "FAIL tb_rd_buf %0d errors", failures);

@@ -793,6 +793,59 @@ module tb_rd_front #(
     repeat (10) @(posedge clk);
   endtask
 
+  // RESET PORTS
+  // ARREADY stays low in reset and up to the first rising edge after rst_n rises synchronously,
+  // and a request held from inside reset is accepted at the edge after that one and handled
+  // normally.
+  localparam int ResetCycles = 5;
+
+  always @(posedge clk or negedge clk) begin
+    if (!rst_n && ar_ready) fail("ARREADY high in reset");
+    if (!rst_n && (piece_valid || pt_ar_valid || close_req_valid || illegal)) begin
+      fail("a valid output high in reset");
+    end
+  end
+
+  task automatic reset_port_test();
+    skf_axi_slv_ax_t request;
+    bit accepted;
+    request = '0;
+    request.id = 4'd3;
+    request.addr = ADDR_W'(surf_base(2) + 1024 + 64);
+    request.len = 8'd1;
+    request.size = 3'd5;
+    request.burst = BURST_INCR;
+    request.cache = 4'h3;
+    expect_piece(3, 2, 1, 64, 5, (1 << SB_OFS_W) - 1, 1'b0, 1'b0, 1'b1);
+    add_beat(64, 1024);
+    add_beat(96, 1024);
+    close_burst();
+    ar = request;
+    ar_valid = 1'b1;
+    piece_ready = 1'b1;
+    rst_n = 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // first edge after the release, then the one that must take the request
+    accepted = 1'b0;
+    for (int edge_index = 1; edge_index <= 2; edge_index++) begin
+      @(posedge clk);
+      if (ar_valid && ar_ready) begin
+        accepted = 1'b1;
+        if (edge_index == 1) fail("AR accepted at the first edge after reset");
+      end else if (edge_index == 2 && !accepted) begin
+        fail("AR held from reset not accepted at the second edge after it");
+      end
+    end
+    if (!accepted) ar_valid <= 1'b0;
+    while (got_pieces < exp_pieces || pending_done.size() > 0) begin
+      @(posedge clk);
+      if (cycle > 200) $fatal(1, "FAIL tb_rd_front piece of the request held from reset missing");
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
   initial begin
     failures = 0;
     cycle = 0;
@@ -829,13 +882,8 @@ module tb_rd_front #(
     ce_retire = '0;
     war_key = '0;
     war_key_valid = 1'b0;
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
-
+    reset_port_test();
     hazard_test();
-    bursts_sent = 2;
     pt_switch_test();
 
     burst_limit = NumBursts;

@@ -5,6 +5,8 @@ module tb_regs;
 
   localparam skf_cfg_t Cfg = SKF_CFG_DEFAULT;
   localparam int unsigned FewSurf = 4;
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [31:0] BlockId = 32'h534B_4601;
   localparam logic [11:0] RegCtrl = 12'h004;
   localparam logic [11:0] RegIrqStatus = 12'h010;
   localparam logic [11:0] RegIrqEnable = 12'h014;
@@ -321,6 +323,14 @@ module tb_regs;
     end
   endtask
 
+  // Reset released at a rising edge, as a synchronizer on clk drives it, so that the next APB
+  // transfer sets up in the first cycle after reset.
+  task automatic reset_release(input int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
   task automatic pulse(ref logic cause);
     @(negedge clk);
     cause = 1'b1;
@@ -433,10 +443,8 @@ module tb_regs;
     pool_event = '0;
     pool_log = '0;
     pool_log_valid = 1'b0;
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_release(4);
+    expect_read(RegId, BlockId, "ID read set up in the first cycle after reset");
 
     // SAVED SNAPSHOT ACROSS THE CARRY
     // The idle bus holds the address of SAVED_LO(3) while the counter carries into bit 32, and SAVED_HI
@@ -988,10 +996,8 @@ module tb_regs;
     // reset clears the pool registers, the counter and the log
     pool_log_event(1, 1, POOL_CAUSE_EMPTY);
     @(negedge clk);
-    rst_n = 1'b0;
-    repeat (2) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_release(2);
+    expect_slverr(12'h040, 1'b1, "offset after TEX_AR_AGE set up in the first cycle after reset");
     expect_read(RegPoolBase, '0, "POOL_BASE after a second reset");
     expect_read(RegPoolPages, '0, "POOL_PAGES after a second reset");
     expect_read(RegPoolLeak, '0, "POOL_LEAK after a second reset");
@@ -1000,6 +1006,13 @@ module tb_regs;
     expect_read(surf_reg(7, SurfCfg), '0, "SURF_CFG after a second reset");
     if (pool_cfg !== '0 || desc[7].compact) fail("active pool registers after a second reset");
     expect_texture_resets("after a second reset");
+
+    // a write set up in the first cycle after reset
+    @(negedge clk);
+    reset_release(2);
+    reg_write(RegFetchLead, 32'h0000_0021);
+    expect_read(RegFetchLead, 32'h0000_0021, "FETCH_LEAD written from the first cycle after reset");
+    if (fetch_lead !== 8'h21) fail("FETCH_LEAD output after a write in the first cycle");
 
     if (failures != 0) $fatal(1, "FAIL tb_regs %0d errors", failures);
     $display("PASS tb_regs (%0d cycles)", cycle);
