@@ -68,6 +68,7 @@ TB_CASES += tex_formats_ids tex_edges_tile_elim tex_wrap_edges tex_window_writes
   tex_buffers_move tex_pt_surface_ids
 TB_CASES += scan_short_first scan_noise_cold scan_solid_first probe_solid_row_short_plain probe_short_then_full_plain
 TB_CASES += read_after_body_error read_after_hdr_error read_after_error_frame read_after_hdr_fault tex_read_after_error
+TB_CASES += pt_queue_bound body_error_held drain_gap_request inval_union floor_windows read_prefix_floor
 
 test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \
   $(TB_CASES:%=build/tb/cases/%/ops.txt)

@@ -38,12 +38,18 @@
 #   ar ID ADDR LEN SIZE BURST FILE    open a read burst, FILE holds the 32-byte row of each beat and
 #                              only the lanes of the transfer are compared, RRESP must be OKAY
 #   sync                       wait for every open aw and ar, check B and R
+#   ar_err ID ADDR LEN SIZE BURST FILE FIRST   as ar, but beats from FIRST on must be SLVERR with zero data
+#   read_prefix PORT ADDR BEATS ROW OLD NEW   INCR read of BEATS rows of one SB from its row ROW on the display
+#                              (PORT 0) or texture port (1), alone; every row OLD or NEW as a prefix of the W beats
+#                              in row order gives, and the prefix no lower than an earlier read_prefix of the SB saw
 #
 #   counters S SAVED ELIM      SAVED and ELIM of surface S read over APB, exact
 #   watch S SAVED ELIM         poll SAVED and ELIM of S beside the next operations, from these values on
 #   unwatch SAVED ELIM         stop polling, every value read lies at or below these
 #   floor QOS WFLOOR ARGAP AWGAP PTQOS   program QOS and WFLOOR, space memory AR and AW handshakes by
 #                              ARGAP and AWGAP cycles, clients send AWQOS PTQOS[7:4] and ARQOS PTQOS[3:0]
+#   floor_windows ADDR BYTES   1 KB noise writes over [ADDR, ADDR + BYTES) while WFLOOR is written three times at
+#                              chosen window ages, then every commit AWQOS against the windows counted from reset
 #   scan_write RADDR RBYTES RBURST RFILE WADDR WBYTES WBURST WFILE   linear read of RFILE beside full-beat
 #                              writes of WFILE and pass-through traffic, with the master QoS checks
 #
@@ -79,6 +85,8 @@
 #   tex_first_access ADDR      reset with a texture read of ADDR and a texture write waiting in reset
 #   tex_error_range LO HI RESP   memory answers every read beat in [LO, HI) with RESP and noise, 0 clears
 #   tex_header_check 0|1       the memory model's header-last check fails the run (1) or only reports
+#   mst_count LO HI AR0 AR1 R0 R1   master ARs and R beats with an ID in [LO, HI] since tex_count_reset lie in
+#                              [AR0, AR1] and [R0, R1], counted at once with reads still open
 #   tex_grant_runs LIMIT       longest run of display header and body AR grants between texture AR grants
 #                              while texture reads are open, since tex_count_reset, at most LIMIT
 import argparse
@@ -1851,6 +1859,7 @@ def main():
     from error_cases import CASES as ERROR_CASES
     from partial_cases import CASES as PARTIAL_CASES
     from pool_cases import CASES as POOL_CASES
+    from port_rule_cases import CASES as PORT_RULE_CASES
     from scan_cases import CASES as SCAN_CASES
     from scan_probe_cases import CASES as SCAN_PROBE_CASES
     from tex_cases import CASES as TEX_CASES
@@ -1864,6 +1873,7 @@ def main():
     CASES.update(SCAN_PROBE_CASES)
     CASES.update(TEX_CASES)
     CASES.update(TEX_STRESS_CASES)
+    CASES.update(PORT_RULE_CASES)
     parser = argparse.ArgumentParser(description="Write a top-level test case folder.")
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("outdir")

@@ -61,7 +61,7 @@ $(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)
 
 $(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/ref/partial_cases.py dv/ref/pool_cases.py \
   dv/ref/tex_cases.py dv/ref/tex_stress_cases.py dv/ref/error_cases.py dv/ref/scan_cases.py dv/ref/skf_model.py \
-  dv/ref/gen_vectors.py dv/ref/scan_probe_cases.py
+  dv/ref/port_rule_cases.py dv/ref/gen_vectors.py dv/ref/scan_probe_cases.py
 	rm -rf $(@D)
 	python3 dv/ref/gen_case.py $* $(@D)
 

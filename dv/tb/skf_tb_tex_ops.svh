@@ -59,7 +59,8 @@
     return op == "tex_reads" || op == "tex_write" || op == "tex_sync" || op == "tex_backpressure" ||
         op == "tex_count_reset" || op == "tex_count_ar" || op == "tex_count_r" || op == "tex_measure" ||
         op == "tex_latency" || op == "tex_clock_start" || op == "tex_clock_stop" || op == "tex_hdr_wait" ||
-        op == "tex_first_access" || op == "tex_grant_runs" || op == "tex_error_range" || op == "tex_header_check";
+        op == "tex_first_access" || op == "tex_grant_runs" || op == "tex_error_range" || op == "tex_header_check" ||
+        op == "mst_count";
   endfunction
 
   function automatic bit tex_ar_texture(input logic [MST_ID_W-1:0] id);
@@ -442,6 +443,26 @@
         $display("master %s with IDs %0h to %0h: %0d, expected %0d", name, v[0], v[1], v[3], v[2]);
         if (v[2] != 64'hFFFF && v[3] != v[2]) begin
           fail($sformatf("%0d master %s with IDs %0h to %0h, expected %0d", v[3], name, v[0], v[1], v[2]));
+        end
+      end
+    end else if (op == "mst_count") begin
+      // Counted now, with reads still open, unlike tex_count_ar and tex_count_r.
+      if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %h %h", op, v[0], v[1], v[2], v[3], v[4], v[5]) != 7 ||
+          v[1] > 63 || v[0] > v[1] || v[2] > v[3] || v[4] > v[5]) begin
+        fail({"bad operation: ", line});
+      end
+      if (!dry_run) begin
+        since = 0;
+        v[6] = 0;
+        for (int i = int'(v[0]); i <= int'(v[1]); i++) begin
+          since += tx_ar_count[i];
+          v[6] += tx_r_count[i];
+        end
+        $display("master IDs %0h to %0h: %0d ARs (%0d to %0d expected), %0d R beats (%0d to %0d expected)", v[0], v[1],
+                 since, v[2], v[3], v[6], v[4], v[5]);
+        if (since < v[2] || since > v[3] || v[6] < v[4] || v[6] > v[5]) begin
+          fail($sformatf("%0d master ARs and %0d R beats with IDs %0h to %0h, outside the expected ranges", since,
+                         v[6], v[0], v[1]));
         end
       end
     end else if (op == "tex_measure") begin

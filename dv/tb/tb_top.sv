@@ -219,6 +219,8 @@ module tb_top;
   bit rp_compare = 1'b1;  // check read data against the expected bytes
   bit rp_by_beat[0:255];  // expected row per beat in expect_buf, from rp_buf on
   bit read_by_beat = 1'b0;
+  int rp_err_from[0:255];  // beats from this one on must be SLVERR with zero data, -1 for none
+  int read_err_from = -1;
 
   bit frame_open = 1'b0;  // frame_start given, frame_wait not yet
   longint unsigned count_mark = 0;  // memory write beats at the last count_reset
@@ -696,8 +698,13 @@ module tb_top;
       seen  = u_client.rdata[index];
       bad   = 1'b0;
       expected = '0;
-      if (u_client.rresp[index] == RESP_SLVERR && rp_allow_slverr) rp_slverr_beats++;
-      else if (u_client.rresp[index] != RESP_OKAY) bad = 1'b1;
+      if (rp_err_from[slot] >= 0) begin
+        if ((u_client.rresp[index] == RESP_SLVERR) != (i >= rp_err_from[slot])) bad = 1'b1;
+      end else if (u_client.rresp[index] == RESP_SLVERR && rp_allow_slverr) begin
+        rp_slverr_beats++;
+      end else if (u_client.rresp[index] != RESP_OKAY) begin
+        bad = 1'b1;
+      end
       for (int l = 0; l < STRB_W; l++) begin
         if (!lanes[l]) continue;
         if (rp_by_beat[slot]) want = expect_buf[index][8*l+:8];
@@ -738,6 +745,7 @@ module tb_top;
     rp_burst[slot] = burst;
     rp_buf[slot] = buf_index;
     rp_by_beat[slot] = read_by_beat;
+    rp_err_from[slot] = read_err_from;
     rp_count++;
   endfunction
 
@@ -1240,6 +1248,181 @@ module tb_top;
     if (errors != 0) fail($sformatf("%0d of the QoS and floor checks failed", errors));
   endtask
 
+  // WRITE FLOOR WINDOWS
+  // Commit AWQOS against the window timeline that runs from reset, across WFLOOR writes that keep the length,
+  // shorten a window that has already lasted the new length, and lengthen the window in progress. Two other
+  // timelines, windows restarted by every WFLOOR write and new lengths taken only at the next window, must each
+  // leave commit AWs unexplained, or the traffic did not tell them apart.
+  localparam int FwEvents = 4;
+  localparam logic [3:0] FwUrgentQos = 4'hC;  // QOS reset value
+  longint unsigned reset_release = 0;
+  bit reset_seen_low = 1'b1;
+  longint unsigned fw_cycle[0:FwEvents-1];
+  int fw_len[0:FwEvents-1];
+  int fw_floor[0:FwEvents-1];
+  int fw_count = 0;
+  longint unsigned fw_start[0:MonCycles];
+  int fw_floor_at[0:MonCycles];
+  int fw_last_len;
+  bit fw_writing = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_low = 1'b1;
+    else if (reset_seen_low) begin
+      reset_release = cycle;
+      reset_seen_low = 1'b0;
+    end
+  end
+
+  // model 0 as specified, 1 restart at every write, 2 a new length from the next window on
+  function automatic void fw_timeline(input int model);
+    longint unsigned start;
+    int len;
+    int pending;
+    int floor_now;
+    int e;
+    start = reset_release;
+    len = 1024;
+    pending = -1;
+    floor_now = 0;
+    e = 0;
+    for (longint unsigned c = reset_release; c <= mon_end; c++) begin
+      while (e < fw_count && fw_cycle[e] == c) begin
+        floor_now = fw_floor[e];
+        if (model == 2) begin
+          pending = fw_len[e] == 0 ? 1 : fw_len[e];
+        end else begin
+          len = fw_len[e] == 0 ? 1 : fw_len[e];
+          if (model == 1) start = c;
+        end
+        e++;
+      end
+      if (c - start >= longint'(len)) begin
+        start = c;
+        if (pending > 0) len = pending;
+        pending = -1;
+      end
+      if (c >= mon_start) begin
+        fw_start[c-mon_start] = start;
+        fw_floor_at[c-mon_start] = floor_now;
+      end
+    end
+    fw_last_len = len;
+  endfunction
+
+  function automatic bit fw_urgent(input longint unsigned at);
+    return fw_floor_at[at-mon_start] > 0 && beats_between(fw_start[at-mon_start], at) < fw_floor_at[at-mon_start];
+  endfunction
+
+  function automatic int fw_misses(input int model, input bit report);
+    int misses;
+    bit urgent;
+    bit matched;
+    longint unsigned span;
+    longint unsigned at;
+    fw_timeline(model);
+    misses = 0;
+    for (int i = 0; i < u_dram.mon_aw_count; i++) begin
+      if (u_dram.mon_aw_id[i][5:4] != 2'd1) continue;
+      urgent = u_dram.mon_aw_qos[i] == FwUrgentQos;
+      matched = 1'b0;
+      span = QosSlack;
+      if (i >= 2 && u_dram.mon_aw_cycle[i-2] < u_dram.mon_aw_offered[i]) begin
+        span += u_dram.mon_aw_offered[i] - u_dram.mon_aw_cycle[i-2];
+      end
+      for (longint unsigned d = 0; d <= span && u_dram.mon_aw_offered[i] >= mon_start + d && !matched; d++) begin
+        at = u_dram.mon_aw_offered[i] - d;
+        if (fw_urgent(at) == urgent) matched = 1'b1;
+      end
+      if (!matched) begin
+        if (report && misses < 8) begin
+          $display("  commit AW %0d (ID %h, AWQOS %h) offered at cycle %0d, %0d cycles into its window", i,
+                   u_dram.mon_aw_id[i], u_dram.mon_aw_qos[i], u_dram.mon_aw_offered[i],
+                   u_dram.mon_aw_offered[i] - fw_start[u_dram.mon_aw_offered[i]-mon_start]);
+        end
+        misses++;
+      end
+    end
+    return misses;
+  endfunction
+
+  // WFLOOR written once the window in progress under the specified timeline is `age` cycles old
+  task automatic fw_write(input int window, input int beats, input int age, input int after);
+    longint unsigned start;
+    repeat (after) @(posedge clk);
+    mon_end = cycle;
+    fw_timeline(0);
+    start = fw_start[cycle-mon_start];
+    while ((cycle - start) % longint'(fw_last_len) != longint'(age)) @(posedge clk);
+    reg_write(RegWfloor, {16'(beats), 16'(window)});
+    fw_cycle[fw_count] = cycle - 1;
+    fw_len[fw_count] = window;
+    fw_floor[fw_count] = beats;
+    fw_count++;
+    $display("cycle %0d: WFLOOR window %0d floor %0d written %0d cycles into a window", cycle - 1, window, beats, age);
+  endtask
+
+  task automatic floor_timeline_check(input logic [ADDR_W-1:0] addr, input int nbytes);
+    int urgent;
+    int commit;
+    int misses[0:2];
+    int offset;
+    repeat (64) @(posedge clk);
+    mon_start = cycle;
+    u_dram.monitor_start();
+    fw_count = 0;
+    fw_writing = 1'b1;
+    fork
+      begin
+        offset = 0;
+        while (fw_writing) begin
+          push_write(SLV_ID_W'(offset / 1024 % 16), addr + ADDR_W'(offset), 8'd31, 3'd5, BURST_INCR);
+          for (int b = 0; b < 32; b++) u_client.write_beat(noise(), '1, b == 31);
+          offset = (offset + 1024) % nbytes;
+          repeat (40) @(posedge clk);
+        end
+        drain_writes();
+      end
+      begin
+        fw_write(1024, 1, 512, 1500);
+        fw_write(300, 1, 700, 3000);
+        fw_write(700, 1, 100, 3000);
+        repeat (2800) @(posedge clk);
+        fw_writing = 1'b0;
+      end
+    join
+    wait_idle();
+    u_dram.mon_on = 1'b0;
+    mon_end = cycle;
+    if (u_dram.mon_full) fail("the master monitor overflowed");
+    if (mon_end - mon_start >= MonCycles) fail("the run is too long for the master monitor");
+
+    for (int c = 0; c <= MonCycles; c++) commit_before[c] = 0;
+    for (int i = 0; i < u_dram.mon_w_count; i++) begin
+      if (u_dram.mon_w_id[i][5:4] == 2'd1) commit_before[u_dram.mon_w_cycle[i]-mon_start+1]++;
+    end
+    for (int c = 1; c <= MonCycles; c++) commit_before[c] += commit_before[c-1];
+    urgent = 0;
+    commit = 0;
+    for (int i = 0; i < u_dram.mon_aw_count; i++) begin
+      if (u_dram.mon_aw_id[i][5:4] != 2'd1) continue;
+      if (u_dram.mon_aw_qos[i] == FwUrgentQos) urgent++;
+      else if (u_dram.mon_aw_qos[i] == 4'h0) commit++;
+      else fail($sformatf("commit AW %0d carries AWQOS %h, neither commit nor urgent", i, u_dram.mon_aw_qos[i]));
+    end
+    $display("floor windows: %0d commit AWs, %0d urgent, reset released at cycle %0d", commit + urgent, urgent,
+             reset_release);
+    for (int m = 0; m < 3; m++) misses[m] = fw_misses(m, 1'b0);
+    $display("MEASURE floor_windows_misses_reset_timeline %0d", misses[0]);
+    $display("MEASURE floor_windows_misses_restart_timeline %0d", misses[1]);
+    $display("MEASURE floor_windows_misses_next_window_timeline %0d", misses[2]);
+    if (misses[0] != 0) begin
+      void'(fw_misses(0, 1'b1));
+      fail($sformatf("%0d commit AWs carry a QoS that the window timeline from reset does not explain", misses[0]));
+    end
+    if (misses[1] == 0 || misses[2] == 0) fail("the traffic does not tell the window timelines apart");
+  endtask
+
   // Operations of the counter and QoS tests; done is clear for any other operation.
   task automatic counter_qos_op(input string line, output bit done);
     int fields;
@@ -1293,6 +1476,12 @@ module tb_top;
         u_client.aw_qos = pt_aw_qos;
         u_client.ar_qos = pt_ar_qos;
       end
+    end else if (name == "floor_windows") begin
+      if (!hex_fields(line, 0) || tokens(line) != 3 || $sscanf(line, "%s %h %h", name, v[0], v[1]) != 3 ||
+          v[0][9:0] != 0 || v[1] == 0 || v[1][9:0] != 0) begin
+        fail({"bad operation: ", line});
+      end
+      if (!dry_run) floor_timeline_check(v[0][ADDR_W-1:0], int'(v[1]));
     end else if (name == "scan_write") begin
       if (!hex_fields(line, 32'h110) || tokens(line) != 9 ||
           $sscanf(line, "%s %h %h %h %s %h %h %h %s", name, v[0], v[1], v[2], read_file, v[3], v[4], v[5],
@@ -1434,6 +1623,76 @@ module tb_top;
 
   `include "dv/tb/skf_tb_tex_ops.svh"
 
+  // PREFIX FLOOR
+  // A read of one SB on either port shows the image after some prefix of the W beats of the write in flight, which
+  // writes the SB in row order. data_buf holds the rows before the write and expect_buf those after it. The rows
+  // seen bound the prefix to [low, high], and a read accepted after an earlier one has returned data must allow
+  // a prefix at or above the earlier read's low bound.
+  localparam int PrefixBuf = BufBeats - 256;
+  localparam int PrefixSbs = 64;
+  logic [ADDR_W-1:0] prefix_sb[0:PrefixSbs-1];
+  int prefix_floor[0:PrefixSbs-1];
+  int prefix_count = 0;
+
+  task automatic read_prefix(input bit texture, input logic [ADDR_W-1:0] addr, input int beats, input int row0);
+    logic [DATA_W-1:0] seen;
+    logic [1:0] resp;
+    logic [ADDR_W-1:0] sb;
+    bit abandoned;
+    int entry;
+    bit is_old;
+    bit is_new;
+    int tag;
+    int low;
+    int high;
+    int floor_now;
+    if (rp_count != 0 || tx_issued != tx_retired) fail("read_prefix with other reads open");
+    if (texture) begin
+      u_tex_client.read_burst(4'h6, addr, 8'(beats - 1), 3'd5, BURST_INCR, PrefixBuf, tag);
+      u_tex_client.wait_read(tag, resp, abandoned);
+    end else begin
+      u_client.read_burst(4'h6, addr, 8'(beats - 1), 3'd5, BURST_INCR, PrefixBuf, tag);
+      u_client.wait_read(tag, resp, abandoned);
+    end
+    if (abandoned) fail("read_prefix read abandoned");
+    low = 0;
+    high = 256;
+    for (int i = 0; i < beats; i++) begin
+      seen = texture ? u_tex_client.rdata[PrefixBuf+i] : u_client.rdata[PrefixBuf+i];
+      resp = texture ? u_tex_client.rresp[PrefixBuf+i] : u_client.rresp[PrefixBuf+i];
+      is_old = seen == data_buf[i];
+      is_new = seen == expect_buf[i];
+      if (resp != RESP_OKAY || !(is_old || is_new)) begin
+        $display("read_prefix beat %0d (row %0d): RRESP %0d, neither the old nor the new row", i, row0 + i, resp);
+        $display("  seen %h", seen);
+        $display("  old  %h", data_buf[i]);
+        $display("  new  %h", expect_buf[i]);
+        fail($sformatf("%s read at %h returned a row of no write prefix", texture ? "texture" : "display", addr));
+      end
+      if (is_new && !is_old && row0 + i + 1 > low) low = row0 + i + 1;
+      if (is_old && !is_new && row0 + i < high) high = row0 + i;
+    end
+    sb = addr - ADDR_W'(32 * row0);
+    entry = -1;
+    for (int e = 0; e < prefix_count; e++) if (prefix_sb[e] == sb) entry = e;
+    if (entry < 0) begin
+      if (prefix_count == PrefixSbs) fail("read_prefix on too many SBs");
+      entry = prefix_count;
+      prefix_sb[entry] = sb;
+      prefix_floor[entry] = 0;
+      prefix_count++;
+    end
+    floor_now = prefix_floor[entry];
+    $display("read_prefix: %s read at %h shows a prefix in [%0d, %0d], floor %0d", texture ? "texture" : "display",
+             addr, low, high, floor_now);
+    if (low > high) fail($sformatf("read at %h shows new rows above old ones", addr));
+    if (high < floor_now) begin
+      fail($sformatf("%s read at %h shows at most %0d W beats of its SB, an earlier read showed %0d",
+                     texture ? "texture" : "display", addr, high, floor_now));
+    end
+    if (low > floor_now) prefix_floor[entry] = low;
+  endtask
+
   // String compares rather than a case on the name, which Icarus Verilog does not match.
   function automatic int group_of(input string op);
     if (op == "desc") return OpControl;
@@ -1469,6 +1728,9 @@ module tb_top;
     if (op == "aw") return OpBurst;
     if (op == "w_rest") return OpBurst;
     if (op == "ar") return OpBurst;
+    if (op == "ar_err") return OpBurst;
+    if (op == "read_prefix") return OpEither;
+    if (op == "floor_windows") return OpCounter;
     if (op == "sync") return OpBurst;
     if (op == "check") return OpMemory;
     if (op == "region") return OpMemory;
@@ -1515,7 +1777,8 @@ module tb_top;
       if (group == OpNone) fail({"unknown operation: ", line});
       if (group != OpCounter && group != OpTexture &&
           !hex_fields(line, op == "check" ? 32'h2 : (op == "write" || op == "read") ? 32'h10 :
-                      (op == "aw" || op == "ar") ? 32'h40 :
+                      (op == "aw" || op == "ar" || op == "ar_err") ? 32'h40 :
+                      op == "read_prefix" ? 32'h60 :
                       (op == "read_either" || op == "read_either_err" || op == "read_either_prefix" ||
                        op == "read_lost") ? 32'h60 :
                       op == "pt_read_rates" ? 32'h8 : op == "pool_check" ? 32'h2 :
@@ -1744,6 +2007,14 @@ module tb_top;
         else if (op != "read_either_err") check_either(int'(v[1]), int'(v[3]), v[4]);
         else check_either_err(int'(v[1]), int'(v[3]));
       end
+    end else if (op == "read_prefix") begin
+      if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %s %s", op, v[0], v[1], v[2], v[3], file, token) != 7 ||
+          v[0] > 1 || v[1][4:0] != 0 || v[2] == 0 || v[2] > 256 || v[3] + v[2] > 256) begin
+        fail({"bad operation: ", line});
+      end
+      load_hex(file, int'(v[2]), 0);
+      load_hex(token, int'(v[2]), 1);
+      if (!dry_run) read_prefix(v[0][0], v[1][ADDR_W-1:0], int'(v[2]), int'(v[3]));
     end else if (op == "pt_read_rates") begin
       if (tokens(line) != 4 || $sscanf(line, "%s %h %h %s", op, v[0], v[1], file) != 4 || v[0][8:0] != 0 ||
           v[1] == 0 || v[1] % 512 != 0) begin
@@ -1782,8 +2053,13 @@ module tb_top;
         for (int b = held_next; b <= held_last; b++) u_client.write_beat(held_data[b], held_strb[b], b == held_last);
         held_open = 1'b0;
       end
-    end else if (op == "ar") begin
-      if (tokens(line) != 7 || $sscanf(line, "%s %h %h %h %h %h %s", op, v[0], v[1], v[2], v[3], v[4], file) != 7 ||
+    end else if (op == "ar" || op == "ar_err") begin
+      v[5] = '1;
+      if (op == "ar" && (tokens(line) != 7 ||
+                         $sscanf(line, "%s %h %h %h %h %h %s", op, v[0], v[1], v[2], v[3], v[4], file) != 7) ||
+          op == "ar_err" && (tokens(line) != 8 ||
+                             $sscanf(line, "%s %h %h %h %h %h %s %h", op, v[0], v[1], v[2], v[3], v[4], file,
+                                     v[5]) != 8 || v[5] > v[2]) ||
           v[0] >> SLV_ID_W != 0 || v[2] > 255 || v[3] > BEAT_SHIFT || v[4] > 2) begin
         fail({"bad operation: ", line});
       end
@@ -1792,8 +2068,10 @@ module tb_top;
       if (!dry_run) begin
         rp_allow_slverr = 1'b0;
         read_by_beat = 1'b1;
+        read_err_from = op == "ar_err" ? int'(v[5]) : -1;
         push_read(SLV_ID_W'(v[0]), v[1][ADDR_W-1:0], v[2][7:0], v[3][2:0], v[4][1:0], buf_index);
         read_by_beat = 1'b0;
+        read_err_from = -1;
       end
       rp_slot++;
     end else if (op == "sync") begin
