@@ -70,12 +70,31 @@ TB_CASES += scan_short_first scan_noise_cold scan_solid_first probe_solid_row_sh
 TB_CASES += read_after_body_error read_after_hdr_error read_after_error_frame read_after_hdr_fault tex_read_after_error
 TB_CASES += pt_queue_bound body_error_held drain_gap_request inval_union floor_windows read_prefix_floor
 
-test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp \
-  $(TB_CASES:%=build/tb/cases/%/ops.txt)
+TEST_LIST ?= dv/tests.txt
+KNOWN_ISSUES ?= dv/known_issues.txt
+TEST_RUN = python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_ISSUES) --logs $(BUILD)/logs
+TB_CASE_FILES = $(TB_CASES:%=build/tb/cases/%/ops.txt)
 
+test-build: build/tb/verilator/tb_top build/tb/verilator_xinit/tb_top build/tb/icarus/tb_top.vvp $(TB_CASE_FILES)
+
+# Under make ci the coverage stage runs the Verilator tests with its coverage builds, and these runs stand for
+# the test stage's own (see COV_SHARED). test-own runs the rest of the list beside coverage, and test then
+# reports every test of the list from the two runs. test-own exits 0 once it has written its results, so that
+# a failing test still leaves the report to test, which fails.
+CI_GOAL := $(if $(filter ci all,$(or $(MAKECMDGOALS),all)),1)
+
+.PHONY: test-own
+ifeq ($(CI_GOAL),1)
+test: test-own coverage-runs
+	$(TEST_RUN) --taken $(BUILD)/logs/own.results $(COV_RESULTS:%=--taken %)
+else
 test: test-build
-	python3 dv/run_tests.py --list dv/tests.txt --known dv/known_issues.txt --jobs $(JOBS) \
-	  --logs $(BUILD)/logs
+	$(TEST_RUN) --jobs $(JOBS)
+endif
+
+test-own: coverage-list test-build
+	rm -f $(BUILD)/logs/own.results
+	$(TEST_RUN) --jobs $(JOBS) --skip $(COV_SHARED) --results $(BUILD)/logs/own.results || true
 
 # PROTOCOL MODELS (outside CI)
 # Two verifier threads each, so make -j3 model stays within the machine's share. The texture

@@ -19,6 +19,13 @@ TOP_BUILDS = {
     "sim-verilator-xinit": ("verilator_xinit", "verilator_xinit/tb_top"),
     "hazard-verilator": ("hazard_verilator", "hazard_coverage/tb_hazard"),
 }
+# Runs whose coverage build can simulate other stimulus than the plain build keep runs of their own in the
+# test stage. Some testbenches draw random handshakes from one stream in several processes, and Verilator
+# orders the processes of a time step differently once the cover modules are bound in. The commit and
+# sig_decide unit testbenches, top-level runs with added backpressure or jitter and the bus model self-test
+# were seen to change with the build. Flops without a reset start from values drawn per variable of the build.
+OWN_RUN_TARGETS = re.compile(r"^(sim-verilator-xinit|unit-(commit|sig_decide)-verilator)$")
+OWN_RUN_ARGUMENTS = re.compile(r"\+(dram_bp|dram_jitter|dram_latency|client_bp)=|\bTEST=bfm_selftest\b")
 ARMS = ("if", "elsif", "else", "case")
 PROCESS = re.compile(r"^\s*(always|always_ff|always_comb|initial)\b", re.MULTILINE)
 
@@ -41,7 +48,8 @@ def changed_sources(build_dir):
 
 # TEST LIST
 def coverage_command(name, command, args, binaries):
-    """Return the kind and coverage form of one list command, None for a test of another simulator."""
+    """Return the kind and coverage form of one list command, and whether its run can stand for the
+    plain one, None for a test of another simulator."""
     words = shlex.split(command)
     if "pytest" in words:
         return None
@@ -65,20 +73,22 @@ def coverage_command(name, command, args, binaries):
         folder, binary = TOP_BUILDS[target]
         binaries.add(f"{args.tb_dir}/{binary}")
         links = (f"mkdir -p {run_dir} && ln -sfn {args.tb_dir}/{pathlib.Path(binary).parent} {run_dir}/{folder}"
-                 f" && ln -sfn {args.tb_dir}/cases {run_dir}/cases")
+                 f" && ln -sfn {args.cases} {run_dir}/cases")
         rest = [target, "COVERAGE=1", f"SIM_BUILD={run_dir}", "-o", f"{run_dir}/{folder}/{pathlib.Path(binary).name}"]
-        return "top", f"{links} && {shlex.join(make + rest)}"
+        stands = not OWN_RUN_TARGETS.match(target) and not OWN_RUN_ARGUMENTS.search(command)
+        return "top", f"{links} && {shlex.join(make + rest)}", stands
 
     unit = UNIT_TARGET.match(target)
     if unit:
         rest = [f"unit-{unit.group(1)}-coverage", f"BUILD={run_dir}", f"COV_UNIT_MDIR={args.obj_dir}/{name}"]
-        return "unit", shlex.join(make + rest)
+        return "unit", shlex.join(make + rest), not OWN_RUN_TARGETS.match(target)
 
     raise ValueError(f"{name}: unknown target {target}")
 
 
 def write_list(args):
     lines = {"unit": [], "top": []}
+    shared = []
     binaries = set()
     skipped = 0
     errors = []
@@ -95,7 +105,10 @@ def write_list(args):
         if converted is None:
             skipped += 1
         else:
-            lines[converted[0]].append(f"{name} {converted[1]}")
+            kind, converted_command, stands = converted
+            lines[kind].append(f"{name} {converted_command}")
+            if stands:
+                shared.append(name)
     for error in errors:
         print(f"coverage list: {error}", file=sys.stderr)
     if not lines["unit"] or not lines["top"]:
@@ -106,6 +119,7 @@ def write_list(args):
     pathlib.Path(args.units).write_text("\n".join(lines["unit"]) + "\n")
     pathlib.Path(args.top).write_text("\n".join(lines["top"]) + "\n")
     pathlib.Path(args.builds).write_text("\n".join(sorted(binaries)) + "\n")
+    pathlib.Path(args.shared).write_text("\n".join(shared) + "\n")
 
     # Make trusts the model's time, which is later than an edit made while the model was built.
     for binary in map(pathlib.Path, binaries):
@@ -113,7 +127,7 @@ def write_list(args):
             print(f"coverage list: {binary} is older than its sources, removed")
             binary.unlink()
     print(f"coverage list: {len(lines['unit'])} unit and {len(lines['top'])} top-level Verilator tests, "
-          f"{skipped} tests of other simulators left out")
+          f"{skipped} tests of other simulators left out, {len(shared)} runs that stand for the test stage's")
     return 0
 
 
@@ -354,10 +368,12 @@ def main():
     listing.add_argument("--units", required=True)
     listing.add_argument("--top", required=True)
     listing.add_argument("--builds", required=True, help="top-level builds that the tests share")
+    listing.add_argument("--shared", required=True, help="tests whose coverage run can stand for the plain one")
     listing.add_argument("--makefile", default="Makefile")
     listing.add_argument("--run-dir", required=True)
     listing.add_argument("--obj-dir", required=True)
     listing.add_argument("--tb-dir", required=True)
+    listing.add_argument("--cases", required=True, help="folder of the generated top-level cases")
 
     reporting = commands.add_parser("report", help="merge, apply the exclusions and print the table")
     reporting.add_argument("--tests", required=True, action="append", help="lists written by the list command")

@@ -6,6 +6,7 @@ import csv
 import os
 import pathlib
 import re
+import shlex
 import shutil
 import signal
 import subprocess
@@ -158,6 +159,36 @@ def run_row(row, command, out, timeout, make_vars):
         shutil.rmtree(folder, ignore_errors=True)
 
 
+def run_baselines(names, tests, out, timeout, make_vars):
+    # Tests that make the same testbench in the same folder run one after another in one unmutated copy,
+    # so that its build is made once.
+    folder = out / f"base-{names[0]}"
+    results = []
+    try:
+        copy_tree(folder, out)
+        for name in names:
+            log_path = out / f"base-{name}.log"
+            code, seconds = run_command(tests[name], folder, log_path, timeout, make_vars)
+            status = classify(code, log_path)
+            cause = note_cause(log_path, code) if status != "survived" else ""
+            results.append((name, status, seconds, log_path, f"  {cause}" if cause else ""))
+    except OSError as error:
+        done = {result[0] for result in results}
+        results += [(name, "error", 0.0, out / f"base-{name}.log", f"  ({error.filename}: {error.strerror})")
+                    for name in names if name not in done]
+    finally:
+        shutil.rmtree(folder, ignore_errors=True)
+    return results
+
+
+def build_key(command):
+    """The make target and build folders of a test command, which name the testbench build it makes."""
+    words = shlex.split(command)
+    settings = sorted(word for word in words if word.startswith(("BUILD=", "SIM_BUILD=", "COVERAGE=")))
+    targets = [word for word in words[1:] if not word.startswith("-") and "=" not in word]
+    return (words[0], *targets, *settings)
+
+
 def weight(test, rows):
     # Hazard and top-level builds are the longest, then the tests with the most rows, so that the last
     # jobs to start are short ones.
@@ -216,18 +247,20 @@ def main():
             results[row["id"]] = ("error", f"test {row['test']} not in {tests_path.name}")
     slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = {name: pool.submit(slots.run, run_row, {"id": f"base-{name}"}, tests[name], out,
-                                       args.timeout, args.make_vars)
-                     for name in test_names}
+        groups = {}
+        for name in test_names:
+            groups.setdefault(build_key(tests[name]), []).append(name)
+        baselines = [pool.submit(slots.run, run_baselines, names, tests, out, args.timeout, args.make_vars)
+                     for names in groups.values()]
         futures = [pool.submit(slots.run, run_row, row, tests[row["test"]], out, args.timeout, args.make_vars)
                    for row in queued]
         clean = set()
-        for name, future in baselines.items():
-            row, status, seconds, log_path, remark = future.result()
-            print(f"{'BASE' if status == 'survived' else 'BROKEN'}  {name}  {seconds:.0f} s  "
-                  f"log {log_path}{remark}", flush=True)
-            if status == "survived":
-                clean.add(name)
+        for future in baselines:
+            for name, status, seconds, log_path, remark in future.result():
+                print(f"{'BASE' if status == 'survived' else 'BROKEN'}  {name}  {seconds:.0f} s  "
+                      f"log {log_path}{remark}", flush=True)
+                if status == "survived":
+                    clean.add(name)
         for future in concurrent.futures.as_completed(futures):
             row, status, seconds, log_path, remark = future.result()
             if row["test"] in clean:

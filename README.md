@@ -336,10 +336,19 @@ Open points and limits:
   of 32, 416 s), `make mutants` (70 killed, one waived) and `make test` (281 passed, `hazard_tex_tile_toggle` failing
   as listed) passed there. Its `make coverage` stopped on an exclusion pattern that commit 456f6ee corrects, with
   every test passing, and the coverage figures above come from the report step run again on that run's coverage
-  data. On two cores the stages wait for each other's make slots, so the test stage starts only when coverage ends,
-  and the mutant rows run one at a time. Most of the time goes to work done twice: the test stage reruns the
-  Verilator tests that coverage also runs, and each mutant row with a top-level test rebuilds the top-level
-  testbench. The run left 743 MB in `build/`.
+  data. The run left 743 MB in `build/`. That run predates the sharing described next. Under `make ci` the
+  coverage stage's runs of the Verilator tests stand for the test stage's. `make test` runs the rest of the list
+  beside coverage and then reports every test of `dv/tests.txt` from the two runs, with the known issues applied,
+  so a test that fails in either run, or has no result, fails the test stage. `make test` alone still runs the
+  whole list. The test stage keeps runs of its own where the coverage build can simulate other stimulus, because
+  some testbenches draw random handshakes in several processes and Verilator orders these differently once the
+  cover modules are bound in. In a full eight-core run the two builds gave the same log for 199 of 202 top-level
+  runs and 18 of 20 unit runs (apart from the simulator's own timing lines). The kept runs are those of the commit
+  and sig_decide unit testbenches, the bus model self-test, every top-level run with added backpressure or jitter
+  and the random-init run (`dv/coverage.py`). The two stages also share the generated cases, and `make mutants`
+  runs the baselines of tests that make the same testbench one after another in one copy of the tree. Each mutant
+  row with a top-level test still builds the whole top-level testbench, because the mutated module is compiled
+  into the one model.
 - Pass-through reads of all slave IDs of one port share one master ID (0x30 on the display port, 0x31 on the
   texture port), so one slow target delays the pass-through reads of every ID of that port issued after it.
 - The source latency of the two virtual SoC clocks is the early end of the release 1.1 layout's tree at each corner
