@@ -74,7 +74,7 @@ module skf_tex_wr_sink (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       illegal_o <= 1'b0;
-      idle_o    <= 1'b0;
+      idle_o    <= 1'b1;
     end else begin
       illegal_o <= aw_fire;
       idle_o    <= !busy_q && !aw_fire;

@@ -554,7 +554,7 @@ module skf_wr_front #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       illegal_o <= 1'b0;
-      idle_o    <= 1'b0;
+      idle_o    <= 1'b1;
     end else begin
       illegal_o <= cmd_push && cmd_in.err;
       idle_o    <= (outstanding_q == '0) && ab_idle && pt_idle;
