@@ -69,6 +69,9 @@ TB_CASES += tex_formats_ids tex_edges_tile_elim tex_wrap_edges tex_window_writes
 TB_CASES += scan_short_first scan_noise_cold scan_solid_first probe_solid_row_short_plain probe_short_then_full_plain
 TB_CASES += read_after_body_error read_after_hdr_error read_after_error_frame read_after_hdr_fault tex_read_after_error
 TB_CASES += pt_queue_bound body_error_held drain_gap_request inval_union floor_windows read_prefix_floor
+TB_CASES += read_error_body_beats read_error_hdr_fetch read_error_frame_inval read_error_slot_churn \
+  read_error_then_writes read_error_compacted read_error_tile_elim pool_ring8_rewrites reset_reads_in_flight \
+  reset_back_to_back
 
 TEST_LIST ?= dv/tests.txt
 KNOWN_ISSUES ?= dv/known_issues.txt

@@ -1860,6 +1860,7 @@ def main():
     from partial_cases import CASES as PARTIAL_CASES
     from pool_cases import CASES as POOL_CASES
     from port_rule_cases import CASES as PORT_RULE_CASES
+    from recovery_cases import CASES as RECOVERY_CASES
     from scan_cases import CASES as SCAN_CASES
     from scan_probe_cases import CASES as SCAN_PROBE_CASES
     from tex_cases import CASES as TEX_CASES
@@ -1874,6 +1875,7 @@ def main():
     CASES.update(TEX_CASES)
     CASES.update(TEX_STRESS_CASES)
     CASES.update(PORT_RULE_CASES)
+    CASES.update(RECOVERY_CASES)
     parser = argparse.ArgumentParser(description="Write a top-level test case folder.")
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("outdir")

@@ -1,21 +1,23 @@
 # Top-level testbench in Verilator and Icarus Verilog. Run from the repository root:
 #   make sim-verilator CASE=frame_rgba8_testsrc2      plays the case's ops.txt (TEST=ops)
 #   make sim-icarus TEST=bfm_selftest                 bus models looped into the memory model
-# TEST is one of ops, split_strobe, burst4k, random_reads, reset_mid_traffic, apb_regs, reset_ports,
-# scan_throughput, write_throughput, tex_smoke and bfm_selftest. CASE names a case of the reference model,
-# generated into build/tb/cases. SEED seeds all randomness, SIM_ARGS adds plusargs (+dram_bp=N, +client_bp=N,
+# TEST is one of ops, split_strobe, burst4k, random_reads, reset_mid_traffic, apb_regs, reset_ports, reset_sweep,
+# reset_status, scan_throughput, write_throughput, tex_smoke and bfm_selftest. CASE names a case of the reference
+# model, generated into build/tb/cases. SEED seeds all randomness, SIM_ARGS adds plusargs (+dram_bp=N, +client_bp=N,
 # +dram_latency=N, +dram_jitter=N, +dry_run, +targets_advisory, +image_errors=N to list N memory mismatches,
 # +watch_beat=ADDR to list every memory write of one beat)
-# and COVERAGE=1 builds Verilator with line and branch coverage. A run passes when its log ends in
-# "PASS <name>"; MEASURE and TARGET lines report the targets, and +targets_advisory reports a missed target
-# without failing the run. The measure_write and measure_scan operations of a case pick the write or read that
-# write_throughput or scan_throughput measures.
+# and COVERAGE=1 builds Verilator with line and branch coverage. SIM_PARAMS sets parameters of tb_top in a Verilator
+# build, which then takes a SIM_BUILD of its own (SIM_PARAMS=-GPoolQueue=32 SIM_BUILD=build/tb_q32). A run passes
+# when its log ends in "PASS <name>"; MEASURE and TARGET lines report the targets, and +targets_advisory reports a
+# missed target without failing the run. The measure_write and measure_scan operations of a case pick the write or
+# read that write_throughput or scan_throughput measures.
 #   make sim-verilator-xinit CASE=frame_rgba8_testsrc2 SEED=5   flops start from random values (own build)
 
 SIM_BUILD ?= build/tb
 SIM_RTL_F ?= rtl/skf.f
 SIM_TB_F := dv/tb/tb.f
-SIM_SOURCES = $(shell cat $(SIM_RTL_F) $(SIM_TB_F)) $(SIM_RTL_F) $(SIM_TB_F) dv/tb/skf_tb_regs.svh dv/tb/skf_tb_tex_ops.svh
+SIM_SOURCES = $(shell cat $(SIM_RTL_F) $(SIM_TB_F)) $(SIM_RTL_F) $(SIM_TB_F) dv/tb/skf_tb_regs.svh dv/tb/skf_tb_tex_ops.svh \
+  dv/tb/skf_tb_reset_sweep.svh
 CASE ?= frame_rgba8_testsrc2
 TEST ?= ops
 SEED ?= 1
@@ -23,7 +25,7 @@ SIM_ARGS ?=
 SIM_JOBS ?= 4
 COVERAGE ?= 0
 
-SIM_NO_CASE := apb_regs bfm_selftest reset_ports
+SIM_NO_CASE := apb_regs bfm_selftest reset_ports reset_sweep reset_status
 SIM_CASE_DIR = $(SIM_BUILD)/cases/$(CASE)
 # Runs of one case with another seed or other plusargs get folders of their own, so the list can run them side by side.
 SIM_VARIANT = $(if $(or $(filter-out 1,$(SEED)),$(SIM_ARGS)),.$(SEED)$(if $(SIM_ARGS),.$(shell printf '%s' '$(SIM_ARGS)' | md5sum | cut -c1-8)))
@@ -38,7 +40,7 @@ SIM_TARGET_pool_rgba8_testsrc2 := +target_dram_pct=60
 SIM_TARGET_pool_rgba8_smptebars := +target_dram_pct=60
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --top-module tb_top $(if $(JOBSERVER),,-j $(SIM_JOBS)) \
-  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1
+  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 $(SIM_PARAMS)
 ifeq ($(COVERAGE),1)
 VERILATOR_FLAGS += --coverage-line
 endif
@@ -61,7 +63,7 @@ $(SIM_BUILD)/icarus/tb_top.vvp: $(SIM_SOURCES)
 
 $(SIM_BUILD)/cases/%/ops.txt: dv/ref/gen_case.py dv/ref/video_edge_cases.py dv/ref/partial_cases.py dv/ref/pool_cases.py \
   dv/ref/tex_cases.py dv/ref/tex_stress_cases.py dv/ref/error_cases.py dv/ref/scan_cases.py dv/ref/skf_model.py \
-  dv/ref/port_rule_cases.py dv/ref/gen_vectors.py dv/ref/scan_probe_cases.py
+  dv/ref/port_rule_cases.py dv/ref/gen_vectors.py dv/ref/scan_probe_cases.py dv/ref/recovery_cases.py
 	rm -rf $(@D)
 	python3 dv/ref/gen_case.py $* $(@D)
 

@@ -1,4 +1,7 @@
-module tb_top;
+module tb_top #(
+    // prefetch queue of the page pool, for builds that run the top with another depth
+    parameter int unsigned PoolQueue = skf_pkg::cfg_field(skf_pkg::SKF_CFG_DEFAULT, skf_pkg::CfgPoolQueue)
+);
   import skf_pkg::*;
   import skf_tb_pkg::*;
 
@@ -68,6 +71,7 @@ module tb_top;
   );
 `else
   skf_top #(
+    .Cfg      (cfg_set(SKF_CFG_DEFAULT, CfgPoolQueue, PoolQueue)),
     .slv_req_t(skf_axi_slv_req_t),
     .slv_rsp_t(skf_axi_slv_rsp_t),
     .mst_req_t(skf_axi_mst_req_t),
@@ -2808,6 +2812,9 @@ module tb_top;
   localparam int unsigned PortTimeout = 2000;  // edges a case may take after the release
   localparam int unsigned PortApbMax = 4;
   localparam int unsigned PortApbWaits = 16;  // wait states before an access is given up
+  int unsigned port_reset_edges = PortResetEdges;  // rising edges with rst_ni low in each case
+  int unsigned port_reset_delay = 2;  // time from a rising edge to the fall of rst_ni, less than a clock period
+  bit port_requests_early = 1'b0;  // with axi, requests presented before rst_ni falls
 
   string port_case = "";
   int port_errors = 0;
@@ -2905,8 +2912,9 @@ module tb_top;
   endfunction
 
   // One reset. With axi set, a read waits on each read port and a write with its beat on the slave port from the
-  // second reset cycle on, all outside every surface, and every response is taken at once. The APB accesses
-  // follow each other without an idle cycle, the first set up in the first cycle after reset.
+  // second reset cycle on (or from before the fall of rst_ni with port_requests_early), all outside every surface,
+  // and every response is taken at once. The APB accesses follow each other without an idle cycle, the first set
+  // up in the first cycle after reset.
   task automatic port_case_run(input string name, input bit axi);
     string high;
     int slv_beats;
@@ -2943,9 +2951,15 @@ module tb_top;
     port_tex_req.r_ready = 1'b1;
     port_tex_req.b_ready = 1'b1;
     @(posedge clk);
-    #2 rst_n = 1'b0;
+    #1;
+    if (axi && port_requests_early) port_axi_setup();
+    repeat (port_reset_delay - 1) #1;
+    rst_n = 1'b0;
+    #1;
+    high = reset_outputs_high();
+    if (high != "") port_error({"high just after rst_ni fell:", high});
     high_cycles = 0;
-    for (int e = 1; e <= PortResetEdges; e++) begin
+    for (int e = 1; e <= int'(port_reset_edges); e++) begin
       @(negedge clk);
       high = reset_outputs_high();
       if (high != "") begin
@@ -2954,10 +2968,10 @@ module tb_top;
       end
       @(posedge clk);
       #1;
-      if (axi && e == 1) port_axi_setup();
+      if (axi && e == 1 && !port_requests_early) port_axi_setup();
     end
     if (high_cycles != 0) begin
-      port_error($sformatf("high in %0d of %0d reset cycles:%s", high_cycles, PortResetEdges, first_high));
+      port_error($sformatf("high in %0d of %0d reset cycles:%s", high_cycles, port_reset_edges, first_high));
     end
 
     // release just after the edge, with the first APB setup phase
@@ -3100,6 +3114,8 @@ module tb_top;
     if (port_errors != 0) fail($sformatf("%0d mismatches at the ports around reset", port_errors));
     $display("ports around reset: 7 cases, every ready low through reset and the first cycle after it");
   endtask
+
+  `include "dv/tb/skf_tb_reset_sweep.svh"
 
   // TEST: BUS MODEL SELF-TEST
   // The client BFM drives the loopback memory model; a byte-wide reference of one window checks both.
@@ -3583,9 +3599,18 @@ module tb_top;
 
   `undef SKF_TB_TEST_PROCESS
 
+  initial begin : run_reset_sweep
+    wait (test_go);
+    if (test_name == "reset_sweep" || test_name == "reset_status") begin
+      test_reset_sweep();
+      test_done = 1'b1;
+    end
+  end
+
   // MAIN
   function automatic bit test_without_case();
-    return test_name == "apb_regs" || test_name == "bfm_selftest" || test_name == "reset_ports";
+    return test_name == "apb_regs" || test_name == "bfm_selftest" || test_name == "reset_ports" ||
+        test_name == "reset_sweep" || test_name == "reset_status";
   endfunction
 
   initial begin

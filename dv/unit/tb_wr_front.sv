@@ -1066,6 +1066,7 @@ module tb_wr_front;
     repeat (5) @(posedge clk);
     #1;
     if (aw_ready || w_ready || b_valid) fail("slave port active in reset");
+    if (!idle) fail("idle low in reset, where STATUS resets to IDLE set");
     rst_n = 1'b1;
 
     // full RGBA8 SBs in 1 KB bursts
