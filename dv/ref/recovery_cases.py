@@ -130,6 +130,22 @@ def good_reads(case, reads):
     case.sync()
 
 
+def fail_at_beat(case, at, resp, addr, t):
+    """A cold read of the SB from tile t whose body beat at fails, then memory answers OKAY again."""
+    case.inval(1)
+    beat_error(case, at, resp)
+    failed_read(case, addr + t * TILE, SB - t * TILE)
+    clear_errors(case)
+
+
+def fail_header_once(case, hdr, addr):
+    """A cold read of the whole SB whose header fetch fails once."""
+    case.inval(1)
+    case.inject_read_error(hdr, hdr + model.HEADER_BYTES, 1)
+    case.fbc.read_errors.clear()
+    failed_read(case, addr, SB)
+
+
 def read_error_body_beats(case, rng):
     d, data = error_surface(case, rng)
     plan = [(2, 0, 2), (5, 9, 3), (8, 20, 2), (11, 31, 3), (14, 14, 2)]
@@ -140,10 +156,7 @@ def read_error_body_beats(case, rng):
         at = body + model.BEAT * beat
         t = first_failed_tile(case, 0, k, at, at + model.BEAT)
         case.comment(f"SB {k}: body beat {beat} answered with {'SLVERR' if resp == 2 else 'DECERR'}, tile {t} on fail")
-        case.inval(1)
-        beat_error(case, at, resp)
-        failed_read(case, addr + t * TILE, SB - t * TILE)
-        clear_errors(case)
+        fail_at_beat(case, at, resp, addr, t)
         case.comment("at once, six IDs read the SB in bursts of six kinds")
         good_reads(case, sb_reads(addr, [(3 * k + n) % 16 for n in range(6)]))
         case.expect_irq(model.IRQ_MST_RD_ERR)
@@ -229,11 +242,8 @@ def read_error_slot_churn(case, rng):
         at = body + beat * model.BEAT
         t = first_failed_tile(case, 0, k, at, at + model.BEAT)
         case.comment(f"round {round_}: SB {k} fails at body beat {beat}, then twelve other SBs, then SB {k}")
-        case.inval(1)
         others = [j for j in range(16) if j != k][:12]
-        beat_error(case, at, 2)
-        failed_read(case, addr + t * TILE, SB - t * TILE)
-        clear_errors(case)
+        fail_at_beat(case, at, 2, addr, t)
         good_reads(case, [(n % 16, d.base + j * SB, 32, 5, INCR) for n, j in enumerate(others)])
         good_reads(case, [(1, addr, 32, 5, INCR)])
         good_reads(case, [(1, addr + 0x100, 8, 5, WRAP), (2, addr, 32, 5, INCR)])
@@ -307,10 +317,7 @@ def read_error_compacted(case, rng):
         at = block + beat * model.BEAT
         t = first_failed_tile(case, 0, k, at, at + model.BEAT)
         case.comment(f"compacted SB {k}: block beat {beat} fails")
-        case.inval(1)
-        beat_error(case, at, 2 + beat % 2)
-        failed_read(case, addr + t * TILE, SB - t * TILE)
-        clear_errors(case)
+        fail_at_beat(case, at, 2 + beat % 2, addr, t)
         good_reads(case, sb_reads(addr, [k, (k + 1) % 16, (k + 2) % 16]))
         case.expect_irq(model.IRQ_MST_RD_ERR)
 
@@ -318,10 +325,7 @@ def read_error_compacted(case, rng):
     addr = d.base + k * SB
     hdr = d.hdr_addr(k)
     case.comment(f"compacted SB {k}: header fetch fails, then a rewrite that takes a block and frees the old one")
-    case.inval(1)
-    case.inject_read_error(hdr, hdr + model.HEADER_BYTES, 1)
-    case.fbc.read_errors.clear()
-    failed_read(case, addr, SB)
+    fail_header_once(case, hdr, addr)
     fresh = rng.integers(0, 256, SB, dtype=np.uint8).tobytes()
     assert case.write(addr, fresh, 1024) == ["written"]
     good_reads(case, sb_reads(addr, [0, 1, 2]))
@@ -351,10 +355,7 @@ def read_error_tile_elim(case, rng):
         first = first_failed_tile(case, 0, k, at, at + model.BEAT)
         assert first == t
         case.comment(f"SB {k}: row {row} of tile {t} fails in its region")
-        case.inval(1)
-        beat_error(case, at, 2 + t % 2)
-        failed_read(case, addr + t * TILE, SB - t * TILE)
-        clear_errors(case)
+        fail_at_beat(case, at, 2 + t % 2, addr, t)
         good_reads(case, sb_reads(addr, [t, (t + 5) % 16, (t + 7) % 16, (t + 9) % 16]))
         case.expect_irq(model.IRQ_MST_RD_ERR)
 
@@ -362,10 +363,7 @@ def read_error_tile_elim(case, rng):
     addr = d.base + k * SB
     hdr = d.hdr_addr(k)
     case.comment(f"SB {k}: header fetch fails, then a partial commit of one tile and a read")
-    case.inval(1)
-    case.inject_read_error(hdr, hdr + model.HEADER_BYTES, 1)
-    case.fbc.read_errors.clear()
-    failed_read(case, addr, SB)
+    fail_header_once(case, hdr, addr)
     tile = rng.integers(0, 256, TILE, dtype=np.uint8).tobytes()
     assert case.write(addr + 5 * TILE, tile, TILE) == ["merged"]
     good_reads(case, sb_reads(addr, [1, 2, 3]))

@@ -1129,6 +1129,20 @@ module tb_top #(
     for (int c = 0; c < 6; c++) if (seen[c] == 0) fail($sformatf("QoS class %0d never seen, its check did not run", c));
   endtask
 
+  // The master monitor stops once the block is idle, and commit_before counts the commit W beats before each cycle.
+  task automatic stop_monitor();
+    wait_idle();
+    u_dram.mon_on = 1'b0;
+    mon_end = cycle;
+    if (u_dram.mon_full) fail("the master monitor overflowed");
+    if (mon_end - mon_start >= MonCycles) fail("the run is too long for the master monitor");
+    for (int c = 0; c <= MonCycles; c++) commit_before[c] = 0;
+    for (int i = 0; i < u_dram.mon_w_count; i++) begin
+      if (u_dram.mon_w_id[i][5:4] == 2'd1) commit_before[u_dram.mon_w_cycle[i]-mon_start+1]++;
+    end
+    for (int c = 1; c <= MonCycles; c++) commit_before[c] += commit_before[c-1];
+  endtask
+
   // A linear scan of one surface beside full-SB writes to another and a little pass-through traffic, under
   // the QoS and floor of the last floor operation, then the master QoS, priority and floor checks.
   task automatic scan_write(input logic [ADDR_W-1:0] read_addr, input int read_bytes, input int read_burst,
@@ -1168,19 +1182,8 @@ module tb_top #(
       pt_traffic(16);
     join
     uncompressed_bytes += longint'(write_bytes);
-    wait_idle();
-    u_dram.mon_on = 1'b0;
-    mon_end = cycle;
+    stop_monitor();
     if (rp_mismatches != 0) fail($sformatf("%0d scan beats differ from the model", rp_mismatches));
-    if (u_dram.mon_full) fail("the master monitor overflowed");
-    if (mon_end - mon_start >= MonCycles) fail("the run is too long for the master monitor");
-
-    // commit W beats before each cycle
-    for (int c = 0; c <= MonCycles; c++) commit_before[c] = 0;
-    for (int i = 0; i < u_dram.mon_w_count; i++) begin
-      if (u_dram.mon_w_id[i][5:4] == 2'd1) commit_before[u_dram.mon_w_cycle[i]-mon_start+1]++;
-    end
-    for (int c = 1; c <= MonCycles; c++) commit_before[c] += commit_before[c-1];
 
     check_qos_classes();
 
@@ -1395,17 +1398,7 @@ module tb_top #(
         fw_writing = 1'b0;
       end
     join
-    wait_idle();
-    u_dram.mon_on = 1'b0;
-    mon_end = cycle;
-    if (u_dram.mon_full) fail("the master monitor overflowed");
-    if (mon_end - mon_start >= MonCycles) fail("the run is too long for the master monitor");
-
-    for (int c = 0; c <= MonCycles; c++) commit_before[c] = 0;
-    for (int i = 0; i < u_dram.mon_w_count; i++) begin
-      if (u_dram.mon_w_id[i][5:4] == 2'd1) commit_before[u_dram.mon_w_cycle[i]-mon_start+1]++;
-    end
-    for (int c = 1; c <= MonCycles; c++) commit_before[c] += commit_before[c-1];
+    stop_monitor();
     urgent = 0;
     commit = 0;
     for (int i = 0; i < u_dram.mon_aw_count; i++) begin
