@@ -80,7 +80,7 @@ make jobserver (the test, mutant and proof scripts take one slot a job). It runs
 | `make test` | the list `dv/tests.txt`: the reference model's self-checks, the unit testbenches, the top-level and hazard testbenches in Verilator, and a part of them in Icarus Verilog and in the team's simulator; it ends with `N passed, N failed` |
 | `make elab` | the synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net, in both builds |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, four of them redrawn when their lines were rewritten, six more from the lines of video surfaces, six from those of partial elimination, eight from those of body compaction, eight from those of the texture read port, eight from the lines written since, in the texture turns, the timing fixes and the shared slot sub-module, and six from the read front's start after reset, the APB setup phase, display slots in error and the display busy time), each in a copy of the tree against its test |
+| `make mutants` | the planted RTL faults of `dv/mutants/table.csv` (30 drawn across the units, four of them redrawn when their lines were rewritten, six more from the lines of video surfaces, six from those of partial elimination, eight from those of body compaction, eight from those of the texture read port, eight from the lines written since, in the texture turns, the timing fixes and the shared slot sub-module, six from the read front's start after reset, the APB setup phase, display slots in error and the display busy time, and one from the write front's idle flag in reset), each in a copy of the tree against its test |
 | `make coverage` | line and branch coverage of the RTL over the Verilator runs, and the cover points of `doc/test_plan.rst`; exclusions with their reasons are in `dv/coverage_exclusions.txt` |
 
 `.ci/run` installs what CI needs (ffmpeg and pytest), makes the simulation builds side by side and runs `make ci`. The
@@ -120,31 +120,31 @@ RGBA8 targets hold (99.98% write accept, 97.15% scan, 11 cycles first data, 24.0
 Synthesis keeps the top's units as modules of their own (`UNITS` in the Makefile), so that the netlist is proved
 equal to the RTL unit by unit (`make eq-units`). Release 1.3's flat netlist never got a verdict against the RTL.
 
-The release 1.4 RTL was repaired after its first layout (commit e426e78). The read fronts accept no AR while
-`rst_ni` is low, an APB access set up in the first cycle after reset is served, the pool's slot window assertion
-holds for rings smaller than its queue, display read buffer slots in error take no hits, and the display header
-cache paces body reads by the decoder's busy time (see "Microarchitecture", section "Read path"). The design was
-laid out again, with no ECO, and every sign-off check was run again. Sign-off of release 1.4, on the RTL,
-constraints and layout settings of commit 9607bef (run at 876d16c, whose `rtl/`, `syn/` and `tools/` are the same;
-later commits change tests and documents only):
+The release 1.4 RTL was repaired after its first layout (commit e426e78). The read fronts accept no AR while `rst_ni`
+is low, an APB access set up in the first cycle after reset is served, STATUS reads IDLE set from the first cycle
+after reset, the pool's slot window assertion holds for rings smaller than its queue, display read buffer slots in
+error take no hits, and the display header cache paces body reads by the decoder's busy time (see
+"Microarchitecture", section "Read path"). The design was laid out again, with no ECO, and every sign-off check was
+run again. Sign-off of release 1.4, on the RTL, constraints and layout settings of commit 67efd54 (later commits
+change tests and documents only):
 
 | check | requirement | measured | make target |
 |---|---|---|---|
 | synthesis at 3.0 ns, slow corner, ideal clocks | worst slack at least 0 | +43.7 ps worst slack, TNS 0, on `u_tex_front/outstanding_q` (the least margin outside it is +49.7 ps in `u_pool`); 709,894 cells, 145,689 flops, 96 register-file macros | `make synth` |
-| layout of `skf_top` whole, 567 x 567 um die (`CORE_UTILIZATION` 40) | every net routed, no router DRC violation | 811,694 of 811,694 nets routed, 0 DRC, 0 slew or capacitance violations, 820,035 cells (19,013 of them hold buffers), 96 macros placed, 42.6% utilization | `make pnr` |
-| setup at the WC corner after routing | WNS at least 0 | +577.4 ps, TNS 0 | `make pnr` |
-| hold at the BC corner after routing | WNS at least 0 | +12.8 ps | `make pnr` |
-| synthesized netlist against the RTL | proved | proved: 19 of 19 EQUIVALENT, the 18 unit instances and the top with the units as boxes, 4.5 minutes with two checks of two threads at a time (`u_dec` 181 s, `u_tex_dec` 146 s, the rest under 50 s each) | `make eq-units` |
-| routed netlist against the synthesized one that the layout took in | proved | proved: EQUIVALENT in 11 s, 377,449 points compared (1,019 outputs, 13,824 register-file pins, the rest flop inputs), 145,244 registers paired by name | `make eq-layout` (with the step above, `make eq-routed`) |
+| layout of `skf_top` whole, 567 x 567 um die (`CORE_UTILIZATION` 40) | every net routed, no router DRC violation | 809,753 of 809,753 nets routed, 0 DRC, 0 slew or capacitance violations, 818,094 cells (17,876 of them hold buffers), 96 macros placed, 42.6% utilization | `make pnr` |
+| setup at the WC corner after routing | WNS at least 0 | +577.3 ps, TNS 0 | `make pnr` |
+| hold at the BC corner after routing | WNS at least 0 | +10.8 ps | `make pnr` |
+| synthesized netlist against the RTL | proved | proved: 19 of 19 EQUIVALENT, the 18 unit instances and the top with the units as boxes, 14.2 minutes with two checks of four threads at a time held to two cores beside the layout (`u_dec` 730 s, `u_tex_dec` 566 s, the rest under 70 s each) | `make eq-units` |
+| routed netlist against the synthesized one that the layout took in | proved | proved: EQUIVALENT in 19 s, 377,449 points compared (1,019 outputs, 13,824 register-file pins, the rest flop inputs), 145,244 registers paired by name | `make eq-layout` (with the step above, `make eq-routed`) |
 | synthesized netlist, four-state, from X | cases pass, every control output known out of reset | pass, `elim_four_sbs` and `tex_formats` (804 texture reads, 11,274 beats checked, none differing) | `make gate-sim` |
 | routed netlist, four-state, from X | cases pass, every control output known out of reset | pass, the same two cases and figures | `make gate-sim NETLIST=build/pnr/skf_top/results/asap7/skf_top/base/6_final.v` |
 
 `make pnr` lays out `skf_top` whole, from the netlist that keeps its units as modules, which the flow flattens. It
-took 10.3 minutes with synthesis, with four cores given to the layout, at a peak of 9.8 GB in detailed routing.
-The core is sized for 40% utilization because global routing of the whole top overflowed at 45% beside the display
-read buffer's macros, at the die edge. Setup at BC and hold at WC are also printed by the summary (+1132.1 ps and
-+51.0 ps), as is the clock tree's latency at the registers (477 to 557 ps at WC, 285 to 338 ps at BC). The
-synthesis and layout figures were the same in two runs of this tree.
+took 14.6 minutes with synthesis, with four cores given to the layout while other jobs ran, at a peak of 9.8 GB in
+detailed routing. The core is sized for 40% utilization because global routing of the whole top overflowed at 45%
+beside the display read buffer's macros, at the die edge. Setup at BC and hold at WC are also printed by the summary
+(+1130.7 ps and +47.6 ps), as is the clock tree's latency at the registers (456 to 550 ps at WC, 279 to 342 ps at
+BC).
 
 The constraints are those of release 1.2, with the texture port in the slave port group: the outputs' hold is a
 -min delay of -20 ps, and the SoC clock latency is the early end of the release 1.1 tree (see the known issues).
