@@ -440,3 +440,20 @@ Open points and limits:
 - A write that a texture read splits into parts can keep some parts and lose others to a failed allocation, as the
   interface specification states, and the last part of such a write can stay open in its buffer, holding
   STATUS.IDLE low, until a read, FRAME or INVALIDATE closes it.
+- The change of commit bee5714 only narrows `a_slot_window` of `skf_pool` to the slots a small ring can use. No
+  test of a correct design can fail without it, because the design never fills the slots it leaves out. A copy
+  with a planted fault that fills slot s + 16 beside slot s of an 8-entry ring changes no output and is caught by
+  `unit_pool_q32` only with that change. The top-level testbench takes a `PoolQueue` parameter, but CI builds the
+  top with the default queue of 16 only, because a second build costs about 5 CPU-minutes. `pool_ring8_rewrites`
+  and `pool_ring8_full` passed by hand on a build with a queue of 32 (`SIM_PARAMS=-GPoolQueue=32
+  SIM_BUILD=build/tb_q32`).
+- The scan probes of `dv/ref/scan_probe_cases.py` give the same figures on the plain, three-region and compacted
+  surface of each frame, because their frames are written whole and few SBs end in a partial commit. The scan of a
+  partly rewritten surface in the regression, `top_scan_throughput_tile_partial`, runs with `+targets_advisory`.
+- The tests whose coverage runs stand for the test stage's under `make ci` keep their own random handshakes, so a
+  change of the cover modules can change the stimulus of such a test between `make test` and `make ci`. Both runs
+  apply the same checks.
+- `dv/mutants/run.py` passes `OPT_FAST=-O0` and its kin to every test command, but the top-level testbench's
+  `-CFLAGS -O1` follows them on the compiler's line, so top-level mutant builds are compiled at `-O1`.
+- `top_read_prefix_floor` takes "another read of X" in "Requests that meet" to include reads on the other slave
+  port, and checks display and texture reads against one prefix floor.
