@@ -214,7 +214,7 @@ less in R8, RG8 and RGB565, whose small SBs do not cover the header and body rou
 | sequential texture scan of RGBA8 in 1 KB bursts (reported, no target) | | 87.9% of 32 B a cycle, 6.92 master beats per SB (1 header, 5.92 body) against 4.69 body beats per SB in the display scan | `make sim-verilator CASE=tex_scan` |
 | linear display scan of RGBA8 beside texture reads at 0.079 a cycle (reported, no target) | | 97.14% of 32 B a cycle (97.15% with the texture port idle) | `make sim-verilator CASE=tex_display_scan SIM_ARGS=+targets_advisory` |
 | write commits under continuous display reads and texture reads of the same SBs, memory taking one AR in four cycles (reported, no target; the test fails a write whose header lands more than 4,000 cycles after it) | | 203 to 265 cycles from the write to its header, at most 6 display grants in a row while a texture read waits | `make sim-verilator CASE=tex_age_floor` |
-| line and branch coverage of the RTL | at least 90% | 97.3% lines (4,313 of 4,433), 96.3% branches (1,720 of 1,787), 104 of 104 cover points hit, over 253 Verilator tests | `make coverage` |
+| line and branch coverage of the RTL | at least 90% | 97.3% lines (4,313 of 4,433), 96.3% branches (1,720 of 1,787), 104 of 104 cover points hit, over 273 Verilator tests | `make coverage` |
 
 ## Known issues
 
@@ -331,24 +331,23 @@ Open points and limits:
   counts. Faults planted in copies of a synthesized netlist (a NAND2 made a NOR2, an inverter made a buffer, two
   port connections swapped, a port tied to a constant, two instances of a unit swapped) all made the run fail
   (`tools/README.rst`).
-- CI time. A clean-clone run of `bash .ci/run` with an empty HOME, held to two cores (`taskset -c 6,7`) while
-  other work ran on the machine's other six, took 84.2 minutes on commit dd2b2a2. Lint, elab, `make formal` (32
-  of 32, 416 s), `make mutants` (70 killed, one waived) and `make test` (281 passed, `hazard_tex_tile_toggle` failing
-  as listed) passed there. Its `make coverage` stopped on an exclusion pattern that commit 456f6ee corrects, with
-  every test passing, and the coverage figures above come from the report step run again on that run's coverage
-  data. The run left 743 MB in `build/`. That run predates the sharing described next. Under `make ci` the
-  coverage stage's runs of the Verilator tests stand for the test stage's. `make test` runs the rest of the list
-  beside coverage and then reports every test of `dv/tests.txt` from the two runs, with the known issues applied,
-  so a test that fails in either run, or has no result, fails the test stage. `make test` alone still runs the
-  whole list. The test stage keeps runs of its own where the coverage build can simulate other stimulus, because
-  some testbenches draw random handshakes in several processes and Verilator orders these differently once the
-  cover modules are bound in. In a full eight-core run the two builds gave the same log for 199 of 202 top-level
-  runs and 18 of 20 unit runs (apart from the simulator's own timing lines). The kept runs are those of the commit
-  and sig_decide unit testbenches, the bus model self-test, every top-level run with added backpressure or jitter
-  and the random-init run (`dv/coverage.py`). The two stages also share the generated cases, and `make mutants`
-  runs the baselines of tests that make the same testbench one after another in one copy of the tree. Each mutant
-  row with a top-level test still builds the whole top-level testbench, because the mutated module is compiled
-  into the one model.
+- CI time. A clean-clone run of `bash .ci/run` with an empty HOME on the machine's eight cores, with little else
+  running, took 25.3 minutes on commit f5ad1e2. Lint, elab, `make formal` (32 of 32), `make mutants` (71 killed, one
+  waived), `make test` (301 passed, `hazard_tex_tile_toggle` failing as listed) and `make coverage` passed, and the
+  run left 605 MB in `build/`. The last two-core run, held to two cores (`taskset -c 6,7`) while other work ran on
+  the other six, took 84.2 minutes on commit dd2b2a2, before the sharing described next, and the flow has not been
+  timed on two cores since. Under `make ci` the coverage stage's runs of the Verilator tests stand for the test
+  stage's. `make test` runs the rest of the list beside coverage and then reports every test of `dv/tests.txt` from
+  the two runs, with the known issues applied, so a test that fails in either run, or has no result, fails the test
+  stage. `make test` alone still runs the whole list. The test stage keeps runs of its own where the coverage build
+  can simulate other stimulus, because some testbenches draw random handshakes in several processes and Verilator
+  orders these differently once the cover modules are bound in. In a full eight-core run the two builds gave the same
+  log for 199 of 202 top-level runs and 18 of 20 unit runs (apart from the simulator's own timing lines). The kept
+  runs are those of the commit and sig_decide unit testbenches, the bus model self-test, every top-level run with
+  added backpressure or jitter and the random-init run (`dv/coverage.py`), 45 in all. The two stages also share the
+  generated cases, and `make mutants` runs the baselines of tests that make the same testbench one after another in
+  one copy of the tree. Each mutant row with a top-level test still builds the whole top-level testbench, because the
+  mutated module is compiled into the one model.
 - Pass-through reads of all slave IDs of one port share one master ID (0x30 on the display port, 0x31 on the
   texture port), so one slow target delays the pass-through reads of every ID of that port issued after it.
 - The source latency of the two virtual SoC clocks is the early end of the release 1.1 layout's tree at each corner
