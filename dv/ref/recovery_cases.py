@@ -12,7 +12,7 @@ from pool_cases import (
     pool_check,
     solid_sb,
 )
-from tex_cases import CODE_EITHER, model_rows, row_hex, tex_reads, tex_reads_either, tex_sync
+from tex_cases import CODE_EITHER, model_rows, rewrite_known, row_hex, tex_reads, tex_reads_either, tex_sync
 
 import skf_model as model
 
@@ -595,13 +595,7 @@ def reset_reads_in_flight(case, rng):
         tex_reads(case, tex_window_reads(d.base + SB * 9, range(6)))
         case.read_either(d.base, old, new, SB)
         tex_sync(case)
-        case.comment("the new image written in full, so that the model knows memory again")
-        case.fbc = shadow
-        case.fbc.reset()
-        case.fbc.program(0, d)
-        case.fbc.frame()
-        case.write(d.base, new, 1024)
-        case.idle()
+        rewrite_known(case, shadow, d, new)
 
     case.comment("a reset with a texture read and write in its first cycle, then reads of the surface at once")
     case.poke(0x30_0000_3000, bytes(model.BEAT))
@@ -644,13 +638,7 @@ def reset_cut_writes(case, rng):
         case.program(0, d)
         case.frame()
         case.read_either(d.base, old, new, SB)
-        case.comment("the new image written in full, so that the model knows memory again")
-        case.fbc = shadow
-        case.fbc.reset()
-        case.fbc.program(0, d)
-        case.fbc.frame()
-        case.write(d.base, new, 1024)
-        case.idle()
+        rewrite_known(case, shadow, d, new)
         case.read(d.base, 16 * SB, 1024)
 
 

@@ -957,6 +957,17 @@ def tex_frame_invalidate(case, rng):
     case.rreg(model.REG_IRQ_STATUS, 0xFF, 0)
 
 
+def rewrite_known(case, shadow, d, new):
+    """Surface 0 written in full from the model that took the cut write, so that the model knows memory again."""
+    case.comment("the new image written in full, so that the model knows memory again")
+    case.fbc = shadow
+    case.fbc.reset()
+    case.fbc.program(0, d)
+    case.fbc.frame()
+    case.write(d.base, new, 1024)
+    case.idle()
+
+
 def tex_reset_mid_traffic(case, rng):
     d, data = written_surface(case, 0, RGBA8, 4)
     ranges = [(d.hdr, d.hdr + HDR_STRIDE), (d.body, d.body + BODY_STRIDE), (d.sig, d.sig + SIG_STRIDE)]
@@ -986,13 +997,7 @@ def tex_reset_mid_traffic(case, rng):
         case.read_either_prefix(d.base, old, new, 1024, split)
         tex_reads_either(case, reads, old_rows, new_rows)
         tex_sync(case)
-        case.comment("the new image written in full, so that the model knows memory again")
-        case.fbc = shadow
-        case.fbc.reset()
-        case.fbc.program(0, d)
-        case.fbc.frame()
-        case.write(d.base, new, 1024)
-        case.idle()
+        rewrite_known(case, shadow, d, new)
         tex_reads(case, reads)
         tex_sync(case)
 
