@@ -133,6 +133,14 @@ def classify(code, log_path):
     return "error"
 
 
+def run_verdict(command, folder, log_path, timeout, make_vars, plain):
+    """Run one test command in a copy and classify it, with the cause of any status outside plain as a remark."""
+    code, seconds = run_command(command, folder, log_path, timeout, make_vars)
+    status = classify(code, log_path)
+    cause = note_cause(log_path, code) if status not in plain else ""
+    return status, seconds, f"  {cause}" if cause else ""
+
+
 def run_row(row, command, out, timeout, make_vars):
     # Only the log outlives a run. Each copy's build takes a few hundred MB, so it is removed as soon as
     # the verdict is known, and no more copies than jobs are on disk at once.
@@ -147,12 +155,8 @@ def run_row(row, command, out, timeout, make_vars):
                 return row, "line gone", 0.0, log_path, remark
             if line != int(row["line"]):
                 remark = f"  (now line {line})"
-        code, seconds = run_command(command, folder, log_path, timeout, make_vars)
-        status = classify(code, log_path)
-        if status not in ("killed", "survived"):
-            cause = note_cause(log_path, code)
-            remark += f"  {cause}" if cause else ""
-        return row, status, seconds, log_path, remark
+        status, seconds, cause = run_verdict(command, folder, log_path, timeout, make_vars, ("killed", "survived"))
+        return row, status, seconds, log_path, remark + cause
     except OSError as error:
         return row, "error", 0.0, log_path, f"  ({error.filename}: {error.strerror})"
     finally:
@@ -168,10 +172,8 @@ def run_baselines(names, tests, out, timeout, make_vars):
         copy_tree(folder, out)
         for name in names:
             log_path = out / f"base-{name}.log"
-            code, seconds = run_command(tests[name], folder, log_path, timeout, make_vars)
-            status = classify(code, log_path)
-            cause = note_cause(log_path, code) if status != "survived" else ""
-            results.append((name, status, seconds, log_path, f"  {cause}" if cause else ""))
+            status, seconds, cause = run_verdict(tests[name], folder, log_path, timeout, make_vars, ("survived",))
+            results.append((name, status, seconds, log_path, cause))
     except OSError as error:
         done = {result[0] for result in results}
         results += [(name, "error", 0.0, out / f"base-{name}.log", f"  ({error.filename}: {error.strerror})")
